@@ -1,0 +1,26 @@
+# Khabarovsk-NIC build targets
+SHELL := /bin/bash
+JOBS ?= $(shell nproc)
+PYTEST := python3 -m pytest -q -p no:cacheprovider
+
+.PHONY: all lint test elab model mutants clean
+
+all: lint test elab
+
+lint:
+	scripts/lint.sh
+
+test:
+	$(PYTEST) -n $(JOBS) dv/tests
+
+elab:
+	scripts/elab.sh
+
+model:
+	dv/murphi/run.sh
+
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf build

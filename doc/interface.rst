@@ -1,0 +1,1209 @@
+Khabarovsk-NIC interface specification
+======================================
+
+Khabarovsk-NIC connects one processor chiplet to a scale-out fabric. Software
+on the host drives it through one AXI4 slave, the NIC reads and writes host
+memory through one AXI4 master with ACE-Lite signals, and packets leave and
+arrive on one credit-based flit port with two virtual channels. Everything
+runs on one clock (400 MHz target) with one synchronous active-low reset.
+
+This document specifies what is seen at these ports and in the registers. A
+reference model and the tests are written from it alone. Where it states a
+number, verification uses that number. Names in ``CAPITALS`` are registers,
+fields and codes defined here, with the same names in ``kh_pkg`` and in the
+software header ``include/kh_nic_regs.h``.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Builds
+------
+
+The design has one parameter set per build. Both builds share every width,
+format and register offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Meaning
+   * - ``NUM_VI``
+     - 256
+     - 32
+     - virtual interfaces (VIs)
+   * - ``NUM_TRACK``
+     - 1,024
+     - 128
+     - tracked packets in flight
+   * - ``NUM_PATH``
+     - 16
+     - 4
+     - fabric paths
+   * - ``NUM_DEDUP``
+     - 4,096
+     - 512
+     - mailbox dedup entries (4 ways)
+   * - ``NUM_MSG``
+     - 128
+     - 32
+     - active RDMA messages
+   * - ``NUM_RCHUNK``
+     - 64
+     - 16
+     - local read chunks in flight
+   * - ``NUM_SERVED``
+     - 64
+     - 16
+     - served read jobs
+
+Fixed widths: node ID 16 bits, VI 8 bits, PDID 16 bits, ASID 16 bits, virtual
+address (VA) 48 bits, incarnation 16 bits, memory AXI ID 5 bits.
+
+The specification assumes two environment figures, and the performance
+targets are measured at them: a memory read latency of up to 200 cycles from
+AR to the first R beat, and a fabric credit round trip of up to 24 cycles.
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - the only clock, for host, memory and fabric
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+
+Host slave
+~~~~~~~~~~
+
+A 512-bit AXI4 slave, ports ``i_s_*`` and ``o_s_*``. Only the signals below
+exist. AxLOCK, AxCACHE, AxQOS and AxREGION are not used by the NIC and are
+left at the interconnect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Notes
+   * - AW
+     - ``awvalid awready awid[7:0] awaddr[31:0] awlen[7:0] awsize[2:0] awburst[1:0] awprot[2:0]``
+     - ``awprot[0]`` set marks a privileged access
+   * - W
+     - ``wvalid wready wdata[511:0] wstrb[63:0] wlast``
+     -
+   * - B
+     - ``bvalid bready bid[7:0] bresp[1:0]``
+     - OKAY or SLVERR
+   * - AR
+     - ``arvalid arready arid[7:0] araddr[31:0] arlen[7:0] arsize[2:0] arburst[1:0] arprot[2:0]``
+     -
+   * - R
+     - ``rvalid rready rid[7:0] rdata[511:0] rresp[1:0] rlast``
+     - OKAY or SLVERR per beat
+
+The slave accepts INCR, FIXED and WRAP bursts and narrow transfers. Each beat
+is an access to the 64-byte line that holds its address, with the beat's byte
+strobes for a write. Only address bits 20:0 are decoded. Bits 31:21 are
+ignored, so the 2 MiB window repeats. Responses of one kind are returned in
+the order the requests were accepted, whatever their IDs. A write burst gets
+SLVERR in B when any of its beats was refused, and the beats that were not
+refused take effect. A read beat that is refused returns zero data with
+SLVERR.
+
+Memory master
+~~~~~~~~~~~~~
+
+A 512-bit AXI4 master with ACE-Lite signals, ports ``o_m_*`` and ``i_m_*``.
+Addresses are virtual. The system MMU translates them with the ASID carried
+on AxUSER.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Value driven by the NIC
+   * - AW
+     - ``awvalid awready awid[4:0] awaddr[47:0] awlen[7:0] awsize[2:0] awburst[1:0] awlock awcache[3:0] awprot[2:0] awqos[3:0] awdomain[1:0] awsnoop[2:0] awbar[1:0] awuser[15:0]``
+     - size 6 (64 bytes), INCR, lock 0, cache ``4'b1111``, prot ``3'b010``, domain ``2'b01`` (inner shareable), snoop WriteUnique ``3'b000`` or WriteLineUnique ``3'b001``, bar 0, user = ASID
+   * - W
+     - ``wvalid wready wdata[511:0] wstrb[63:0] wlast``
+     -
+   * - B
+     - ``bvalid bready bid[4:0] bresp[1:0] buser[1:0]``
+     - ``bready`` is held high
+   * - AR
+     - ``arvalid arready arid[4:0] araddr[47:0] arlen[7:0] arsize[2:0] arburst[1:0] arlock arcache[3:0] arprot[2:0] arqos[3:0] ardomain[1:0] arsnoop[3:0] arbar[1:0] aruser[15:0]``
+     - as AW, snoop ReadOnce ``4'b0000``
+   * - R
+     - ``rvalid rready rid[4:0] rdata[511:0] rresp[1:0] rlast ruser[1:0]``
+     - ``rready`` is held high
+
+Rules at this port:
+
+- Every address is 64-byte aligned and every burst is INCR of 64-byte beats.
+  No burst crosses a 4 KiB boundary, and no burst is longer than 16 beats.
+- At most 32 reads and 32 writes are outstanding. IDs are reused only after
+  their response. Responses may return in any order across IDs.
+- WriteLineUnique is used only for a burst whose every beat has all 64
+  strobes set. Every other write is WriteUnique.
+- ``awqos`` and ``arqos`` are 1 for the control class (descriptor fetches,
+  mailbox slots, CQ records) and 0 for bulk data.
+- W beats of a burst are sent on consecutive cycles once the first is
+  accepted, unless ``wready`` is low. AW is never sent later than its first W
+  beat.
+- ``ruser`` and ``buser`` carry the SMMU's fault code: 0 none, 1 page fault,
+  2 permission fault, 3 other. A response of SLVERR or DECERR with code 0 is
+  taken as code 3. For a read, the code of any beat of a burst applies to the
+  whole burst. For a write, the code in B applies to the whole burst, and the
+  NIC makes no assumption about which of its beats landed.
+
+Fabric port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_tx_valid``
+     - out
+     - 1
+     - a flit is sent this cycle
+   * - ``o_tx_vc``
+     - out
+     - 1
+     - its virtual channel
+   * - ``o_tx_head``, ``o_tx_tail``
+     - out
+     - 1 each
+     - first and last flit of a packet (both set on a one-flit packet)
+   * - ``o_tx_data``
+     - out
+     - 512
+     - flit
+   * - ``i_tx_credit``
+     - in
+     - 2
+     - bit v returns one credit for VC v
+   * - ``i_rx_valid``, ``i_rx_vc``, ``i_rx_head``, ``i_rx_tail``, ``i_rx_data``
+     - in
+     - as TX
+     - received flit
+   * - ``o_rx_credit``
+     - out
+     - 2
+     - bit v returns one credit for VC v to the link partner
+
+There is no ready signal. The NIC sends a flit on VC v only while it holds a
+credit for VC v, one credit per flit. It starts with 64 credits per VC after
+reset and starts a packet only when it holds credits for every flit of it. The
+link partner may send up to 64 flits per VC beyond the credits returned, and
+the NIC returns a credit for each flit as it leaves the NIC's ingress buffer.
+Flits of the two VCs may interleave at flit level in both directions. Within
+one VC the flits of a packet are contiguous.
+
+VC0 carries WRITE, MBX and READ_REQ. VC1 carries READ_RESP, READ_ERR, ACK and
+NACK. The NIC never makes VC1 input wait for VC1 output, and answers (ACK and
+NACK) are consumed at once on arrival, so acknowledgements never wait behind
+requests.
+
+Reset
+-----
+
+The whole NIC is one reset domain. While ``i_rst_n`` is low every valid and
+ready output is low, ``o_rx_credit`` is zero and every other output is at a
+known value. In the first cycle with ``i_rst_n`` high the NIC may accept a
+transfer on any port (AW, W or AR on the host slave, a flit on the fabric
+port). After reset:
+
+- every VI is disabled and every channel is IDLE,
+- global registers hold the reset values given below,
+- counters are zero and the error log is empty,
+- the NIC holds 64 credits per VC for its link partner,
+- every table (tracking, dedup, read, served, message) is empty.
+
+The memory interconnect and the fabric link partner are reset with the NIC. A
+response for a transaction issued before reset is never delivered after it,
+and flits in flight on the link are lost. Peers that were not reset keep
+running. They see the reset NIC's packets stop, and the incarnation rule below
+keeps answers from before the reset from matching anything after it.
+
+Software must write a new ``INCARNATION`` after each reset of the NIC, before
+enabling a VI. Mailbox packets that arrive after reset are dropped without an
+answer until ``LIFETIME`` cycles after the first write of ``LIFETIME`` since
+reset (counter ``MBX_QUIET_DROP``), so a retry of a message that was delivered
+before the reset is never enqueued again.
+
+Host window
+-----------
+
+The host window is 2 MiB. The user area holds one 4 KiB page per VI, and the
+privileged area starts at ``0x100000``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Content
+     - Access
+   * - ``0x000000 + VI * 0x1000``
+     - 4 KiB
+     - user page of the VI
+     - user or privileged
+   * - ``0x100000 + VI * 0x40``
+     - 64 B
+     - context line of the VI
+     - privileged
+   * - ``0x108000``
+     - 4 KiB
+     - global registers
+     - privileged
+   * - ``0x109000``
+     - 4 KiB
+     - teardown control
+     - privileged
+   * - ``0x10A000``
+     - 4 KiB
+     - error log
+     - privileged
+   * - ``0x10B000``
+     - 4 KiB
+     - event counters
+     - privileged
+
+Registers are 64-bit words, little-endian, named by their byte offset. A
+field that is not listed reads as zero and ignores writes. A write with
+strobes on part of a register updates only the written bytes, except where a
+rule below says otherwise.
+
+User page
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x000 + C * 0x100``
+     - ``CH_PAYLOAD``
+     - write only, reads zero
+     - 64-byte payload line of channel C (C = 0..3)
+   * - ``0x040 + C * 0x100``
+     - ``CH_DST_VA``
+     - write only, reads zero
+     - bits 47:0 destination VA
+   * - ``0x048 + C * 0x100``
+     - ``CH_LAUNCH``
+     - write only, reads zero
+     - bits 15:0 destination node, 23:16 destination VI, 30:24 size in bytes
+       (1 to 64), 31 mailbox (1) or memory (0)
+   * - ``0x080 + C * 0x100``
+     - ``CH_STATUS``
+     - read only
+     - bits 2:0 state, 15:8 status code, 31:16 launch count
+   * - ``0x400``
+     - ``DB_TAIL``
+     - read and write
+     - descriptor ring tail, 32-bit free-running count
+   * - ``0x408``
+     - ``DB_HEAD``
+     - read only
+     - descriptors fetched, 32-bit free-running count
+   * - ``0x440``
+     - ``MBX_HEAD``
+     - read and write
+     - mailbox slots consumed by software, 32-bit free-running
+   * - ``0x448``
+     - ``MBX_TAIL``
+     - read only
+     - published mailbox tail, 32-bit free-running
+   * - ``0x480``
+     - ``CQ_HEAD``
+     - read and write
+     - CQ records consumed by software, 32-bit free-running
+   * - ``0x488``
+     - ``CQ_TAIL``
+     - read only
+     - published CQ tail, 32-bit free-running
+
+``CH_DST_VA`` and ``CH_LAUNCH`` share the command line at ``0x040``, and the
+payload line and the command line can each be written by one 64-byte store.
+
+Privileged context line
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Field
+     - Content
+   * - ``0x00``
+     - ``CTX_CTRL``
+     - bit 0 ``ENABLE``, bits 31:16 ``PDID``, bits 47:32 ``ASID``
+   * - ``0x08``
+     - ``CTX_DESC_BASE``
+     - descriptor ring base VA, bits 47:6 (64-byte aligned)
+   * - ``0x10``
+     - ``CTX_SIZES``
+     - bits 4:0 ``DESC_LOG2``, 12:8 ``MBX_LOG2``, 20:16 ``CQ_LOG2`` (ring
+       entries as a power of two, 0 to 16)
+   * - ``0x18``
+     - ``CTX_MBX_BASE``
+     - mailbox ring base VA, bits 47:6
+   * - ``0x20``
+     - ``CTX_CQ_BASE``
+     - CQ ring base VA, bits 47:5
+
+The context line of a VI may be written only while the VI is disabled and no
+teardown of it is in progress. Writing ``ENABLE`` as 1 enables the VI with
+the fields of the line as they stand after that write. Enabling sets the VI's
+ring counters (``DB_TAIL``, ``DB_HEAD``, ``MBX_HEAD``, ``MBX_TAIL``,
+``CQ_HEAD``, ``CQ_TAIL``) to zero and every channel of the VI to IDLE with a
+launch count of zero. A VI is disabled only by a teardown.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+Times are in clock cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Content
+   * - ``0x000``
+     - ``NODE_ID``
+     - 15:0
+     - 0
+     - this node's ID
+   * - ``0x008``
+     - ``INCARNATION``
+     - 15:0
+     - 0
+     - this node's incarnation
+   * - ``0x010``
+     - ``TIMEOUT``
+     - 23:0
+     - 16384
+     - retransmission timeout
+   * - ``0x018``
+     - ``BACKOFF_BASE``
+     - 23:0
+     - 4096
+     - first backoff after NACK FAULT, FULL or BUSY
+   * - ``0x020``
+     - ``BACKOFF_MAX``
+     - 3:0
+     - 4
+     - largest backoff shift
+   * - ``0x028``
+     - ``RETRY_LIMIT``
+     - 3:0
+     - 8
+     - attempts per packet, including the first (1 to 15)
+   * - ``0x030``
+     - ``LIFETIME``
+     - 31:0
+     - 1048576
+     - dedup lifetime L
+   * - ``0x038``
+     - ``FABRIC_LAT``
+     - 23:0
+     - 4096
+     - worst one-way fabric latency W
+   * - ``0x040``
+     - ``RX_HOLD``
+     - 23:0
+     - 2048
+     - receive hold bound H
+   * - ``0x048``
+     - ``READ_TIMEOUT``
+     - 31:0
+     - 4194304
+     - local read chunk timeout
+   * - ``0x050``
+     - ``PATH_FAIL_CNT``
+     - 7:0
+     - 4
+     - consecutive timeouts that fail a path
+   * - ``0x058``
+     - ``PATH_HOLDDOWN``
+     - 23:0
+     - 65536
+     - time a failed path is avoided before its probe
+   * - ``0x060``
+     - ``PATH_ENABLE``
+     - 15:0
+     - all paths
+     - paths that may be used (bit per path ID)
+   * - ``0x068``
+     - ``PATH_STATUS``
+     - 15:0
+     - 0
+     - read only, failed paths
+   * - ``0x070``
+     - ``STATUS``
+     - 1:0
+     - 0
+     - read only, bit 0 mailbox quiet period running, bit 1 teardown busy
+   * - ``0x078``
+     - ``BUILD``
+     - 63:0
+     - build
+     - read only, 15:0 ``NUM_VI``, 31:16 ``NUM_TRACK``, 39:32 ``NUM_PATH``,
+       55:40 ``NUM_DEDUP``
+   * - ``0x080``
+     - ``TIME``
+     - 31:0
+     - 0
+     - read only, free-running cycle counter
+   * - ``0x088``
+     - ``DRAIN``
+     - 23:0
+     - 8192
+     - quiet time D after the last copy of a resent WRITE
+
+``L``, ``W``, ``H`` and ``D`` must be equal on every node. Software must keep
+``L > W + H``, ``D >= W + H`` plus the memory write time, and ``TIMEOUT`` and
+``BACKOFF_BASE`` at least ``2 * NUM_TRACK`` cycles (see the timer rules).
+
+Teardown, error log and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - ``0x109000``
+     - ``TD_START``
+     - write
+     - bits 7:0 VI to tear down
+   * - ``0x109008``
+     - ``TD_STATUS``
+     - read
+     - bit 0 busy, bit 1 done, bits 15:8 VI of the last teardown
+   * - ``0x10A000``
+     - ``LOG_POP``
+     - read
+     - the oldest record, removed by the read: bit 63 valid, 55:48 code,
+       47:32 node, 31:24 VI, 7:0 type
+   * - ``0x10A008``
+     - ``LOG_TAG``
+     - read
+     - tag of the record returned by the same read (bits 31:0)
+   * - ``0x10A010``
+     - ``LOG_OVERFLOW``
+     - read
+     - records lost to a full log, saturating at ``2^32 - 1``
+   * - ``0x10B000 + 8 * N``
+     - ``COUNTER[N]``
+     - read, write clears
+     - event counter N (bits 31:0), saturating
+
+A read of the line at ``0x10A000`` returns ``LOG_POP`` and ``LOG_TAG`` of one
+record together and removes it. A read of an empty log returns valid 0. The
+log holds 32 records.
+
+Access rules
+~~~~~~~~~~~~
+
+An access is privileged when ``AxPROT[0]`` is set. Each beat is checked
+alone. A refused beat gets SLVERR, has no effect, increments
+``HOST_SLVERR`` and logs a ``HOST_SLVERR`` record with the VI and the reason
+as its code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason code
+     - Refused beat
+   * - 1
+     - a user access to the privileged area
+   * - 2
+     - a user access to the page of a VI that is disabled or not below ``NUM_VI``
+   * - 3
+     - an access to a line that holds no register (for example user page
+       offset ``0x0C0``, a VI page at or above ``NUM_VI`` for a privileged
+       access, or a counter above the last)
+   * - 4
+     - a write to a line with no writable register (``CH_STATUS``, ``LOG_POP``)
+   * - 5
+     - a user write to the payload or command line of a channel that is ONGOING
+   * - 6
+     - a write to a context line while its VI is enabled or being torn down
+   * - 7
+     - ``TD_START`` while a teardown is busy, or for a disabled VI
+   * - 8
+     - a write to ``CH_LAUNCH`` whose strobes do not cover bytes ``0x48`` to
+       ``0x4B``
+   * - 9
+     - a ring pointer write out of range (``DB_TAIL`` with ``TAIL - HEAD``
+       over the ring size, ``MBX_HEAD`` or ``CQ_HEAD`` beyond the tail or
+       behind the head, all modulo ``2^32``)
+
+Privileged accesses to user pages of enabled or disabled VIs below
+``NUM_VI`` are allowed and follow the same line rules (3, 4, 8, 9).
+
+Packetizer
+----------
+
+Each VI has four packetizer channels. A channel sends one message of 1 to 64
+bytes to memory at ``{node, VI, VA}`` or to the mailbox of ``{node, VI}``.
+
+- Software writes the payload line (any strobes) and ``CH_DST_VA``, then
+  ``CH_LAUNCH``. The write beat that carries ``CH_LAUNCH`` is the launching
+  store. ``CH_DST_VA`` written in the same beat is used.
+- The payload is bytes 0 to size - 1 of the payload line as last written. For
+  memory, byte i is written to ``VA + i`` at the destination. For a mailbox,
+  the message is the first size bytes of one slot.
+- The channel state becomes ONGOING and the launch count advances by one.
+  The PDID and source VI in the packet are those of the sending VI's context.
+- The state becomes ACKED when the destination acknowledges, NACKED with the
+  NACK's status code when the packet fails on a NACK, or TIMEOUT when the
+  retries run out without an answer or the mailbox retry stop is reached.
+- While the channel is ONGOING, user writes to its payload and command lines
+  are refused (reason 5), so the payload is held until the final state.
+- A launch with size 0 or above 64, destination VI at or above ``NUM_VI``, or
+  destination node ``0xFFFF`` sends nothing. The state becomes NACKED with
+  code ``BAD_DESC`` in the same way as a real completion (counter
+  ``PKT_BAD_CMD``).
+
+Channel states and codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Value
+     - Code field
+   * - IDLE
+     - 0
+     - 0
+   * - ONGOING
+     - 1
+     - 0
+   * - ACKED
+     - 2
+     - ``OK``
+   * - NACKED
+     - 3
+     - ``PROT``, ``FAULT``, ``FULL``, ``BUSY`` or ``BAD_DESC``
+   * - TIMEOUT
+     - 4
+     - ``TIMEOUT``
+
+The TX latency is counted from the cycle in which the launching store's W beat
+is accepted (``wvalid`` and ``wready`` high) to the cycle in which the packet's
+head flit is valid on ``o_tx_*``. It is at most 12 cycles when the fabric port
+is idle and holds credits.
+
+Mailbox
+-------
+
+Each VI has a mailbox ring of ``2^MBX_LOG2`` slots of 64 bytes at
+``CTX_MBX_BASE``. Slot ``i`` is at ``CTX_MBX_BASE + (i mod 2^MBX_LOG2) * 64``.
+A slot holds the message's payload in bytes 0 to size - 1 and zeros in the
+rest. The NIC keeps a reserved tail, the published tail ``MBX_TAIL`` and the
+user head ``MBX_HEAD``.
+
+A mailbox packet whose CRC checks is taken through these steps in order:
+
+#. Dropped without an answer while the post-reset quiet period runs
+   (``MBX_QUIET_DROP``), or when its accept decision comes more than ``H``
+   cycles after its head flit arrived (``MBX_HOLD_DROP``).
+#. NACK PROT when the destination VI is disabled or the packet's PDID differs
+   from the VI's ``PDID``.
+#. Dedup lookup on {source node, incarnation, tag index, tag generation}. A
+   hit on a delivered entry whose age at the packet's head arrival is at most
+   ``L`` is ACKed again without a write (``MBX_DUP``). A hit on a pending
+   entry is dropped without an answer (``MBX_DUP``), because the original's
+   answer carries the same tag.
+#. NACK BUSY when the mailbox is recovering from a slot fault, or when the
+   dedup set holds four live entries, pending entries counted as live.
+#. NACK FULL when the reserved tail less ``MBX_HEAD`` equals the ring size.
+#. Otherwise a slot is reserved, a pending dedup entry is made and the slot is
+   written with one 64-byte burst.
+
+``MBX_TAIL`` advances over a contiguous run of slots whose writes have B
+responses without a fault. A message becomes delivered, with the time of its
+head arrival as its timestamp, and is ACKed only when ``MBX_TAIL`` has passed
+its slot. So no ACK leaves for a message that is not visible.
+
+If a slot write faults, the mailbox takes no new message (NACK BUSY) until
+every outstanding slot write of that mailbox has its B response. Then every
+message past ``MBX_TAIL``, whether its write completed or not, is NACKed with
+FAULT, its pending dedup entry is removed, and the reserved tail returns to
+``MBX_TAIL``. Nothing past ``MBX_TAIL`` is ever visible, and no slot is
+written by two messages at once.
+
+The dedup table has ``NUM_DEDUP / 4`` sets of 4 ways. The set of a message is
+``(tag.index ^ tag.gen ^ src_node ^ inc) mod (NUM_DEDUP / 4)``, each term
+taken as a 16-bit value. A delivered entry older than ``L`` counts as free. A
+pending entry keeps its way until it is delivered or removed, and a delivered
+entry stays visible to every lookup that started before it was written to the
+table. The RX latency from the cycle the last flit of a mailbox packet is on
+``i_rx_*`` to the cycle the slot write's AWVALID rises is at most 10 cycles,
+on every packet, whatever other traffic is in the NIC.
+
+RDMA
+----
+
+Each VI has a descriptor ring of ``2^DESC_LOG2`` 64-byte descriptors at
+``CTX_DESC_BASE``. Software writes descriptors and then ``DB_TAIL``. The NIC
+fetches descriptors in ring order, one VI's descriptors starting in that
+order, and advances ``DB_HEAD`` as it fetches them. A descriptor is fetched
+only after a CQ slot has been reserved for its completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - opcode: 1 WRITE, 2 READ
+   * - 4..7
+     - length in bytes (0 to ``2^32 - 1``)
+   * - 8..15
+     - local VA (bits 47:0): source of a WRITE, destination of a READ
+   * - 16..23
+     - remote VA (bits 47:0)
+   * - 24..25
+     - remote node
+   * - 26
+     - remote VI
+   * - 32..39
+     - cookie, returned in the CQ record
+
+Other bytes are ignored. An RDMA WRITE copies ``length`` bytes from the local
+VA to the remote {node, VI, VA}. An RDMA READ copies ``length`` bytes from
+the remote {node, VI, VA} to the local VA. The remote VI's PDID must equal
+the sending VI's PDID.
+
+- A WRITE is sent as packets that end at destination 1 KiB boundaries. Every
+  packet but the first and the last carries exactly 1 KiB.
+- A READ is sent as READ_REQ chunks cut at 64 KiB boundaries of the local VA.
+  The owner answers each with READ_RESP packets cut at the initiator's 1 KiB
+  boundaries.
+- An opcode other than 1 or 2, a remote VI at or above ``NUM_VI`` or a remote
+  node ``0xFFFF`` completes with ``BAD_DESC`` and sends nothing. A length of
+  zero completes at once with ``OK``.
+- A page fault on a source read is retried after backoff up to
+  ``RETRY_LIMIT``. A permission or other fault, or retries that run out, end
+  the operation with ``SRC_FAULT``.
+
+Completion queue
+~~~~~~~~~~~~~~~~
+
+Each VI has a CQ ring of ``2^CQ_LOG2`` 32-byte records at ``CTX_CQ_BASE``.
+Record ``i`` is at ``CTX_CQ_BASE + (i mod 2^CQ_LOG2) * 32``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0..7
+     - cookie
+   * - 8..11
+     - descriptor index (the ``DB_HEAD`` count at its fetch)
+   * - 12
+     - opcode
+   * - 13
+     - status code
+   * - 14
+     - bit 0 phase: 1 on the first pass of the ring, then alternating
+   * - 16..19
+     - length
+
+A record is written only after all of the operation's data is visible: every
+packet ACKed for a WRITE, every local write's B response for a READ. Records
+are written in completion order, so operations of one VI can complete out of
+order. ``CQ_TAIL`` advances over a contiguous run of records whose writes
+have their B responses.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - done
+   * - 1
+     - ``PROT``
+     - PDID mismatch, disabled VI or permission fault at the destination
+   * - 2
+     - ``FAULT``
+     - page fault at the destination, retries exhausted
+   * - 3
+     - ``SRC_FAULT``
+     - fault reading the local source
+   * - 4
+     - ``TIMEOUT``
+     - no answer within the retry bound, or the mailbox retry stop
+   * - 5
+     - ``FULL``
+     - mailbox full, retries exhausted
+   * - 6
+     - ``BUSY``
+     - dedup set or served-read table full, retries exhausted
+   * - 7
+     - ``BAD_DESC``
+     - descriptor or command rejected before sending
+   * - 9
+     - ``ECC``
+     - an uncorrectable memory error ended the operation
+
+Packet format
+-------------
+
+A packet is one 64-byte head flit followed by 0 to 16 payload flits. Byte N
+of a flit is bits ``8N+7:8N`` of the data bus. Multi-byte fields are
+little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Content
+   * - 0
+     - ``opcode``
+     - 1 WRITE, 2 MBX, 3 READ_REQ, 4 READ_RESP, 5 READ_ERR, 6 ACK, 7 NACK
+   * - 1
+     - ``nack``
+     - NACK code, or the status code of a READ_ERR
+   * - 2..3
+     - ``dst_node``
+     -
+   * - 4..5
+     - ``src_node``
+     -
+   * - 6
+     - ``dst_vi``
+     -
+   * - 7
+     - ``src_vi``
+     -
+   * - 8..9
+     - ``pdid``
+     - the sending VI's PDID (for answers, zero)
+   * - 10
+     - ``path``
+     - path ID, below ``NUM_PATH``
+   * - 11
+     - ``flags``
+     - zero
+   * - 12..15
+     - ``tag``
+     - bits 11:0 index, 27:12 generation, 31:28 attempt
+   * - 16..23
+     - ``va``
+     - destination VA of WRITE and READ_RESP, the owner's source VA of
+       READ_REQ, zero otherwise
+   * - 24..31
+     - ``aux_va``
+     - READ_REQ only: the initiator's destination VA
+   * - 32..35
+     - ``len``
+     - payload bytes, or the requested bytes of a READ_REQ
+   * - 36..37
+     - ``inc``
+     - incarnation of the node that owns the tag
+   * - 38..39
+     - ``peer_inc``
+     - READ_RESP and READ_ERR only: the initiator's incarnation from the READ_REQ
+   * - 40..43
+     - ``read_tag``
+     - READ_REQ, READ_RESP, READ_ERR: bits 7:0 chunk index, 31:8 chunk generation
+   * - 44..59
+     - reserved
+     - zero
+   * - 60..63
+     - ``crc``
+     - CRC-32
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - VC
+     - Payload bytes
+     - Answered by
+   * - WRITE
+     - 0
+     - 1 to 1,024
+     - ACK or NACK
+   * - MBX
+     - 0
+     - 1 to 64
+     - ACK or NACK
+   * - READ_REQ
+     - 0
+     - none (``len`` 1 to 65,536)
+     - ACK when the owner takes it, or NACK
+   * - READ_RESP
+     - 1
+     - 1 to 1,024
+     - ACK or NACK
+   * - READ_ERR
+     - 1
+     - none
+     - nothing
+   * - ACK, NACK
+     - 1
+     - none
+     - nothing
+
+Payload byte i travels in payload flit ``((VA mod 64) + i) / 64``, byte
+``(VA + i) mod 64``, and every other byte of a payload flit is zero. A
+mailbox packet has ``va`` zero, so its payload starts at byte 0 of its one
+payload flit. The number of payload flits is ``ceil(((VA mod 64) + len) / 64)``
+and is at most 16.
+
+The CRC is zlib's CRC-32 (IEEE polynomial, reflected, initial value and
+final XOR ``0xFFFFFFFF``) over the 64 bytes of the head flit with bytes 60 to
+63 zero, followed by all 64 bytes of every payload flit. It is stored
+little-endian in bytes 60 to 63.
+
+Answers
+~~~~~~~
+
+An ACK or NACK is sent to the requester's node on the path ID of the packet
+it answers. It carries that packet's ``tag`` and ``inc``, its ``src_vi`` as
+``dst_vi``, and for a NACK the code:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NACK code
+     - Name
+     - Cause
+     - Retried
+   * - 1
+     - ``PROT``
+     - PDID mismatch, VI disabled, or permission fault at the destination
+     - never
+   * - 2
+     - ``FAULT``
+     - page fault at the destination
+     - after backoff
+   * - 3
+     - ``FULL``
+     - mailbox ring full
+     - after backoff
+   * - 4
+     - ``BUSY``
+     - dedup set full, mailbox recovering, or served-read table full
+     - after backoff
+   * - 5
+     - ``STALE``
+     - READ_RESP for a read chunk that is no longer open
+     - never, the packet is finished
+
+A READ_RESP carries the owner's tag and incarnation in ``tag`` and ``inc``,
+which its ACK or NACK echoes, and the initiator's incarnation in
+``peer_inc``, which the initiator checks.
+
+Receive checks
+~~~~~~~~~~~~~~
+
+A received packet is dropped without an answer, and counted, when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Counter
+   * - the CRC does not match
+     - ``RX_CRC_ERR``
+   * - the opcode is not 1 to 7, or arrives on the wrong VC
+     - ``RX_BAD_OPCODE``
+   * - ``len`` is outside the opcode's range, or the flit count does not
+       match ``len`` and ``va``
+     - ``RX_BAD_LEN``
+   * - ``dst_node`` is not ``NODE_ID``
+     - ``RX_BAD_NODE``
+   * - ``dst_vi`` is not below ``NUM_VI``
+     - ``RX_BAD_VI``
+   * - a flit without head arrives outside a packet, or a head arrives inside
+       one
+     - ``RX_BAD_FRAMING``
+   * - an answer's ``inc`` differs from this node's ``INCARNATION``
+     - ``STALE_INCARNATION``
+   * - an answer matches no live tracking entry
+     - ``STALE_ANSWER``
+
+Each dropped packet is counted once, under the first check it fails in this
+order: framing (including a packet of more than 17 flits), CRC, opcode,
+length, node, VI. Answers are then checked for incarnation and a live entry.
+A packet is held whole until its CRC has checked. Nothing of a packet with a
+bad CRC reaches memory or changes any state.
+
+Reliability
+-----------
+
+Every WRITE, MBX, READ_REQ and READ_RESP gets a tracking entry when it is
+first sent. Its tag is {index, generation, attempt}. The generation advances
+each time the entry is allocated, and the attempt advances on each
+retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
+
+- An ACK matches an entry on index, generation and incarnation, so the ACK of
+  any attempt proves delivery. A NACK must also carry the latest attempt. A
+  NACK of an older attempt is dropped and counted as stale, because the newer
+  attempt answers for itself. An answer that matches no live entry is dropped
+  and counted. A late ACK after a retransmission, followed by a duplicate ACK,
+  therefore finishes the packet once.
+- A receiver ACKs a WRITE or READ_RESP only after every memory write of the
+  packet has its B response without a fault. A page fault on any write of the
+  packet, including one after earlier beats were written, gets NACK FAULT. A
+  permission or other fault gets NACK PROT.
+- Retransmission is selective. Only the packet that timed out or was NACKed is
+  sent again, with the same index and generation and the next attempt, on
+  another healthy path when there is one.
+- A packet with no answer is sent again ``TIMEOUT`` cycles after its last
+  copy left. After NACK FAULT, FULL or BUSY it is sent again after
+  ``BACKOFF_BASE * 2^n`` cycles, where n is the number of such NACKs before
+  this one, capped at ``BACKOFF_MAX``. A retransmission leaves no earlier than
+  these times and normally within 64 cycles after them.
+- When a packet's attempts reach ``RETRY_LIMIT``, the packet fails with
+  ``TIMEOUT`` or with the code of its last NACK. NACK PROT fails it at once.
+- A mailbox packet also fails with ``TIMEOUT``, without a further copy, once
+  ``L - W - H`` cycles have passed since its first copy left. This is checked
+  as each copy's head flit is about to leave the NIC, so no copy leaves after
+  that time however long it waited inside the sender (counter
+  ``MBX_EXPIRED``).
+- A receiver drops without an answer a WRITE, MBX or READ_RESP packet whose
+  accept decision comes more than ``H`` cycles after its head flit arrived
+  (``RX_HOLD_DROP`` or ``MBX_HOLD_DROP``).
+- A WRITE packet that was sent more than once does not finish until ``D``
+  cycles after its last copy left, so no delayed copy can land after the
+  operation's completion is reported.
+- A packet whose retransmission has been requested but whose copy has not yet
+  left is not finished by an ACK that arrives meanwhile. It finishes when that
+  copy leaves or is cancelled, so a payload or source buffer is never read
+  after its completion is reported.
+
+When a packet of a message fails, the message stops. Packets of it that have
+not been sent are dropped, packets in flight are no longer retransmitted, and
+the message completes with the first error once every sent packet is finished.
+Each operation produces exactly one completion: a channel state or one CQ
+record.
+
+Paths
+~~~~~
+
+New packets are sprayed round-robin over the paths that are enabled in
+``PATH_ENABLE`` and not failed. A retransmission avoids the path of the attempt
+that failed when another usable path exists. A path whose packets time out
+``PATH_FAIL_CNT`` times in a row, with no answer received on it in between,
+is failed and shows in ``PATH_STATUS`` (counter ``PATH_FAILED``). After
+``PATH_HOLDDOWN`` cycles it gets one packet as a probe. An answer on that path
+returns it to use, a timeout fails it again. If every enabled path is failed,
+all enabled paths are used.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two channels of one VI, or two VIs, send to one address
+     - the order in which the writes land is free
+   * - two senders to one mailbox
+     - each message gets exactly one slot, in accept order, and that order is free
+   * - a host write to the payload or command line of an ONGOING channel
+     - refused with SLVERR (reason 5), no effect
+   * - a ``CH_STATUS`` read in the cycle the channel finishes
+     - returns either the old or the new state
+   * - a ``DB_TAIL`` write while a descriptor of the same VI is being fetched
+     - the fetch completes, later descriptors are fetched in ring order, none
+       twice and none skipped
+   * - RDMA writes to overlapping addresses
+     - bytes written by operations that are in flight together may land in
+       any order. An operation posted after another's completion lands after it
+   * - completions of one VI
+     - CQ records in completion order, which may differ from descriptor order
+   * - ``MBX_HEAD`` write and an arriving message
+     - the full check uses ``MBX_HEAD`` as it stands at the accept decision
+   * - teardown and traffic of the VI
+     - from the cycle ``TD_START`` is accepted, the VI's host writes are
+       refused and its incoming packets get NACK PROT
+
+Teardown
+--------
+
+A write of ``TD_START`` disables the VI at once. Its user accesses are refused,
+incoming packets for it get NACK PROT, nothing new is launched for it, its
+tracking entries are fenced (no retransmission, answers ignored, freed at
+their next answer or timer pop), its served read jobs end, and its memory
+accesses drain. ``TD_STATUS`` shows busy until nothing of the VI remains, then
+done. No channel state changes and no CQ record is written for the VI after
+``TD_START``.
+
+Errors and counters
+-------------------
+
+Context and tracking RAMs carry SECDED. A corrected error is counted
+(``ECC_CORRECTED``). An uncorrectable one is counted
+(``ECC_UNCORRECTED``) and logged with the RAM and index in the tag field,
+and the operation that read it ends with status ``ECC``.
+
+Event counters, at ``0x10B000 + 8 * N``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - Name
+     - Counts
+   * - 0
+     - ``HOST_SLVERR``
+     - refused host beats
+   * - 1
+     - ``PKT_LAUNCH``
+     - packetizer launches
+   * - 2
+     - ``PKT_BAD_CMD``
+     - launches rejected before sending
+   * - 3
+     - ``TX_PACKETS``
+     - packets sent
+   * - 4
+     - ``TX_FLITS``
+     - flits sent
+   * - 5
+     - ``RX_PACKETS``
+     - packets received with a good CRC
+   * - 6
+     - ``RX_CRC_ERR``
+     - CRC errors
+   * - 7
+     - ``RX_BAD_OPCODE``
+     -
+   * - 8
+     - ``RX_BAD_LEN``
+     -
+   * - 9
+     - ``RX_BAD_NODE``
+     -
+   * - 10
+     - ``RX_BAD_VI``
+     -
+   * - 11
+     - ``RX_BAD_FRAMING``
+     -
+   * - 12
+     - ``ACK_RX``
+     - ACKs matched
+   * - 13
+     - ``NACK_RX``
+     - NACKs matched
+   * - 14
+     - ``STALE_ANSWER``
+     - answers that matched no live entry or an older attempt
+   * - 15
+     - ``RETRANSMIT``
+     - retransmissions requested
+   * - 16
+     - ``TIMEOUT``
+     - timer expiries of unanswered packets
+   * - 17
+     - ``RETRY_EXHAUSTED``
+     - packets failed at the retry limit
+   * - 18
+     - ``MBX_EXPIRED``
+     - mailbox copies stopped at ``L - W - H``
+   * - 19
+     - ``WRITE_RX``
+     - WRITE packets ACKed
+   * - 20
+     - ``NACK_PROT_TX``
+     - NACK PROT sent for WRITE and READ traffic
+   * - 21
+     - ``NACK_FAULT_TX``
+     - NACK FAULT sent for WRITE and READ traffic
+   * - 22
+     - ``MBX_RX``
+     - mailbox packets with a good CRC
+   * - 23
+     - ``MBX_DELIVERED``
+     -
+   * - 24
+     - ``MBX_DUP``
+     - duplicates ACKed again or dropped
+   * - 25 to 28
+     - ``MBX_NACK_PROT``, ``FULL``, ``BUSY``, ``FAULT``
+     - mailbox NACKs sent, by code
+   * - 29
+     - ``MBX_QUIET_DROP``
+     -
+   * - 30
+     - ``MBX_HOLD_DROP``
+     -
+   * - 31
+     - ``RX_HOLD_DROP``
+     -
+   * - 32
+     - ``PATH_FAILED``
+     - paths marked failed
+   * - 33
+     - ``RESP_NO_ACK_SLOT``
+     - READ_RESP dropped for want of an answer slot
+   * - 34
+     - ``READ_STALE``
+     - READ_RESP for a closed chunk
+   * - 35
+     - ``RDMA_DONE``
+     - CQ records written
+   * - 36
+     - ``ECC_CORRECTED``
+     -
+   * - 37
+     - ``ECC_UNCORRECTED``
+     -
+   * - 38
+     - ``STALE_INCARNATION``
+     - answers dropped on incarnation
+   * - 39
+     - ``SERVED_BUSY``
+     - READ_REQ refused with NACK BUSY
+
+Error log record types: 1 host SLVERR, 2 receive drop, 3 NACK sent, 4
+packet failed, 5 mailbox slot fault, 6 uncorrectable ECC, 7 path failed, 8
+message failed.

@@ -1,0 +1,173 @@
+Khabarovsk-NIC microarchitecture
+================================
+
+The NIC is built from eleven units around one register bus, one TX packet
+path, one RX dispatch and one memory arbiter. Every datapath moves one 64-byte
+beat per cycle, and every unit takes a new beat or event each cycle. Types are
+in ``kh_pkg``. Every handshake below is valid/ready unless it says otherwise,
+with the payload held stable while valid is high and not ready.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Owns
+   * - ``kh_host_if``
+     - host slave, address decode and access rules, register bus, master copy
+       of the context lines (read-back) and the global registers
+   * - ``kh_pkt``
+     - channel state, payload RAM, command registers
+   * - ``kh_fmt``
+     - TX staging of three packets, head build, CRC, RX parse, CRC check and
+       dispatch
+   * - ``kh_net``
+     - TX VC arbitration, credits, path choice and health, RX ingress buffers
+       and credit return, mailbox retry stop at departure
+   * - ``kh_rel``
+     - tracking table, free list, timer wheel, message records, answer
+       matching
+   * - ``kh_rx``
+     - WRITE, READ_REQ, READ_RESP and READ_ERR receive, read table
+   * - ``kh_mbx``
+     - mailbox receive, dedup table, ring pointers
+   * - ``kh_tx``
+     - doorbells, descriptor fetch, message table, segmentation, source
+       reads, served jobs
+   * - ``kh_cq``
+     - CQ ring pointers and record writes
+   * - ``kh_axi_m``
+     - memory master, ID pool, control over bulk
+   * - ``kh_err``
+     - counters, error log, teardown control, ECC reports
+
+Register bus
+------------
+
+``kh_host_if`` decodes each host beat into one ``kh_rb_req_t`` and broadcasts
+it to every unit. There is no ready. Only beats that pass the access rules
+that ``kh_host_if`` can judge (reasons 1, 2, 3, 4, 6, 7 and 8) reach the bus.
+Every unit answers each request with a ``kh_rb_rsp_t`` exactly
+``RB_LATENCY`` (2) cycles later. A unit that does not own the region answers
+zero. ``kh_host_if`` ORs the answers. ``err`` refuses the beat (reasons 5 and
+9), and the owner must then not have changed any state: the owner decides
+``err`` in the cycle it would commit the write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Owner
+     - Snooped by
+   * - ``RB_PAYLOAD``, ``RB_COMMAND``, ``RB_STATUS``
+     - ``kh_pkt``
+     -
+   * - ``RB_DOORBELL``
+     - ``kh_tx``
+     -
+   * - ``RB_MBX``
+     - ``kh_mbx``
+     -
+   * - ``RB_CQ``
+     - ``kh_cq``
+     - ``kh_tx`` (head for slot reservation)
+   * - ``RB_CONTEXT``
+     - ``kh_host_if`` (read-back)
+     - every unit that keeps a copy of context fields
+   * - ``RB_GLOBAL``
+     - ``kh_host_if``
+     - none, ``kh_host_if`` drives ``kh_cfg_t`` to every unit
+   * - ``RB_TEARDOWN``, ``RB_ERRLOG``, ``RB_COUNTER``
+     - ``kh_err``
+     -
+
+``kh_rb_req_t.line`` is the 64-byte line within the 4 KiB privileged block
+(global registers, counters). ``vi`` and ``chan`` carry the decoded VI and
+channel for user pages and context lines. Context-line writes reach the bus
+only while the VI is disabled. A unit applies ``ENABLE`` rising as the reset
+of the VI's own state (ring counters, channels).
+
+Teardown is a ``kh_teardown_t`` pulse from ``kh_err`` to every unit. Each unit
+disables the VI in the same cycle, fences what it holds of it, and drives its
+bit of the teardown busy vector until nothing of the VI remains.
+
+TX path
+-------
+
+Launchers (``kh_pkt``, ``kh_tx``) take a free tag from their own
+``kh_tag_offer_t`` port of ``kh_rel`` (valid/ready, one per cycle each),
+then send ``kh_tx_desc_t`` to ``kh_fmt`` on their own descriptor channel,
+followed by the packet's payload beats (``kh_beat_t``) on their own data
+channel, already placed at destination alignment. ``kh_fmt`` computes the
+beat count from ``va`` and ``len``.
+
+``kh_fmt`` asks ``kh_net`` for a path (``i_path_req``, ``avoid_valid``,
+``avoid_path``; the answer ``o_path_id`` is combinational in the same cycle),
+builds the head flit, runs the CRC over head and payload, and stages up to
+three packets. In the cycle it accepts a descriptor it sends ``kh_launch_t``
+to ``kh_rel`` (no ready): a blind-write allocation when ``first`` is set,
+otherwise a path and attempt update. Staged packets are offered to ``kh_net``
+on three flit streams (answers, VC0 data, VC1 data), each flit with head,
+tail, the packet's flit count on the head, and the sideband needed at
+departure (tag, mailbox flag, first departure time).
+
+Answers to send (ACK and NACK) come to ``kh_fmt`` as ``kh_answer_t`` from
+``kh_rx`` and ``kh_mbx`` on separate valid/ready ports.
+
+``kh_net`` reports each departure of a tracked packet to ``kh_rel`` as
+``kh_depart_t`` (no ready). A mailbox copy whose first departure time is
+more than ``L - W - H`` cycles old is not sent. ``kh_net`` drops it and
+reports it with ``expired`` set.
+
+RX path
+-------
+
+``kh_net`` holds a 64-flit ingress buffer per VC and returns a credit when a
+flit leaves it towards ``kh_fmt``. ``kh_fmt`` parses each head flit as it
+arrives, drops malformed packets itself, and forwards each packet into its
+consumer's own packet buffer as its flits arrive (``kh_rx_head_t`` with the
+head flit, then ``kh_rx_flit_t`` payload flits), then a CRC verdict a fixed
+number of cycles after the tail. Consumers reserve room for a whole packet
+before they take its head. The consumers are ``kh_rx`` VC0 (WRITE,
+READ_REQ), ``kh_rx`` VC1 (READ_RESP, READ_ERR) and ``kh_mbx`` (MBX). Answers
+(ACK, NACK) are held in ``kh_fmt`` until their CRC verdict and then delivered
+to ``kh_rel`` as ``kh_answer_rx_t`` with no ready.
+
+Reliability events
+------------------
+
+``kh_rel`` owns the tracking table. Allocation is a blind write from
+``kh_launch_t``. Every event that reads and changes an entry or a message
+record (answer, timer pop, departure, cancel, teardown fence, final count,
+chunk completion) passes one in-order read-modify-write pipeline at one event
+per cycle. An event waits while its entry or its message is in the pipeline
+ahead of it. There is no bypass. Answers have priority over every other
+event.
+
+``kh_rel`` drives to ``kh_pkt`` resend requests (``kh_resend_t``) and
+channel completions (``kh_chan_done_t``), and to ``kh_net`` path reports
+(``kh_path_rpt_t``). Launchers send ``kh_cancel_t`` when a requested resend
+will not be sent.
+
+Memory clients
+--------------
+
+Each client of ``kh_axi_m`` has its own request channel (``kh_mem_req_t``
+valid/ready) and, for writes, a data channel (``kh_mem_wbeat_t``) that must
+deliver the burst's beats on consecutive cycles once ``kh_axi_m`` takes the
+first. Read data (``kh_mem_rbeat_t``) and write responses
+(``kh_mem_bresp_t``) return with the client's own tag and have no ready: a
+client issues a request only when it can take every response. Addresses are
+64-byte aligned, and no request crosses 4 KiB or exceeds 16 beats.
+
+Counters and error log
+----------------------
+
+Each unit drives a ``kh_ctr_vec_t`` with a one-cycle pulse per event on the
+counters it owns (``kh_pkg`` names the owner of each) and zeros elsewhere.
+``kh_nic`` ORs the vectors into ``kh_err``. Each unit sends error log records
+(``kh_log_rec_t``) through a valid/ready port into ``kh_err``. A unit that
+cannot wait drops the record and pulses its lost output, which ``kh_err``
+adds to ``LOG_OVERFLOW``.

@@ -1,0 +1,84 @@
+"""Build and run one cocotb test module on Verilator."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+BUILD = Path(os.environ.get("KH_BUILD", ROOT / "build"))
+
+# Shared assertion and warning settings for every testbench build
+BUILD_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "-Wno-WIDTHTRUNC",
+    "-Wno-WIDTHEXPAND",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-O2",
+]
+
+
+def filelist(name):
+    """Return the sources named by a .f file under rtl/, nested lists expanded."""
+    out = []
+    path = RTL / name
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if not line or line.startswith("+") or line.startswith("-G"):
+            continue
+        if line.startswith("-F") or line.startswith("-f"):
+            out += filelist(str((path.parent / line.split(None, 1)[1]).relative_to(RTL)))
+            continue
+        out.append(str((path.parent / line).resolve()))
+    return out
+
+
+def run(
+    toplevel,
+    sources,
+    module,
+    test_dir,
+    build_name,
+    parameters=None,
+    seed=1,
+    testcase=None,
+    extra_args=(),
+    waves=False,
+    plusargs=(),
+):
+    """Compile sources with Verilator into build/<build_name>, run a cocotb module, check results."""
+    build_dir = BUILD / build_name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in sources],
+        includes=[str(RTL / "pkg")],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        build_args=BUILD_ARGS + list(extra_args),
+        build_dir=build_dir,
+        waves=waves,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=module,
+        test_dir=Path(test_dir),
+        build_dir=build_dir,
+        seed=seed,
+        testcase=testcase,
+        waves=waves,
+        plusargs=list(plusargs),
+        results_xml=str(build_dir / f"{module}_results.xml"),
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir), os.environ.get("PYTHONPATH", "")])},
+    )
+    # A run that executed no test is a failure, never a pass
+    total, failed = get_results(results)
+    assert total > 0, f"{module}: no test ran"
+    assert failed == 0, f"{module}: {failed} of {total} tests failed"

@@ -1,0 +1,3 @@
+pkg/kh_pkg.sv
+-F common.f
+kh_nic.sv

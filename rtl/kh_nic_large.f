@@ -1,0 +1,1 @@
+-F kh_nic.f
