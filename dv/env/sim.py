@@ -6,7 +6,8 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
+# Mutant runs point KH_RTL at a mutated copy of rtl/
+RTL = Path(os.environ.get("KH_RTL", ROOT / "rtl"))
 BUILD = Path(os.environ.get("KH_BUILD", ROOT / "build"))
 
 # Shared assertion and warning settings for every testbench build

@@ -1,0 +1,23 @@
+// Behavioural model of the ASAP7 fakeram7_64x21 macro for simulation.
+module fakeram7_64x21 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [20:0] wd_in,
+    output logic [20:0] rd_out
+);
+
+  logic [20:0] mem_r[64];
+
+  // Read data holds through a write cycle
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem_r[addr_in];
+    end
+  end
+
+endmodule
