@@ -1,0 +1,460 @@
+"""kh_mbx unit tests: ring rules, dedup, fault rollback, latency, quiet period and reset."""
+
+import cocotb
+
+from mbx_model import Scoreboard, key_of_slot, key_payload
+from mbx_tb import CTR, RX_BUDGET, Bench, Packet, set_of
+
+SEED = 7
+LIFETIME = 4000
+RX_HOLD = 600
+BASE = {1: 0x10000, 2: 0x20000, 3: 0x30000}
+PDID = {1: 0x111, 2: 0x222, 3: 0x333}
+ASID = {1: 0x51, 2: 0x52, 3: 0x53}
+TEST_CYCLES = 20000
+
+
+def num_sets(dut):
+    return int(dut.NUM_DEDUP.value) // 4
+
+
+async def bring_up(dut, log2=(2, 3, 4), seed=SEED):
+    bench = Bench(dut, seed, num_sets(dut))
+    bench.limit = TEST_CYCLES
+    bench.start()
+    bench.set_cfg(LIFETIME, RX_HOLD, 0)
+    await bench.reset()
+    bench.set_cfg(LIFETIME, RX_HOLD, 1)
+    board = Scoreboard(bench)
+    for vi, size in zip((1, 2, 3), log2):
+        bench.rb_write_context(vi, 1, PDID[vi], ASID[vi], BASE[vi], size)
+        board.add_ring(vi, BASE[vi], size, ASID[vi])
+    await bench.wait_for(lambda: not int(dut.o_quiet.value), LIFETIME + 2000, "quiet end")
+    return bench, board
+
+
+class Keys:
+    def __init__(self):
+        self.index = 0
+        self.payloads = {}
+        self.set_use = {}
+
+    def packet(self, vi, src_node=5, inc=9, size=40, attempt=0, key=None, **kwargs):
+        if key is None:
+            self.index += 1
+            gen = (self.index * 0x9E37) & 0xFFFF
+            # New keys fill no set of the small table past three, so only chosen tests see BUSY
+            while self.set_use.get(set_of((src_node, inc, self.index & 0xFFF, gen), 128), 0) >= 3:
+                gen = (gen + 1) & 0xFFFF
+            key = (src_node, inc, self.index & 0xFFF, gen)
+            self.set_use[set_of(key, 128)] = self.set_use.get(set_of(key, 128), 0) + 1
+        payload = self.payloads.setdefault(key, key_payload(key, size, self.index))
+        return Packet(key[0], key[1], key[2], key[3], attempt, vi, 4, PDID[vi], 1, payload,
+                      **kwargs)
+
+
+def answers_for(bench, key):
+    return [a for a in bench.answers
+            if (a["dst_node"], a["inc"], a["index"], a["gen"]) == tuple(key)]
+
+
+async def read_pointers(bench, vi):
+    bench.rb_read(vi)
+    count = len(bench.rb_results)
+    await bench.wait_for(lambda: len(bench.rb_results) > count, 20, "register read")
+    _req, _err, data = bench.rb_results[-1]
+    return data & 0xFFFFFFFF, (data >> 64) & 0xFFFFFFFF
+
+
+async def write_head(bench, vi, head):
+    bench.rb_write_head(vi, head)
+    count = len(bench.rb_results)
+    await bench.wait_for(lambda: len(bench.rb_results) > count, 20, "register write")
+    return bench.rb_results[-1][1]
+
+
+@cocotb.test()
+async def ring_wrap_full_and_head(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    first = [keys.packet(1) for _ in range(4)]
+    for packet in first:
+        bench.send(packet)
+    await bench.drain()
+    addrs = [w["addr"] for w in bench.writes]
+    assert addrs == [BASE[1] + 64 * i for i in range(4)], f"slots {addrs}"
+    for packet in first:
+        got = answers_for(bench, packet.key)
+        assert len(got) == 1 and not got[0]["nack"], f"{packet.key}: {got}"
+        assert got[0]["dst_vi"] == 4 and got[0]["src_vi"] == 1 and got[0]["path"] == 1
+    assert await read_pointers(bench, 1) == (0, 4)
+
+    extra = keys.packet(1)
+    bench.send(extra)
+    await bench.drain()
+    got = answers_for(bench, extra.key)
+    assert len(got) == 1 and got[0]["nack"] and got[0]["code"] == 3, f"full ring: {got}"
+
+    # Head must stay between the head and the published tail
+    assert await write_head(bench, 1, 5) == 1, "head beyond the tail accepted"
+    assert await write_head(bench, 1, 2) == 0
+    assert await write_head(bench, 1, 1) == 1, "head moved backwards"
+    assert await read_pointers(bench, 1) == (2, 4)
+
+    wrap = [keys.packet(1) for _ in range(2)]
+    for packet in wrap:
+        bench.send(packet)
+    await bench.drain()
+    assert [w["addr"] for w in bench.writes[4:]] == [BASE[1], BASE[1] + 64], "ring did not wrap"
+    assert await read_pointers(bench, 1) == (2, 6)
+    assert bench.counters["MBX_NACK_FULL"] == 1
+    assert bench.counters["MBX_DELIVERED"] == 6
+    board.check_done()
+
+
+@cocotb.test()
+async def protection(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    disabled = keys.packet(1)
+    disabled.dst_vi = 7
+    wrong = keys.packet(2)
+    wrong.pdid = 0x999
+    good = keys.packet(2)
+    for packet in (disabled, wrong, good):
+        bench.send(packet)
+    await bench.drain()
+    for packet in (disabled, wrong):
+        got = answers_for(bench, packet.key)
+        assert len(got) == 1 and got[0]["nack"] and got[0]["code"] == 1, f"PROT: {got}"
+    assert len(bench.writes) == 1
+    assert bench.counters["MBX_NACK_PROT"] == 2
+    board.check_done()
+
+
+@cocotb.test()
+async def duplicates(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    original = keys.packet(2)
+    bench.send(original)
+    await bench.drain()
+    retry = keys.packet(2, key=original.key, attempt=1)
+    bench.send(retry)
+    await bench.drain()
+    got = answers_for(bench, original.key)
+    assert [a["attempt"] for a in got] == [0, 1] and not any(a["nack"] for a in got), got
+    assert len(bench.writes) == 1, "duplicate written"
+
+    # A copy that finds its original still pending gets no answer
+    bench.b_hold = True
+    pending = keys.packet(2)
+    bench.send(pending)
+    await bench.wait_for(lambda: bench.b_held, 200, "held write")
+    bench.send(keys.packet(2, key=pending.key, attempt=1))
+    await bench.run(30)
+    assert not answers_for(bench, pending.key), "pending duplicate answered"
+    bench.b_hold = False
+    bench.release_b(bench.held_addresses()[0])
+    await bench.drain()
+    got = answers_for(bench, pending.key)
+    assert len(got) == 1 and got[0]["attempt"] == 0 and not got[0]["nack"], got
+    assert len(bench.writes) == 2
+    assert bench.counters["MBX_DUP"] == 2
+    board.check_done()
+
+
+def same_set_keys(count, sets, src_node=5, inc=9, start=0x40):
+    """Keys whose index ^ gen is constant, so they share one dedup set."""
+    keys = []
+    for n in range(count):
+        index = start + n
+        gen = index ^ 0x1234
+        keys.append((src_node, inc, index, gen))
+    assert len({set_of(k, sets) for k in keys}) == 1
+    return keys
+
+
+@cocotb.test()
+async def set_full_with_pending(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    same = same_set_keys(6, num_sets(dut))
+    for key in same[:3]:
+        bench.send(keys.packet(3, key=key))
+    await bench.drain()
+    assert len(bench.writes) == 3
+
+    # Two messages back to back into a set with three live entries
+    bench.b_hold = True
+    bench.send(keys.packet(3, key=same[3]))
+    bench.send(keys.packet(3, key=same[4]))
+    await bench.wait_for(lambda: answers_for(bench, same[4]), 200, "second answer")
+    got = answers_for(bench, same[4])
+    assert got[0]["nack"] and got[0]["code"] == 4, f"set full: {got}"
+    assert len(bench.writes) == 4 and key_of_slot(bench.writes[3]["data"]) == same[3]
+    bench.b_hold = False
+    bench.release_b(bench.held_addresses()[0])
+    await bench.drain()
+    assert not answers_for(bench, same[3])[0]["nack"]
+    assert bench.counters["MBX_NACK_BUSY"] == 1
+    board.check_done()
+
+
+@cocotb.test()
+async def retry_races_delivery(dut):
+    bench, board = await bring_up(dut, log2=(2, 6, 4))
+    keys = Keys()
+    for offset in range(-2, 9):
+        bench.b_hold = True
+        original = keys.packet(2)
+        bench.send(original)
+        await bench.wait_for(lambda: bench.b_held, 200, f"held write, offset {offset} {bench.answers[-3:]}")
+        retry = keys.packet(2, key=original.key, attempt=1)
+        release = {}
+
+        def on_tail(kind, item, retry=retry, release=release):
+            if kind == "tail" and item is retry:
+                release["cycle"] = item.head_cycle + offset
+
+        bench.observers.append(on_tail)
+        if offset < 0:
+            release["cycle"] = bench.cycle + 4 + offset
+        bench.send(retry)
+        await bench.wait_for(lambda: release and bench.cycle >= release["cycle"], 200, "race")
+        bench.b_hold = False
+        bench.release_b(bench.held_addresses()[0])
+        await bench.drain()
+        bench.observers.remove(on_tail)
+        got = answers_for(bench, original.key)
+        writes = [w for w in bench.writes if key_of_slot(w["data"]) == original.key]
+        assert len(writes) == 1, f"offset {offset}: written {len(writes)} times"
+        assert all(not a["nack"] for a in got), f"offset {offset}: {got}"
+        assert [a["attempt"] for a in got].count(0) == 1, f"offset {offset}: {got}"
+        assert len(got) <= 2
+    board.check_done()
+
+
+@cocotb.test()
+async def fault_after_later_response(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    bench.b_hold = True
+    msgs = [keys.packet(2) for _ in range(3)]
+    for packet in msgs:
+        bench.send(packet)
+    await bench.wait_for(lambda: len(bench.b_held) == 3, 200, "three writes")
+    bench.release_b(BASE[2] + 64)
+    await bench.run(10)
+    bench.release_b(BASE[2], fault=1)
+    await bench.run(10)
+    assert not any(not a["nack"] for a in bench.answers), "ACK before the tail passed its slot"
+    bench.b_hold = False
+    bench.release_b(BASE[2] + 128)
+    await bench.drain()
+    for packet in msgs:
+        got = answers_for(bench, packet.key)
+        assert len(got) == 1 and got[0]["nack"] and got[0]["code"] == 2, f"{packet.key}: {got}"
+    assert await read_pointers(bench, 2) == (0, 0)
+    assert bench.logs and bench.logs[0]["kind"] == 5 and bench.logs[0]["vi"] == 2
+
+    again = keys.packet(2, key=msgs[0].key, attempt=1)
+    bench.send(again)
+    await bench.drain()
+    assert bench.writes[-1]["addr"] == BASE[2]
+    assert not answers_for(bench, again.key)[-1]["nack"]
+    board.check_done()
+
+
+@cocotb.test()
+async def fault_in_middle(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    bench.b_hold = True
+    msgs = [keys.packet(2) for _ in range(3)]
+    for packet in msgs:
+        bench.send(packet)
+    await bench.wait_for(lambda: len(bench.b_held) == 3, 200, "three writes")
+    bench.release_b(BASE[2])
+    bench.release_b(BASE[2] + 64, fault=1)
+    await bench.run(10)
+    during = keys.packet(2)
+    bench.send(during)
+    await bench.wait_for(lambda: answers_for(bench, during.key), 200, "answer in recovery")
+    assert answers_for(bench, during.key)[0]["code"] == 4, "no NACK BUSY while recovering"
+    assert len(bench.writes) == 3, "slot reserved while recovering"
+    bench.b_hold = False
+    bench.release_b(BASE[2] + 128)
+    await bench.drain()
+    assert not answers_for(bench, msgs[0].key)[0]["nack"]
+    for packet in msgs[1:]:
+        got = answers_for(bench, packet.key)
+        assert len(got) == 1 and got[0]["code"] == 2 and got[0]["nack"], got
+    assert await read_pointers(bench, 2) == (0, 1)
+    after = keys.packet(2)
+    bench.send(after)
+    await bench.drain()
+    assert bench.writes[-1]["addr"] == BASE[2] + 64
+    assert bench.counters["MBX_NACK_FAULT"] == 2
+    board.check_done()
+
+
+@cocotb.test()
+async def burst_latency(dut):
+    bench, board = await bring_up(dut, log2=(6, 6, 6))
+    keys = Keys()
+    bench.b_latency = (5, 40)
+    sent = []
+    for n in range(40):
+        packet = keys.packet(1 + n % 2, src_node=(5, 9)[n % 2])
+        sent.append(packet)
+        bench.send(packet)
+    await bench.drain()
+    by_key = {p.key: p for p in sent}
+    worst = 0
+    for write in bench.writes:
+        packet = by_key[key_of_slot(write["data"])]
+        latency = write["aw_cycle"] - packet.tail_cycle
+        worst = max(worst, latency)
+        assert latency <= RX_BUDGET, f"{packet.key}: tail to AW {latency} cycles"
+    nacks = [a for a in bench.answers if a["nack"]]
+    assert len(bench.writes) == 40 and not nacks, f"NACKs in burst: {nacks}"
+    span = sent[-1].tail_cycle - sent[0].head_cycle
+    assert span <= 2 * 40 + 4, f"burst took {span} cycles"
+    dut._log.info("burst of 40: worst tail-to-AW latency %d cycles", worst)
+    board.check_done()
+
+
+@cocotb.test()
+async def hold_bound(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    late = keys.packet(1)
+    late.arrival = bench.cycle - RX_HOLD - 5
+    bench.send(late)
+    await bench.drain()
+    fresh = keys.packet(1)
+    fresh.arrival = bench.cycle - RX_HOLD + 40
+    bench.send(fresh)
+    await bench.drain()
+    assert not answers_for(bench, late.key) and bench.counters["MBX_HOLD_DROP"] == 1
+    assert len(bench.writes) == 1 and not answers_for(bench, fresh.key)[0]["nack"]
+    board.check_done()
+
+
+@cocotb.test()
+async def quiet_period(dut):
+    bench = Bench(dut, SEED, num_sets(dut))
+    bench.limit = TEST_CYCLES
+    bench.start()
+    bench.set_cfg(300, RX_HOLD, 0)
+    await bench.reset()
+    board = Scoreboard(bench)
+    bench.rb_write_context(1, 1, PDID[1], ASID[1], BASE[1], 3)
+    board.add_ring(1, BASE[1], 3, ASID[1])
+    keys = Keys()
+    await bench.run(10)
+    assert int(dut.o_quiet.value)
+    bench.send(keys.packet(1))
+    await bench.run(600)
+    assert int(dut.o_quiet.value), "quiet ended before LIFETIME was written"
+    bench.set_cfg(300, RX_HOLD, 1)
+    await bench.run(100)
+    bench.send(keys.packet(1))
+    await bench.run(100)
+    assert bench.counters["MBX_QUIET_DROP"] == 2 and not bench.answers
+    await bench.run(150)
+    assert not int(dut.o_quiet.value), "quiet still running after LIFETIME"
+    accepted = keys.packet(1)
+    bench.send(accepted)
+    await bench.drain()
+    assert len(bench.writes) == 1 and not answers_for(bench, accepted.key)[0]["nack"]
+    board.check_done()
+
+
+@cocotb.test()
+async def teardown_drain(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    bench.b_hold = True
+    first = keys.packet(3)
+    bench.send(first)
+    await bench.wait_for(lambda: bench.b_held, 200, "held write")
+    bench.teardown = 3
+    await bench.run(3)
+    assert int(dut.o_td_busy.value), "teardown not busy with a slot write out"
+    late = keys.packet(3)
+    bench.send(late)
+    await bench.wait_for(lambda: answers_for(bench, late.key), 200, "PROT answer")
+    assert answers_for(bench, late.key)[0]["code"] == 1
+    bench.b_hold = False
+    bench.release_b(BASE[3])
+    await bench.drain()
+    assert not int(dut.o_td_busy.value)
+    board.check_done()
+
+
+async def random_phase(bench, board, keys, count, reset_at=None):
+    """Random traffic to three VIs with duplicates, bad CRCs and head updates."""
+    rng = bench.rng
+    sent = []
+    for n in range(count):
+        vi = rng.choice((1, 2, 3))
+        if sent and rng.random() < 0.2:
+            old = rng.choice(sent)
+            packet = keys.packet(old.dst_vi, key=old.key, attempt=(old.attempt + 1) & 0xF)
+        else:
+            packet = keys.packet(vi, src_node=rng.choice((5, 9, 11)), size=rng.randint(1, 64))
+        packet.verdict_ok = rng.random() > 0.1
+        sent.append(packet)
+        bench.send(packet)
+    for _ in range(count * 6):
+        await bench.step()
+        if reset_at is not None and bench.cycle == reset_at:
+            return sent
+        if rng.random() < 0.05:
+            for vi in (1, 2, 3):
+                bench.rb_read(vi)
+        if rng.random() < 0.02 and bench.rb_results:
+            for req, _err, data in bench.rb_results[-3:]:
+                if req[1] == 0:
+                    bench.rb_write_head(req[3], (data >> 64) & 0xFFFFFFFF)
+    await bench.drain(4000)
+    return sent
+
+
+@cocotb.test()
+async def random_traffic_and_reset(dut):
+    bench, board = await bring_up(dut, log2=(2, 3, 5), seed=SEED + 1)
+    keys = Keys()
+    bench.ans_ready_p = 0.7
+    bench.aw_ready_p = 0.8
+    bench.w_ready_p = 0.8
+    bench.rx_gap = 0.3
+    bench.b_latency = (1, 30)
+    for addr in (BASE[3] + 64 * 3, BASE[2] + 64 * 5, BASE[3] + 64 * 9):
+        bench.fault_slots[addr] = 1
+    await random_phase(bench, board, keys, 150)
+    board.check_done()
+    assert bench.counters["MBX_NACK_FAULT"] >= 1 and bench.counters["MBX_DUP"] >= 1
+
+    # Reset in mid-traffic, then an access in the first cycle after it
+    await random_phase(bench, board, keys, 60, reset_at=bench.cycle + 40)
+    await bench.reset()
+    first = keys.packet(1)
+    bench.send(first)
+    await bench.step()
+    assert first.head_cycle == bench.cycle, "head not taken in the first cycle after reset"
+    await bench.run(10)
+    assert bench.counters["MBX_QUIET_DROP"] >= 1
+    bench, board = bench, Scoreboard(bench)
+    bench.observers[:] = [board.observe]
+    bench.writes.clear()
+    bench.answers.clear()
+    bench.set_cfg(LIFETIME, RX_HOLD, 1)
+    for vi, size in zip((1, 2, 3), (2, 3, 5)):
+        bench.rb_write_context(vi, 1, PDID[vi], ASID[vi], BASE[vi], size)
+        board.add_ring(vi, BASE[vi], size, ASID[vi])
+    await bench.wait_for(lambda: not int(dut.o_quiet.value), LIFETIME + 2000, "quiet end")
+    await random_phase(bench, board, keys, 80)
+    board.check_done()

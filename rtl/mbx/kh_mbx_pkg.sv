@@ -1,0 +1,53 @@
+// Types shared by the mailbox receive blocks.
+package kh_mbx_pkg;
+  import kh_pkg::*;
+
+  localparam int unsigned MBX_NUM_PEND = 32;  // one per memory write the port allows
+  localparam int unsigned MBX_NUM_SLOT = 4;  // packet buffer
+  localparam int unsigned MBX_WAY_W = $clog2(DEDUP_WAYS);
+
+  // Dedup key
+  typedef struct packed {
+    logic [NODE_W-1:0]      src_node;
+    logic [INC_W-1:0]       inc;
+    logic [TAG_INDEX_W-1:0] index;
+    logic [TAG_GEN_W-1:0]   gen;
+  } kh_mbx_key_t;
+
+  // One way of one dedup set
+  typedef struct packed {
+    logic              valid;
+    kh_mbx_key_t       key;
+    logic [TIME_W-1:0] stamp;  // head arrival of the delivered message
+  } kh_mbx_entry_t;
+
+  // What a message keeps for its answer and its dedup entry
+  typedef struct packed {
+    kh_mbx_key_t              key;
+    logic [TAG_ATTEMPT_W-1:0] attempt;
+    logic [VI_W-1:0]          vi;
+    logic [VI_W-1:0]          src_vi;
+    logic [PATH_W-1:0]        path;
+    logic [TIME_W-1:0]        arrival;
+  } kh_mbx_msg_t;
+
+  // The arrival time is not part of an answer
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic kh_answer_t mbx_answer(input kh_mbx_msg_t msg, input logic nack,
+                                            /* verilator lint_on UNUSEDSIGNAL */
+                                            input kh_nack_e code);
+    kh_answer_t answer;
+    answer.nack = nack;
+    answer.code = code;
+    answer.dst_node = msg.key.src_node;
+    answer.dst_vi = msg.src_vi;
+    answer.src_vi = msg.vi;
+    answer.path = msg.path;
+    answer.tag.attempt = msg.attempt;
+    answer.tag.gen = msg.key.gen;
+    answer.tag.index = msg.key.index;
+    answer.inc = msg.key.inc;
+    return answer;
+  endfunction
+
+endpackage
