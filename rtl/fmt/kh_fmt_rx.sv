@@ -1,0 +1,193 @@
+// RX side of the formatter: one pipeline per VC, consumer ports, counters and log.
+module kh_fmt_rx
+  import kh_pkg::*;
+#(
+    parameter int NUM_VI = LARGE_NUM_VI,
+    parameter int LOG_DEPTH = 4
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic          [NODE_W-1:0] i_node_id,
+    // from kh_net
+    input  logic          [NUM_VC-1:0] i_rx_valid,
+    output logic          [NUM_VC-1:0] o_rx_ready,
+    input  kh_rx_flit_t                i_rx_flit          [NUM_VC],
+    input  logic          [TIME_W-1:0] i_rx_arrival       [NUM_VC],
+    // WRITE and READ_REQ
+    output logic                       o_rx0_valid,
+    input  logic                       i_rx0_ready,
+    output kh_rx_flit_t                o_rx0_flit,
+    output logic          [TIME_W-1:0] o_rx0_arrival,
+    output logic                       o_rx0_verdict_valid,
+    output logic                       o_rx0_verdict_ok,
+    // READ_RESP and READ_ERR
+    output logic                       o_rx1_valid,
+    input  logic                       i_rx1_ready,
+    output kh_rx_flit_t                o_rx1_flit,
+    output logic          [TIME_W-1:0] o_rx1_arrival,
+    output logic                       o_rx1_verdict_valid,
+    output logic                       o_rx1_verdict_ok,
+    // MBX
+    output logic                       o_mbx_valid,
+    input  logic                       i_mbx_ready,
+    output kh_rx_flit_t                o_mbx_flit,
+    output logic          [TIME_W-1:0] o_mbx_arrival,
+    output logic                       o_mbx_verdict_valid,
+    output logic                       o_mbx_verdict_ok,
+    // answers for kh_rel
+    output logic                       o_rel_ans_valid,
+    output kh_answer_rx_t              o_rel_ans,
+    // counters and error log
+    output kh_ctr_vec_t                o_ctr,
+    output logic                       o_log_valid,
+    input  logic                       i_log_ready,
+    output kh_log_rec_t                o_log,
+    output logic                       o_log_lost
+);
+
+  localparam int NUM_RX_CTR = 7;
+  localparam int PEND_W = 3;
+  localparam kh_counter_e FIRST_CTR = CTR_RX_PACKETS;
+
+  // PIPELINES
+  logic          [NUM_VC-1:0] fwd_valid;
+  logic          [NUM_VC-1:0] fwd_dest;
+  logic          [NUM_VC-1:0] fwd_ready;
+  kh_rx_flit_t                fwd_flit                              [NUM_VC];
+  logic          [TIME_W-1:0] fwd_arrival                           [NUM_VC];
+  logic          [NUM_VC-1:0] verdict_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [NUM_VC-1:0] verdict_dest;  // VC1 has one consumer
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [NUM_VC-1:0] verdict_ok;
+  logic          [NUM_VC-1:0] ans_valid;
+  kh_answer_rx_t              ans                                   [NUM_VC];
+  logic          [NUM_VC-1:0] count_valid;
+  kh_counter_e                count                                 [NUM_VC];
+  logic          [NUM_VC-1:0] drop_valid;
+  kh_log_rec_t                drop                                  [NUM_VC];
+
+  assign fwd_ready[0] = fwd_dest[0] ? i_mbx_ready : i_rx0_ready;
+  assign fwd_ready[1] = i_rx1_ready;
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+    kh_fmt_rx_vc #(
+        .NUM_VI(NUM_VI),
+        .VC    (vc)
+    ) u_vc (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_node_id      (i_node_id),
+        .i_valid        (i_rx_valid[vc]),
+        .o_ready        (o_rx_ready[vc]),
+        .i_flit         (i_rx_flit[vc]),
+        .i_arrival      (i_rx_arrival[vc]),
+        .o_fwd_valid    (fwd_valid[vc]),
+        .o_fwd_dest     (fwd_dest[vc]),
+        .i_fwd_ready    (fwd_ready[vc]),
+        .o_fwd_flit     (fwd_flit[vc]),
+        .o_fwd_arrival  (fwd_arrival[vc]),
+        .o_verdict_valid(verdict_valid[vc]),
+        .o_verdict_dest (verdict_dest[vc]),
+        .o_verdict_ok   (verdict_ok[vc]),
+        .o_ans_valid    (ans_valid[vc]),
+        .o_ans          (ans[vc]),
+        .o_count_valid  (count_valid[vc]),
+        .o_count        (count[vc]),
+        .o_drop_valid   (drop_valid[vc]),
+        .o_drop         (drop[vc])
+    );
+  end
+
+  // CONSUMER PORTS
+  assign o_rx0_valid = fwd_valid[0] && !fwd_dest[0];
+  assign o_rx0_flit = fwd_flit[0];
+  assign o_rx0_arrival = fwd_arrival[0];
+  assign o_rx0_verdict_valid = verdict_valid[0] && !verdict_dest[0];
+  assign o_rx0_verdict_ok = verdict_ok[0];
+
+  assign o_mbx_valid = fwd_valid[0] && fwd_dest[0];
+  assign o_mbx_flit = fwd_flit[0];
+  assign o_mbx_arrival = fwd_arrival[0];
+  assign o_mbx_verdict_valid = verdict_valid[0] && verdict_dest[0];
+  assign o_mbx_verdict_ok = verdict_ok[0];
+
+  assign o_rx1_valid = fwd_valid[1];
+  assign o_rx1_flit = fwd_flit[1];
+  assign o_rx1_arrival = fwd_arrival[1];
+  assign o_rx1_verdict_valid = verdict_valid[1];
+  assign o_rx1_verdict_ok = verdict_ok[1];
+
+  // Only VC1 carries answers
+  assign o_rel_ans_valid = ans_valid[1];
+  assign o_rel_ans = ans[1];
+
+  // COUNTERS
+  // Both VCs can end a packet in one cycle, so a second event on the same
+  // counter waits in a small backlog and is pulsed in a later cycle.
+  logic [PEND_W-1:0] pend_r[NUM_RX_CTR];
+
+  always_comb begin
+    o_ctr = '0;
+    for (int index = 0; index < NUM_RX_CTR; index++) begin
+      o_ctr[int'(FIRST_CTR)+index] = (count_valid[0] && count[0] == kh_counter_e'(int'(FIRST_CTR) + index))
+          || (count_valid[1] && count[1] == kh_counter_e'(int'(FIRST_CTR) + index))
+          || (i_rst_n && pend_r[index] != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_RX_CTR; index++) begin
+        pend_r[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < NUM_RX_CTR; index++) begin
+        logic [PEND_W:0] events;
+        events = (PEND_W + 1)'(pend_r[index])
+            + (PEND_W + 1)'(count_valid[0] && count[0] == kh_counter_e'(int'(FIRST_CTR) + index))
+            + (PEND_W + 1)'(count_valid[1] && count[1] == kh_counter_e'(int'(FIRST_CTR) + index));
+        if (events != '0) begin
+          events = events - 1'b1;
+        end
+        pend_r[index] <= (events > (PEND_W + 1)'((1 << PEND_W) - 1)) ? '1 : PEND_W'(events);
+      end
+    end
+  end
+
+  // ERROR LOG
+  // VC0 is logged first when both VCs drop a packet in one cycle.
+  logic        log_push;
+  logic        log_ready;
+  logic        log_valid;
+  kh_log_rec_t log_rec;
+
+  assign log_push = |drop_valid;
+  assign log_rec = drop_valid[0] ? drop[0] : drop[1];
+  assign o_log_valid = i_rst_n && log_valid;
+  assign o_log_lost = (log_push && !log_ready) || (&drop_valid);
+
+  kh_fifo #(
+      .WIDTH($bits(kh_log_rec_t)),
+      .DEPTH(LOG_DEPTH)
+  ) u_log (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(log_push),
+      .o_ready(log_ready),
+      .i_data(log_rec),
+      .o_valid(log_valid),
+      .i_ready(i_log_ready),
+      .o_data(o_log),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()  // occupancy is tracked here
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ASSERTIONS
+  a_answers_on_vc1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ans_valid[0]);
+  a_vc1_one_consumer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_valid[1] |-> !fwd_dest[1]);
+
+endmodule

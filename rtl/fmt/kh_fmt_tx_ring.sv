@@ -1,0 +1,159 @@
+// TX staging of one stream: flit FIFO, CRC engine and head release.
+module kh_fmt_tx_ring
+  import kh_pkg::*;
+#(
+    parameter int DEPTH = 35,  // flits
+    parameter int MAX_PACKETS = 4
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_wr_valid,
+    input  kh_flit_t    i_wr_flit,   // head with its CRC field zero
+    input  kh_tx_side_t i_wr_side,   // sampled with the tail flit
+    output logic        o_room,      // a packet of any size can start
+    output logic        o_valid,
+    input  logic        i_ready,
+    output kh_flit_t    o_flit,
+    output kh_tx_side_t o_side
+);
+
+  localparam int FLIT_W = $bits(kh_flit_t);
+  localparam int SIDE_W = $bits(kh_tx_side_t);
+  localparam int INFO_W = SIDE_W + 32;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int PACKETS_W = $clog2(MAX_PACKETS + 1);
+  localparam int CRC_LSB = DATA_W - 32;
+
+  typedef struct packed {
+    kh_tx_side_t side;
+    logic [31:0] crc;
+  } info_t;
+
+  // FLIT FIFO
+  logic                   flits_ready;
+  logic                   flits_valid;
+  logic                   flits_pop;
+  kh_flit_t               front;
+  logic     [COUNT_W-1:0] flits_count;
+
+  kh_fifo_ram #(
+      .WIDTH(FLIT_W),
+      .DEPTH(DEPTH)
+  ) u_flits (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wr_valid),
+      .o_ready(flits_ready),
+      .i_data (i_wr_flit),
+      .o_valid(flits_valid),
+      .i_ready(flits_pop),
+      .o_data (front),
+      .o_count(flits_count)
+  );
+
+  // CRC
+  logic        crc_valid;
+  logic [31:0] crc;
+
+  kh_crc32_512 u_crc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wr_valid),
+      .i_sop  (i_wr_flit.head),
+      .i_eop  (i_wr_flit.tail),
+      .i_data (i_wr_flit.data),
+      .o_valid(crc_valid),
+      .o_crc  (crc)
+  );
+
+  // Side info follows the tail through the two CRC stages
+  kh_tx_side_t side_d1_r;
+  kh_tx_side_t side_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    side_d1_r <= i_wr_side;
+    side_d2_r <= side_d1_r;
+  end
+
+  // PACKET INFO
+  // A finished CRC bypasses the empty info FIFO, so a head can leave in the
+  // cycle its CRC is known.
+  logic  info_fifo_ready;
+  logic  info_fifo_valid;
+  info_t info_fifo_data;
+  info_t info_new;
+  info_t info;
+  logic  info_avail;
+  logic  info_pop;
+  logic  info_push;
+
+  assign info_new   = '{side: side_d2_r, crc: crc};
+  assign info_avail = info_fifo_valid || crc_valid;
+  assign info       = info_fifo_valid ? info_fifo_data : info_new;
+  assign info_push  = crc_valid && !(info_pop && !info_fifo_valid);
+
+  kh_fifo #(
+      .WIDTH(INFO_W),
+      .DEPTH(MAX_PACKETS)
+  ) u_info (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(info_push),
+      .o_ready(info_fifo_ready),
+      .i_data(info_new),
+      .o_valid(info_fifo_valid),
+      .i_ready(info_pop && info_fifo_valid),
+      .o_data(info_fifo_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()  // occupancy is tracked here
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // OUTPUT
+  assign o_valid   = i_rst_n && flits_valid && (!front.head || info_avail);
+  assign flits_pop = o_valid && i_ready;
+  assign info_pop  = flits_pop && front.head;
+
+  always_comb begin
+    o_flit = front;
+    if (front.head) begin
+      o_flit.data[DATA_W-1:CRC_LSB] = info.crc;
+    end
+  end
+
+  assign o_side = info.side;
+
+  // ROOM
+  logic [PACKETS_W-1:0] packets_r;  // accepted, head not yet sent
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      packets_r <= '0;
+    end else begin
+      packets_r <= packets_r + PACKETS_W'(i_wr_valid && i_wr_flit.head) - PACKETS_W'(info_pop);
+    end
+  end
+
+  assign o_room = (flits_count <= COUNT_W'(DEPTH - MAX_PKT_FLITS))
+      && (packets_r < PACKETS_W'(MAX_PACKETS));
+
+  // ASSERTIONS
+  if (DEPTH < MAX_PKT_FLITS) begin : g_depth_check
+    $error("kh_fmt_tx_ring: DEPTH must hold a whole packet");
+  end
+
+  a_no_flit_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> flits_ready);
+  a_no_info_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) info_push |-> info_fifo_ready);
+  a_packets_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) packets_r <= PACKETS_W'(MAX_PACKETS));
+  a_output_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_flit
+  ));
+  a_crc_has_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_valid |-> packets_r != '0);
+
+endmodule
