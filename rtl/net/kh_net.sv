@@ -1,0 +1,571 @@
+// Fabric port: VC arbitration and credits, path choice and health, ingress buffers.
+module kh_net
+  import kh_pkg::*;
+#(
+    parameter int unsigned NUM_PATH = LARGE_NUM_PATH
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the path and retry stop fields of the configuration are used here
+    input  kh_cfg_t                   i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         [TIME_W-1:0] i_time,
+    output kh_ctr_vec_t               o_ctr,
+    output logic                      o_log_valid,
+    input  logic                      i_log_ready,
+    output kh_log_rec_t               o_log,
+    output logic                      o_log_lost,
+    output logic                      o_tx_valid,
+    output logic                      o_tx_vc,
+    output logic                      o_tx_head,
+    output logic                      o_tx_tail,
+    output logic         [DATA_W-1:0] o_tx_data,
+    input  logic         [NUM_VC-1:0] i_tx_credit,
+    input  logic                      i_rx_valid,
+    input  logic                      i_rx_vc,
+    input  logic                      i_rx_head,
+    input  logic                      i_rx_tail,
+    input  logic         [DATA_W-1:0] i_rx_data,
+    output logic         [NUM_VC-1:0] o_rx_credit,
+    input  logic                      i_ans_valid,
+    output logic                      o_ans_ready,
+    input  kh_flit_t                  i_ans_flit,
+    // verilator lint_off UNUSEDSIGNAL
+    // An answer is always one untracked flit, so only its frame is used
+    input  kh_tx_side_t               i_ans_side,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                      i_vc0_valid,
+    output logic                      o_vc0_ready,
+    input  kh_flit_t                  i_vc0_flit,
+    input  kh_tx_side_t               i_vc0_side,
+    input  logic                      i_vc1_valid,
+    output logic                      o_vc1_ready,
+    input  kh_flit_t                  i_vc1_flit,
+    input  kh_tx_side_t               i_vc1_side,
+    output logic                      o_depart_valid,
+    output kh_depart_t                o_depart,
+    input  logic                      i_path_req,
+    input  logic                      i_path_avoid_valid,
+    input  logic         [PATH_W-1:0] i_path_avoid,
+    output logic         [PATH_W-1:0] o_path_id,
+    input  logic                      i_path_rpt_valid,
+    input  kh_path_rpt_t              i_path_rpt,
+    output logic         [      15:0] o_path_status,
+    output logic         [NUM_VC-1:0] o_rx_valid,
+    input  logic         [NUM_VC-1:0] i_rx_ready,
+    output kh_rx_flit_t               o_rx_flit         [NUM_VC],
+    output logic         [TIME_W-1:0] o_rx_arrival      [NUM_VC]
+);
+
+  localparam int unsigned STREAMS = 3;
+  localparam int unsigned S_ANS = 0;
+  localparam int unsigned S_VC0 = 1;
+  localparam int unsigned S_VC1 = 2;
+  localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned IN_COUNT_W = $clog2(IN_DEPTH + 1);
+  localparam int unsigned RX_DEPTH = RX_CREDITS;
+  localparam int unsigned RX_COUNT_W = $clog2(RX_DEPTH + 1);
+  localparam int unsigned PATH_IDX_W = NUM_PATH > 1 ? $clog2(NUM_PATH) : 1;
+  localparam int unsigned HOLD_W = 24;
+  localparam int unsigned FAIL_CNT_W = 8;
+
+  // Stream entry held in front of the arbiter
+  typedef struct packed {
+    kh_flit_t          flit;
+    kh_tx_side_t       side;
+    logic [TIME_W-1:0] deadline;  // last cycle a mailbox copy may leave
+  } stream_entry_t;
+
+  typedef struct packed {
+    logic              head;
+    logic              tail;
+    logic [DATA_W-1:0] data;
+    logic [TIME_W-1:0] arrival;
+  } rx_entry_t;
+
+  typedef enum logic [1:0] {
+    PATH_OK      = 2'd0,
+    PATH_FAILED  = 2'd1,  // hold-down running
+    PATH_PROBE   = 2'd2,  // next packet goes here
+    PATH_PROBING = 2'd3   // probe sent, waiting for its report
+  } path_state_e;
+
+  // ---------------------------------------------------------------------------
+  // TX INPUT STAGE
+  logic          [    TIME_W-1:0] limit_r;  // L - W - H
+  logic          [   STREAMS-1:0] in_valid;
+  logic          [   STREAMS-1:0] in_ready;
+  stream_entry_t                  in_entry              [STREAMS];
+  logic          [   STREAMS-1:0] st_valid;
+  logic          [   STREAMS-1:0] st_pop;
+  stream_entry_t                  st_entry              [STREAMS];
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [IN_COUNT_W-1:0] st_count              [STREAMS];  // occupancy, not needed
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge i_clk) begin
+    limit_r <= i_cfg.lifetime - TIME_W'(i_cfg.fabric_lat) - TIME_W'(i_cfg.rx_hold);
+  end
+
+  assign in_valid = {i_vc1_valid, i_vc0_valid, i_ans_valid};
+  assign o_ans_ready = in_ready[S_ANS];
+  assign o_vc0_ready = in_ready[S_VC0];
+  assign o_vc1_ready = in_ready[S_VC1];
+
+  always_comb begin
+    in_entry[S_ANS] = '{flit: i_ans_flit, side: '0, deadline: '0};
+    in_entry[S_ANS].side.nflits = FLIT_CNT_W'(1);
+    in_entry[S_VC0] = '{
+        flit: i_vc0_flit,
+        side: i_vc0_side,
+        deadline: i_vc0_side.first_time + limit_r
+    };
+    in_entry[S_VC1] = '{flit: i_vc1_flit, side: i_vc1_side, deadline: '0};
+  end
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+    kh_fifo #(
+        .WIDTH($bits(stream_entry_t)),
+        .DEPTH(IN_DEPTH)
+    ) u_stream (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(in_valid[stream]),
+        .o_ready(in_ready[stream]),
+        .i_data (in_entry[stream]),
+        .o_valid(st_valid[stream]),
+        .i_ready(st_pop[stream]),
+        .o_data (st_entry[stream]),
+        .o_count(st_count[stream])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // TX ARBITRATION
+  logic [CREDIT_W-1:0] credit_r[NUM_VC];  // credits not yet reserved by a started packet
+  logic busy_r[NUM_VC];  // a data packet is part way out on this VC
+  logic drop_r;  // the rest of an expired mailbox packet is being consumed
+  logic last_vc1_r;  // data stream that sent last
+  logic ans_ok;
+  logic vc0_ok;
+  logic vc1_ok;
+  logic vc0_expired;
+  logic vc0_drop;
+  logic pick_ans;
+  logic pick_vc0;
+  logic pick_vc1;
+  logic send;
+  logic send_vc;
+  kh_flit_t send_flit;
+  // verilator lint_off UNUSEDSIGNAL
+  kh_tx_side_t send_side;  // retry stop fields are used from the VC0 stream only
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CREDIT_W-1:0] reserve[NUM_VC];
+
+  // Tracked mailbox copies past their first departure must leave by the deadline
+  assign vc0_expired = st_entry[S_VC0].side.tracked && st_entry[S_VC0].side.mbx &&
+      !st_entry[S_VC0].side.first && $signed(
+      i_time - st_entry[S_VC0].deadline
+  ) >= 0;
+
+  assign ans_ok = st_valid[S_ANS] && !busy_r[1] && credit_r[1] != '0;
+  assign vc0_ok = st_valid[S_VC0] && !drop_r && (busy_r[0] || (st_entry[S_VC0].flit.head &&
+      (vc0_expired || credit_r[0] >= CREDIT_W'(st_entry[S_VC0].side.nflits))));
+  assign vc1_ok = st_valid[S_VC1] && (busy_r[1] || (st_entry[S_VC1].flit.head && !ans_ok &&
+      credit_r[1] >= CREDIT_W'(st_entry[S_VC1].side.nflits)));
+
+  // Answers first, then data flits alternate between the two VCs
+  assign pick_ans = ans_ok;
+  assign pick_vc0 = !pick_ans && vc0_ok && (last_vc1_r || !vc1_ok);
+  assign pick_vc1 = !pick_ans && vc1_ok && !pick_vc0;
+  assign vc0_drop = pick_vc0 && !busy_r[0] && vc0_expired;
+
+  assign send = pick_ans || pick_vc1 || (pick_vc0 && !vc0_drop);
+  assign send_vc = !pick_vc0;
+
+  always_comb begin
+    send_flit = st_entry[S_VC1].flit;
+    send_side = st_entry[S_VC1].side;
+    if (pick_ans) begin
+      send_flit = st_entry[S_ANS].flit;
+      send_side = st_entry[S_ANS].side;
+    end else if (pick_vc0) begin
+      send_flit = st_entry[S_VC0].flit;
+      send_side = st_entry[S_VC0].side;
+    end
+  end
+
+  assign st_pop[S_ANS] = pick_ans;
+  assign st_pop[S_VC0] = pick_vc0 || (drop_r && st_valid[S_VC0]);
+  assign st_pop[S_VC1] = pick_vc1;
+
+  // A packet reserves credits for all its flits when its head leaves
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      reserve[vc] = '0;
+    end
+    if (send && send_flit.head) begin
+      reserve[send_vc] = CREDIT_W'(send_side.nflits);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        credit_r[vc] <= CREDIT_W'(RX_CREDITS);
+        busy_r[vc]   <= 1'b0;
+      end
+      drop_r     <= 1'b0;
+      last_vc1_r <= 1'b0;
+    end else begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        credit_r[vc] <= credit_r[vc] + CREDIT_W'(i_tx_credit[vc]) - reserve[vc];
+      end
+      if (send && !pick_ans) begin
+        busy_r[send_vc] <= !send_flit.tail;
+      end
+      if (vc0_drop) begin
+        drop_r <= !st_entry[S_VC0].flit.tail;
+      end else if (drop_r && st_valid[S_VC0] && st_entry[S_VC0].flit.tail) begin
+        drop_r <= 1'b0;
+      end
+      if (pick_vc0) begin
+        last_vc1_r <= 1'b0;
+      end else if (pick_vc1) begin
+        last_vc1_r <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TX OUTPUT REGISTER AND DEPARTURES
+  logic depart_nxt;
+
+  assign depart_nxt = (send && send_flit.head && send_side.tracked) || vc0_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tx_valid     <= 1'b0;
+      o_tx_vc        <= 1'b0;
+      o_tx_head      <= 1'b0;
+      o_tx_tail      <= 1'b0;
+      o_depart_valid <= 1'b0;
+    end else begin
+      o_tx_valid     <= send;
+      o_tx_vc        <= send && send_vc;
+      o_tx_head      <= send && send_flit.head;
+      o_tx_tail      <= send && send_flit.tail;
+      o_depart_valid <= depart_nxt;
+    end
+  end
+
+  // The flit leaves in the cycle after the pick, so stamp it with the next cycle
+  always_ff @(posedge i_clk) begin
+    if (send) begin
+      o_tx_data <= send_flit.data;
+    end
+    if (depart_nxt) begin
+      o_depart.tag        <= vc0_drop ? st_entry[S_VC0].side.tag : send_side.tag;
+      o_depart.expired    <= vc0_drop;
+      o_depart.time_stamp <= i_time + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PATH CHOICE
+  path_state_e                  path_state_r     [NUM_PATH];
+  logic        [FAIL_CNT_W-1:0] fail_cnt_r       [NUM_PATH];
+  logic        [    HOLD_W-1:0] hold_r           [NUM_PATH];
+  logic        [PATH_IDX_W-1:0] pointer_r;
+  logic        [  NUM_PATH-1:0] enabled;
+  logic        [  NUM_PATH-1:0] failed;
+  logic        [  NUM_PATH-1:0] probe;
+  logic        [  NUM_PATH-1:0] usable;
+  logic        [  NUM_PATH-1:0] avoid_bit;
+  logic        [  NUM_PATH-1:0] candidates;
+  logic        [  NUM_PATH-1:0] probe_candidates;
+  logic        [PATH_IDX_W-1:0] rr_pick;
+  logic        [PATH_IDX_W-1:0] probe_pick;
+  logic                         take_probe;
+  logic        [PATH_IDX_W-1:0] path_pick;
+  logic                         rpt_ok;
+  logic        [PATH_IDX_W-1:0] rpt_path;
+  logic                         fail_event;
+  logic        [PATH_IDX_W-1:0] fail_path;
+
+  always_comb begin
+    for (int path = 0; path < NUM_PATH; path++) begin
+      enabled[path] = i_cfg.path_enable[path];
+      failed[path]  = path_state_r[path] != PATH_OK;
+      probe[path]   = path_state_r[path] == PATH_PROBE;
+    end
+  end
+
+  assign avoid_bit = i_path_avoid_valid && 32'(i_path_avoid) < NUM_PATH ?
+      NUM_PATH'(1) << i_path_avoid : '0;
+
+  // Every enabled path is used when all of them have failed
+  assign usable = (enabled & ~failed) != '0 ? enabled & ~failed : enabled;
+  assign candidates = (usable & ~avoid_bit) != '0 ? usable & ~avoid_bit : usable;
+  assign probe_candidates = probe & enabled & ~avoid_bit;
+
+  // Round robin from the pointer
+  always_comb begin
+    logic found;
+    found   = 1'b0;
+    rr_pick = '0;
+    for (int step = 0; step < NUM_PATH; step++) begin
+      int path;
+      path = int'(pointer_r) + step;
+      if (path >= int'(NUM_PATH)) begin
+        path = path - int'(NUM_PATH);
+      end
+      if (!found && candidates[path]) begin
+        found   = 1'b1;
+        rr_pick = PATH_IDX_W'(path);
+      end
+    end
+  end
+
+  always_comb begin
+    probe_pick = '0;
+    for (int path = NUM_PATH - 1; path >= 0; path--) begin
+      if (probe_candidates[path]) begin
+        probe_pick = PATH_IDX_W'(path);
+      end
+    end
+  end
+
+  assign take_probe = probe_candidates != '0 && (usable & ~failed) != '0;
+  assign path_pick = take_probe ? probe_pick : rr_pick;
+  assign o_path_id = PATH_W'(path_pick);
+
+  // PATH HEALTH
+  assign rpt_ok = i_path_rpt_valid && 32'(i_path_rpt.path) < NUM_PATH;
+  assign rpt_path = PATH_IDX_W'(i_path_rpt.path);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pointer_r  <= '0;
+      fail_event <= 1'b0;
+      fail_path  <= '0;
+      for (int path = 0; path < NUM_PATH; path++) begin
+        path_state_r[path] <= PATH_OK;
+        fail_cnt_r[path]   <= '0;
+        hold_r[path]       <= '0;
+      end
+    end else begin
+      fail_event <= 1'b0;
+
+      // Hold-down, then one probe
+      for (int path = 0; path < NUM_PATH; path++) begin
+        if (path_state_r[path] == PATH_FAILED) begin
+          if (hold_r[path] == '0) begin
+            path_state_r[path] <= PATH_PROBE;
+          end else begin
+            hold_r[path] <= hold_r[path] - 1'b1;
+          end
+        end
+      end
+
+      if (i_path_req) begin
+        pointer_r <= (32'(path_pick) == NUM_PATH - 1) ? '0 : path_pick + 1'b1;
+        if (take_probe) begin
+          path_state_r[probe_pick] <= PATH_PROBING;
+        end
+      end
+
+      // Reports
+      if (rpt_ok) begin
+        if (!i_path_rpt.timeout) begin
+          fail_cnt_r[rpt_path] <= '0;
+          if (path_state_r[rpt_path] == PATH_PROBING) begin
+            path_state_r[rpt_path] <= PATH_OK;
+          end
+        end else begin
+          case (path_state_r[rpt_path])
+            PATH_OK: begin
+              if (fail_cnt_r[rpt_path] + 1'b1 >= i_cfg.path_fail_cnt) begin
+                path_state_r[rpt_path] <= PATH_FAILED;
+                hold_r[rpt_path]       <= i_cfg.path_holddown;
+                fail_cnt_r[rpt_path]   <= '0;
+                fail_event             <= 1'b1;
+                fail_path              <= rpt_path;
+              end else begin
+                fail_cnt_r[rpt_path] <= fail_cnt_r[rpt_path] + 1'b1;
+              end
+            end
+            PATH_PROBING: begin
+              path_state_r[rpt_path] <= PATH_FAILED;
+              hold_r[rpt_path]       <= i_cfg.path_holddown;
+              fail_event             <= 1'b1;
+              fail_path              <= rpt_path;
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  assign o_path_status = 16'(failed);
+
+  // ---------------------------------------------------------------------------
+  // RX INGRESS BUFFERS
+  logic                       rx_valid_r;
+  logic                       rx_vc_r;
+  logic                       rx_head_r;
+  logic                       rx_tail_r;
+  logic      [    DATA_W-1:0] rx_data_r;
+  logic      [    TIME_W-1:0] rx_time_r;
+  logic      [    TIME_W-1:0] head_time_r   [NUM_VC];
+  logic      [    NUM_VC-1:0] rx_push_ready;
+  logic      [    NUM_VC-1:0] rx_pop;
+  rx_entry_t                  rx_out        [NUM_VC];
+  logic      [RX_COUNT_W-1:0] rx_count      [NUM_VC];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_valid_r <= 1'b0;
+    end else begin
+      rx_valid_r <= i_rx_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rx_valid) begin
+      rx_vc_r   <= i_rx_vc;
+      rx_head_r <= i_rx_head;
+      rx_tail_r <= i_rx_tail;
+      rx_data_r <= i_rx_data;
+      rx_time_r <= i_time;
+    end
+  end
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_rx
+    logic      push;
+    rx_entry_t entry;
+
+    assign push = rx_valid_r && rx_vc_r == 1'(vc);
+
+    // Every flit of a packet carries its head's arrival time
+    assign entry = '{
+            head: rx_head_r,
+            tail: rx_tail_r,
+            data: rx_data_r,
+            arrival: rx_head_r ? rx_time_r : head_time_r[vc]
+        };
+
+    always_ff @(posedge i_clk) begin
+      if (push && rx_head_r) begin
+        head_time_r[vc] <= rx_time_r;
+      end
+    end
+
+    kh_fifo_ram #(
+        .WIDTH($bits(rx_entry_t)),
+        .DEPTH(RX_DEPTH)
+    ) u_ingress (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(push),
+        .o_ready(rx_push_ready[vc]),
+        .i_data (entry),
+        .o_valid(o_rx_valid[vc]),
+        .i_ready(i_rx_ready[vc]),
+        .o_data (rx_out[vc]),
+        .o_count(rx_count[vc])
+    );
+
+    assign rx_pop[vc] = o_rx_valid[vc] && i_rx_ready[vc];
+    assign o_rx_flit[vc] = '{
+            head: rx_out[vc].head,
+            tail: rx_out[vc].tail,
+            data: rx_out[vc].data
+        };
+    assign o_rx_arrival[vc] = rx_out[vc].arrival;
+
+    a_rx_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> rx_push_ready[vc]);
+    a_rx_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rx_count[vc]) <= RX_DEPTH);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rx_credit <= '0;
+    end else begin
+      o_rx_credit <= rx_pop;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COUNTERS AND LOG
+  logic        log_ready;
+  kh_log_rec_t log_rec;
+
+  always_comb begin
+    log_rec = '0;
+    log_rec.kind = LOG_PATH_FAILED;
+    log_rec.tag = 32'(fail_path);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ctr <= '0;
+    end else begin
+      o_ctr                  <= '0;
+      o_ctr[CTR_TX_PACKETS]  <= send && send_flit.head;
+      o_ctr[CTR_TX_FLITS]    <= send;
+      o_ctr[CTR_MBX_EXPIRED] <= vc0_drop;
+      o_ctr[CTR_PATH_FAILED] <= fail_event;
+    end
+  end
+
+  kh_fifo #(
+      .WIDTH($bits(kh_log_rec_t)),
+      .DEPTH(2)
+  ) u_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fail_event),
+      .o_ready(log_ready),
+      .i_data (log_rec),
+      .o_valid(o_log_valid),
+      .i_ready(i_log_ready),
+      .o_data (o_log),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign o_log_lost = fail_event && !log_ready;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_credit_check
+    a_credit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(credit_r[vc]) <= RX_CREDITS);
+    a_reserve_covered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve[vc] <= credit_r[vc]);
+  end
+
+  a_one_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(pick_ans) + 32'(pick_vc0) + 32'(pick_vc1) <= 1);
+  a_head_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send && send_flit.head |-> send_side.nflits != '0);
+  a_answer_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_ans |-> st_entry[S_ANS].flit.head && st_entry[S_ANS].flit.tail);
+  a_data_framing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_vc1 |-> st_entry[S_VC1].flit.head == !busy_r[1]);
+  a_path_usable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_path_req && enabled != '0 |-> enabled[path_pick]);
+
+endmodule
