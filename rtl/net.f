@@ -1,0 +1,1 @@
+net/kh_net.sv

@@ -1,0 +1,1 @@
+pkt/kh_pkt.sv
