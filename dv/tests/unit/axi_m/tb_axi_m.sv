@@ -1,0 +1,155 @@
+// Testbench wrapper for kh_axi_m: client arrays flattened for cocotb.
+module tb_axi_m
+  import kh_pkg::*;
+#(
+    parameter int unsigned NUM_RD = 2,
+    parameter int unsigned NUM_WR = 3
+) (
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    output logic                                             o_m_awvalid,
+    input  logic                                             i_m_awready,
+    output logic          [                    MEM_ID_W-1:0] o_m_awid,
+    output logic          [                  MEM_ADDR_W-1:0] o_m_awaddr,
+    output logic          [                             7:0] o_m_awlen,
+    output logic          [                             2:0] o_m_awsize,
+    output logic          [                             1:0] o_m_awburst,
+    output logic                                             o_m_awlock,
+    output logic          [                             3:0] o_m_awcache,
+    output logic          [                             2:0] o_m_awprot,
+    output logic          [                             3:0] o_m_awqos,
+    output logic          [                             1:0] o_m_awdomain,
+    output logic          [                             2:0] o_m_awsnoop,
+    output logic          [                             1:0] o_m_awbar,
+    output logic          [                      ASID_W-1:0] o_m_awuser,
+    output logic                                             o_m_wvalid,
+    input  logic                                             i_m_wready,
+    output logic          [                      DATA_W-1:0] o_m_wdata,
+    output logic          [                      STRB_W-1:0] o_m_wstrb,
+    output logic                                             o_m_wlast,
+    input  logic                                             i_m_bvalid,
+    output logic                                             o_m_bready,
+    input  logic          [                    MEM_ID_W-1:0] i_m_bid,
+    input  logic          [                             1:0] i_m_bresp,
+    input  logic          [                             1:0] i_m_buser,
+    output logic                                             o_m_arvalid,
+    input  logic                                             i_m_arready,
+    output logic          [                    MEM_ID_W-1:0] o_m_arid,
+    output logic          [                  MEM_ADDR_W-1:0] o_m_araddr,
+    output logic          [                             7:0] o_m_arlen,
+    output logic          [                             2:0] o_m_arsize,
+    output logic          [                             1:0] o_m_arburst,
+    output logic                                             o_m_arlock,
+    output logic          [                             3:0] o_m_arcache,
+    output logic          [                             2:0] o_m_arprot,
+    output logic          [                             3:0] o_m_arqos,
+    output logic          [                             1:0] o_m_ardomain,
+    output logic          [                             3:0] o_m_arsnoop,
+    output logic          [                             1:0] o_m_arbar,
+    output logic          [                      ASID_W-1:0] o_m_aruser,
+    input  logic                                             i_m_rvalid,
+    output logic                                             o_m_rready,
+    input  logic          [                    MEM_ID_W-1:0] i_m_rid,
+    input  logic          [                      DATA_W-1:0] i_m_rdata,
+    input  logic          [                             1:0] i_m_rresp,
+    input  logic                                             i_m_rlast,
+    input  logic          [                             1:0] i_m_ruser,
+    input  logic          [                      NUM_RD-1:0] i_rd_valid,
+    output logic          [                      NUM_RD-1:0] o_rd_ready,
+    input  logic          [  NUM_RD*$bits(kh_mem_req_t)-1:0] i_rd_req_flat,
+    output logic          [                      NUM_RD-1:0] o_r_valid,
+    output kh_mem_rbeat_t                                    o_r,
+    input  logic          [                      NUM_WR-1:0] i_aw_valid,
+    output logic          [                      NUM_WR-1:0] o_aw_ready,
+    input  logic          [  NUM_WR*$bits(kh_mem_req_t)-1:0] i_aw_flat,
+    input  logic          [                      NUM_WR-1:0] i_aw_full,
+    input  logic          [                      NUM_WR-1:0] i_w_valid,
+    output logic          [                      NUM_WR-1:0] o_w_ready,
+    input  logic          [NUM_WR*$bits(kh_mem_wbeat_t)-1:0] i_w_flat,
+    output logic          [                      NUM_WR-1:0] o_b_valid,
+    output kh_mem_bresp_t                                    o_b
+);
+
+  localparam int unsigned REQ_W = $bits(kh_mem_req_t);
+  localparam int unsigned WBEAT_W = $bits(kh_mem_wbeat_t);
+
+  kh_mem_req_t   rd_req[NUM_RD];
+  kh_mem_req_t   aw    [NUM_WR];
+  kh_mem_wbeat_t w     [NUM_WR];
+
+  for (genvar index = 0; index < NUM_RD; index++) begin : g_rd
+    assign rd_req[index] = i_rd_req_flat[index*REQ_W+:REQ_W];
+  end
+
+  for (genvar index = 0; index < NUM_WR; index++) begin : g_wr
+    assign aw[index] = i_aw_flat[index*REQ_W+:REQ_W];
+    assign w[index]  = i_w_flat[index*WBEAT_W+:WBEAT_W];
+  end
+
+  kh_axi_m u_dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_m_awvalid (o_m_awvalid),
+      .i_m_awready (i_m_awready),
+      .o_m_awid    (o_m_awid),
+      .o_m_awaddr  (o_m_awaddr),
+      .o_m_awlen   (o_m_awlen),
+      .o_m_awsize  (o_m_awsize),
+      .o_m_awburst (o_m_awburst),
+      .o_m_awlock  (o_m_awlock),
+      .o_m_awcache (o_m_awcache),
+      .o_m_awprot  (o_m_awprot),
+      .o_m_awqos   (o_m_awqos),
+      .o_m_awdomain(o_m_awdomain),
+      .o_m_awsnoop (o_m_awsnoop),
+      .o_m_awbar   (o_m_awbar),
+      .o_m_awuser  (o_m_awuser),
+      .o_m_wvalid  (o_m_wvalid),
+      .i_m_wready  (i_m_wready),
+      .o_m_wdata   (o_m_wdata),
+      .o_m_wstrb   (o_m_wstrb),
+      .o_m_wlast   (o_m_wlast),
+      .i_m_bvalid  (i_m_bvalid),
+      .o_m_bready  (o_m_bready),
+      .i_m_bid     (i_m_bid),
+      .i_m_bresp   (i_m_bresp),
+      .i_m_buser   (i_m_buser),
+      .o_m_arvalid (o_m_arvalid),
+      .i_m_arready (i_m_arready),
+      .o_m_arid    (o_m_arid),
+      .o_m_araddr  (o_m_araddr),
+      .o_m_arlen   (o_m_arlen),
+      .o_m_arsize  (o_m_arsize),
+      .o_m_arburst (o_m_arburst),
+      .o_m_arlock  (o_m_arlock),
+      .o_m_arcache (o_m_arcache),
+      .o_m_arprot  (o_m_arprot),
+      .o_m_arqos   (o_m_arqos),
+      .o_m_ardomain(o_m_ardomain),
+      .o_m_arsnoop (o_m_arsnoop),
+      .o_m_arbar   (o_m_arbar),
+      .o_m_aruser  (o_m_aruser),
+      .i_m_rvalid  (i_m_rvalid),
+      .o_m_rready  (o_m_rready),
+      .i_m_rid     (i_m_rid),
+      .i_m_rdata   (i_m_rdata),
+      .i_m_rresp   (i_m_rresp),
+      .i_m_rlast   (i_m_rlast),
+      .i_m_ruser   (i_m_ruser),
+      .i_rd_valid  (i_rd_valid),
+      .o_rd_ready  (o_rd_ready),
+      .i_rd_req    (rd_req),
+      .o_r_valid   (o_r_valid),
+      .o_r         (o_r),
+      .i_aw_valid  (i_aw_valid),
+      .o_aw_ready  (o_aw_ready),
+      .i_aw        (aw),
+      .i_aw_full   (i_aw_full),
+      .i_w_valid   (i_w_valid),
+      .o_w_ready   (o_w_ready),
+      .i_w         (w),
+      .o_b_valid   (o_b_valid),
+      .o_b         (o_b)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+axi_m/kh_axi_m.sv

@@ -1,0 +1,4 @@
+rx/kh_rx_pkg.sv
+rx/kh_rx_ctx.sv
+rx/kh_rx_wr.sv
+rx/kh_rx.sv

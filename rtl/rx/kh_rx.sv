@@ -1,0 +1,517 @@
+// Receive engine for WRITE and READ_REQ packets: buffer, accept decision, writes and answers.
+module kh_rx
+  import kh_pkg::*;
+  import kh_rx_pkg::*;
+#(
+    parameter int unsigned NUM_VI = LARGE_NUM_VI
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  kh_rb_req_t                 i_rb_req,
+    output kh_rb_rsp_t                 o_rb_rsp,
+    // Only RX_HOLD is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kh_cfg_t                    i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [TIME_W-1:0] i_time,
+    input  kh_teardown_t               i_teardown,
+    output logic                       o_td_busy,
+    output kh_ctr_vec_t                o_ctr,
+    output logic                       o_log_valid,
+    input  logic                       i_log_ready,
+    output kh_log_rec_t                o_log,
+    output logic                       o_log_lost,
+    // VC0 packets from kh_fmt
+    input  logic                       i_rx0_valid,
+    output logic                       o_rx0_ready,
+    input  kh_rx_flit_t                i_rx0_flit,
+    input  logic          [TIME_W-1:0] i_rx0_arrival,
+    input  logic                       i_rx0_verdict_valid,
+    input  logic                       i_rx0_verdict_ok,
+    // VC1 packets from kh_fmt, taken and dropped until the read path is built
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                       i_rx1_valid,
+    output logic                       o_rx1_ready,
+    input  kh_rx_flit_t                i_rx1_flit,
+    input  logic          [TIME_W-1:0] i_rx1_arrival,
+    input  logic                       i_rx1_verdict_valid,
+    input  logic                       i_rx1_verdict_ok,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Answers to kh_fmt
+    output logic                       o_ans_valid,
+    input  logic                       i_ans_ready,
+    output kh_answer_t                 o_ans,
+    // Receive writes to kh_axi_m
+    output logic                       o_aw_valid,
+    input  logic                       i_aw_ready,
+    output kh_mem_req_t                o_aw,
+    output logic                       o_aw_full,
+    output logic                       o_w_valid,
+    input  logic                       i_w_ready,
+    output kh_mem_wbeat_t              o_w,
+    input  logic                       i_b_valid,
+    input  kh_mem_bresp_t              i_b
+);
+
+  localparam int unsigned ANS_DEPTH = 4;
+  localparam int unsigned LOG_DEPTH = 4;
+
+  typedef enum logic [2:0] {
+    OUT_DISCARD,  // bad CRC or an opcode this unit does not serve
+    OUT_HOLD,
+    OUT_PROT,
+    OUT_BUSY,
+    OUT_ACCEPT
+  } outcome_e;
+
+  assign o_rb_rsp = '0;
+
+  assign o_rx1_ready = i_rst_n;
+
+  // ====================================================================
+  // CONTEXT COPY
+  // ====================================================================
+  logic                    ctx_wr_valid;
+  logic       [  VI_W-1:0] ctx_wr_vi;
+  logic       [PDID_W-1:0] ctx_wr_pdid;
+  logic       [       1:0] ctx_wr_pdid_strb;
+  logic       [ASID_W-1:0] ctx_wr_asid;
+  logic       [       1:0] ctx_wr_asid_strb;
+  logic       [PDID_W-1:0] head_pdid;
+  logic       [ASID_W-1:0] head_asid;
+  logic                    dec_enable;
+  // Arrival is judged per slot, and only some head fields are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rx_pkt_t              dec_pkt;
+  kh_head_t                rx_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rx_head = kh_head_t'(i_rx0_flit.data);
+
+  kh_rx_ctx #(
+      .NUM_VI(NUM_VI)
+  ) u_ctx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rb_req      (i_rb_req),
+      .i_teardown    (i_teardown),
+      .i_head_vi     (rx_head.dst_vi),
+      .o_head_pdid   (head_pdid),
+      .o_head_asid   (head_asid),
+      .i_dec_vi      (dec_pkt.dst_vi),
+      .o_dec_enable  (dec_enable),
+      .o_wr_valid    (ctx_wr_valid),
+      .o_wr_vi       (ctx_wr_vi),
+      .o_wr_pdid     (ctx_wr_pdid),
+      .o_wr_pdid_strb(ctx_wr_pdid_strb),
+      .o_wr_asid     (ctx_wr_asid),
+      .o_wr_asid_strb(ctx_wr_asid_strb)
+  );
+
+  // ====================================================================
+  // PACKET INTAKE
+  // ====================================================================
+  kh_rx_pkt_t slot_pkt_r[RX_NUM_SLOT];
+  logic [PDID_W-1:0] slot_ctx_pdid_r[RX_NUM_SLOT];  // VI context as it stands now
+  logic [ASID_W-1:0] slot_ctx_asid_r[RX_NUM_SLOT];
+  logic [RX_NUM_SLOT-1:0] slot_free_r;
+  logic [RX_NUM_SLOT-1:0] slot_verdict_r;
+  logic [RX_NUM_SLOT-1:0] slot_ok_r;
+  logic [RX_NUM_SLOT-1:0] slot_late_r;
+  logic in_packet_r;
+  logic [RX_SLOT_W-1:0] fill_slot_r;
+  logic [RX_BEAT_W-1:0] fill_beat_r;
+  logic fill_over_r;  // payload past 16 flits, not stored
+
+  logic rx_take;
+  logic head_take;
+  logic body_take;
+  logic [RX_SLOT_W-1:0] new_slot;
+  kh_rx_pkt_t new_pkt;
+
+  assign o_rx0_ready = i_rst_n && (in_packet_r || slot_free_r != '0);
+  assign rx_take = i_rx0_valid && o_rx0_ready;
+  assign head_take = rx_take && i_rx0_flit.head;
+  assign body_take = rx_take && !i_rx0_flit.head;
+
+  always_comb begin
+    new_slot = '0;
+    for (int slot = RX_NUM_SLOT - 1; slot >= 0; slot--) begin
+      if (slot_free_r[slot]) begin
+        new_slot = RX_SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    new_pkt.opcode = rx_head.opcode;
+    new_pkt.src_node = rx_head.src_node;
+    new_pkt.dst_vi = rx_head.dst_vi;
+    new_pkt.src_vi = rx_head.src_vi;
+    new_pkt.pdid = rx_head.pdid;
+    new_pkt.path = rx_head.path[PATH_W-1:0];
+    new_pkt.tag = rx_head.tag;
+    new_pkt.va = rx_head.va[VA_W-1:0];
+    new_pkt.len = rx_head.len[RX_LEN_W-1:0];
+    new_pkt.inc = rx_head.inc;
+    new_pkt.arrival = i_rx0_arrival;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_packet_r <= 1'b0;
+      fill_slot_r <= '0;
+      fill_beat_r <= '0;
+      fill_over_r <= 1'b0;
+    end else if (head_take) begin
+      in_packet_r <= !i_rx0_flit.tail;
+      fill_slot_r <= new_slot;
+      fill_beat_r <= '0;
+      fill_over_r <= 1'b0;
+    end else if (body_take) begin
+      in_packet_r <= !i_rx0_flit.tail;
+      fill_beat_r <= fill_beat_r + 1'b1;
+      fill_over_r <= fill_over_r || fill_beat_r == '1;
+    end
+  end
+
+  // Head fields, and the context copy kept current by later context writes
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
+      if (head_take && new_slot == RX_SLOT_W'(slot)) begin
+        slot_pkt_r[slot] <= new_pkt;
+        slot_ctx_pdid_r[slot] <= head_pdid;
+        slot_ctx_asid_r[slot] <= head_asid;
+      end else if (ctx_wr_valid && slot_pkt_r[slot].dst_vi == ctx_wr_vi) begin
+        for (int byte_index = 0; byte_index < 2; byte_index++) begin
+          if (ctx_wr_pdid_strb[byte_index]) begin
+            slot_ctx_pdid_r[slot][byte_index*8+:8] <= ctx_wr_pdid[byte_index*8+:8];
+          end
+          if (ctx_wr_asid_strb[byte_index]) begin
+            slot_ctx_asid_r[slot][byte_index*8+:8] <= ctx_wr_asid[byte_index*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // Hold bound judged one cycle ahead, so the flag is a flop at the decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_late_r <= '0;
+    end else begin
+      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
+        slot_late_r[slot] <= (i_time - slot_pkt_r[slot].arrival) >= TIME_W'(i_cfg.rx_hold);
+      end
+    end
+  end
+
+  // ====================================================================
+  // VERDICT AND DECISION ORDER
+  // ====================================================================
+  // Queue depth equals the slot count, so a free slot means room in both
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           verdict_q_ready;
+  logic                           decide_q_ready;
+  logic [            RX_SLOT_W:0] verdict_q_count;
+  logic [            RX_SLOT_W:0] decide_q_count;
+  logic [$clog2(ANS_DEPTH+1)-1:0] ans_count;
+  logic [$clog2(LOG_DEPTH+1)-1:0] log_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           verdict_q_valid;
+  logic [          RX_SLOT_W-1:0] verdict_slot;
+  logic                           decide_q_valid;
+  logic [          RX_SLOT_W-1:0] dec_slot;
+  logic                           dec_fire;
+
+  kh_fifo #(
+      .WIDTH(RX_SLOT_W),
+      .DEPTH(RX_NUM_SLOT)
+  ) u_verdict_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(head_take),
+      .o_ready(verdict_q_ready),
+      .i_data (new_slot),
+      .o_valid(verdict_q_valid),
+      .i_ready(i_rx0_verdict_valid),
+      .o_data (verdict_slot),
+      .o_count(verdict_q_count)
+  );
+
+  kh_fifo #(
+      .WIDTH(RX_SLOT_W),
+      .DEPTH(RX_NUM_SLOT)
+  ) u_decide_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(head_take),
+      .o_ready(decide_q_ready),
+      .i_data (new_slot),
+      .o_valid(decide_q_valid),
+      .i_ready(dec_fire),
+      .o_data (dec_slot),
+      .o_count(decide_q_count)
+  );
+
+  // ====================================================================
+  // ACCEPT DECISION
+  // ====================================================================
+  logic       dec_valid;
+  logic       dec_prot;
+  outcome_e   outcome;
+  logic       done_valid;
+  logic       done_fire;
+  kh_answer_t done_ans;
+  logic       ans_push_ready;
+  logic       job_ready;
+  logic       dec_can;
+  kh_answer_t dec_ans;
+  kh_rx_job_t dec_job;
+
+  assign dec_pkt   = slot_pkt_r[dec_slot];
+  assign dec_valid = decide_q_valid && slot_verdict_r[dec_slot];
+  assign dec_prot  = !dec_enable || dec_pkt.pdid != slot_ctx_pdid_r[dec_slot];
+
+  always_comb begin
+    if (!slot_ok_r[dec_slot]) begin
+      outcome = OUT_DISCARD;
+    end else if (dec_pkt.opcode == OP_WRITE) begin
+      if (slot_late_r[dec_slot]) begin
+        outcome = OUT_HOLD;
+      end else if (dec_prot) begin
+        outcome = OUT_PROT;
+      end else begin
+        outcome = OUT_ACCEPT;
+      end
+    end else if (dec_pkt.opcode == OP_READ_REQ) begin
+      outcome = dec_prot ? OUT_PROT : OUT_BUSY;
+    end else begin
+      outcome = OUT_DISCARD;
+    end
+  end
+
+  // A decision with an answer or a log record waits while a completion goes out
+  always_comb begin
+    case (outcome)
+      OUT_ACCEPT: dec_can = job_ready;
+      OUT_PROT, OUT_BUSY: dec_can = !done_valid && ans_push_ready;
+      OUT_HOLD: dec_can = !done_valid;
+      default: dec_can = 1'b1;
+    endcase
+  end
+
+  assign dec_fire = dec_valid && dec_can;
+
+  always_comb begin
+    dec_ans = '0;
+    dec_ans.nack = outcome != OUT_ACCEPT;
+    dec_ans.code = (outcome == OUT_BUSY) ? NACK_BUSY
+        : ((outcome == OUT_PROT) ? NACK_PROT : NACK_NONE);
+    dec_ans.dst_node = dec_pkt.src_node;
+    dec_ans.dst_vi = dec_pkt.src_vi;
+    dec_ans.src_vi = dec_pkt.dst_vi;
+    dec_ans.path = dec_pkt.path;
+    dec_ans.tag = dec_pkt.tag;
+    dec_ans.inc = dec_pkt.inc;
+    if (outcome == OUT_ACCEPT) begin
+      dec_ans.code = NACK_NONE;
+    end
+  end
+
+  always_comb begin
+    dec_job.slot = dec_slot;
+    dec_job.va = dec_pkt.va;
+    dec_job.beats = payload_flits(dec_pkt.va[5:0], LEN_W'(dec_pkt.len));
+    dec_job.end_lane = dec_pkt.va[5:0] + dec_pkt.len[5:0] - 6'd1;
+    dec_job.asid = slot_ctx_asid_r[dec_slot];
+  end
+
+  // ====================================================================
+  // SLOT STATE
+  // ====================================================================
+  logic                 slot_done;
+  logic [RX_SLOT_W-1:0] slot_done_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_free_r    <= '1;
+      slot_verdict_r <= '0;
+      slot_ok_r      <= '0;
+    end else begin
+      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
+        if (head_take && new_slot == RX_SLOT_W'(slot)) begin
+          slot_free_r[slot] <= 1'b0;
+          slot_verdict_r[slot] <= 1'b0;
+        end else begin
+          if (dec_fire && outcome != OUT_ACCEPT && dec_slot == RX_SLOT_W'(slot)) begin
+            slot_free_r[slot] <= 1'b1;
+          end
+          if (slot_done && slot_done_index == RX_SLOT_W'(slot)) begin
+            slot_free_r[slot] <= 1'b1;
+          end
+          if (i_rx0_verdict_valid && verdict_slot == RX_SLOT_W'(slot)) begin
+            slot_verdict_r[slot] <= 1'b1;
+            slot_ok_r[slot] <= i_rx0_verdict_ok;
+          end
+        end
+      end
+    end
+  end
+
+  // ====================================================================
+  // WRITE ENGINE
+  // ====================================================================
+  kh_rx_wr u_wr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_buf_wr         (body_take && !fill_over_r),
+      .i_buf_addr       ({fill_slot_r, fill_beat_r}),
+      .i_buf_data       (i_rx0_flit.data),
+      .i_job_valid      (dec_fire && outcome == OUT_ACCEPT),
+      .o_job_ready      (job_ready),
+      .i_job            (dec_job),
+      .i_job_ans        (dec_ans),
+      .o_slot_done      (slot_done),
+      .o_slot_done_index(slot_done_index),
+      .o_done_valid     (done_valid),
+      .i_done_ready     (ans_push_ready),
+      .o_done           (done_ans),
+      .i_teardown       (i_teardown),
+      .o_td_busy        (o_td_busy),
+      .o_aw_valid       (o_aw_valid),
+      .i_aw_ready       (i_aw_ready),
+      .o_aw             (o_aw),
+      .o_aw_full        (o_aw_full),
+      .o_w_valid        (o_w_valid),
+      .i_w_ready        (i_w_ready),
+      .o_w              (o_w),
+      .i_b_valid        (i_b_valid),
+      .i_b              (i_b)
+  );
+
+  assign done_fire = done_valid && ans_push_ready;
+
+  // ====================================================================
+  // ANSWERS
+  // ====================================================================
+  logic       ans_push;
+  kh_answer_t ans_in;
+
+  assign ans_push = done_fire || (dec_fire && outcome inside {OUT_PROT, OUT_BUSY});
+  assign ans_in   = done_fire ? done_ans : dec_ans;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_answer_t)),
+      .DEPTH(ANS_DEPTH)
+  ) u_ans (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ans_push),
+      .o_ready(ans_push_ready),
+      .i_data (ans_in),
+      .o_valid(o_ans_valid),
+      .i_ready(i_ans_ready),
+      .o_data (o_ans),
+      .o_count(ans_count)
+  );
+
+  // ====================================================================
+  // COUNTERS AND LOG
+  // ====================================================================
+  kh_ctr_vec_t ctr_nxt;
+  logic        log_push;
+  logic        log_ready;
+  kh_log_rec_t log_in;
+
+  always_comb begin
+    ctr_nxt = '0;
+    if (done_fire) begin
+      ctr_nxt[CTR_WRITE_RX] = !done_ans.nack;
+      ctr_nxt[CTR_NACK_PROT_TX] = done_ans.nack && done_ans.code == NACK_PROT;
+      ctr_nxt[CTR_NACK_FAULT_TX] = done_ans.nack && done_ans.code == NACK_FAULT;
+    end
+    if (dec_fire) begin
+      ctr_nxt[CTR_RX_HOLD_DROP] = outcome == OUT_HOLD;
+      ctr_nxt[CTR_SERVED_BUSY]  = outcome == OUT_BUSY;
+      if (outcome == OUT_PROT) begin
+        ctr_nxt[CTR_NACK_PROT_TX] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    log_push = 1'b0;
+    log_in   = '0;
+    if (done_fire && done_ans.nack) begin
+      log_push = 1'b1;
+      log_in.kind = LOG_NACK_SENT;
+      log_in.vi = done_ans.src_vi;
+      log_in.node = done_ans.dst_node;
+      log_in.tag = done_ans.tag;
+      log_in.code = 8'(done_ans.code);
+    end else if (dec_fire && outcome inside {OUT_HOLD, OUT_PROT}) begin
+      log_push = 1'b1;
+      log_in.kind = (outcome == OUT_HOLD) ? LOG_RX_DROP : LOG_NACK_SENT;
+      log_in.vi = dec_pkt.dst_vi;
+      log_in.node = dec_pkt.src_node;
+      log_in.tag = dec_pkt.tag;
+      log_in.code = (outcome == OUT_HOLD) ? 8'(CTR_RX_HOLD_DROP) : 8'(NACK_PROT);
+    end
+  end
+
+  kh_fifo #(
+      .WIDTH($bits(kh_log_rec_t)),
+      .DEPTH(LOG_DEPTH)
+  ) u_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(log_push),
+      .o_ready(log_ready),
+      .i_data (log_in),
+      .o_valid(o_log_valid),
+      .i_ready(i_log_ready),
+      .o_data (o_log),
+      .o_count(log_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ctr <= '0;
+      o_log_lost <= 1'b0;
+    end else begin
+      o_ctr <= ctr_nxt;
+      o_log_lost <= log_push && !log_ready;
+    end
+  end
+
+  // ====================================================================
+  // ASSERTIONS
+  // ====================================================================
+  a_body_in_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) body_take |-> in_packet_r);
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_take |-> verdict_q_ready && decide_q_ready);
+  a_head_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_take |-> slot_free_r != '0);
+  a_verdict_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx0_verdict_valid |-> verdict_q_valid && !slot_verdict_r[verdict_slot]);
+  a_verdict_after_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx0_verdict_valid |-> !(in_packet_r && fill_slot_r == verdict_slot));
+  a_decide_busy_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide_q_valid |-> !slot_free_r[dec_slot]);
+  a_ans_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_push |-> ans_push_ready);
+  a_ready_through_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_packet_r |-> o_rx0_ready);
+  a_ans_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ans_valid && !i_ans_ready |=> o_ans_valid && $stable(
+      o_ans
+  ));
+
+endmodule
