@@ -1,0 +1,321 @@
+"""Field packing and a reference model of the reliability tracker, written from the rules."""
+
+import random
+
+# kh_pkg codes
+NACK_PROT, NACK_FAULT, NACK_FULL, NACK_BUSY, NACK_STALE = 1, 2, 3, 4, 5
+ST_OK, ST_PROT, ST_FAULT, ST_TIMEOUT, ST_FULL, ST_BUSY = 0, 1, 2, 4, 5, 6
+CH_ACKED, CH_NACKED, CH_TIMEOUT = 2, 3, 4
+OWN_PKT, OWN_MSG, OWN_SERVED, OWN_CHUNK = 0, 1, 2, 3
+CTR_ACK_RX, CTR_NACK_RX, CTR_STALE_ANSWER = 12, 13, 14
+CTR_RETRANSMIT, CTR_TIMEOUT, CTR_RETRY_EXHAUSTED, CTR_STALE_INCARNATION = 15, 16, 17, 38
+NACK_STATUS = {NACK_FAULT: ST_FAULT, NACK_FULL: ST_FULL, NACK_BUSY: ST_BUSY}
+
+
+def pack(fields, values):
+    """Pack a struct given as [(name, width)] from the most significant field down."""
+    out = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        out = (out << width) | value
+    return out
+
+
+def unpack(fields, word):
+    out = {}
+    for name, width in reversed(fields):
+        out[name] = word & ((1 << width) - 1)
+        word >>= width
+    return out
+
+
+TAG = [("attempt", 4), ("gen", 16), ("index", 12)]
+OWNER = [("kind", 2), ("slot", 8), ("number", 24)]
+LAUNCH = [("tag", 32), ("first", 1), ("path", 4), ("owner", 34), ("msg_gen", 16), ("mbx", 1),
+          ("vi", 8), ("time_stamp", 32)]
+OFFER = [("index", 12), ("gen", 16)]
+ANSWER = [("nack", 1), ("code", 8), ("tag", 32), ("inc", 16), ("path", 4), ("src_node", 16)]
+RESEND = [("owner", 34), ("tag", 32), ("avoid_path", 4), ("first_time", 32)]
+CHAN_DONE = [("vi", 8), ("chan", 2), ("state", 3), ("code", 8)]
+DEPART = [("tag", 32), ("expired", 1), ("time_stamp", 32)]
+PATH_RPT = [("timeout", 1), ("path", 4)]
+FINAL = [("slot", 8), ("gen", 16), ("count", 24)]
+MSG_REF = [("slot", 8), ("gen", 16)]
+MSG_DONE = [("slot", 8), ("gen", 16), ("status", 8)]
+TEARDOWN = [("valid", 1), ("vi", 8)]
+LOG = [("kind", 8), ("vi", 8), ("node", 16), ("tag", 32), ("code", 8)]
+CFG = [("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24),
+       ("backoff_max", 4), ("retry_limit", 4), ("lifetime", 32), ("fabric_lat", 24),
+       ("rx_hold", 24), ("read_timeout", 32), ("path_fail_cnt", 8), ("path_holddown", 24),
+       ("path_enable", 16), ("drain", 24), ("lifetime_written", 1)]
+
+
+def tag_word(index, gen, attempt):
+    return pack(TAG, {"index": index, "gen": gen, "attempt": attempt})
+
+
+class Entry:
+    """One tracked packet as the rules describe it."""
+
+    def __init__(self, index, gen, kind, vi, chan, mbx, msg, launch_time, path):
+        self.index, self.gen = index, gen
+        self.kind, self.vi, self.chan, self.mbx, self.msg = kind, vi, chan, mbx, msg
+        self.state = "WAIT"
+        self.attempt = 0
+        self.nacks = 0
+        self.departed = False
+        self.first_time = None
+        self.last_depart = None
+        self.resent = False
+        self.ack_seen = False
+        self.backoff_deadline = None
+        self.backoff_status = None
+        self.expect = None  # (status, earliest completion time)
+        self.path = path
+        self.launch_time = launch_time
+        self.fenced = False
+        self.done = False
+        self.status = None
+
+    @property
+    def is_write(self):
+        return self.kind == OWN_MSG or (self.kind == OWN_PKT and not self.mbx)
+
+
+class RelModel:
+    """Reference model fed with every input and output of the unit at the cycle it happens."""
+
+    def __init__(self, cfg, num_track, inc):
+        self.cfg = cfg
+        self.num_track = num_track
+        self.inc = inc
+        self.live = {}  # index -> Entry
+        self.gen_next = {}  # index -> generation expected at the next offer
+        self.ctr = {k: 0 for k in (CTR_ACK_RX, CTR_NACK_RX, CTR_STALE_ANSWER, CTR_RETRANSMIT,
+                                   CTR_TIMEOUT, CTR_RETRY_EXHAUSTED, CTR_STALE_INCARNATION)}
+        self.completions = []
+        self.errors = []
+        self.messages = {}  # (slot, gen) -> dict
+        self.max_late = 0
+
+    def check(self, cond, text):
+        if not cond:
+            self.errors.append(text)
+
+    def last_try(self, entry):
+        limit = self.cfg["retry_limit"] or 1
+        return entry.attempt + 1 >= limit
+
+    def stopped(self, entry):
+        if entry.msg is None:
+            return False
+        rec = self.messages.get(entry.msg)
+        return rec is not None and rec["first_err"] is not None
+
+    # Inputs
+    def offer(self, index, gen):
+        self.check(index not in self.live, f"offered live index {index}")
+        want = self.gen_next.get(index, 0)
+        self.check(gen == want, f"index {index} offered with gen {gen}, expected {want}")
+
+    def launch_first(self, entry):
+        self.check(entry.index not in self.live, f"allocation of live index {entry.index}")
+        self.live[entry.index] = entry
+        if entry.msg is not None:
+            rec = self.messages.setdefault(entry.msg, self.new_msg())
+            rec["launched"] += 1
+
+    @staticmethod
+    def new_msg():
+        return {"launched": 0, "statuses": [], "first_err": None, "final": None, "done": [],
+                "stops": 0}
+
+    def depart(self, index, gen, attempt, time, expired):
+        entry = self.live.get(index)
+        if entry is None or entry.gen != gen:
+            return
+        if attempt == 0:
+            entry.departed = True
+            entry.first_time = time
+            entry.last_depart = time
+            return
+        if entry.state != "RESEND" or attempt != entry.attempt:
+            return
+        if entry.fenced:
+            self.finish(entry, None, time, fenced=True)
+            return
+        if expired:
+            self.finish(entry, ST_TIMEOUT, time, drain=False)
+            return
+        entry.resent = True
+        entry.last_depart = time
+        if entry.ack_seen:
+            self.finish(entry, ST_OK, time)
+        else:
+            entry.state = "WAIT"
+
+    def cancel(self, index, gen, attempt, time):
+        entry = self.live.get(index)
+        if entry is None or entry.gen != gen or entry.state != "RESEND" or attempt != entry.attempt:
+            return
+        if entry.fenced:
+            self.finish(entry, None, time, fenced=True)
+            return
+        self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
+
+    def answer(self, index, gen, attempt, nack, code, inc, time):
+        if inc != self.inc:
+            self.ctr[CTR_STALE_INCARNATION] += 1
+            return
+        entry = self.live.get(index)
+        if entry is None or entry.gen != gen or entry.expect is not None:
+            self.ctr[CTR_STALE_ANSWER] += 1
+            return
+        if entry.fenced:
+            self.ctr[CTR_STALE_ANSWER] += 1
+            self.finish(entry, None, time, fenced=True)
+            return
+        if not nack:
+            self.ctr[CTR_ACK_RX] += 1
+            if entry.state == "RESEND":
+                entry.ack_seen = True
+            else:
+                self.finish(entry, ST_OK, time)
+            return
+        if attempt != entry.attempt or entry.state != "WAIT":
+            self.ctr[CTR_STALE_ANSWER] += 1
+            return
+        self.ctr[CTR_NACK_RX] += 1
+        if code == NACK_STALE:
+            self.finish(entry, ST_OK, time)
+        elif code in NACK_STATUS:
+            status = NACK_STATUS[code]
+            if self.stopped(entry) or self.last_try(entry):
+                if not self.stopped(entry):
+                    self.ctr[CTR_RETRY_EXHAUSTED] += 1
+                self.finish(entry, status, time)
+            else:
+                shift = min(entry.nacks, self.cfg["backoff_max"])
+                entry.backoff_deadline = time + (self.cfg["backoff_base"] << shift)
+                entry.backoff_status = status
+                entry.nacks += 1
+                entry.state = "BACKOFF"
+        else:
+            self.finish(entry, ST_PROT, time)
+
+    def teardown(self, vi):
+        for entry in self.live.values():
+            if entry.vi == vi:
+                entry.fenced = True
+
+    def finish(self, entry, status, time, drain=True, fenced=False):
+        if fenced:
+            entry.expect = ("fenced", time)
+            return
+        earliest = time
+        if drain and entry.is_write and entry.resent:
+            earliest = max(time, entry.last_depart + self.cfg["drain"])
+        entry.expect = (status, earliest)
+        entry.state = "FIN"
+        if entry.msg is not None and status != ST_OK:
+            rec = self.messages[entry.msg]
+            if rec["first_err"] is None:
+                rec["first_err"] = status
+                rec["stop_time"] = time
+
+    # Outputs
+    def resend(self, index, gen, attempt, avoid_path, time, slack):
+        entry = self.live.get(index)
+        self.check(entry is not None and entry.gen == gen, f"resend of dead tag {index}/{gen}")
+        if entry is None:
+            return None
+        self.check(not entry.fenced, f"resend of fenced entry {index}")
+        if self.stopped(entry):
+            stop_time = self.messages[entry.msg].get("stop_time", time)
+            self.check(time < stop_time + 10, f"resend of stopped message entry {index}")
+        self.check(attempt == entry.attempt + 1, f"resend attempt {attempt} for {index}")
+        self.check(avoid_path == entry.path, f"resend avoid path {avoid_path} != {entry.path}")
+        if entry.state == "WAIT":
+            self.check(entry.departed, f"resend of {index} before its copy left")
+            deadline = entry.last_depart + self.cfg["timeout"]
+            self.ctr[CTR_TIMEOUT] += 1
+        elif entry.state == "BACKOFF":
+            deadline = entry.backoff_deadline
+        else:
+            self.check(False, f"resend of {index} in state {entry.state}")
+            return entry
+        self.check(time >= deadline, f"resend of {index} at {time}, before deadline {deadline}")
+        self.max_late = max(self.max_late, time - deadline)
+        if slack is not None:
+            self.check(time <= deadline + slack, f"resend of {index} at {time}, late for {deadline}")
+        self.ctr[CTR_RETRANSMIT] += 1
+        entry.attempt = attempt
+        entry.state = "RESEND"
+        entry.ack_seen = False
+        return entry
+
+    def complete(self, index, status, time, slack):
+        """A completion seen at the ports: chan_done, or the entry freed for a message packet."""
+        entry = self.live.get(index)
+        self.check(entry is not None, f"completion for free index {index}")
+        if entry is None:
+            return None
+        if entry.expect is not None:
+            want, earliest = entry.expect
+            if want == "fenced":
+                self.check(status is None, f"completion output for fenced entry {index}")
+            else:
+                self.check(status is None or status == want,
+                           f"index {index} finished {status}, expected {want}")
+                self.check(time >= earliest, f"index {index} finished at {time} before {earliest}")
+                status = want
+        else:
+            # Timer-driven failure
+            if entry.fenced:
+                self.check(status is None, f"completion output for fenced entry {index}")
+            elif entry.state == "WAIT":
+                deadline = entry.last_depart + self.cfg["timeout"] if entry.departed else None
+                self.check(deadline is not None and time >= deadline,
+                           f"timeout of {index} at {time} before {deadline}")
+                self.check(self.last_try(entry) or self.stopped(entry),
+                           f"index {index} failed with retries left")
+                if not self.stopped(entry):
+                    self.ctr[CTR_RETRY_EXHAUSTED] += 1
+                self.ctr[CTR_TIMEOUT] += 1
+                want = ST_TIMEOUT
+                if deadline is not None and slack is not None:
+                    self.check(time <= deadline + slack, f"timeout of {index} late")
+                self.check(status is None or status == want, f"index {index} status {status}")
+                status = want
+            elif entry.state == "BACKOFF":
+                self.check(self.stopped(entry), f"index {index} failed in backoff")
+                self.check(status is None or status == entry.backoff_status,
+                           f"index {index} status {status}")
+                status = entry.backoff_status
+            else:
+                self.check(False, f"unexpected completion of {index} in {entry.state}")
+        del self.live[index]
+        self.gen_next[index] = (entry.gen + 1) & 0xFFFF
+        entry.done = True
+        entry.status = status
+        if not entry.fenced:
+            self.completions.append(entry)
+            if entry.msg is not None:
+                rec = self.messages[entry.msg]
+                if entry.kind in (OWN_MSG, OWN_SERVED):
+                    rec["statuses"].append(status)
+                if status != ST_OK and rec["first_err"] is None:
+                    rec["first_err"] = status
+                    rec["stop_time"] = time
+        return entry
+
+
+def weighted(rng: random.Random, table):
+    total = sum(w for _, w in table)
+    pick = rng.uniform(0, total)
+    for value, weight in table:
+        pick -= weight
+        if pick <= 0:
+            return value
+    return table[-1][0]

@@ -1,0 +1,695 @@
+"""cocotb tests of kh_rel against the reference model in rel_model."""
+
+import heapq
+import itertools
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from rel_model import (ANSWER, CFG, CHAN_DONE, DEPART, FINAL, LAUNCH, MSG_DONE, MSG_REF, NACK_BUSY,
+                       NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE, OFFER, OWN_MSG, OWN_PKT, OWNER,
+                       PATH_RPT, RESEND, ST_OK, ST_TIMEOUT, TAG, TEARDOWN, CH_ACKED, CH_NACKED,
+                       CH_TIMEOUT, Entry, RelModel, pack, tag_word, unpack, weighted)
+
+NUM_TRACK = 128
+NUM_VI = 32
+INC = 0x1234
+WATCHDOG = 200_000
+
+BASE_CFG = {"node_id": 7, "incarnation": INC, "timeout": 600, "backoff_base": 300,
+            "backoff_max": 2, "retry_limit": 4, "lifetime": 100000, "fabric_lat": 100,
+            "rx_hold": 100, "read_timeout": 100000, "path_fail_cnt": 4, "path_holddown": 1000,
+            "path_enable": 0xF, "drain": 700, "lifetime_written": 1}
+
+CH_STATE = {ST_OK: CH_ACKED, ST_TIMEOUT: CH_TIMEOUT}
+
+FATES = [("ack", 55), ("drop", 12), ("nack_retry", 12), ("nack_prot", 4), ("nack_stale", 2),
+         ("dup", 8), ("late", 7)]
+
+
+class Env:
+    """Drives every input port once per cycle and feeds the model with what crosses the ports."""
+
+    def __init__(self, dut, seed, cfg=None, time0=0, slack=1200, fates=None):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cfg = dict(BASE_CFG, **(cfg or {}))
+        self.model = RelModel(self.cfg, NUM_TRACK, INC)
+        self.cycle = 0
+        self.time0 = time0
+        self.slack = slack
+        self.fates = fates or FATES
+        self.seq = itertools.count()
+        self.launch_q = []
+        self.depart_q = []
+        self.answer_q = []
+        self.final_q = []
+        self.chunk_q = []
+        self.cancel_q = {"pkt": [], "tx": []}
+        self.tag_want = {"pkt": [], "tx": []}  # callbacks waiting for a tag
+        self.seen_offer = {"pkt": None, "tx": None}
+        self.chan_owner = {}  # (vi, chan) -> index
+        self.late = {}  # index -> attempt whose ACK is held back
+        self.copy_path = {}
+        self.ctr = {}
+        self.path_rpt = [0, 0]
+        self.msg_done = []
+        self.msg_stop = []
+        self.chan_done = []
+        self.logs = 0
+        self.log_lost = 0
+        self.td_busy = 0
+        self.backpressure = 0.3
+        self.in_reset = False
+        self.offers_seen = set()
+        self.on_stop = None
+        self.teardown_vi = None
+        self.deferred = []
+
+    def live_summary(self):
+        return [(e.index, e.gen, e.state, e.attempt, e.expect, e.departed, e.fenced)
+                for e in list(self.model.live.values())[:8]]
+
+    def now(self):
+        return (self.time0 + self.cycle) & 0xFFFFFFFF
+
+    def at(self, delay):
+        return self.cycle + delay
+
+    def push(self, queue, delay, item):
+        heapq.heappush(queue, (self.at(delay), next(self.seq), item))
+
+    def zero_inputs(self):
+        dut = self.dut
+        for name in ("i_launch_valid", "i_depart_valid", "i_ans_valid", "i_pkt_cancel_valid",
+                     "i_tx_cancel_valid", "i_final_valid", "i_chunk_done_valid",
+                     "i_pkt_tag_ready", "i_tx_tag_ready", "i_pkt_resend_ready",
+                     "i_tx_resend_ready", "i_msg_stop_ready", "i_msg_done_ready", "i_log_ready"):
+            getattr(dut, name).value = 0
+        dut.i_teardown.value = 0
+
+    async def start(self):
+        dut = self.dut
+        dut.i_cfg.value = pack(CFG, self.cfg)
+        dut.i_time.value = self.now()
+        self.zero_inputs()
+        for name in ("i_launch", "i_depart", "i_ans", "i_pkt_cancel", "i_tx_cancel", "i_final",
+                     "i_chunk_done"):
+            getattr(dut, name).value = 0
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        await self.reset(5)
+
+    async def reset(self, cycles):
+        self.dut.i_rst_n.value = 0
+        self.in_reset = True
+        self.zero_inputs()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.i_clk)
+            self.check_quiet()
+            self.cycle += 1
+            self.dut.i_time.value = self.now()
+        self.dut.i_rst_n.value = 1
+        self.in_reset = False
+
+    def check_quiet(self):
+        dut = self.dut
+        for name in ("o_pkt_tag_valid", "o_tx_tag_valid", "o_pkt_resend_valid",
+                     "o_tx_resend_valid", "o_chan_done_valid", "o_path_rpt_valid",
+                     "o_msg_stop_valid", "o_msg_done_valid", "o_log_valid", "o_pkt_cancel_ready",
+                     "o_tx_cancel_ready", "o_final_ready", "o_chunk_done_ready"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
+
+    # CYCLE
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        assert self.cycle < WATCHDOG, f"watchdog: cycle limit reached, live {self.live_summary()}"
+        self.sample_outputs()
+        self.drive_inputs()
+        await Timer(1, unit="ns")
+        self.sample_readies()
+        for action in self.deferred:
+            action()
+        self.deferred = []
+        self.cycle += 1
+        dut.i_time.value = self.now()
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until(self, cond, limit):
+        start = self.cycle
+        while not cond():
+            assert self.cycle - start < limit, "watchdog: condition not reached"
+            await self.step()
+
+    def sample_outputs(self):
+        dut, model, t = self.dut, self.model, self.now()
+        # Tag offers: a new offer proves the index was freed
+        for port in ("pkt", "tx"):
+            valid = int(getattr(dut, f"o_{port}_tag_valid").value)
+            ready = 0
+            if valid:
+                offer = unpack(OFFER, int(getattr(dut, f"o_{port}_tag").value))
+                key = (offer["index"], offer["gen"])
+                if self.seen_offer[port] != key:
+                    self.seen_offer[port] = key
+                    self.observe_offer(*key)
+                if self.tag_want[port] and self.rng.random() > self.backpressure:
+                    ready = 1
+                    callback = self.tag_want[port].pop(0)
+                    self.seen_offer[port] = None
+                    callback(offer["index"], offer["gen"])
+            getattr(dut, f"i_{port}_tag_ready").value = ready
+
+        for port in ("pkt", "tx"):
+            valid = int(getattr(dut, f"o_{port}_resend_valid").value)
+            ready = int(self.rng.random() > self.backpressure)
+            getattr(dut, f"i_{port}_resend_ready").value = ready
+            if valid and ready:
+                self.on_resend(port, unpack(RESEND, int(getattr(dut, f"o_{port}_resend").value)))
+
+        if int(dut.o_chan_done_valid.value):
+            done = unpack(CHAN_DONE, int(dut.o_chan_done.value))
+            key = (done["vi"], done["chan"])
+            assert key in self.chan_owner, f"chan_done for idle channel {key}"
+            index = self.chan_owner.pop(key)
+            entry = model.complete(index, done["code"], t, self.slack)
+            want_state = CH_STATE.get(done["code"], CH_NACKED)
+            model.check(done["state"] == want_state, f"channel state {done['state']}")
+            self.chan_done.append((key, done["code"], entry))
+
+        if int(dut.o_path_rpt_valid.value):
+            rpt = unpack(PATH_RPT, int(dut.o_path_rpt.value))
+            self.path_rpt[rpt["timeout"]] += 1
+
+        ready = int(self.rng.random() > self.backpressure)
+        dut.i_msg_stop_ready.value = ready
+        if int(dut.o_msg_stop_valid.value) and ready:
+            ref = unpack(MSG_REF, int(dut.o_msg_stop.value))
+            self.msg_stop.append((ref["slot"], ref["gen"]))
+            if self.on_stop:
+                self.on_stop(ref["slot"], ref["gen"])
+        ready = int(self.rng.random() > self.backpressure)
+        dut.i_msg_done_ready.value = ready
+        if int(dut.o_msg_done_valid.value) and ready:
+            done = unpack(MSG_DONE, int(dut.o_msg_done.value))
+            self.msg_done.append((done["slot"], done["gen"], done["status"]))
+
+        ready = int(self.rng.random() > 0.5)
+        dut.i_log_ready.value = ready
+        if int(dut.o_log_valid.value) and ready:
+            self.logs += 1
+        self.log_lost += int(dut.o_log_lost.value)
+
+        ctr = int(dut.o_ctr.value)
+        for bit in range(40):
+            if (ctr >> bit) & 1:
+                self.ctr[bit] = self.ctr.get(bit, 0) + 1
+        self.td_busy = int(dut.o_td_busy.value)
+
+    def observe_offer(self, index, gen):
+        model = self.model
+        self.offers_seen.add(index)
+        entry = model.live.get(index)
+        if entry is not None and ((entry.gen + 1) & 0xFFFF) == gen:
+            model.check(entry.kind != OWN_PKT or entry.fenced,
+                        f"packetizer entry {index} freed with no chan_done")
+            model.complete(index, None, self.now(), None)
+        model.offer(index, gen)
+
+    def drive_inputs(self):
+        dut, model, t = self.dut, self.model, self.now()
+        dut.i_launch_valid.value = 0
+        if self.launch_q and self.launch_q[0][0] <= self.cycle:
+            _, _, (fields, action) = heapq.heappop(self.launch_q)
+            fields["time_stamp"] = t
+            dut.i_launch.value = pack(LAUNCH, fields)
+            dut.i_launch_valid.value = 1
+            if action:
+                action(t)
+        dut.i_depart_valid.value = 0
+        if self.depart_q and self.depart_q[0][0] <= self.cycle:
+            _, _, (index, gen, attempt, expired) = heapq.heappop(self.depart_q)
+            dut.i_depart.value = pack(DEPART, {"tag": tag_word(index, gen, attempt),
+                                               "expired": expired, "time_stamp": t})
+            dut.i_depart_valid.value = 1
+            self.deferred.append(lambda args=(index, gen, attempt, t, expired):
+                                 self.apply_depart(*args))
+        dut.i_ans_valid.value = 0
+        if self.answer_q and self.answer_q[0][0] <= self.cycle:
+            _, _, ans = heapq.heappop(self.answer_q)
+            dut.i_ans.value = pack(ANSWER, {"nack": ans["nack"], "code": ans["code"],
+                                            "tag": tag_word(ans["index"], ans["gen"], ans["attempt"]),
+                                            "inc": ans["inc"], "path": ans["path"], "src_node": 9})
+            dut.i_ans_valid.value = 1
+            # Queued answers reach the pipeline after events taken by handshake this cycle
+            self.deferred.insert(0, lambda ans=ans, t=t: model.answer(
+                ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"], ans["inc"], t))
+        for port in ("pkt", "tx"):
+            queue = self.cancel_q[port]
+            valid = bool(queue) and queue[0][0] <= self.cycle
+            getattr(dut, f"i_{port}_cancel_valid").value = int(valid)
+            if valid:
+                _, _, (index, gen, attempt) = queue[0]
+                getattr(dut, f"i_{port}_cancel").value = tag_word(index, gen, attempt)
+        valid = bool(self.final_q) and self.final_q[0][0] <= self.cycle
+        dut.i_final_valid.value = int(valid)
+        if valid:
+            dut.i_final.value = pack(FINAL, self.final_q[0][2])
+        valid = bool(self.chunk_q) and self.chunk_q[0][0] <= self.cycle
+        dut.i_chunk_done_valid.value = int(valid)
+        if valid:
+            dut.i_chunk_done.value = pack(MSG_DONE, self.chunk_q[0][2])
+        dut.i_teardown.value = 0
+        if self.teardown_vi is not None:
+            dut.i_teardown.value = pack(TEARDOWN, {"valid": 1, "vi": self.teardown_vi})
+            model.teardown(self.teardown_vi)
+            self.teardown_vi = None
+
+    def apply_depart(self, index, gen, attempt, t, expired):
+        self.model.depart(index, gen, attempt, t, expired)
+        if not expired:
+            self.on_depart(index, gen, attempt)
+
+    def sample_readies(self):
+        dut, model, t = self.dut, self.model, self.now()
+        for port in ("pkt", "tx"):
+            if int(getattr(dut, f"i_{port}_cancel_valid").value) and \
+                    int(getattr(dut, f"o_{port}_cancel_ready").value):
+                _, _, (index, gen, attempt) = heapq.heappop(self.cancel_q[port])
+                model.cancel(index, gen, attempt, t)
+        if int(dut.i_final_valid.value) and int(dut.o_final_ready.value):
+            _, _, fields = heapq.heappop(self.final_q)
+            self.apply_final(fields)
+        if int(dut.i_chunk_done_valid.value) and int(dut.o_chunk_done_ready.value):
+            _, _, fields = heapq.heappop(self.chunk_q)
+            self.apply_chunk(fields)
+
+    def apply_final(self, fields):
+        rec = self.model.messages.setdefault((fields["slot"], fields["gen"]), self.model.new_msg())
+        rec["final"] = fields["count"]
+
+    def apply_chunk(self, fields):
+        rec = self.model.messages.setdefault((fields["slot"], fields["gen"]), self.model.new_msg())
+        rec["statuses"].append(fields["status"])
+        rec["launched"] += 1
+        if fields["status"] != ST_OK and rec["first_err"] is None:
+            rec["first_err"] = fields["status"]
+
+    # LAUNCHER, NETWORK AND RESPONDER
+    def launch(self, index, gen, kind, vi, chan, mbx=0, msg=None, delay=1):
+        path = self.rng.randrange(4)
+        owner = pack(OWNER, {"kind": kind, "slot": vi if kind == OWN_PKT else msg[0],
+                             "number": chan})
+        fields = {"tag": tag_word(index, gen, 0), "first": 1, "path": path, "owner": owner,
+                  "msg_gen": msg[1] if msg else 0, "mbx": mbx, "vi": vi}
+
+        def action(t):
+            self.model.launch_first(Entry(index, gen, kind, vi, chan, mbx, msg, t, path))
+            if kind == OWN_PKT:
+                self.chan_owner[(vi, chan)] = index
+            self.push(self.depart_q, self.rng.randint(1, 6), (index, gen, 0, 0))
+
+        self.push(self.launch_q, delay, (fields, action))
+        self.copy_path[(index, gen, 0)] = path
+
+    def answer(self, delay, index, gen, attempt, nack=0, code=0, inc=INC):
+        path = self.copy_path.get((index, gen, attempt), 0)
+        self.push(self.answer_q, delay, {"index": index, "gen": gen, "attempt": attempt,
+                                         "nack": nack, "code": code, "inc": inc, "path": path})
+
+    def on_depart(self, index, gen, attempt):
+        rng = self.rng
+        fate = weighted(rng, self.fates)
+        delay = rng.randint(4, 80)
+        if fate == "ack":
+            self.answer(delay, index, gen, attempt)
+        elif fate == "dup":
+            self.answer(delay, index, gen, attempt)
+            self.answer(delay + rng.randint(1, 5), index, gen, attempt)
+        elif fate == "nack_retry":
+            self.answer(delay, index, gen, attempt, 1, rng.choice([NACK_FAULT, NACK_FULL, NACK_BUSY]))
+        elif fate == "nack_prot":
+            self.answer(delay, index, gen, attempt, 1, NACK_PROT)
+        elif fate == "nack_stale":
+            self.answer(delay, index, gen, attempt, 1, NACK_STALE)
+        elif fate == "late":
+            self.late[index] = (gen, attempt)
+        # Junk answers that must count as stale
+        if rng.random() < 0.05:
+            self.answer(delay + 1, index, (gen + 5) & 0xFFFF, attempt)
+        if rng.random() < 0.05:
+            self.answer(delay + 2, index, gen, attempt, inc=INC ^ 1)
+        if attempt > 0 and rng.random() < 0.1:
+            self.answer(delay + 3, index, gen, attempt - 1, 1, NACK_FAULT)
+
+    def on_resend(self, port, resend):
+        rng, t = self.rng, self.now()
+        tag = unpack(TAG, resend["tag"])
+        index, gen, attempt = tag["index"], tag["gen"], tag["attempt"]
+        entry = self.model.resend(index, gen, attempt, resend["avoid_path"], t, self.slack)
+        if entry is not None and entry.mbx:
+            self.model.check(resend["first_time"] == entry.first_time, "resend first_time")
+        delay = rng.randint(8, 30)
+        late = self.late.pop(index, None)
+        if late is not None and late[0] == gen:
+            # Late ACK of the old copy, before or after the new copy leaves
+            early = rng.random() < 0.5
+            self.answer(rng.randint(1, 4) if early else delay + 10, index, gen, late[1])
+        if entry is not None and rng.random() < 0.06:
+            self.push(self.cancel_q[port], rng.randint(2, 10), (index, gen, attempt))
+            return
+        path = rng.randrange(4)
+        self.copy_path[(index, gen, attempt)] = path
+        owner = resend["owner"]
+        fields = {"tag": resend["tag"], "first": 0, "path": path, "owner": owner,
+                  "msg_gen": entry.msg[1] if entry is not None and entry.msg else 0,
+                  "mbx": entry.mbx if entry else 0, "vi": entry.vi if entry else 0}
+        if entry is not None:
+            entry.path = path
+        expired = int(entry is not None and entry.mbx and rng.random() < 0.3)
+
+        def action(t):
+            self.push(self.depart_q, rng.randint(1, 4), (index, gen, attempt, expired))
+
+        self.push(self.launch_q, delay, (fields, action))
+
+    # CHECKS
+    def check_counters(self):
+        model = self.model
+        self.dut._log.info("largest resend delay past its deadline: %d cycles", model.max_late)
+        for bit, want in model.ctr.items():
+            got = self.ctr.get(bit, 0)
+            model.check(got == want, f"counter {bit}: {got}, model {want}")
+        model.check(self.path_rpt[0] == model.ctr[12], "ACK path reports")
+        model.check(self.path_rpt[1] == model.ctr[16], "timeout path reports")
+        assert not model.errors, "\n".join(model.errors[:20])
+
+    async def collect_all_tags(self):
+        """Take every free tag: each index must come back exactly once."""
+        got = set()
+        taken = []
+
+        def take(port):
+            def cb(index, gen):
+                self.model.check(index not in got, f"index {index} offered twice")
+                got.add(index)
+                taken.append(index)
+            return cb
+
+        for _ in range(NUM_TRACK):
+            self.tag_want["pkt"].append(take("pkt"))
+        await self.run_until(lambda: len(got) >= NUM_TRACK - 1, 4000)
+        self.tag_want["pkt"].clear()
+        self.tag_want["tx"].append(take("tx"))
+        await self.run_until(lambda: len(got) >= NUM_TRACK, 200)
+        self.tag_want["tx"].clear()
+        assert got == set(range(NUM_TRACK)), f"missing indices {set(range(NUM_TRACK)) - got}"
+
+
+# PACKETIZER TRAFFIC
+def start_packets(env, count, mbx_share=0.3, vis=range(NUM_VI)):
+    """Keep every idle channel busy until count packets have been launched."""
+    state = {"launched": 0}
+    idle = [(vi, chan) for vi in vis for chan in range(4)]
+    env.rng.shuffle(idle)
+
+    def pump():
+        while idle and state["launched"] < count and len(env.tag_want["pkt"]) < 4:
+            vi, chan = idle.pop()
+            state["launched"] += 1
+            mbx = int(env.rng.random() < mbx_share)
+
+            def cb(index, gen, vi=vi, chan=chan, mbx=mbx):
+                env.launch(index, gen, OWN_PKT, vi, chan, mbx, delay=env.rng.randint(1, 3))
+            env.tag_want["pkt"].append(cb)
+
+    return state, idle, pump
+
+
+async def pkt_traffic(env, count, mbx_share=0.3, vis=range(NUM_VI)):
+    state, idle, pump = start_packets(env, count, mbx_share, vis)
+    seen = 0
+    while True:
+        while seen < len(env.chan_done):
+            key = env.chan_done[seen][0]
+            seen += 1
+            idle.append(key)
+        pump()
+        if state["launched"] >= count and not env.model.live and not env.launch_q and \
+                not env.depart_q and not env.answer_q:
+            break
+        await env.step()
+
+
+@cocotb.test()
+async def random_mix(dut):
+    """Random answers, losses, NACKs, duplicates and late ACKs on packetizer traffic."""
+    env = Env(dut, seed=11)
+    await env.start()
+    await pkt_traffic(env, 900)
+    await env.run(2000)
+    await env.collect_all_tags()
+    env.check_counters()
+    statuses = {entry.status for _, _, entry in env.chan_done}
+    assert {0, 1, 4}.issubset(statuses), statuses
+    assert env.ctr.get(13, 0) > 20 and env.ctr.get(17, 0) > 0, "too few NACKs or failures"
+    assert env.ctr.get(15, 0) > 50, "too few retransmissions to be a test"
+
+
+@cocotb.test()
+async def time_wrap(dut):
+    """The same traffic with the cycle counter crossing 2^32."""
+    env = Env(dut, seed=12, time0=0xFFFFFFFF - 6000)
+    await env.start()
+    await pkt_traffic(env, 300)
+    await env.run(1500)
+    await env.collect_all_tags()
+    env.check_counters()
+
+
+@cocotb.test()
+async def backoff_and_limit(dut):
+    """Every copy NACKed: backoff doubles up to the cap, then the packet fails at the limit."""
+    env = Env(dut, seed=13, cfg={"retry_limit": 5, "backoff_max": 2},
+              fates=[("nack_retry", 1)], slack=100)
+    resend_times = []
+    real = env.on_resend
+
+    def spy(port, resend):
+        resend_times.append(env.now())
+        real(port, resend)
+    env.on_resend = spy
+    await env.start()
+    await pkt_traffic(env, 6, mbx_share=0)
+    env.check_counters()
+    nacked = [code for _, code, _ in env.chan_done if code in (2, 5, 6)]
+    cancelled = [code for _, code, _ in env.chan_done if code == ST_TIMEOUT]
+    assert len(nacked) + len(cancelled) == 6 and nacked, env.chan_done
+    assert env.ctr.get(17, 0) == len(nacked), "retry limit count"
+    assert env.model.max_late <= 100
+
+
+@cocotb.test()
+async def drain_and_resend_pending(dut):
+    """Late ACKs around retransmissions: completion waits for the copy and for DRAIN."""
+    env = Env(dut, seed=14, fates=[("late", 6), ("ack", 2), ("drop", 2)])
+    await env.start()
+    await pkt_traffic(env, 200, mbx_share=0.2)
+    await env.run(1500)
+    await env.collect_all_tags()
+    env.check_counters()
+
+
+@cocotb.test()
+async def line_rate(dut):
+    """One allocation and one ACK every cycle, with no stale answer and no lost completion."""
+    env = Env(dut, seed=15)
+    env.backpressure = 0.0
+    await env.start()
+    cycles = 3000
+    launched = []
+
+    def take(index, gen):
+        chan_key = (len(launched) % NUM_VI, (len(launched) // NUM_VI) % 4)
+        launched.append((index, gen))
+        env.chan_owner.pop(chan_key, None)
+        fields_vi, chan = chan_key
+        env.launch(index, gen, OWN_PKT, fields_vi, chan, 0, delay=1)
+
+    env.on_depart = lambda index, gen, attempt: env.answer(20, index, gen, attempt)
+    # Completions are checked by index here since channels are reused back to back
+    env.model.check = lambda cond, text: None
+    start = env.cycle
+    while env.cycle - start < cycles:
+        if not env.tag_want["pkt"]:
+            env.tag_want["pkt"].append(take)
+        await env.step()
+    assert len(launched) > cycles * 0.95, f"only {len(launched)} launches in {cycles} cycles"
+    await env.run(200)
+    acks = env.ctr.get(12, 0)
+    assert env.ctr.get(14, 0) == 0, f"{env.ctr.get(14)} stale answers"
+    assert acks == len(launched), f"{acks} ACKs matched for {len(launched)} packets"
+    assert len(env.chan_done) == len(launched), "lost completions"
+
+
+@cocotb.test()
+async def teardown_fence(dut):
+    """Teardown under traffic: no resend and no completion for the VI, busy until all freed."""
+    env = Env(dut, seed=16, fates=[("ack", 5), ("drop", 5)])
+    await env.start()
+    state, idle, pump = start_packets(env, 40, 0.3, vis=[3, 4, 5])
+    for _ in range(12):
+        pump()
+        for _ in range(12):
+            await env.step()
+    env.teardown_vi = 3
+    idle[:] = [key for key in idle if key[0] != 3]
+    await env.step()
+    torn = [i for i, e in env.model.live.items() if e.vi == 3]
+    assert torn, "no live entry of the torn down VI"
+    busy_seen = False
+
+    def settled():
+        return not env.td_busy and not env.launch_q and not env.depart_q and \
+            not env.answer_q and all(e.fenced for e in env.model.live.values())
+
+    while not settled():
+        assert env.cycle < 20_000, "watchdog: teardown did not finish"
+        pump()
+        await env.step()
+        busy_seen |= bool(env.td_busy)
+    assert busy_seen
+    assert not any(key[0] == 3 for key, _, entry in env.chan_done if entry and entry.fenced)
+    await env.collect_all_tags()
+    env.check_counters()
+
+
+@cocotb.test()
+async def messages(dut):
+    """RDMA messages: same-message events back to back, PROT mid-message, stop and final."""
+    env = Env(dut, seed=17, fates=[("ack", 20), ("nack_retry", 2), ("drop", 1), ("nack_prot", 1)])
+    await env.start()
+    rng = env.rng
+    msgs = {}
+
+    def stop(slot, gen):
+        msg = msgs.get((slot, gen))
+        assert msg is not None and not msg["stopped"], "stop for unknown or stopped message"
+        msg["stopped"] = True
+
+    env.on_stop = stop
+
+    def new_msg(slot, gen, packets):
+        msg = {"slot": slot, "gen": gen, "packets": packets, "issued": 0, "stopped": False,
+               "final": False}
+        msgs[(slot, gen)] = msg
+        return msg
+
+    def pump(msg):
+        if msg["final"]:
+            return
+        if msg["stopped"] or msg["issued"] == msg["packets"]:
+            if len(env.tag_want["tx"]) == 0 and msg.get("pending", 0) == 0:
+                msg["final"] = True
+                env.push(env.final_q, rng.randint(0, 3),
+                         {"slot": msg["slot"], "gen": msg["gen"], "count": msg["launched"]})
+            return
+        if msg.get("pending", 0) == 0:
+            msg["pending"] = 1
+
+            def cb(index, gen, msg=msg):
+                msg["pending"] = 0
+                msg["issued"] += 1
+                msg["launched"] = msg.get("launched", 0) + 1
+                env.launch(index, gen, OWN_MSG, 1, msg["issued"], 0, (msg["slot"], msg["gen"]))
+            env.tag_want["tx"].append(cb)
+
+    # Finding 1: eight ACKs of one message on consecutive cycles with its final count among them
+    burst = new_msg(0, 1, 8)
+    burst_tags = []
+
+    def burst_cb(index, gen):
+        burst_tags.append((index, gen))
+        env.launch(index, gen, OWN_MSG, 1, len(burst_tags), 0, (0, 1), delay=1)
+
+    saved_fates = env.fates
+    env.on_depart_real = env.on_depart
+    env.on_depart = lambda *args: None
+    for _ in range(8):
+        env.tag_want["tx"].append(burst_cb)
+    await env.run_until(lambda: len(burst_tags) == 8 and not env.launch_q and not env.depart_q, 500)
+    for k, (index, gen) in enumerate(burst_tags):
+        env.answer(5 + k, index, gen, 0)
+    burst.update(issued=8, launched=8, final=True)
+    env.push(env.final_q, 9, {"slot": 0, "gen": 1, "count": 8})
+    # Chunk completions of a read message back to back, with its final between them
+    for k in range(4):
+        env.push(env.chunk_q, 6 + k, {"slot": 1, "gen": 3, "status": 0})
+    env.push(env.final_q, 8, {"slot": 1, "gen": 3, "count": 4})
+    await env.run(60)
+    assert (0, 1, ST_OK) in env.msg_done, env.msg_done
+    assert (1, 3, ST_OK) in env.msg_done, env.msg_done
+    # A chunk of the finished read is stale
+    env.push(env.chunk_q, 0, {"slot": 1, "gen": 3, "status": 0})
+    env.model.ctr[14] += 1
+    await env.run(20)
+
+    # Random messages over slots 2..9, each slot reused with a new generation
+    env.on_depart = env.on_depart_real
+    env.fates = saved_fates
+    active = []
+    gens = {slot: 1 for slot in range(2, 10)}
+    total = 0
+    while total < 40 or active:
+        for slot in range(2, 10):
+            if total < 40 and not any(m["slot"] == slot for m in active):
+                gens[slot] += 1
+                active.append(new_msg(slot, gens[slot], rng.randint(1, 12)))
+                total += 1
+        for msg in active:
+            pump(msg)
+        for slot, gen, status in env.msg_done:
+            active[:] = [m for m in active if not (m["slot"] == slot and m["gen"] == gen)]
+        await env.step()
+    await env.run(2000)
+    await env.collect_all_tags()
+    env.check_counters()
+    model = env.model
+    for (slot, gen), msg in msgs.items():
+        rec = model.messages.get((slot, gen))
+        dones = [d for d in env.msg_done if d[0] == slot and d[1] == gen]
+        assert len(dones) == 1, f"message {slot}/{gen}: {len(dones)} completions"
+        want = rec["first_err"] if rec["first_err"] is not None else ST_OK
+        assert dones[0][2] == want, f"message {slot}/{gen} status {dones[0][2]}, model {want}"
+        assert len(rec["statuses"]) == rec["launched"], f"message {slot}/{gen} packet count"
+        stops = env.msg_stop.count((slot, gen))
+        assert stops <= 1
+        if rec["first_err"] is None:
+            assert stops == 0, f"stop for clean message {slot}/{gen}"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset under traffic: outputs quiet in reset, a tag is taken in the first cycle after."""
+    env = Env(dut, seed=18)
+    await env.start()
+    state, idle, pump = start_packets(env, 60)
+    for _ in range(400):
+        pump()
+        await env.step()
+    await env.reset(4)
+    env.__init__(dut, seed=19)
+    env.cycle = 10_000
+    dut.i_time.value = env.now()
+    # First cycle after reset: both offers are valid and one is taken with its launch next
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_pkt_tag_valid.value) == 1 and int(dut.o_tx_tag_valid.value) == 1
+    await pkt_traffic(env, 100)
+    await env.run(1500)
+    await env.collect_all_tags()
+    env.check_counters()

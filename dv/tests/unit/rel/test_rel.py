@@ -1,0 +1,22 @@
+"""Unit tests of kh_rel on the small build."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+
+from env.sim import RTL, filelist, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_rel():
+    run(
+        toplevel="kh_rel",
+        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("rel.f"),
+        module="tb_rel",
+        test_dir=HERE,
+        build_name="rel/rel",
+        parameters={"NUM_VI": 32, "NUM_TRACK": 128, "NUM_MSG": 32},
+        seed=2024,
+    )

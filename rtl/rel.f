@@ -1,0 +1,5 @@
+rel/kh_rel_pkg.sv
+rel/kh_rel_free.sv
+rel/kh_rel_wheel.sv
+rel/kh_rel_pipe.sv
+rel/kh_rel.sv

@@ -1,0 +1,379 @@
+// Reliability tracker: tag allocation, answer matching, retransmission and message completion.
+module kh_rel
+  import kh_pkg::*;
+  import kh_rel_pkg::*;
+#(
+    parameter int NUM_VI = LARGE_NUM_VI,
+    parameter int NUM_TRACK = LARGE_NUM_TRACK,
+    parameter int NUM_MSG = LARGE_NUM_MSG
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  kh_cfg_t                   i_cfg,
+    input  logic         [TIME_W-1:0] i_time,
+    input  kh_teardown_t              i_teardown,
+    output logic                      o_td_busy,
+    output kh_ctr_vec_t               o_ctr,
+    output logic                      o_log_valid,
+    input  logic                      i_log_ready,
+    output kh_log_rec_t               o_log,
+    output logic                      o_log_lost,
+
+    // Tag offers
+    output logic          o_pkt_tag_valid,
+    input  logic          i_pkt_tag_ready,
+    output kh_tag_offer_t o_pkt_tag,
+    output logic          o_tx_tag_valid,
+    input  logic          i_tx_tag_ready,
+    output kh_tag_offer_t o_tx_tag,
+
+    // Launches, departures and answers
+    input logic          i_launch_valid,
+    input kh_launch_t    i_launch,
+    input logic          i_depart_valid,
+    input kh_depart_t    i_depart,
+    input logic          i_ans_valid,
+    input kh_answer_rx_t i_ans,
+
+    // Resends and cancels
+    output logic       o_pkt_resend_valid,
+    input  logic       i_pkt_resend_ready,
+    output kh_resend_t o_pkt_resend,
+    output logic       o_tx_resend_valid,
+    input  logic       i_tx_resend_ready,
+    output kh_resend_t o_tx_resend,
+    input  logic       i_pkt_cancel_valid,
+    output logic       o_pkt_cancel_ready,
+    input  kh_cancel_t i_pkt_cancel,
+    input  logic       i_tx_cancel_valid,
+    output logic       o_tx_cancel_ready,
+    input  kh_cancel_t i_tx_cancel,
+
+    // Channel completion and path reports
+    output logic          o_chan_done_valid,
+    output kh_chan_done_t o_chan_done,
+    output logic          o_path_rpt_valid,
+    output kh_path_rpt_t  o_path_rpt,
+
+    // Messages
+    input  logic         i_final_valid,
+    output logic         o_final_ready,
+    input  kh_final_t    i_final,
+    output logic         o_msg_stop_valid,
+    input  logic         i_msg_stop_ready,
+    output kh_msg_ref_t  o_msg_stop,
+    output logic         o_msg_done_valid,
+    input  logic         i_msg_done_ready,
+    output kh_msg_done_t o_msg_done,
+    input  logic         i_chunk_done_valid,
+    output logic         o_chunk_done_ready,
+    input  kh_msg_done_t i_chunk_done
+);
+
+  localparam int IDX_W = $clog2(NUM_TRACK);
+  localparam int RESEND_DEPTH = 6;
+  localparam int MSG_DEPTH = 8;
+  localparam int LOG_DEPTH = 4;
+  localparam int IN_FLIGHT = 4;  // pushes the pipeline can still make after an issue
+
+  // INCARNATION CHECK
+  logic ans_ok;
+  logic stale_inc;
+
+  assign ans_ok = i_ans_valid && i_ans.inc == i_cfg.incarnation;
+  assign stale_inc = i_ans_valid && !ans_ok;
+
+  // FREE LIST
+  logic          free_valid;
+  kh_tag_offer_t free_tag;
+
+  kh_rel_free #(
+      .NUM_TRACK(NUM_TRACK)
+  ) u_free (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_pkt_tag_valid(o_pkt_tag_valid),
+      .i_pkt_tag_ready(i_pkt_tag_ready),
+      .o_pkt_tag      (o_pkt_tag),
+      .o_tx_tag_valid (o_tx_tag_valid),
+      .i_tx_tag_ready (i_tx_tag_ready),
+      .o_tx_tag       (o_tx_tag),
+      .i_free_valid   (free_valid),
+      .i_free         (free_tag)
+  );
+
+  // TIMER WHEEL
+  // Links reach at most min(TIMEOUT, BACKOFF_BASE) ahead, so a deadline moved earlier
+  // is still found in time by the lazy pops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       23:0] horizon;  // low bits are below one slot
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [23-GRAN_W:0] horizon_slots;
+  logic [ SLOT_W-1:0] max_ahead_r;
+  logic               alloc_link_valid;
+  logic [  IDX_W-1:0] alloc_link_index;
+  logic [ TIME_W-1:0] alloc_link_deadline;
+  logic               pipe_link_valid;
+  logic [  IDX_W-1:0] pipe_link_index;
+  logic [ TIME_W-1:0] pipe_link_deadline;
+  logic               pop_valid;
+  logic [  IDX_W-1:0] pop_index;
+  logic               pop_take;
+
+  assign horizon = (i_cfg.timeout < i_cfg.backoff_base) ? i_cfg.timeout : i_cfg.backoff_base;
+  assign horizon_slots = horizon[23:GRAN_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      max_ahead_r <= SLOT_W'(2);
+    end else if (horizon_slots >= (24 - GRAN_W)'(NUM_SLOT - 1)) begin
+      max_ahead_r <= SLOT_W'(NUM_SLOT - 2);
+    end else if (horizon_slots <= (24 - GRAN_W)'(3)) begin
+      max_ahead_r <= SLOT_W'(2);
+    end else begin
+      max_ahead_r <= SLOT_W'(horizon_slots - 1'b1);
+    end
+  end
+
+  kh_rel_wheel #(
+      .NUM_TRACK(NUM_TRACK)
+  ) u_wheel (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_time               (i_time),
+      .i_max_ahead          (max_ahead_r),
+      .i_alloc_link_valid   (alloc_link_valid),
+      .i_alloc_link_index   (alloc_link_index),
+      .i_alloc_link_deadline(alloc_link_deadline),
+      .i_pipe_link_valid    (pipe_link_valid),
+      .i_pipe_link_index    (pipe_link_index),
+      .i_pipe_link_deadline (pipe_link_deadline),
+      .o_pop_valid          (pop_valid),
+      .o_pop_index          (pop_index),
+      .i_pop_take           (pop_take)
+  );
+
+  // PIPELINE
+  logic         msg_room;
+  logic         resend_room;
+  logic         resend_valid;
+  kh_resend_t   resend;
+  logic         stop_valid;
+  kh_msg_ref_t  stop;
+  logic         done_valid;
+  kh_msg_done_t done;
+  logic         log_valid;
+  kh_log_rec_t  log_rec;
+  logic         ctr_ack;
+  logic         ctr_nack;
+  logic         ctr_stale;
+  logic         ctr_retransmit;
+  logic         ctr_timeout;
+  logic         ctr_exhausted;
+
+  kh_rel_pipe #(
+      .NUM_VI   (NUM_VI),
+      .NUM_TRACK(NUM_TRACK),
+      .NUM_MSG  (NUM_MSG)
+  ) u_pipe (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (i_cfg),
+      .i_time               (i_time),
+      .i_teardown           (i_teardown),
+      .o_td_busy            (o_td_busy),
+      .i_launch_valid       (i_launch_valid),
+      .i_launch             (i_launch),
+      .i_depart_valid       (i_depart_valid),
+      .i_depart             (i_depart),
+      .i_ans_valid          (ans_ok),
+      .i_ans                (i_ans),
+      .i_pkt_cancel_valid   (i_pkt_cancel_valid),
+      .o_pkt_cancel_ready   (o_pkt_cancel_ready),
+      .i_pkt_cancel         (i_pkt_cancel),
+      .i_tx_cancel_valid    (i_tx_cancel_valid),
+      .o_tx_cancel_ready    (o_tx_cancel_ready),
+      .i_tx_cancel          (i_tx_cancel),
+      .i_final_valid        (i_final_valid),
+      .o_final_ready        (o_final_ready),
+      .i_final              (i_final),
+      .i_chunk_done_valid   (i_chunk_done_valid),
+      .o_chunk_done_ready   (o_chunk_done_ready),
+      .i_chunk_done         (i_chunk_done),
+      .i_msg_room           (msg_room),
+      .i_resend_room        (resend_room),
+      .o_alloc_link_valid   (alloc_link_valid),
+      .o_alloc_link_index   (alloc_link_index),
+      .o_alloc_link_deadline(alloc_link_deadline),
+      .o_pipe_link_valid    (pipe_link_valid),
+      .o_pipe_link_index    (pipe_link_index),
+      .o_pipe_link_deadline (pipe_link_deadline),
+      .i_pop_valid          (pop_valid),
+      .i_pop_index          (pop_index),
+      .o_pop_take           (pop_take),
+      .o_free_valid         (free_valid),
+      .o_free               (free_tag),
+      .o_resend_valid       (resend_valid),
+      .o_resend             (resend),
+      .o_chan_done_valid    (o_chan_done_valid),
+      .o_chan_done          (o_chan_done),
+      .o_path_rpt_valid     (o_path_rpt_valid),
+      .o_path_rpt           (o_path_rpt),
+      .o_msg_stop_valid     (stop_valid),
+      .o_msg_stop           (stop),
+      .o_msg_done_valid     (done_valid),
+      .o_msg_done           (done),
+      .o_log_valid          (log_valid),
+      .o_log                (log_rec),
+      .o_ctr_ack            (ctr_ack),
+      .o_ctr_nack           (ctr_nack),
+      .o_ctr_stale          (ctr_stale),
+      .o_ctr_retransmit     (ctr_retransmit),
+      .o_ctr_timeout        (ctr_timeout),
+      .o_ctr_exhausted      (ctr_exhausted)
+  );
+
+  // OUTPUT QUEUES
+  localparam int RESEND_CNT_W = $clog2(RESEND_DEPTH + 1);
+  localparam int MSG_CNT_W = $clog2(MSG_DEPTH + 1);
+
+  logic                           pkt_resend_push;
+  logic                           tx_resend_push;
+  logic                           pkt_resend_in_ready;
+  logic                           tx_resend_in_ready;
+  logic [       RESEND_CNT_W-1:0] pkt_resend_count;
+  logic [       RESEND_CNT_W-1:0] tx_resend_count;
+  logic                           stop_in_ready;
+  logic                           done_in_ready;
+  logic [          MSG_CNT_W-1:0] stop_count;
+  logic [          MSG_CNT_W-1:0] done_count;
+  logic                           log_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(LOG_DEPTH+1)-1:0] log_count;  // records drop when full, so the count is not needed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pkt_resend_push = resend_valid && resend.owner.kind == OWN_PKT;
+  assign tx_resend_push = resend_valid && resend.owner.kind != OWN_PKT;
+  assign resend_room = pkt_resend_count <= RESEND_CNT_W'(RESEND_DEPTH - IN_FLIGHT) &&
+      tx_resend_count <= RESEND_CNT_W'(RESEND_DEPTH - IN_FLIGHT);
+  assign msg_room = stop_count <= MSG_CNT_W'(MSG_DEPTH - IN_FLIGHT) &&
+      done_count <= MSG_CNT_W'(MSG_DEPTH - IN_FLIGHT);
+
+  kh_fifo #(
+      .WIDTH($bits(kh_resend_t)),
+      .DEPTH(RESEND_DEPTH)
+  ) u_pkt_resend_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pkt_resend_push),
+      .o_ready(pkt_resend_in_ready),
+      .i_data (resend),
+      .o_valid(o_pkt_resend_valid),
+      .i_ready(i_pkt_resend_ready),
+      .o_data (o_pkt_resend),
+      .o_count(pkt_resend_count)
+  );
+
+  kh_fifo #(
+      .WIDTH($bits(kh_resend_t)),
+      .DEPTH(RESEND_DEPTH)
+  ) u_tx_resend_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tx_resend_push),
+      .o_ready(tx_resend_in_ready),
+      .i_data (resend),
+      .o_valid(o_tx_resend_valid),
+      .i_ready(i_tx_resend_ready),
+      .o_data (o_tx_resend),
+      .o_count(tx_resend_count)
+  );
+
+  kh_fifo #(
+      .WIDTH($bits(kh_msg_ref_t)),
+      .DEPTH(MSG_DEPTH)
+  ) u_stop_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(stop_valid),
+      .o_ready(stop_in_ready),
+      .i_data (stop),
+      .o_valid(o_msg_stop_valid),
+      .i_ready(i_msg_stop_ready),
+      .o_data (o_msg_stop),
+      .o_count(stop_count)
+  );
+
+  kh_fifo #(
+      .WIDTH($bits(kh_msg_done_t)),
+      .DEPTH(MSG_DEPTH)
+  ) u_done_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(done_valid),
+      .o_ready(done_in_ready),
+      .i_data (done),
+      .o_valid(o_msg_done_valid),
+      .i_ready(i_msg_done_ready),
+      .o_data (o_msg_done),
+      .o_count(done_count)
+  );
+
+  // ERROR LOG
+  kh_fifo #(
+      .WIDTH($bits(kh_log_rec_t)),
+      .DEPTH(LOG_DEPTH)
+  ) u_log_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(log_valid),
+      .o_ready(log_in_ready),
+      .i_data (log_rec),
+      .o_valid(o_log_valid),
+      .i_ready(i_log_ready),
+      .o_data (o_log),
+      .o_count(log_count)
+  );
+
+  // COUNTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ctr      <= '0;
+      o_log_lost <= 1'b0;
+    end else begin
+      o_ctr                        <= '0;
+      o_ctr[CTR_ACK_RX]            <= ctr_ack;
+      o_ctr[CTR_NACK_RX]           <= ctr_nack;
+      o_ctr[CTR_STALE_ANSWER]      <= ctr_stale;
+      o_ctr[CTR_RETRANSMIT]        <= ctr_retransmit;
+      o_ctr[CTR_TIMEOUT]           <= ctr_timeout;
+      o_ctr[CTR_RETRY_EXHAUSTED]   <= ctr_exhausted;
+      o_ctr[CTR_STALE_INCARNATION] <= stale_inc;
+      o_log_lost                   <= log_valid && !log_in_ready;
+    end
+  end
+
+  // ASSERTIONS
+  a_pkt_resend_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pkt_resend_push |-> pkt_resend_in_ready);
+  a_tx_resend_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_resend_push |-> tx_resend_in_ready);
+  a_stop_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_valid |-> stop_in_ready);
+  a_done_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> done_in_ready);
+  a_chan_done_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chan_done_valid |-> 32'(o_chan_done.vi) < NUM_VI);
+  a_resend_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pkt_resend_valid && !i_pkt_resend_ready |=> o_pkt_resend_valid && $stable(
+      o_pkt_resend
+  ));
+  a_msg_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_msg_done_valid && !i_msg_done_ready |=> o_msg_done_valid && $stable(
+      o_msg_done
+  ));
+
+endmodule

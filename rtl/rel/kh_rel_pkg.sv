@@ -1,0 +1,76 @@
+// Internal types of the reliability tracker.
+package kh_rel_pkg;
+  import kh_pkg::*;
+
+  // TIMER WHEEL
+  localparam int unsigned SLOT_W = 7;  // 128 slots
+  localparam int unsigned NUM_SLOT = 1 << SLOT_W;
+  localparam int unsigned GRAN_W = 5;  // 32 cycles per slot
+  localparam int unsigned WAIT_CAP_W = 30;  // longest wait is 2^30 cycles
+
+  // ENTRY STATE
+  typedef enum logic [1:0] {
+    ES_WAIT    = 2'd0,  // copy out, answer or timeout expected
+    ES_BACKOFF = 2'd1,  // NACKed, resend at the deadline
+    ES_RESEND  = 2'd2,  // resend requested, copy not yet departed
+    ES_DRAIN   = 2'd3   // finished, completion held until the deadline
+  } kh_rel_state_e;
+
+  // Written once, by the allocation
+  typedef struct packed {
+    logic [TAG_GEN_W-1:0] gen;
+    kh_owner_t            owner;
+    logic [15:0]          msg_gen;
+    logic                 mbx;
+    logic [VI_W-1:0]      vi;
+    logic                 epoch;
+  } kh_rel_static_t;
+
+  // Written by the read-modify-write pipeline
+  typedef struct packed {
+    kh_rel_state_e            state;
+    logic [TAG_ATTEMPT_W-1:0] attempt;
+    logic                     ack_seen;
+    logic                     resent;
+    logic [3:0]               nacks;
+    kh_status_e               status;
+    logic [TIME_W-1:0]        last_depart;
+    logic [TIME_W-1:0]        deadline;
+  } kh_rel_dyn_t;
+
+  typedef struct packed {
+    logic [15:0] gen;
+    logic        done;
+    logic [23:0] finished;
+    logic        final_valid;
+    logic [23:0] final_count;
+    kh_status_e  first_err;
+    logic        stop_sent;
+  } kh_rel_msg_t;
+
+  // PIPELINE EVENTS
+  typedef enum logic [2:0] {
+    EV_ANS    = 3'd0,
+    EV_DEPART = 3'd1,
+    EV_CANCEL = 3'd2,
+    EV_CHUNK  = 3'd3,
+    EV_FINAL  = 3'd4,
+    EV_POP    = 3'd5
+  } kh_rel_event_e;
+
+  typedef struct packed {
+    kh_rel_event_e     kind;
+    kh_tag_t           tag;
+    logic              nack;
+    kh_nack_e          code;
+    logic [PATH_W-1:0] path;
+    logic [NODE_W-1:0] node;
+    logic              expired;
+    logic [TIME_W-1:0] time_stamp;
+    logic [7:0]        slot;
+    logic [15:0]       gen;
+    logic [23:0]       count;
+    kh_status_e        status;
+  } kh_rel_event_t;
+
+endpackage

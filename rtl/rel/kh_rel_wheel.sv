@@ -1,0 +1,220 @@
+// Lazy timer wheel: per-slot lists through next-pointer RAMs, popped slot by slot behind time.
+module kh_rel_wheel
+  import kh_pkg::*;
+  import kh_rel_pkg::*;
+#(
+    parameter int NUM_TRACK = LARGE_NUM_TRACK,
+    localparam int IDX_W = $clog2(NUM_TRACK)
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic [TIME_W-1:0] i_time,
+    input  logic [SLOT_W-1:0] i_max_ahead,            // at least 2, at most NUM_SLOT - 2
+    input  logic              i_alloc_link_valid,
+    input  logic [ IDX_W-1:0] i_alloc_link_index,
+    input  logic [TIME_W-1:0] i_alloc_link_deadline,
+    input  logic              i_pipe_link_valid,
+    input  logic [ IDX_W-1:0] i_pipe_link_index,
+    input  logic [TIME_W-1:0] i_pipe_link_deadline,
+    output logic              o_pop_valid,
+    output logic [ IDX_W-1:0] o_pop_index,
+    input  logic              i_pop_take
+);
+
+  // Allocation links and pipeline links each own a list set and a next-pointer RAM, so
+  // both can link in one cycle. The cursor pops slot c of list set 0, then of set 1.
+  localparam int NUM_LIST = 2;
+  localparam int NEXT_W = IDX_W + 1;  // {more, index}
+  localparam logic [TIME_W-1:0] SLOT_TIME = TIME_W'(1 << GRAN_W);
+
+  // CURSOR
+  logic [  SLOT_W-1:0] cursor_r;
+  logic [  TIME_W-1:0] cursor_time_r;  // start of the cursor slot
+  logic [  TIME_W-1:0] cursor_end_r;
+  logic                slot_ready;
+  logic                advance;
+
+  // LISTS
+  logic [   IDX_W-1:0] head_r                                     [NUM_LIST] [NUM_SLOT];
+  logic [NUM_SLOT-1:0] head_valid_r                               [NUM_LIST];
+
+  // LINK STAGES
+  logic [NUM_LIST-1:0] link_in_valid;
+  logic [   IDX_W-1:0] link_in_index                              [NUM_LIST];
+  logic [  TIME_W-1:0] link_in_deadline                           [NUM_LIST];
+  logic [NUM_LIST-1:0] link_valid_r;
+  logic [   IDX_W-1:0] link_index_r                               [NUM_LIST];
+  logic [  SLOT_W-1:0] link_slot_r                                [NUM_LIST];
+  logic [  SLOT_W-1:0] link_slot                                  [NUM_LIST];
+
+  // POP ENGINE
+  logic                cand_valid_r;
+  logic [   IDX_W-1:0] cand_index_r;
+  logic                rd_pending_r;
+  logic                rd_list_r;
+  logic                load;
+  logic                load_more;
+  logic                load_list;
+  logic [   IDX_W-1:0] load_index;
+  logic [NUM_LIST-1:0] next_rd_en;
+  logic [  NEXT_W-1:0] next_rd_data                               [NUM_LIST];
+  logic [  NEXT_W-1:0] next_wr_data                               [NUM_LIST];
+
+  assign link_in_valid = {i_pipe_link_valid, i_alloc_link_valid};
+  assign link_in_index[0] = i_alloc_link_index;
+  assign link_in_index[1] = i_pipe_link_index;
+  assign link_in_deadline[0] = i_alloc_link_deadline;
+  assign link_in_deadline[1] = i_pipe_link_deadline;
+
+  // SLOT CHOICE
+  // A slot is counted from the cursor and kept at least two ahead, so the insert one cycle
+  // later never lands in the slot being popped even if the cursor moves in between.
+  for (genvar list = 0; list < NUM_LIST; list++) begin : g_slot
+    logic [TIME_W-1:0] ahead_time;
+    logic [TIME_W-GRAN_W-1:0] ahead_raw;
+    logic [SLOT_W-1:0] ahead;
+
+    assign ahead_time = link_in_deadline[list] - cursor_time_r;
+    assign ahead_raw  = ahead_time[TIME_W-1:GRAN_W];
+
+    always_comb begin
+      if (ahead_time[TIME_W-1] || ahead_raw < (TIME_W - GRAN_W)'(2)) begin
+        ahead = SLOT_W'(2);
+      end else if (ahead_raw > (TIME_W - GRAN_W)'(i_max_ahead)) begin
+        ahead = i_max_ahead;
+      end else begin
+        ahead = ahead_raw[SLOT_W-1:0];
+      end
+    end
+
+    assign link_slot[list] = cursor_r + ahead;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_valid_r <= '0;
+    end else begin
+      link_valid_r <= link_in_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int list = 0; list < NUM_LIST; list++) begin
+      link_index_r[list] <= link_in_index[list];
+      link_slot_r[list]  <= link_slot[list];
+    end
+  end
+
+  // CURSOR AND POPS
+  assign slot_ready = !(i_time - cursor_end_r >= TIME_W'(1) << (TIME_W - 1));
+  // While a next pointer is being read, the cursor slot head is stale and the list goes on
+  // from the read data, so a list drains at one entry per cycle.
+  assign load_more = rd_pending_r ? next_rd_data[rd_list_r][IDX_W] :
+      (head_valid_r[0][cursor_r] || head_valid_r[1][cursor_r]);
+  assign load_list = rd_pending_r ? rd_list_r : !head_valid_r[0][cursor_r];
+  assign load_index = rd_pending_r ? next_rd_data[rd_list_r][IDX_W-1:0] :
+      head_r[load_list][cursor_r];
+  assign load = slot_ready && (!cand_valid_r || i_pop_take) && load_more;
+  assign advance = slot_ready && !rd_pending_r && !head_valid_r[0][cursor_r] &&
+      !head_valid_r[1][cursor_r];
+
+  assign o_pop_valid = cand_valid_r;
+  assign o_pop_index = cand_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cursor_r      <= '0;
+      cursor_time_r <= i_time;
+      cursor_end_r  <= i_time + SLOT_TIME;
+      cand_valid_r  <= 1'b0;
+      rd_pending_r  <= 1'b0;
+      rd_list_r     <= 1'b0;
+    end else begin
+      if (advance) begin
+        cursor_r      <= cursor_r + 1'b1;
+        cursor_time_r <= cursor_end_r;
+        cursor_end_r  <= cursor_end_r + SLOT_TIME;
+      end
+      if (load) begin
+        cand_valid_r <= 1'b1;
+        rd_list_r    <= load_list;
+      end else if (i_pop_take) begin
+        cand_valid_r <= 1'b0;
+      end
+      rd_pending_r <= load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      cand_index_r <= load_index;
+    end
+  end
+
+  // HEADS
+  // Inserts go to the head of a list. The pop engine is the only writer of the cursor slot.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int list = 0; list < NUM_LIST; list++) begin
+        head_valid_r[list] <= '0;
+      end
+    end else begin
+      if (rd_pending_r && !load) begin
+        head_valid_r[rd_list_r][cursor_r] <= next_rd_data[rd_list_r][IDX_W];
+      end
+      for (int list = 0; list < NUM_LIST; list++) begin
+        if (link_valid_r[list]) begin
+          head_valid_r[list][link_slot_r[list]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_pending_r && !load) begin
+      head_r[rd_list_r][cursor_r] <= next_rd_data[rd_list_r][IDX_W-1:0];
+    end
+    for (int list = 0; list < NUM_LIST; list++) begin
+      if (link_valid_r[list]) begin
+        head_r[list][link_slot_r[list]] <= link_index_r[list];
+      end
+    end
+  end
+
+  // NEXT POINTERS
+  for (genvar list = 0; list < NUM_LIST; list++) begin : g_next
+    assign next_rd_en[list] = load && (load_list == 1'(list));
+    assign next_wr_data[list] = {
+      head_valid_r[list][link_slot_r[list]], head_r[list][link_slot_r[list]]
+    };
+
+    kh_ram_1r1w #(
+        .DEPTH(NUM_TRACK),
+        .WIDTH(NEXT_W)
+    ) u_next (
+        .i_clk    (i_clk),
+        .i_wr_en  (link_valid_r[list]),
+        .i_wr_addr(link_index_r[list]),
+        .i_wr_data(next_wr_data[list]),
+        .i_rd_en  (next_rd_en[list]),
+        .i_rd_addr(load_index),
+        .o_rd_data(next_rd_data[list])
+    );
+  end
+
+  // ASSERTIONS
+  for (genvar list = 0; list < NUM_LIST; list++) begin : g_check
+    a_insert_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        link_valid_r[list] |-> link_slot_r[list] != cursor_r);
+  end
+  a_max_ahead_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_max_ahead >= SLOT_W'(2) && i_max_ahead <= SLOT_W'(NUM_SLOT - 2));
+  a_take_needs_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_take |-> cand_valid_r);
+  a_cursor_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_time - cursor_time_r >= TIME_W'(1) << (TIME_W - 1)));
+
+endmodule
