@@ -471,7 +471,8 @@ Times are in clock cycles.
      - ``STATUS``
      - 1:0
      - 0
-     - read only, bit 0 mailbox quiet period running, bit 1 teardown busy
+     - read only, bit 0 mailbox quiet period running (it also covers the
+       dedup table clear after reset), bit 1 teardown busy
    * - ``0x078``
      - ``BUILD``
      - 63:0
@@ -491,7 +492,7 @@ Times are in clock cycles.
 
 ``L``, ``W``, ``H`` and ``D`` must be equal on every node. Software must keep
 ``L > W + H``, ``D >= W + H`` plus the memory write time, and ``TIMEOUT`` and
-``BACKOFF_BASE`` at least ``2 * NUM_TRACK`` cycles (see the timer rules).
+``BACKOFF_BASE`` at least ``2 * NUM_TRACK`` cycles (see Timers below).
 
 Teardown, error log and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1016,6 +1017,18 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   left is not finished by an ACK that arrives meanwhile. It finishes when that
   copy leaves or is cancelled, so a payload or source buffer is never read
   after its completion is reported.
+
+Timers
+~~~~~~
+
+Retransmission times are kept on a lazy timer wheel. An entry is never
+linked further ahead than the shorter of ``TIMEOUT`` and ``BACKOFF_BASE``,
+so an entry that is popped before its deadline is linked again, and a NACK
+that brings a deadline forward takes effect within that interval. Each
+tracked packet in flight is therefore visited at least once per
+``min(TIMEOUT, BACKOFF_BASE)`` cycles, which is why both registers must be at
+least ``2 * NUM_TRACK``. A backoff longer than ``2^30`` cycles is cut to
+``2^30``.
 
 When a packet of a message fails, the message stops. Packets of it that have
 not been sent are dropped, packets in flight are no longer retransmitted, and

@@ -117,7 +117,9 @@ Answers to send (ACK and NACK) come to ``kh_fmt`` as ``kh_answer_t`` from
 ``kh_rx`` and ``kh_mbx`` on separate valid/ready ports.
 
 ``kh_net`` reports each departure of a tracked packet to ``kh_rel`` as
-``kh_depart_t`` (no ready). A mailbox copy whose first departure time is
+``kh_depart_t`` (no ready), always after the launch event of the same copy,
+because a packet spends at least two cycles in ``kh_fmt`` after its
+descriptor is accepted. A mailbox copy whose first departure time is
 more than ``L - W - H`` cycles old is not sent. ``kh_net`` drops it and
 reports it with ``expired`` set.
 
@@ -161,6 +163,12 @@ first. Read data (``kh_mem_rbeat_t``) and write responses
 (``kh_mem_bresp_t``) return with the client's own tag and have no ready: a
 client issues a request only when it can take every response. Addresses are
 64-byte aligned, and no request crosses 4 KiB or exceeds 16 beats.
+
+A write client raises its request only while its data channel shows the
+burst's own first beat or a beat of one of its own earlier granted bursts.
+Once a burst starts, its beats follow on consecutive cycles while
+``o_w_ready`` is high. A client marks a burst whose every beat has all 64
+strobes set (``aw_full``), and only such a burst is sent as WriteLineUnique.
 
 Counters and error log
 ----------------------

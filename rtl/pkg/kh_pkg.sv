@@ -393,6 +393,7 @@ package kh_pkg;
     logic              avoid_valid;
     logic [PATH_W-1:0] avoid_path;   // path of the failed attempt
     logic [TIME_W-1:0] first_time;   // first departure, for the mailbox retry stop
+    kh_status_e        err_code;     // READ_ERR status, in the head's nack byte
   } kh_tx_desc_t;
 
   typedef struct packed {
@@ -555,5 +556,46 @@ package kh_pkg;
     logic            busy;
     logic [VI_W-1:0] vi;
   } kh_td_state_t;
+
+  // RDMA: SERVED READ JOB (kh_rx at the owner to kh_tx)
+  typedef struct packed {
+    logic [VA_W-1:0]   src_va;      // owner's source VA
+    logic [VA_W-1:0]   dst_va;      // initiator's destination VA
+    logic [LEN_W-1:0]  len;
+    logic [NODE_W-1:0] peer_node;   // initiator
+    logic [VI_W-1:0]   peer_vi;
+    logic [VI_W-1:0]   vi;          // owner VI named in the READ_REQ
+    logic [PDID_W-1:0] pdid;
+    logic [INC_W-1:0]  peer_inc;    // initiator's incarnation, echoed in READ_RESP
+    logic [31:0]       read_tag;
+    logic [PATH_W-1:0] path;
+  } kh_served_job_t;
+
+  // RDMA: LOCAL READ CHUNK (kh_rx offers a free read-table entry, kh_tx opens it)
+  typedef struct packed {
+    logic [RTAG_INDEX_W-1:0] index;
+    logic [RTAG_GEN_W-1:0]   gen;
+  } kh_chunk_offer_t;
+
+  typedef struct packed {
+    logic [RTAG_INDEX_W-1:0] index;
+    logic [RTAG_GEN_W-1:0]   gen;
+    logic [VA_W-1:0]         va;      // local destination VA of the chunk
+    logic [LEN_W-1:0]        len;     // at most 64 KiB, within one 64 KiB block
+    logic [VI_W-1:0]         vi;
+    logic [ASID_W-1:0]       asid;
+    logic [7:0]              msg_slot;
+    logic [15:0]             msg_gen;
+  } kh_chunk_open_t;
+
+  // RDMA: CQ slot reservation and record (kh_tx to kh_cq)
+  typedef struct packed {
+    logic [VI_W-1:0]  vi;
+    logic [63:0]      cookie;
+    logic [31:0]      desc_index;
+    logic [7:0]       opcode;
+    kh_status_e       status;
+    logic [LEN_W-1:0] len;
+  } kh_cq_rec_t;
 
 endpackage
