@@ -574,6 +574,12 @@ as its code.
 Privileged accesses to user pages of enabled or disabled VIs below
 ``NUM_VI`` are allowed and follow the same line rules (3, 4, 8, 9).
 
+When several reasons apply to one beat, the lowest number is reported. A
+write touches ``CH_LAUNCH`` when any strobe of bytes ``0x48`` to ``0x4F`` is
+set, and then rule 8 applies. ``TD_START`` takes effect only with the strobe
+of its byte 0 set. A ``HOST_SLVERR`` log record carries node 0 and the
+beat's window offset as its tag.
+
 Packetizer
 ----------
 

@@ -1,0 +1,361 @@
+"""cocotb tests of kh_err: counters, error log and teardown handshake."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+NUM_COUNTERS = 40
+ECC_CORRECTED = 36
+ECC_UNCORRECTED = 37
+TEARDOWN, ERRLOG, COUNTER = 9, 10, 11
+LOG_DEPTH = 32
+MAX32 = 2**32 - 1
+REC_W = 72
+CLOCK_NS = 2.5
+WATCHDOG = 40000 * CLOCK_NS  # simulated time, so a stuck test fails on a cycle count
+
+
+def pack_rec(kind, vi, node, tag, code):
+    return (kind << 64) | (vi << 56) | (node << 40) | (tag << 8) | code
+
+
+class Env:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.sources = int(dut.NUM_LOG_SRC.value)
+        self.td_sources = int(dut.NUM_TD_SRC.value)
+        self.cycle = 0
+        self.bus_q = []
+        self.rsp = {}
+        self.pending = {}
+        self.ctr_p = 0.0
+        self.ecc_p = 0.0
+        self.events = []  # (cycle, counter, amount)
+        self.log_q = [[] for _ in range(self.sources)]
+        self.log_cur = [None] * self.sources
+        self.accepted = []
+        self.lost_q = []
+        self.lost_cycles = []
+        self.td_busy_plan = {}
+        self.td_trace = []
+        self.grant_wait = [0] * self.sources
+        self.issue_cycle = {}
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for name in ("rb_valid", "rb_write", "rb_region", "rb_line", "rb_wdata", "rb_wstrb", "ctr",
+                     "ecc_corrected", "ecc_uncorrected", "log_valid", "log_data", "log_lost",
+                     "td_busy_in"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.loop())
+
+    async def cycles(self, n):
+        for _ in range(n):
+            await RisingEdge(self.dut.clk)
+
+    async def loop(self):
+        dut = self.dut
+        rng = self.rng
+        while True:
+            await RisingEdge(dut.clk)
+            cyc = self.cycle  # values sampled now belong to this cycle
+            # log handshakes
+            ready = int(dut.log_ready.value)
+            valid = int(dut.log_valid.value)
+            for s in range(self.sources):
+                if valid >> s & 1:
+                    if ready >> s & 1:
+                        self.accepted.append((cyc, self.log_cur[s]))
+                        self.log_cur[s] = None
+                        self.grant_wait[s] = 0
+                    elif ready:
+                        self.grant_wait[s] += 1
+                        assert self.grant_wait[s] < self.sources, "log source starved"
+            # responses due this cycle
+            if cyc in self.pending:
+                self.rsp[self.pending.pop(cyc)] = (int(dut.rsp_err.value), int(dut.rsp_rdata.value))
+            self.td_trace.append((cyc, int(dut.td_pulse.value), int(dut.td_pulse_vi.value),
+                                  int(dut.td_busy.value), int(dut.td_vi.value)))
+            self.cycle += 1
+            cyc = self.cycle
+            # drive the next cycle
+            ctr = 0
+            for n in range(NUM_COUNTERS):
+                if n not in (ECC_CORRECTED, ECC_UNCORRECTED) and rng.random() < self.ctr_p:
+                    ctr |= 1 << n
+                    self.events.append((cyc, n, 1))
+            dut.ctr.value = ctr
+            corr = rng.getrandbits(8) if rng.random() < self.ecc_p else 0
+            unc = rng.getrandbits(8) if rng.random() < self.ecc_p else 0
+            dut.ecc_corrected.value = corr
+            dut.ecc_uncorrected.value = unc
+            if corr:
+                self.events.append((cyc, ECC_CORRECTED, bin(corr).count("1")))
+            if unc:
+                self.events.append((cyc, ECC_UNCORRECTED, bin(unc).count("1")))
+            data = int(dut.log_data.value)
+            valid = 0
+            for s in range(self.sources):
+                if self.log_cur[s] is None and self.log_q[s] and rng.random() < 0.7:
+                    self.log_cur[s] = self.log_q[s].pop(0)
+                if self.log_cur[s] is not None:
+                    valid |= 1 << s
+                    data &= ~(((1 << REC_W) - 1) << (s * REC_W))
+                    data |= self.log_cur[s] << (s * REC_W)
+            dut.log_valid.value = valid
+            dut.log_data.value = data
+            lost = 0
+            if self.lost_q:
+                lost = self.lost_q.pop(0)
+                self.lost_cycles.append((cyc, bin(lost).count("1")))
+            dut.log_lost.value = lost
+            dut.td_busy_in.value = self.td_busy_plan.pop(cyc, 0)
+            if self.bus_q:
+                tag, write, region, line, wdata, wstrb = self.bus_q.pop(0)
+                dut.rb_valid.value = 1
+                dut.rb_write.value = write
+                dut.rb_region.value = region
+                dut.rb_line.value = line
+                dut.rb_wdata.value = wdata
+                dut.rb_wstrb.value = wstrb
+                self.pending[cyc + 2] = tag
+                self.issue_cycle[tag] = cyc
+            else:
+                dut.rb_valid.value = 0
+
+    def bus(self, tag, write, region, line, wdata=0, wstrb=0):
+        self.bus_q.append((tag, write, region, line, wdata, wstrb))
+
+    async def wait_for(self, cond, limit=5000):
+        for _ in range(limit):
+            if cond():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"condition not met within {limit} cycles")
+
+    def expected_counter(self, index, cycle, clears):
+        """Counter value seen by a read issued in a given cycle."""
+        start = max([c for c in clears.get(index, []) if c < cycle], default=-1)
+        total = sum(a for c, n, a in self.events if n == index and start <= c < cycle)
+        return min(total, MAX32)
+
+
+@cocotb.test(timeout_time=WATCHDOG, timeout_unit="ns")
+async def test_counters(dut):
+    """Random events on every counter, reads and clears in mid-traffic, saturation."""
+    env = Env(dut, 31)
+    await env.start()
+    env.ctr_p = 0.3
+    env.ecc_p = 0.3
+    clears = {}
+    tag = 0
+    reads = []
+    for round_ in range(60):
+        await env.cycles(env.rng.randrange(1, 8))
+        line = env.rng.randrange(5)
+        if env.rng.random() < 0.3:
+            strb = env.rng.getrandbits(64)
+            env.bus(tag, 1, COUNTER, line, env.rng.getrandbits(512), strb)
+            reads.append((tag, "clear", line, strb))
+        else:
+            env.bus(tag, 0, COUNTER, line)
+            reads.append((tag, "read", line, 0))
+        tag += 1
+    await env.wait_for(lambda: len(env.rsp) == tag)
+    for tag, kind, line, strb in reads:
+        cyc = env.issue_cycle[tag]
+        err, data = env.rsp[tag]
+        assert err == 0
+        if kind == "clear":
+            assert data == 0
+            for slot in range(8):
+                if strb >> (slot * 8) & 0xFF and line * 8 + slot < NUM_COUNTERS:
+                    clears.setdefault(line * 8 + slot, []).append(cyc)
+            continue
+        for slot in range(8):
+            index = line * 8 + slot
+            got = (data >> (64 * slot)) & (2**64 - 1)
+            exp = 0 if index >= NUM_COUNTERS else env.expected_counter(index, cyc, clears)
+            assert got == exp, (tag, index, got, exp)
+    # Saturation: load counters near the top through the flops
+    env.ctr_p = 1.0
+    env.ecc_p = 1.0
+    near = MAX32 - 20
+    dut.u_dut.counter_r.value = sum(near << (32 * n) for n in range(NUM_COUNTERS))
+    await env.cycles(40)
+    env.ctr_p = 0.0
+    env.ecc_p = 0.0
+    await env.cycles(4)
+    for line in range(5):
+        env.bus(1000 + line, 0, COUNTER, line)
+    await env.wait_for(lambda: all(1000 + line in env.rsp for line in range(5)))
+    for line in range(5):
+        data = env.rsp[1000 + line][1]
+        for slot in range(8):
+            if line * 8 + slot < NUM_COUNTERS:
+                assert (data >> (64 * slot)) & (2**64 - 1) == MAX32, (line, slot)
+    # A write clears exactly the counters whose bytes it strobes
+    env.bus(2000, 1, COUNTER, 1, 0, 0xFF << 16)
+    env.bus(2001, 0, COUNTER, 1)
+    await env.wait_for(lambda: 2001 in env.rsp)
+    data = env.rsp[2001][1]
+    assert (data >> 128) & MAX32 == 0
+    assert (data >> 64) & MAX32 == MAX32 and (data >> 192) & MAX32 == MAX32
+
+
+@cocotb.test(timeout_time=WATCHDOG, timeout_unit="ns")
+async def test_log_order_and_overflow(dut):
+    """Records from all sources in acceptance order, overflow when full, lost pulses counted."""
+    env = Env(dut, 32)
+    await env.start()
+    rng = env.rng
+    records = []
+    for n in range(40):
+        s = rng.randrange(env.sources)
+        rec = pack_rec(rng.randrange(1, 9), rng.randrange(256), rng.randrange(65536),
+                       rng.getrandbits(32), rng.randrange(256))
+        env.log_q[s].append(rec)
+        records.append(rec)
+    env.lost_q = [0, 0b101, 0, 0b1, 0, 0, 0b10000000, 0b11]
+    await env.wait_for(lambda: len(env.accepted) == 40 and not env.lost_q)
+    await env.cycles(3)
+    stored = [rec for _c, rec in env.accepted[:LOG_DEPTH]]
+    assert sorted(rec for _c, rec in env.accepted) == sorted(records)
+    lost_pulses = sum(n for _c, n in env.lost_cycles)
+    for n in range(LOG_DEPTH + 2):
+        env.bus(n, 0, ERRLOG, 0)
+    await env.wait_for(lambda: len(env.rsp) == LOG_DEPTH + 2)
+    for n in range(LOG_DEPTH + 2):
+        err, data = env.rsp[n]
+        assert err == 0
+        valid = data >> 63 & 1
+        overflow = (data >> 128) & MAX32
+        assert overflow == 40 - LOG_DEPTH + lost_pulses
+        if n < LOG_DEPTH:
+            rec = stored[n]
+            assert valid == 1
+            assert (data >> 48) & 0xFF == rec & 0xFF
+            assert (data >> 32) & 0xFFFF == (rec >> 40) & 0xFFFF
+            assert (data >> 24) & 0xFF == (rec >> 56) & 0xFF
+            assert data & 0xFF == (rec >> 64) & 0xFF
+            assert (data >> 64) & MAX32 == (rec >> 8) & MAX32
+            assert data & 0x7F00_0000_00FF_FF00 == 0
+        else:
+            assert data & ((1 << 128) - 1) == 0
+    # Pops and pushes together, the log never full, order kept
+    base = len(env.accepted)
+    for n in range(100):
+        env.log_q[rng.randrange(env.sources)].append(pack_rec(1, n, 0, n, 1))
+    tag = 100
+    popped = []
+    while len(popped) < 100:
+        env.bus(tag, 0, ERRLOG, 0)
+        tag += 1
+        await env.cycles(1)
+        for t in list(env.rsp):
+            if t >= 100:
+                data = env.rsp.pop(t)[1]
+                if data >> 63 & 1:
+                    popped.append((data >> 64) & MAX32)
+        assert tag < 2000
+    assert popped == [(rec >> 8) & MAX32 for _c, rec in env.accepted[base:]]
+    # Overflow saturates
+    dut.u_dut.overflow_r.value = MAX32 - 1
+    env.lost_q = [0xFF]
+    await env.cycles(4)
+    env.bus(5000, 0, ERRLOG, 0)
+    await env.wait_for(lambda: 5000 in env.rsp)
+    assert (env.rsp[5000][1] >> 128) & MAX32 == MAX32
+
+
+@cocotb.test(timeout_time=WATCHDOG, timeout_unit="ns")
+async def test_teardown(dut):
+    """TD_START pulse, busy until every busy bit has been low for 4 cycles, then done."""
+    env = Env(dut, 33)
+    await env.start()
+    rng = env.rng
+    for trial in range(12):
+        vi = rng.randrange(256)
+        env.td_trace.clear()
+        env.bus(10 * trial, 1, TEARDOWN, 0, vi, 0x01)
+        await env.wait_for(lambda: 10 * trial in env.issue_cycle, 10)
+        issue = env.issue_cycle[10 * trial]
+        pulse = issue + 1
+        plan = {}
+        if trial % 3:
+            # Units raise their bits within 2 cycles of the pulse, for random lengths with gaps
+            for src in rng.sample(range(env.td_sources), rng.randrange(1, 4)):
+                start = pulse + rng.randrange(1, 3)
+                for c in range(start, start + rng.randrange(1, 12)):
+                    plan[c] = plan.get(c, 0) | (1 << src)
+                if rng.random() < 0.5:
+                    again = start + rng.randrange(12, 15)
+                    plan[again] = plan.get(again, 0) | (1 << src)
+        env.td_busy_plan.update(plan)
+        # Expected end: first run of 4 low cycles starting after the pulse
+        q = pulse + 1
+        while any(plan.get(c, 0) for c in range(q, q + 4)):
+            q += 1
+        done = q + 4
+        await env.wait_for(lambda: env.cycle > done + 3, 200)
+        trace = {c: (p, pv, b, bv) for c, p, pv, b, bv in env.td_trace}
+        for c in range(issue, done + 2):
+            p, pv, b, bv = trace[c]
+            assert p == int(c == pulse), (trial, c, pulse, trace[c])
+            if c == pulse:
+                assert pv == vi
+            assert b == int(pulse <= c < done), (trial, c, pulse, done, trace[c])
+            if c >= pulse:
+                assert bv == vi
+        env.bus(10 * trial + 2, 0, TEARDOWN, 0)
+        await env.wait_for(lambda: 10 * trial + 2 in env.rsp)
+        status = (env.rsp[10 * trial + 2][1] >> 64) & 0xFFFF
+        assert status == (vi << 8) | 0b10, hex(status)
+    # Status while busy
+    env.td_busy_plan.update({env.cycle + k: 1 for k in range(2, 30)})
+    env.bus(900, 1, TEARDOWN, 0, 7, 0x01)
+    env.bus(901, 0, TEARDOWN, 0)
+    await env.wait_for(lambda: 901 in env.rsp)
+    assert (env.rsp[901][1] >> 64) & 0xFFFF == (7 << 8) | 0b01
+    await env.wait_for(lambda: not int(dut.td_busy.value), 100)
+
+
+@cocotb.test(timeout_time=WATCHDOG, timeout_unit="ns")
+async def test_reset_mid_traffic(dut):
+    """Reset with events, records and a teardown in flight, then a clean start."""
+    env = Env(dut, 34)
+    await env.start()
+    env.ctr_p = 0.5
+    for n in range(20):
+        env.log_q[n % env.sources].append(pack_rec(2, n, 0, n, 3))
+    env.bus(0, 1, TEARDOWN, 0, 5, 1)
+    env.td_busy_plan.update({env.cycle + k: 3 for k in range(2, 40)})
+    await env.cycles(10)
+    dut.rst_n.value = 0
+    await env.cycles(3)
+    assert int(dut.log_ready.value) == 0
+    assert int(dut.td_pulse.value) == 0
+    env.ctr_p = 0.0
+    env.log_q = [[] for _ in range(env.sources)]
+    env.log_cur = [None] * env.sources
+    env.td_busy_plan.clear()
+    dut.log_valid.value = 0
+    dut.ctr.value = 0
+    dut.rst_n.value = 1
+    env.rsp.clear()
+    env.bus(100, 0, COUNTER, 0)
+    env.bus(101, 0, ERRLOG, 0)
+    env.bus(102, 0, TEARDOWN, 0)
+    await env.wait_for(lambda: 102 in env.rsp)
+    assert env.rsp[100][1] == 0
+    assert env.rsp[101][1] == 0
+    assert env.rsp[102][1] == 0
+    assert not int(dut.td_busy.value)

@@ -1,0 +1,1 @@
+err/kh_err.sv
