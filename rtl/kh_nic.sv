@@ -110,4 +110,550 @@ module kh_nic
   output logic [NUM_VC-1:0]      o_rx_credit
 );
 
+  localparam int unsigned NUM_LOG_SRC = 8;
+  localparam int unsigned NUM_TD_SRC = 4;
+
+  // SHARED NETS
+  kh_rb_req_t rb_req;
+  kh_rb_rsp_t rsp_pkt, rsp_mbx, rsp_rx, rsp_err;
+  kh_rb_rsp_t rb_rsp;
+  kh_cfg_t cfg;
+  logic [TIME_W-1:0] now;
+  kh_teardown_t teardown;
+  kh_td_state_t td_state;
+  logic [NUM_TD_SRC-1:0] td_busy;
+
+  kh_ctr_vec_t ctr_host, ctr_pkt, ctr_fmt, ctr_net, ctr_rel, ctr_rx, ctr_mbx;
+  logic [NUM_LOG_SRC-1:0] log_valid, log_ready, log_lost;
+  kh_log_rec_t log_rec[NUM_LOG_SRC];
+
+  // kh_host_if adds its own answer for contexts and globals
+  assign rb_rsp = '{
+      err: rsp_pkt.err | rsp_mbx.err | rsp_rx.err | rsp_err.err,
+      rdata: rsp_pkt.rdata | rsp_mbx.rdata | rsp_rx.rdata | rsp_err.rdata
+  };
+
+  // Log source 7 is kept for the RDMA units
+  assign log_valid[7] = 1'b0;
+  assign log_lost[7] = 1'b0;
+  assign log_rec[7] = '0;
+
+  // TX path
+  logic tag_pkt_valid, tag_pkt_ready;
+  kh_tag_offer_t tag_pkt;
+  logic pkt_desc_valid, pkt_desc_ready, pkt_data_valid, pkt_data_ready;
+  kh_tx_desc_t pkt_desc;
+  kh_beat_t pkt_data;
+  logic pkt_resend_valid, pkt_resend_ready;
+  kh_resend_t pkt_resend;
+  logic pkt_cancel_valid, pkt_cancel_ready;
+  kh_cancel_t pkt_cancel;
+  logic chan_done_valid;
+  kh_chan_done_t chan_done;
+
+  logic launch_valid;
+  kh_launch_t launch;
+  logic path_req, path_avoid_valid;
+  logic [PATH_W-1:0] path_avoid, path_id;
+  logic [15:0] path_status;
+  logic path_rpt_valid;
+  kh_path_rpt_t path_rpt;
+  logic depart_valid;
+  kh_depart_t depart;
+
+  logic ans_flit_valid, ans_flit_ready, vc0_valid, vc0_ready, vc1_valid, vc1_ready;
+  kh_flit_t ans_flit, vc0_flit, vc1_flit;
+  kh_tx_side_t ans_side, vc0_side, vc1_side;
+
+  // RX path
+  logic [NUM_VC-1:0] net_rx_valid, net_rx_ready;
+  kh_rx_flit_t net_rx_flit[NUM_VC];
+  logic [TIME_W-1:0] net_rx_arrival[NUM_VC];
+
+  logic rx0_valid, rx0_ready, rx0_verdict_valid, rx0_verdict_ok;
+  logic rx1_valid, rx1_ready, rx1_verdict_valid, rx1_verdict_ok;
+  logic mbx_valid, mbx_ready, mbx_verdict_valid, mbx_verdict_ok;
+  kh_rx_flit_t rx0_flit, rx1_flit, mbx_flit;
+  logic [TIME_W-1:0] rx0_arrival, rx1_arrival, mbx_arrival;
+  logic rel_ans_valid;
+  kh_answer_rx_t rel_ans;
+
+  logic ans_rx_valid, ans_rx_ready, ans_mbx_valid, ans_mbx_ready;
+  kh_answer_t ans_rx, ans_mbx;
+  logic mbx_quiet;
+
+  // Memory clients: reads 0 descriptor, 1 source; writes 0 mailbox, 1 CQ, 2 receive
+  logic [1:0] rd_valid, rd_ready, r_valid;
+  kh_mem_req_t rd_req[2];
+  kh_mem_rbeat_t r_beat;
+  logic [2:0] aw_valid, aw_ready, aw_full, w_valid, w_ready, b_valid;
+  kh_mem_req_t aw_req[3];
+  kh_mem_wbeat_t w_beat[3];
+  kh_mem_bresp_t b_resp;
+
+  // The RDMA units are not in this build yet, so their clients stay idle
+  assign rd_valid = '0;
+  assign rd_req[0] = '0;
+  assign rd_req[1] = '0;
+  assign aw_valid[1] = 1'b0;
+  assign aw_req[1] = '0;
+  assign aw_full[1] = 1'b0;
+
+  // Every slot write is one beat with all strobes set
+  assign aw_full[0] = 1'b1;
+  assign w_valid[1] = 1'b0;
+  assign w_beat[1] = '0;
+
+  // HOST INTERFACE
+  kh_host_if #(
+      .NUM_VI(NUM_VI),
+      .NUM_TRACK(NUM_TRACK),
+      .NUM_PATH(NUM_PATH),
+      .NUM_DEDUP(NUM_DEDUP)
+  ) u_host_if (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_s_awvalid  (i_s_awvalid),
+      .o_s_awready  (o_s_awready),
+      .i_s_awid     (i_s_awid),
+      .i_s_awaddr   (i_s_awaddr),
+      .i_s_awlen    (i_s_awlen),
+      .i_s_awsize   (i_s_awsize),
+      .i_s_awburst  (i_s_awburst),
+      .i_s_awprot   (i_s_awprot),
+      .i_s_wvalid   (i_s_wvalid),
+      .o_s_wready   (o_s_wready),
+      .i_s_wdata    (i_s_wdata),
+      .i_s_wstrb    (i_s_wstrb),
+      .i_s_wlast    (i_s_wlast),
+      .o_s_bvalid   (o_s_bvalid),
+      .i_s_bready   (i_s_bready),
+      .o_s_bid      (o_s_bid),
+      .o_s_bresp    (o_s_bresp),
+      .i_s_arvalid  (i_s_arvalid),
+      .o_s_arready  (o_s_arready),
+      .i_s_arid     (i_s_arid),
+      .i_s_araddr   (i_s_araddr),
+      .i_s_arlen    (i_s_arlen),
+      .i_s_arsize   (i_s_arsize),
+      .i_s_arburst  (i_s_arburst),
+      .i_s_arprot   (i_s_arprot),
+      .o_s_rvalid   (o_s_rvalid),
+      .i_s_rready   (i_s_rready),
+      .o_s_rid      (o_s_rid),
+      .o_s_rdata    (o_s_rdata),
+      .o_s_rresp    (o_s_rresp),
+      .o_s_rlast    (o_s_rlast),
+      .o_rb_req     (rb_req),
+      .i_rb_rsp     (rb_rsp),
+      .o_cfg        (cfg),
+      .o_time       (now),
+      .i_td_state   (td_state),
+      .i_path_status(path_status),
+      .i_mbx_quiet  (mbx_quiet),
+      .i_teardown   (teardown),
+      .o_ctr        (ctr_host),
+      .o_log_valid  (log_valid[0]),
+      .i_log_ready  (log_ready[0]),
+      .o_log        (log_rec[0]),
+      .o_log_lost   (log_lost[0])
+  );
+
+  // ERRORS, COUNTERS AND TEARDOWN
+  kh_err #(
+      .NUM_LOG_SRC(NUM_LOG_SRC),
+      .NUM_TD_SRC (NUM_TD_SRC)
+  ) u_err (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rb_req         (rb_req),
+      .o_rb_rsp         (rsp_err),
+      .i_ctr            (ctr_host | ctr_pkt | ctr_fmt | ctr_net | ctr_rel | ctr_rx | ctr_mbx),
+      .i_log_valid      (log_valid),
+      .o_log_ready      (log_ready),
+      .i_log            (log_rec),
+      .i_log_lost       (log_lost),
+      .i_td_busy        (td_busy),
+      .o_teardown       (teardown),
+      .o_td_state       (td_state),
+      .i_ecc_corrected  (8'd0),
+      .i_ecc_uncorrected(8'd0)
+  );
+
+  // PACKETIZER
+  kh_pkt #(
+      .NUM_VI(NUM_VI)
+  ) u_pkt (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rb_req      (rb_req),
+      .o_rb_rsp      (rsp_pkt),
+      .i_cfg         (cfg),
+      .i_time        (now),
+      .i_teardown    (teardown),
+      .o_td_busy     (td_busy[0]),
+      .o_ctr         (ctr_pkt),
+      .o_log_valid   (log_valid[1]),
+      .i_log_ready   (log_ready[1]),
+      .o_log         (log_rec[1]),
+      .o_log_lost    (log_lost[1]),
+      .i_tag_valid   (tag_pkt_valid),
+      .o_tag_ready   (tag_pkt_ready),
+      .i_tag         (tag_pkt),
+      .o_desc_valid  (pkt_desc_valid),
+      .i_desc_ready  (pkt_desc_ready),
+      .o_desc        (pkt_desc),
+      .o_data_valid  (pkt_data_valid),
+      .i_data_ready  (pkt_data_ready),
+      .o_data        (pkt_data),
+      .i_resend_valid(pkt_resend_valid),
+      .o_resend_ready(pkt_resend_ready),
+      .i_resend      (pkt_resend),
+      .o_cancel_valid(pkt_cancel_valid),
+      .i_cancel_ready(pkt_cancel_ready),
+      .o_cancel      (pkt_cancel),
+      .i_done_valid  (chan_done_valid),
+      .i_done        (chan_done)
+  );
+
+  // PACKET FORMAT
+  kh_fmt #(
+      .NUM_VI  (NUM_VI),
+      .NUM_PATH(NUM_PATH)
+  ) u_fmt (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (cfg),
+      .i_time             (now),
+      .o_ctr              (ctr_fmt),
+      .o_log_valid        (log_valid[2]),
+      .i_log_ready        (log_ready[2]),
+      .o_log              (log_rec[2]),
+      .o_log_lost         (log_lost[2]),
+      .i_pkt_desc_valid   (pkt_desc_valid),
+      .o_pkt_desc_ready   (pkt_desc_ready),
+      .i_pkt_desc         (pkt_desc),
+      .i_pkt_data_valid   (pkt_data_valid),
+      .o_pkt_data_ready   (pkt_data_ready),
+      .i_pkt_data         (pkt_data),
+      .i_tx_desc_valid    (1'b0),
+      .o_tx_desc_ready    (),
+      .i_tx_desc          ('0),
+      .i_tx_data_valid    (1'b0),
+      .o_tx_data_ready    (),
+      .i_tx_data          ('0),
+      .i_ans_rx_valid     (ans_rx_valid),
+      .o_ans_rx_ready     (ans_rx_ready),
+      .i_ans_rx           (ans_rx),
+      .i_ans_mbx_valid    (ans_mbx_valid),
+      .o_ans_mbx_ready    (ans_mbx_ready),
+      .i_ans_mbx          (ans_mbx),
+      .o_launch_valid     (launch_valid),
+      .o_launch           (launch),
+      .o_rel_ans_valid    (rel_ans_valid),
+      .o_rel_ans          (rel_ans),
+      .o_path_req         (path_req),
+      .o_path_avoid_valid (path_avoid_valid),
+      .o_path_avoid       (path_avoid),
+      .i_path_id          (path_id),
+      .o_ans_valid        (ans_flit_valid),
+      .i_ans_ready        (ans_flit_ready),
+      .o_ans_flit         (ans_flit),
+      .o_ans_side         (ans_side),
+      .o_vc0_valid        (vc0_valid),
+      .i_vc0_ready        (vc0_ready),
+      .o_vc0_flit         (vc0_flit),
+      .o_vc0_side         (vc0_side),
+      .o_vc1_valid        (vc1_valid),
+      .i_vc1_ready        (vc1_ready),
+      .o_vc1_flit         (vc1_flit),
+      .o_vc1_side         (vc1_side),
+      .i_rx_valid         (net_rx_valid),
+      .o_rx_ready         (net_rx_ready),
+      .i_rx_flit          (net_rx_flit),
+      .i_rx_arrival       (net_rx_arrival),
+      .o_rx0_valid        (rx0_valid),
+      .i_rx0_ready        (rx0_ready),
+      .o_rx0_flit         (rx0_flit),
+      .o_rx0_arrival      (rx0_arrival),
+      .o_rx0_verdict_valid(rx0_verdict_valid),
+      .o_rx0_verdict_ok   (rx0_verdict_ok),
+      .o_rx1_valid        (rx1_valid),
+      .i_rx1_ready        (rx1_ready),
+      .o_rx1_flit         (rx1_flit),
+      .o_rx1_arrival      (rx1_arrival),
+      .o_rx1_verdict_valid(rx1_verdict_valid),
+      .o_rx1_verdict_ok   (rx1_verdict_ok),
+      .o_mbx_valid        (mbx_valid),
+      .i_mbx_ready        (mbx_ready),
+      .o_mbx_flit         (mbx_flit),
+      .o_mbx_arrival      (mbx_arrival),
+      .o_mbx_verdict_valid(mbx_verdict_valid),
+      .o_mbx_verdict_ok   (mbx_verdict_ok)
+  );
+
+  // FABRIC PORT
+  kh_net #(
+      .NUM_PATH(NUM_PATH)
+  ) u_net (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_time            (now),
+      .o_ctr             (ctr_net),
+      .o_log_valid       (log_valid[3]),
+      .i_log_ready       (log_ready[3]),
+      .o_log             (log_rec[3]),
+      .o_log_lost        (log_lost[3]),
+      .o_tx_valid        (o_tx_valid),
+      .o_tx_vc           (o_tx_vc),
+      .o_tx_head         (o_tx_head),
+      .o_tx_tail         (o_tx_tail),
+      .o_tx_data         (o_tx_data),
+      .i_tx_credit       (i_tx_credit),
+      .i_rx_valid        (i_rx_valid),
+      .i_rx_vc           (i_rx_vc),
+      .i_rx_head         (i_rx_head),
+      .i_rx_tail         (i_rx_tail),
+      .i_rx_data         (i_rx_data),
+      .o_rx_credit       (o_rx_credit),
+      .i_ans_valid       (ans_flit_valid),
+      .o_ans_ready       (ans_flit_ready),
+      .i_ans_flit        (ans_flit),
+      .i_ans_side        (ans_side),
+      .i_vc0_valid       (vc0_valid),
+      .o_vc0_ready       (vc0_ready),
+      .i_vc0_flit        (vc0_flit),
+      .i_vc0_side        (vc0_side),
+      .i_vc1_valid       (vc1_valid),
+      .o_vc1_ready       (vc1_ready),
+      .i_vc1_flit        (vc1_flit),
+      .i_vc1_side        (vc1_side),
+      .o_depart_valid    (depart_valid),
+      .o_depart          (depart),
+      .i_path_req        (path_req),
+      .i_path_avoid_valid(path_avoid_valid),
+      .i_path_avoid      (path_avoid),
+      .o_path_id         (path_id),
+      .i_path_rpt_valid  (path_rpt_valid),
+      .i_path_rpt        (path_rpt),
+      .o_path_status     (path_status),
+      .o_rx_valid        (net_rx_valid),
+      .i_rx_ready        (net_rx_ready),
+      .o_rx_flit         (net_rx_flit),
+      .o_rx_arrival      (net_rx_arrival)
+  );
+
+  // RELIABILITY
+  kh_rel #(
+      .NUM_VI   (NUM_VI),
+      .NUM_TRACK(NUM_TRACK),
+      .NUM_MSG  (NUM_MSG)
+  ) u_rel (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_time            (now),
+      .i_teardown        (teardown),
+      .o_td_busy         (td_busy[1]),
+      .o_ctr             (ctr_rel),
+      .o_log_valid       (log_valid[4]),
+      .i_log_ready       (log_ready[4]),
+      .o_log             (log_rec[4]),
+      .o_log_lost        (log_lost[4]),
+      .o_pkt_tag_valid   (tag_pkt_valid),
+      .i_pkt_tag_ready   (tag_pkt_ready),
+      .o_pkt_tag         (tag_pkt),
+      .o_tx_tag_valid    (),
+      .i_tx_tag_ready    (1'b0),
+      .o_tx_tag          (),
+      .i_launch_valid    (launch_valid),
+      .i_launch          (launch),
+      .i_depart_valid    (depart_valid),
+      .i_depart          (depart),
+      .i_ans_valid       (rel_ans_valid),
+      .i_ans             (rel_ans),
+      .o_pkt_resend_valid(pkt_resend_valid),
+      .i_pkt_resend_ready(pkt_resend_ready),
+      .o_pkt_resend      (pkt_resend),
+      .o_tx_resend_valid (),
+      .i_tx_resend_ready (1'b1),
+      .o_tx_resend       (),
+      .i_pkt_cancel_valid(pkt_cancel_valid),
+      .o_pkt_cancel_ready(pkt_cancel_ready),
+      .i_pkt_cancel      (pkt_cancel),
+      .i_tx_cancel_valid (1'b0),
+      .o_tx_cancel_ready (),
+      .i_tx_cancel       ('0),
+      .o_chan_done_valid (chan_done_valid),
+      .o_chan_done       (chan_done),
+      .o_path_rpt_valid  (path_rpt_valid),
+      .o_path_rpt        (path_rpt),
+      .i_final_valid     (1'b0),
+      .o_final_ready     (),
+      .i_final           ('0),
+      .o_msg_stop_valid  (),
+      .i_msg_stop_ready  (1'b1),
+      .o_msg_stop        (),
+      .o_msg_done_valid  (),
+      .i_msg_done_ready  (1'b1),
+      .o_msg_done        (),
+      .i_chunk_done_valid(1'b0),
+      .o_chunk_done_ready(),
+      .i_chunk_done      ('0)
+  );
+
+  // RECEIVE ENGINE
+  kh_rx #(
+      .NUM_VI(NUM_VI)
+  ) u_rx (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rb_req           (rb_req),
+      .o_rb_rsp           (rsp_rx),
+      .i_cfg              (cfg),
+      .i_time             (now),
+      .i_teardown         (teardown),
+      .o_td_busy          (td_busy[2]),
+      .o_ctr              (ctr_rx),
+      .o_log_valid        (log_valid[5]),
+      .i_log_ready        (log_ready[5]),
+      .o_log              (log_rec[5]),
+      .o_log_lost         (log_lost[5]),
+      .i_rx0_valid        (rx0_valid),
+      .o_rx0_ready        (rx0_ready),
+      .i_rx0_flit         (rx0_flit),
+      .i_rx0_arrival      (rx0_arrival),
+      .i_rx0_verdict_valid(rx0_verdict_valid),
+      .i_rx0_verdict_ok   (rx0_verdict_ok),
+      .i_rx1_valid        (rx1_valid),
+      .o_rx1_ready        (rx1_ready),
+      .i_rx1_flit         (rx1_flit),
+      .i_rx1_arrival      (rx1_arrival),
+      .i_rx1_verdict_valid(rx1_verdict_valid),
+      .i_rx1_verdict_ok   (rx1_verdict_ok),
+      .o_ans_valid        (ans_rx_valid),
+      .i_ans_ready        (ans_rx_ready),
+      .o_ans              (ans_rx),
+      .o_aw_valid         (aw_valid[2]),
+      .i_aw_ready         (aw_ready[2]),
+      .o_aw               (aw_req[2]),
+      .o_aw_full          (aw_full[2]),
+      .o_w_valid          (w_valid[2]),
+      .i_w_ready          (w_ready[2]),
+      .o_w                (w_beat[2]),
+      .i_b_valid          (b_valid[2]),
+      .i_b                (b_resp)
+  );
+
+  // MAILBOX
+  kh_mbx #(
+      .NUM_VI   (NUM_VI),
+      .NUM_DEDUP(NUM_DEDUP)
+  ) u_mbx (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rb_req       (rb_req),
+      .o_rb_rsp       (rsp_mbx),
+      .i_cfg          (cfg),
+      .i_time         (now),
+      .i_teardown     (teardown),
+      .o_td_busy      (td_busy[3]),
+      .o_ctr          (ctr_mbx),
+      .o_log_valid    (log_valid[6]),
+      .i_log_ready    (log_ready[6]),
+      .o_log          (log_rec[6]),
+      .o_log_lost     (log_lost[6]),
+      .o_quiet        (mbx_quiet),
+      .i_rx_valid     (mbx_valid),
+      .o_rx_ready     (mbx_ready),
+      .i_rx_flit      (mbx_flit),
+      .i_rx_arrival   (mbx_arrival),
+      .i_verdict_valid(mbx_verdict_valid),
+      .i_verdict_ok   (mbx_verdict_ok),
+      .o_ans_valid    (ans_mbx_valid),
+      .i_ans_ready    (ans_mbx_ready),
+      .o_ans          (ans_mbx),
+      .o_aw_valid     (aw_valid[0]),
+      .i_aw_ready     (aw_ready[0]),
+      .o_aw           (aw_req[0]),
+      .o_w_valid      (w_valid[0]),
+      .i_w_ready      (w_ready[0]),
+      .o_w            (w_beat[0]),
+      .i_b_valid      (b_valid[0]),
+      .i_b            (b_resp)
+  );
+
+  // MEMORY PORT
+  kh_axi_m #(
+      .NUM_RD    (2),
+      .RD_CONTROL(2'b01),
+      .NUM_WR    (3),
+      .WR_CONTROL(3'b011)
+  ) u_axi_m (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_m_awvalid (o_m_awvalid),
+      .i_m_awready (i_m_awready),
+      .o_m_awid    (o_m_awid),
+      .o_m_awaddr  (o_m_awaddr),
+      .o_m_awlen   (o_m_awlen),
+      .o_m_awsize  (o_m_awsize),
+      .o_m_awburst (o_m_awburst),
+      .o_m_awlock  (o_m_awlock),
+      .o_m_awcache (o_m_awcache),
+      .o_m_awprot  (o_m_awprot),
+      .o_m_awqos   (o_m_awqos),
+      .o_m_awdomain(o_m_awdomain),
+      .o_m_awsnoop (o_m_awsnoop),
+      .o_m_awbar   (o_m_awbar),
+      .o_m_awuser  (o_m_awuser),
+      .o_m_wvalid  (o_m_wvalid),
+      .i_m_wready  (i_m_wready),
+      .o_m_wdata   (o_m_wdata),
+      .o_m_wstrb   (o_m_wstrb),
+      .o_m_wlast   (o_m_wlast),
+      .i_m_bvalid  (i_m_bvalid),
+      .o_m_bready  (o_m_bready),
+      .i_m_bid     (i_m_bid),
+      .i_m_bresp   (i_m_bresp),
+      .i_m_buser   (i_m_buser),
+      .o_m_arvalid (o_m_arvalid),
+      .i_m_arready (i_m_arready),
+      .o_m_arid    (o_m_arid),
+      .o_m_araddr  (o_m_araddr),
+      .o_m_arlen   (o_m_arlen),
+      .o_m_arsize  (o_m_arsize),
+      .o_m_arburst (o_m_arburst),
+      .o_m_arlock  (o_m_arlock),
+      .o_m_arcache (o_m_arcache),
+      .o_m_arprot  (o_m_arprot),
+      .o_m_arqos   (o_m_arqos),
+      .o_m_ardomain(o_m_ardomain),
+      .o_m_arsnoop (o_m_arsnoop),
+      .o_m_arbar   (o_m_arbar),
+      .o_m_aruser  (o_m_aruser),
+      .i_m_rvalid  (i_m_rvalid),
+      .o_m_rready  (o_m_rready),
+      .i_m_rid     (i_m_rid),
+      .i_m_rdata   (i_m_rdata),
+      .i_m_rresp   (i_m_rresp),
+      .i_m_rlast   (i_m_rlast),
+      .i_m_ruser   (i_m_ruser),
+      .i_rd_valid  (rd_valid),
+      .o_rd_ready  (rd_ready),
+      .i_rd_req    (rd_req),
+      .o_r_valid   (r_valid),
+      .o_r         (r_beat),
+      .i_aw_valid  (aw_valid),
+      .o_aw_ready  (aw_ready),
+      .i_aw        (aw_req),
+      .i_aw_full   (aw_full),
+      .i_w_valid   (w_valid),
+      .o_w_ready   (w_ready),
+      .i_w         (w_beat),
+      .o_b_valid   (b_valid),
+      .o_b         (b_resp)
+  );
+
 endmodule
