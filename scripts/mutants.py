@@ -1,0 +1,259 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs).
+
+draw UNIT...  add rows for units that have none yet (lines picked with shuf)
+run           apply each enabled row to a copy of rtl/ and run its test
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+BUILD = ROOT / "build" / "mutants"
+TOTAL = 30
+SEED = "khabarovsk-nic-mutants"
+TIME_LIMIT = 600
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "in_ci"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-ge", r"(?<![<\s])\s<\s(?![<=])", " >= "),
+    ("gt-to-le", r"(?<![>-])\s>\s(?![>=])", " <= "),
+    ("plus-to-minus", r"\+\s*1(?![0-9'])", "- 1"),
+    ("minus-to-plus", r"-\s*1(?![0-9'])", "+ 1"),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("ones-to-zeros", r"'1\b", "'0"),
+    ("zeros-to-ones", r"'0\b", "'1"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|stall|hazard|grant|full|empty|credit|busy|pending|"
+    r"count|cnt|ptr|\bif\b|case|done|fault|match|expire|enable"
+)
+SKIP_LINE = re.compile(
+    r"^\s*(//|input|output|inout|logic|wire|reg|parameter|localparam|typedef|"
+    r"import|module|endmodule|`|genvar|function|endfunction|assert|assume|cover|property)"
+)
+
+
+def unit_files(unit):
+    return sorted((ROOT / "rtl" / unit).glob("*.sv"))
+
+
+def candidate_lines(path):
+    """Lines of logic outside assertion blocks that some operator can change."""
+    out = []
+    in_checks = False
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS") or "ASSERTIONS" in stripped:
+            in_checks = True
+        if in_checks:
+            if stripped.startswith("`endif") or stripped.startswith("endmodule"):
+                in_checks = False
+            continue
+        code = text.split("//")[0]
+        if not code.strip() or SKIP_LINE.match(code) or "|->" in code or "|=>" in code:
+            continue
+        ops = [op for op in OPERATORS if re.search(op[1], code)]
+        if ops:
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            out.append((number, text, kind, ops))
+    return out
+
+
+def shuf(items, count, salt):
+    """Pick count items with shuf, from a fixed random source."""
+    if not items or count <= 0:
+        return []
+    with tempfile.NamedTemporaryFile("wb", delete=False) as source:
+        source.write((SEED + salt).encode() * 4096)
+        source_name = source.name
+    with tempfile.NamedTemporaryFile("w", delete=False) as listing:
+        listing.write("\n".join(str(i) for i in range(len(items))) + "\n")
+        listing_name = listing.name
+    picked = subprocess.run(
+        ["shuf", "-n", str(len(items)), f"--random-source={source_name}", listing_name],
+        check=True,
+        capture_output=True,
+        text=True,
+    ).stdout.split()
+    os.unlink(source_name)
+    os.unlink(listing_name)
+    return [items[int(i)] for i in picked]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    with TABLE.open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    for row in csv.DictReader(lines, delimiter="\t"):
+        rows.append(row)
+    return rows
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of rtl/, never to the product.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def apply(row, rtl_dir):
+    path = rtl_dir / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if lines[index].rstrip("\n") != row["old"]:
+        raise ValueError(f"mutant {row['id']}: line {row['line']} of {row['file']} has changed")
+    lines[index] = row["new"] + "\n"
+    path.write_text("".join(lines))
+
+
+def lints(unit, row):
+    """A mutant must build: Verilator lint of the unit on a mutated copy."""
+    with tempfile.TemporaryDirectory() as tmp:
+        rtl_dir = Path(tmp) / "rtl"
+        shutil.copytree(ROOT / "rtl", rtl_dir)
+        apply(row, rtl_dir)
+        files = [str(rtl_dir / "pkg" / "kh_pkg.sv")]
+        files += [str(p) for p in sorted((rtl_dir / "common").glob("*.sv"))]
+        files += [str(p) for p in sorted((rtl_dir / unit).glob("*.sv"))]
+        result = subprocess.run(
+            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+             "--top-module", f"kh_{unit}", f"-I{rtl_dir / 'pkg'}"] + files,
+            capture_output=True,
+            text=True,
+        )
+        return result.returncode == 0
+
+
+def draw(units, share):
+    rows = read_table()
+    done = {row["unit"] for row in rows}
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for unit in units:
+        if unit in done:
+            print(f"{unit}: already drawn, rows are never redrawn")
+            continue
+        pools = {"control": [], "data": []}
+        for path in unit_files(unit):
+            for number, text, kind, ops in candidate_lines(path):
+                pools[kind].append((path, number, text, ops))
+        want = {"control": (share + 1) // 2, "data": share // 2}
+        for kind in ("control", "data"):
+            taken = 0
+            for path, number, text, ops in shuf(pools[kind], len(pools[kind]), unit + kind):
+                if taken == want[kind]:
+                    break
+                name, pattern, replacement = ops[(number * 7) % len(ops)]
+                new = re.sub(pattern, replacement, text, count=1)
+                row = {
+                    "id": str(next_id),
+                    "unit": unit,
+                    "file": str(path.relative_to(ROOT / "rtl")),
+                    "line": str(number),
+                    "kind": f"{kind}:{name}",
+                    "old": text,
+                    "new": new,
+                    "test": f"dv/tests/unit/{unit}",
+                    "in_ci": "no",
+                }
+                if not lints(unit, row):
+                    continue
+                rows.append(row)
+                next_id += 1
+                taken += 1
+            if taken < want[kind]:
+                print(f"{unit}: only {taken} {kind} lines found")
+    write_table(rows)
+    print(f"{len(rows)} rows in the table")
+
+
+def run_one(row):
+    work = BUILD / f"m{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    rtl_dir = work / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl_dir)
+    try:
+        apply(row, rtl_dir)
+    except ValueError as error:
+        return row, "line-gone", str(error)
+    env = dict(os.environ, KH_RTL=str(rtl_dir), KH_BUILD=str(work / "build"))
+    try:
+        result = subprocess.run(
+            [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
+            cwd=ROOT,
+            env=env,
+            capture_output=True,
+            text=True,
+            timeout=TIME_LIMIT,
+        )
+    except subprocess.TimeoutExpired:
+        return row, "timeout", "wall-clock limit, not a kill"
+    log = result.stdout + result.stderr
+    (work / "pytest.log").write_text(log)
+    if result.returncode == 0:
+        return row, "survived", ""
+    if "Error" in log and "%Error" in log and "failed" not in log.split("%Error")[-1]:
+        return row, "build-error", "does not build"
+    return row, "killed", ""
+
+
+def run(jobs):
+    rows = [row for row in read_table() if row["in_ci"] == "yes"]
+    if not rows:
+        print("no mutant is enabled")
+        return 1
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    bad = 0
+    print(f"{'id':>3} {'unit':8} {'result':12} line")
+    for row, outcome, note in results:
+        print(f"{row['id']:>3} {row['unit']:8} {outcome:12} {row['file']}:{row['line']} {note}")
+        if outcome in ("line-gone", "build-error", "timeout"):
+            bad += 1
+    killed = sum(1 for _, outcome, _ in results if outcome == "killed")
+    survived = sum(1 for _, outcome, _ in results if outcome == "survived")
+    print(f"{killed} killed, {survived} survived, {bad} could not be judged, of {len(rows)}")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("units", nargs="+")
+    draw_parser.add_argument("--share", type=int, default=3)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.units, args.share)
+        return 0
+    return run(args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
