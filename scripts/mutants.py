@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants (deliberate test bugs).
 
-draw UNIT...  add rows for units that have none yet (lines picked with shuf)
+draw UNIT:C:D...  add C control and D data rows for units that have none yet
 run           apply each enabled row to a copy of rtl/ and run its test
 """
 
@@ -53,7 +53,8 @@ SKIP_LINE = re.compile(
 
 
 def unit_files(unit):
-    return sorted((ROOT / "rtl" / unit).glob("*.sv"))
+    lines = (ROOT / "rtl" / f"{unit}.f").read_text().splitlines()
+    return [ROOT / "rtl" / line.strip() for line in lines if line.strip()]
 
 
 def candidate_lines(path):
@@ -138,7 +139,11 @@ def lints(unit, row):
         apply(row, rtl_dir)
         files = [str(rtl_dir / "pkg" / "kh_pkg.sv")]
         files += [str(p) for p in sorted((rtl_dir / "common").glob("*.sv"))]
-        files += [str(p) for p in sorted((rtl_dir / unit).glob("*.sv"))]
+        files += [
+            str(rtl_dir / line.strip())
+            for line in (rtl_dir / f"{unit}.f").read_text().splitlines()
+            if line.strip()
+        ]
         result = subprocess.run(
             ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--top-module", f"kh_{unit}", f"-I{rtl_dir / 'pkg'}"] + files,
@@ -148,11 +153,12 @@ def lints(unit, row):
         return result.returncode == 0
 
 
-def draw(units, share):
+def draw(specs):
     rows = read_table()
     done = {row["unit"] for row in rows}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for unit in units:
+    for spec in specs:
+        unit, control, data = spec.split(":")
         if unit in done:
             print(f"{unit}: already drawn, rows are never redrawn")
             continue
@@ -160,7 +166,7 @@ def draw(units, share):
         for path in unit_files(unit):
             for number, text, kind, ops in candidate_lines(path):
                 pools[kind].append((path, number, text, ops))
-        want = {"control": (share + 1) // 2, "data": share // 2}
+        want = {"control": int(control), "data": int(data)}
         for kind in ("control", "data"):
             taken = 0
             for path, number, text, ops in shuf(pools[kind], len(pools[kind]), unit + kind):
@@ -244,13 +250,12 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("units", nargs="+")
-    draw_parser.add_argument("--share", type=int, default=3)
+    draw_parser.add_argument("units", nargs="+", help="UNIT:CONTROL:DATA, the lines to draw of each kind")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.units, args.share)
+        draw(args.units)
         return 0
     return run(args.jobs)
 
