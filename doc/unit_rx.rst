@@ -4,26 +4,32 @@ kh_rx receive engine
 Design
 ------
 
-``kh_rx`` takes WRITE and READ_REQ packets from ``kh_fmt`` on VC0, holds
-each whole packet until its CRC verdict, decides it, writes the payload of an
-accepted WRITE to host memory through the bulk write client of ``kh_axi_m``,
-and answers once every burst of the packet has its B response. VC1 packets
-(READ_RESP, READ_ERR) are taken and dropped without a count until the read
-path is built.
+``kh_rx`` takes WRITE and READ_REQ packets from ``kh_fmt`` on VC0 and
+READ_RESP and READ_ERR packets on VC1. It holds each whole packet until its
+CRC verdict, decides it, writes the payload of an accepted WRITE or READ_RESP
+to host memory through the bulk write client of ``kh_axi_m``, and answers once
+every burst of the packet has its B response. A served READ_REQ becomes a job
+for ``kh_tx``. The read table tracks the chunks of locally initiated reads and
+reports each closed chunk to ``kh_rel``.
 
-The unit has three parts:
+The unit has five parts:
 
 - ``kh_rx`` holds the intake, the per-slot head fields, the verdict and
   decision order, the answer FIFO, the counters and the log FIFO.
 - ``kh_rx_ctx`` keeps the receive copy of ``ENABLE``, ``PDID`` and ``ASID``
   per VI in flops, written by snooping ``RB_CONTEXT`` writes byte by byte.
-- ``kh_rx_wr`` holds the packet buffer RAM, the burst split, the AW and W
-  queues and the table of packets waiting for B responses.
+- ``kh_rx_wr`` holds the two packet buffer RAMs (one per VC), the burst
+  split, the AW and W queues and the table of packets waiting for B
+  responses.
+- ``kh_rx_vc1`` holds the VC1 intake, the answer slot reservation, the VC1
+  decision and the VC1 answer FIFO.
+- ``kh_rx_rtab`` holds the read table in flops, with the offer, open, close
+  and timeout logic.
 
 Packet buffer
 -------------
 
-The buffer is one ``kh_ram_1r1w`` of 64 beats, four slots of 16 payload
+Each VC has one ``kh_ram_1r1w`` of 64 beats, four slots of 16 payload
 flits. A head is taken only when a slot is free, and ``o_rx0_ready`` then
 stays high to the packet's tail. Head fields go to flops beside the slot, with
 the VI's PDID and ASID as they stand at the head. A context write to that VI
@@ -52,14 +58,25 @@ verdict is in.
    * - VI disabled, torn down this cycle, or PDID differs
      - NACK PROT, ``NACK_SENT`` log record
      - ``NACK_PROT_TX``
-   * - READ_REQ
-     - NACK BUSY (the served-read table is not built yet)
+   * - READ_REQ while ``i_job_ready`` is low
+     - NACK BUSY
      - ``SERVED_BUSY``
+   * - READ_REQ
+     - ``o_job`` and ACK in the same cycle
+     -
    * - WRITE
      - accepted, written, answered after its B responses
      -
 
-An accepted WRITE takes one of 16 in-flight entries. The entry index is the
+``o_job_valid`` rises only together with ``i_job_ready``, so every cycle
+in which it is high is a transfer. The job carries ``src_va = va``,
+``dst_va = aux_va``, ``len``, the requester's node, VI and incarnation
+(``peer_node``, ``peer_vi``, ``peer_inc``), the named VI and its PDID, the
+read tag and the path.
+
+An accepted WRITE takes one of 16 in-flight entries. VC0 packets may hold at
+most 12 of them, so a READ_RESP never waits behind WRITEs whose answers are
+stuck on VC1 output. The entry index is the
 memory tag, so the B responses find it. A decision that has an answer or a
 log record waits while a completion is being pushed, because the answer and
 log FIFOs take one record per cycle.
@@ -85,6 +102,99 @@ The B responses of a packet fold into its entry. The answer is:
 Bursts that returned no fault have landed by then. Done entries are answered
 lowest index first, so answers can leave in any order.
 
+Read responses
+--------------
+
+VC1 packets are decided in arrival order, at most one per cycle. A READ_RESP
+reserves an answer slot when its head is taken. There are 16 slots, one per
+entry of the VC1 answer FIFO, and a slot is released when its answer leaves
+that FIFO or when the packet ends without an answer. A READ_RESP that finds
+no free slot is still taken, so VC1 input never waits for VC1 output, and is
+dropped at its decision. In the cycle after the head, the read tag, VA and
+length are checked against the table (entry open, same generation, the VA
+range inside the chunk). The decision then checks the entry again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, first that applies
+     - Result
+     - Counter
+   * - bad verdict, or an opcode other than READ_RESP and READ_ERR
+     - dropped
+     -
+   * - READ_RESP decided ``RX_HOLD`` or more cycles after its head arrived
+     - dropped, ``RX_DROP`` log record
+     - ``RX_HOLD_DROP``
+   * - READ_RESP without an answer slot
+     - dropped, ``RX_DROP`` log record
+     - ``RESP_NO_ACK_SLOT``
+   * - READ_RESP whose ``peer_inc`` is not ``INCARNATION``
+     - dropped
+     - ``READ_STALE``
+   * - READ_RESP for a chunk that is not open, another generation, a VA range
+       outside the chunk, or a chunk whose VI is torn down this cycle
+     - NACK STALE, nothing written
+     - ``READ_STALE``
+   * - READ_RESP
+     - written with the chunk's ASID, answered after its B responses
+     -
+   * - READ_ERR with the right ``peer_inc`` for an open chunk
+     - the chunk closes with the code in ``nack``
+     -
+   * - other READ_ERR
+     - dropped
+     -
+
+A READ_RESP answer follows the WRITE rules (ACK, NACK FAULT on a page fault,
+NACK PROT on a permission or other fault), and its ACK echoes the owner's tag
+and incarnation. A VC1 decision with a side effect has priority over write
+completions and VC0 decisions in the same cycle, so no two sources push one
+FIFO or pulse one counter together. The VC0 and VC1 answer FIFOs are merged
+into one output register, alternating when both have an answer.
+
+Read table
+----------
+
+The table has ``NUM_RCHUNK`` entries in flops. Each entry holds its state,
+a 24-bit generation, the chunk's VI, ASID, VA and length, the message slot
+and generation, a 64-bit bitmap indexed by VA bits 15:10, the count of
+READ_RESP writes outstanding and the open time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Leaves on
+   * - free
+     - idle
+     - loaded into the offer register
+   * - offered
+     - in ``o_chunk`` or held by ``kh_tx``
+     - ``i_open`` (open, or closing FLUSHED if the VI is disabled)
+   * - open
+     - takes READ_RESP
+     - complete, READ_ERR, timeout or teardown
+   * - closing
+     - status fixed, new READ_RESPs are STALE
+     - no write outstanding and the done register free
+
+At the open, bitmap bits outside the chunk's first and last block are set, so
+the chunk is complete when every bit is set and no write is outstanding. An
+ACKed READ_RESP sets the bits of its first and last block. A duplicate that
+arrives while the chunk is open is written and ACKed again. A duplicate
+accepted in the cycle the chunk would close keeps it open until its own
+answer.
+
+A closing entry is loaded into the ``o_chunk_done`` register with
+``{msg slot, msg gen, status}``. In that cycle the entry advances its
+generation and becomes free, so it can be offered again before ``kh_rel``
+takes the done record. A scan pointer visits one entry per cycle and closes
+an open entry with ``TIMEOUT`` once more than ``READ_TIMEOUT`` cycles have
+passed since its open. A timeout is therefore seen up to ``NUM_RCHUNK + 2``
+cycles late.
+
 Teardown
 --------
 
@@ -93,11 +203,19 @@ answer NACK PROT. Entries of the VI that are already writing are fenced. Their
 writes drain and then they are answered NACK PROT. ``o_td_busy`` is high while
 a fenced entry remains. It rises in the cycle after the pulse.
 
+Open chunks of the VI close with ``FLUSHED`` once their writes drain, and
+``o_td_busy`` stays high until their done records have been taken by
+``kh_rel``. READ_REQ for the VI gets NACK PROT. A READ_RESP for a flushed
+chunk gets NACK STALE, because the chunk is no longer open.
+
 Ports added
 -----------
 
 ``o_aw_full`` (output, 1 bit) is added beside the write client, for the
-WriteLineUnique choice in ``kh_axi_m``.
+WriteLineUnique choice in ``kh_axi_m``. The read path adds ``o_job``,
+``o_chunk``, ``i_open`` and ``o_chunk_done`` with their handshakes, and the
+parameter ``NUM_RCHUNK``. ``o_open_ready`` is high whenever the unit is out
+of reset.
 
 Verification
 ------------
@@ -109,7 +227,12 @@ answer field, counter and log record. Every byte of every page that a packet
 touched is compared with the reference: payload where the packet was ACKed,
 zero where it was never to be written, and either where it was NACKed on a
 fault or lost to a reset. An ACK is also checked against memory at the
-cycle it leaves.
+cycle it leaves. The read path is checked against a Python model of the read
+table: each chunk's expected status, exactly one done record per closed chunk,
+the data of every ACKed READ_RESP in memory when its chunk's done record is
+taken, and the offered generations. The read tests run in
+``rx_read_cases.py`` on the small build, and ``read_placement`` also on the
+large one.
 
 .. list-table::
    :header-rows: 1
@@ -135,3 +258,33 @@ cycle it leaves.
    * - ``line_rate``
      - 60 aligned 1 KiB writes with B responses 50 to 70 cycles away take one
        flit per cycle (large build as well)
+   * - ``read_request_serve``
+     - READ_REQ served with a job and an ACK, NACK BUSY without a job slot,
+       NACK PROT for a PDID miss and a disabled VI, job fields checked
+   * - ``read_placement``
+     - chunks of 1 B, up to the next line, 1 KiB, 0x1234 B and to the end of
+       the 64 KiB block at local offsets 0x0, 0x10, 0x30, 0x200 and 0x3C0,
+       pieces in random order, each chunk closed OK exactly once (large
+       build as well)
+   * - ``duplicates_and_stale``
+     - a duplicate READ_RESP written and ACKed twice, the chunk closed once,
+       STALE for a VA outside the chunk, a wrong generation, an entry not
+       open and a copy after the close
+   * - ``wrong_incarnation``
+     - READ_RESPs with another ``peer_inc`` dropped, counted, not written
+   * - ``read_err_closes``
+     - READ_ERR closes with its code only after an outstanding write drains,
+       READ_ERRs with a wrong incarnation or generation are ignored
+   * - ``read_timeout``
+     - a chunk open past ``READ_TIMEOUT`` closes with TIMEOUT, a complete
+       one before it closes OK
+   * - ``answer_slot_exhaustion``
+     - with answers blocked, VC1 input never stalls, READ_RESPs without a
+       slot are dropped and counted, their resends complete the chunks
+   * - ``read_teardown``
+     - chunks of a torn-down VI close FLUSHED after their writes drain,
+       busy until then, READ_REQ gets PROT, an open for the disabled VI
+       closes at once
+   * - ``read_reset``
+     - reset with reads in flight, a VC1 head taken in the first cycle after
+       reset, answers of the old incarnation dropped

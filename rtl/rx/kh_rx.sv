@@ -1,56 +1,70 @@
-// Receive engine for WRITE and READ_REQ packets: buffer, accept decision, writes and answers.
+// Receive engine: WRITE and READ_REQ on VC0, READ_RESP and READ_ERR on VC1, writes, answers, read table.
 module kh_rx
   import kh_pkg::*;
   import kh_rx_pkg::*;
 #(
-    parameter int unsigned NUM_VI = LARGE_NUM_VI
+    parameter int unsigned NUM_VI = LARGE_NUM_VI,
+    parameter int unsigned NUM_RCHUNK = LARGE_NUM_RCHUNK
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  kh_rb_req_t                 i_rb_req,
-    output kh_rb_rsp_t                 o_rb_rsp,
-    // Only RX_HOLD is used here
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  kh_rb_req_t                   i_rb_req,
+    output kh_rb_rsp_t                   o_rb_rsp,
+    // Only RX_HOLD, INCARNATION and READ_TIMEOUT are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kh_cfg_t                    i_cfg,
+    input  kh_cfg_t                      i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [TIME_W-1:0] i_time,
-    input  kh_teardown_t               i_teardown,
-    output logic                       o_td_busy,
-    output kh_ctr_vec_t                o_ctr,
-    output logic                       o_log_valid,
-    input  logic                       i_log_ready,
-    output kh_log_rec_t                o_log,
-    output logic                       o_log_lost,
+    input  logic            [TIME_W-1:0] i_time,
+    input  kh_teardown_t                 i_teardown,
+    output logic                         o_td_busy,
+    output kh_ctr_vec_t                  o_ctr,
+    output logic                         o_log_valid,
+    input  logic                         i_log_ready,
+    output kh_log_rec_t                  o_log,
+    output logic                         o_log_lost,
     // VC0 packets from kh_fmt
-    input  logic                       i_rx0_valid,
-    output logic                       o_rx0_ready,
-    input  kh_rx_flit_t                i_rx0_flit,
-    input  logic          [TIME_W-1:0] i_rx0_arrival,
-    input  logic                       i_rx0_verdict_valid,
-    input  logic                       i_rx0_verdict_ok,
-    // VC1 packets from kh_fmt, taken and dropped until the read path is built
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       i_rx1_valid,
-    output logic                       o_rx1_ready,
-    input  kh_rx_flit_t                i_rx1_flit,
-    input  logic          [TIME_W-1:0] i_rx1_arrival,
-    input  logic                       i_rx1_verdict_valid,
-    input  logic                       i_rx1_verdict_ok,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         i_rx0_valid,
+    output logic                         o_rx0_ready,
+    input  kh_rx_flit_t                  i_rx0_flit,
+    input  logic            [TIME_W-1:0] i_rx0_arrival,
+    input  logic                         i_rx0_verdict_valid,
+    input  logic                         i_rx0_verdict_ok,
+    // VC1 packets from kh_fmt
+    input  logic                         i_rx1_valid,
+    output logic                         o_rx1_ready,
+    input  kh_rx_flit_t                  i_rx1_flit,
+    input  logic            [TIME_W-1:0] i_rx1_arrival,
+    input  logic                         i_rx1_verdict_valid,
+    input  logic                         i_rx1_verdict_ok,
+    // Served read jobs to kh_tx
+    output logic                         o_job_valid,
+    input  logic                         i_job_ready,
+    output kh_served_job_t               o_job,
+    // Read table offers and opens with kh_tx
+    output logic                         o_chunk_valid,
+    input  logic                         i_chunk_ready,
+    output kh_chunk_offer_t              o_chunk,
+    input  logic                         i_open_valid,
+    output logic                         o_open_ready,
+    input  kh_chunk_open_t               i_open,
+    // Closed read chunks to kh_rel
+    output logic                         o_chunk_done_valid,
+    input  logic                         i_chunk_done_ready,
+    output kh_msg_done_t                 o_chunk_done,
     // Answers to kh_fmt
-    output logic                       o_ans_valid,
-    input  logic                       i_ans_ready,
-    output kh_answer_t                 o_ans,
+    output logic                         o_ans_valid,
+    input  logic                         i_ans_ready,
+    output kh_answer_t                   o_ans,
     // Receive writes to kh_axi_m
-    output logic                       o_aw_valid,
-    input  logic                       i_aw_ready,
-    output kh_mem_req_t                o_aw,
-    output logic                       o_aw_full,
-    output logic                       o_w_valid,
-    input  logic                       i_w_ready,
-    output kh_mem_wbeat_t              o_w,
-    input  logic                       i_b_valid,
-    input  kh_mem_bresp_t              i_b
+    output logic                         o_aw_valid,
+    input  logic                         i_aw_ready,
+    output kh_mem_req_t                  o_aw,
+    output logic                         o_aw_full,
+    output logic                         o_w_valid,
+    input  logic                         i_w_ready,
+    output kh_mem_wbeat_t                o_w,
+    input  logic                         i_b_valid,
+    input  kh_mem_bresp_t                i_b
 );
 
   localparam int unsigned ANS_DEPTH = 4;
@@ -61,12 +75,11 @@ module kh_rx
     OUT_HOLD,
     OUT_PROT,
     OUT_BUSY,
+    OUT_SERVE,    // READ_REQ handed to kh_tx and ACKed
     OUT_ACCEPT
   } outcome_e;
 
   assign o_rb_rsp = '0;
-
-  assign o_rx1_ready = i_rst_n;
 
   // ====================================================================
   // CONTEXT COPY
@@ -80,6 +93,7 @@ module kh_rx
   logic       [PDID_W-1:0] head_pdid;
   logic       [ASID_W-1:0] head_asid;
   logic                    dec_enable;
+  logic                    open_enable;
   // Arrival is judged per slot, and only some head fields are kept
   /* verilator lint_off UNUSEDSIGNAL */
   kh_rx_pkt_t              dec_pkt;
@@ -100,6 +114,8 @@ module kh_rx
       .o_head_asid   (head_asid),
       .i_dec_vi      (dec_pkt.dst_vi),
       .o_dec_enable  (dec_enable),
+      .i_open_vi     (i_open.vi),
+      .o_open_enable (open_enable),
       .o_wr_valid    (ctx_wr_valid),
       .o_wr_vi       (ctx_wr_vi),
       .o_wr_pdid     (ctx_wr_pdid),
@@ -145,6 +161,7 @@ module kh_rx
 
   always_comb begin
     new_pkt.opcode = rx_head.opcode;
+    new_pkt.nack = 8'(rx_head.nack);
     new_pkt.src_node = rx_head.src_node;
     new_pkt.dst_vi = rx_head.dst_vi;
     new_pkt.src_vi = rx_head.src_vi;
@@ -152,8 +169,11 @@ module kh_rx
     new_pkt.path = rx_head.path[PATH_W-1:0];
     new_pkt.tag = rx_head.tag;
     new_pkt.va = rx_head.va[VA_W-1:0];
+    new_pkt.aux_va = rx_head.aux_va[VA_W-1:0];
     new_pkt.len = rx_head.len[RX_LEN_W-1:0];
     new_pkt.inc = rx_head.inc;
+    new_pkt.peer_inc = rx_head.peer_inc;
+    new_pkt.read_tag = rx_head.read_tag;
     new_pkt.arrival = i_rx0_arrival;
   end
 
@@ -268,6 +288,7 @@ module kh_rx
   logic       dec_can;
   kh_answer_t dec_ans;
   kh_rx_job_t dec_job;
+  logic       vc1_busy;
 
   assign dec_pkt   = slot_pkt_r[dec_slot];
   assign dec_valid = decide_q_valid && slot_verdict_r[dec_slot];
@@ -285,18 +306,23 @@ module kh_rx
         outcome = OUT_ACCEPT;
       end
     end else if (dec_pkt.opcode == OP_READ_REQ) begin
-      outcome = dec_prot ? OUT_PROT : OUT_BUSY;
+      if (dec_prot) begin
+        outcome = OUT_PROT;
+      end else begin
+        outcome = i_job_ready ? OUT_SERVE : OUT_BUSY;
+      end
     end else begin
       outcome = OUT_DISCARD;
     end
   end
 
-  // A decision with an answer or a log record waits while a completion goes out
+  // A decision with an answer or a log record waits while a completion goes
+  // out, and every VC0 decision with a side effect yields to a VC1 decision.
   always_comb begin
     case (outcome)
-      OUT_ACCEPT: dec_can = job_ready;
-      OUT_PROT, OUT_BUSY: dec_can = !done_valid && ans_push_ready;
-      OUT_HOLD: dec_can = !done_valid;
+      OUT_ACCEPT: dec_can = job_ready && !vc1_busy;
+      OUT_PROT, OUT_BUSY, OUT_SERVE: dec_can = !done_valid && ans_push_ready && !vc1_busy;
+      OUT_HOLD: dec_can = !done_valid && !vc1_busy;
       default: dec_can = 1'b1;
     endcase
   end
@@ -305,7 +331,7 @@ module kh_rx
 
   always_comb begin
     dec_ans = '0;
-    dec_ans.nack = outcome != OUT_ACCEPT;
+    dec_ans.nack = !(outcome inside {OUT_ACCEPT, OUT_SERVE});
     dec_ans.code = (outcome == OUT_BUSY) ? NACK_BUSY
         : ((outcome == OUT_PROT) ? NACK_PROT : NACK_NONE);
     dec_ans.dst_node = dec_pkt.src_node;
@@ -314,12 +340,29 @@ module kh_rx
     dec_ans.path = dec_pkt.path;
     dec_ans.tag = dec_pkt.tag;
     dec_ans.inc = dec_pkt.inc;
-    if (outcome == OUT_ACCEPT) begin
+    if (outcome inside {OUT_ACCEPT, OUT_SERVE}) begin
       dec_ans.code = NACK_NONE;
     end
   end
 
+  // READ_REQ served: the ACK and the job leave together
+  assign o_job_valid = dec_fire && outcome == OUT_SERVE;
+
   always_comb begin
+    o_job.src_va = dec_pkt.va;
+    o_job.dst_va = dec_pkt.aux_va;
+    o_job.len = LEN_W'(dec_pkt.len);
+    o_job.peer_node = dec_pkt.src_node;
+    o_job.peer_vi = dec_pkt.src_vi;
+    o_job.vi = dec_pkt.dst_vi;
+    o_job.pdid = dec_pkt.pdid;
+    o_job.peer_inc = dec_pkt.inc;
+    o_job.read_tag = dec_pkt.read_tag;
+    o_job.path = dec_pkt.path;
+  end
+
+  always_comb begin
+    dec_job.vc1 = 1'b0;
     dec_job.slot = dec_slot;
     dec_job.va = dec_pkt.va;
     dec_job.beats = payload_flits(dec_pkt.va[5:0], LEN_W'(dec_pkt.len));
@@ -331,6 +374,7 @@ module kh_rx
   // SLOT STATE
   // ====================================================================
   logic                 slot_done;
+  logic                 slot_done_vc1;
   logic [RX_SLOT_W-1:0] slot_done_index;
 
   always_ff @(posedge i_clk) begin
@@ -347,7 +391,7 @@ module kh_rx
           if (dec_fire && outcome != OUT_ACCEPT && dec_slot == RX_SLOT_W'(slot)) begin
             slot_free_r[slot] <= 1'b1;
           end
-          if (slot_done && slot_done_index == RX_SLOT_W'(slot)) begin
+          if (slot_done && !slot_done_vc1 && slot_done_index == RX_SLOT_W'(slot)) begin
             slot_free_r[slot] <= 1'b1;
           end
           if (i_rx0_verdict_valid && verdict_slot == RX_SLOT_W'(slot)) begin
@@ -360,25 +404,158 @@ module kh_rx
   end
 
   // ====================================================================
+  // VC1 RECEIVE AND READ TABLE
+  // ====================================================================
+  logic                             buf1_wr;
+  logic         [RX_BUF_ADDR_W-1:0] buf1_addr;
+  logic         [       DATA_W-1:0] buf1_data;
+  logic         [             31:0] look_tag;
+  logic         [         VA_W-1:0] look_va;
+  logic         [     RX_LEN_W-1:0] look_len;
+  logic                             look_match;
+  logic         [         VI_W-1:0] look_vi;
+  logic         [       ASID_W-1:0] look_asid;
+  kh_rx_cover_t                     look_cover;
+  logic         [             31:0] vc1_dec_tag;
+  logic                             vc1_dec_open;
+  logic                             vc1_err_valid;
+  kh_status_e                       vc1_err_status;
+  logic                             vc1_job_valid;
+  kh_rx_job_t                       vc1_job;
+  kh_answer_t                       vc1_job_ans;
+  kh_rx_cover_t                     vc1_job_cover;
+  logic                             job1_ready;
+  logic                             done_vc1;
+  kh_rx_cover_t                     done_cover;
+  logic                             ans1_valid;
+  logic                             ans1_pop;
+  kh_answer_t                       ans1;
+  kh_ctr_vec_t                      vc1_ctr;
+  logic                             vc1_log_valid;
+  kh_log_rec_t                      vc1_log;
+  logic                             wr_td_busy;
+  logic                             rtab_td_busy;
+
+  kh_rx_vc1 u_vc1 (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_time             (i_time),
+      .i_rx_hold          (i_cfg.rx_hold),
+      .i_incarnation      (i_cfg.incarnation),
+      .i_rx1_valid        (i_rx1_valid),
+      .o_rx1_ready        (o_rx1_ready),
+      .i_rx1_flit         (i_rx1_flit),
+      .i_rx1_arrival      (i_rx1_arrival),
+      .i_rx1_verdict_valid(i_rx1_verdict_valid),
+      .i_rx1_verdict_ok   (i_rx1_verdict_ok),
+      .o_buf_wr           (buf1_wr),
+      .o_buf_addr         (buf1_addr),
+      .o_buf_data         (buf1_data),
+      .o_look_tag         (look_tag),
+      .o_look_va          (look_va),
+      .o_look_len         (look_len),
+      .i_look_match       (look_match),
+      .i_look_vi          (look_vi),
+      .i_look_asid        (look_asid),
+      .i_look_cover       (look_cover),
+      .o_dec_tag          (vc1_dec_tag),
+      .i_dec_open         (vc1_dec_open),
+      .o_err_valid        (vc1_err_valid),
+      .o_err_status       (vc1_err_status),
+      .o_busy             (vc1_busy),
+      .o_job_valid        (vc1_job_valid),
+      .i_job_ready        (job1_ready),
+      .o_job              (vc1_job),
+      .o_job_ans          (vc1_job_ans),
+      .o_job_cover        (vc1_job_cover),
+      .i_slot_done        (slot_done && slot_done_vc1),
+      .i_slot_done_index  (slot_done_index),
+      .i_done_valid       (done_valid && done_vc1),
+      .i_done_ans         (done_ans),
+      .o_ans_valid        (ans1_valid),
+      .i_ans_ready        (ans1_pop),
+      .o_ans              (ans1),
+      .o_ctr              (vc1_ctr),
+      .o_log_valid        (vc1_log_valid),
+      .o_log              (vc1_log)
+  );
+
+  kh_rx_rtab #(
+      .NUM_RCHUNK(NUM_RCHUNK)
+  ) u_rtab (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_time            (i_time),
+      .i_read_timeout    (i_cfg.read_timeout),
+      .i_teardown        (i_teardown),
+      .o_td_busy         (rtab_td_busy),
+      .o_chunk_valid     (o_chunk_valid),
+      .i_chunk_ready     (i_chunk_ready),
+      .o_chunk           (o_chunk),
+      .i_open_valid      (i_open_valid),
+      .o_open_ready      (o_open_ready),
+      .i_open            (i_open),
+      .i_open_enable     (open_enable),
+      .i_look_tag        (look_tag),
+      .i_look_va         (look_va),
+      .i_look_len        (look_len),
+      .o_look_match      (look_match),
+      .o_look_vi         (look_vi),
+      .o_look_asid       (look_asid),
+      .o_look_cover      (look_cover),
+      .i_dec_tag         (vc1_dec_tag),
+      .o_dec_open        (vc1_dec_open),
+      .i_accept          (vc1_job_valid),
+      .i_err_valid       (vc1_err_valid),
+      .i_err_status      (vc1_err_status),
+      .i_wdone_valid     (done_valid && done_vc1),
+      .i_wdone_ok        (!done_ans.nack),
+      .i_wdone_cover     (done_cover),
+      .o_chunk_done_valid(o_chunk_done_valid),
+      .i_chunk_done_ready(i_chunk_done_ready),
+      .o_chunk_done      (o_chunk_done)
+  );
+
+  // ====================================================================
   // WRITE ENGINE
   // ====================================================================
+  // A VC1 job wins the port, and the VC0 decision waits on vc1_busy
+  logic         wr_job_valid;
+  kh_rx_job_t   wr_job;
+  kh_answer_t   wr_job_ans;
+  kh_rx_cover_t wr_job_cover;
+
+  assign wr_job_valid = vc1_job_valid || (dec_fire && outcome == OUT_ACCEPT);
+  assign wr_job = vc1_job_valid ? vc1_job : dec_job;
+  assign wr_job_ans = vc1_job_valid ? vc1_job_ans : dec_ans;
+  assign wr_job_cover = vc1_job_valid ? vc1_job_cover : '0;
+
   kh_rx_wr u_wr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_buf_wr         (body_take && !fill_over_r),
       .i_buf_addr       ({fill_slot_r, fill_beat_r}),
       .i_buf_data       (i_rx0_flit.data),
-      .i_job_valid      (dec_fire && outcome == OUT_ACCEPT),
+      .i_buf1_wr        (buf1_wr),
+      .i_buf1_addr      (buf1_addr),
+      .i_buf1_data      (buf1_data),
+      .i_job_valid      (wr_job_valid),
       .o_job_ready      (job_ready),
-      .i_job            (dec_job),
-      .i_job_ans        (dec_ans),
+      .o_job1_ready     (job1_ready),
+      .i_job            (wr_job),
+      .i_job_ans        (wr_job_ans),
+      .i_job_cover      (wr_job_cover),
       .o_slot_done      (slot_done),
+      .o_slot_done_vc1  (slot_done_vc1),
       .o_slot_done_index(slot_done_index),
+      .i_done_ready     (ans_push_ready && !vc1_busy),
+      .i_done1_ready    (!vc1_busy),
       .o_done_valid     (done_valid),
-      .i_done_ready     (ans_push_ready),
       .o_done           (done_ans),
+      .o_done_vc1       (done_vc1),
+      .o_done_cover     (done_cover),
       .i_teardown       (i_teardown),
-      .o_td_busy        (o_td_busy),
+      .o_td_busy        (wr_td_busy),
       .o_aw_valid       (o_aw_valid),
       .i_aw_ready       (i_aw_ready),
       .o_aw             (o_aw),
@@ -390,15 +567,22 @@ module kh_rx
       .i_b              (i_b)
   );
 
-  assign done_fire = done_valid && ans_push_ready;
+  assign done_fire = done_valid && !done_vc1;
+  assign o_td_busy = wr_td_busy || rtab_td_busy;
 
   // ====================================================================
   // ANSWERS
   // ====================================================================
   logic       ans_push;
   kh_answer_t ans_in;
+  logic       ans0_valid;
+  logic       ans0_pop;
+  kh_answer_t ans0;
+  logic       ans_load;
+  logic       pick1;
+  logic       last1_r;
 
-  assign ans_push = done_fire || (dec_fire && outcome inside {OUT_PROT, OUT_BUSY});
+  assign ans_push = done_fire || (dec_fire && outcome inside {OUT_PROT, OUT_BUSY, OUT_SERVE});
   assign ans_in   = done_fire ? done_ans : dec_ans;
 
   kh_fifo #(
@@ -410,11 +594,35 @@ module kh_rx
       .i_valid(ans_push),
       .o_ready(ans_push_ready),
       .i_data (ans_in),
-      .o_valid(o_ans_valid),
-      .i_ready(i_ans_ready),
-      .o_data (o_ans),
+      .o_valid(ans0_valid),
+      .i_ready(ans0_pop),
+      .o_data (ans0),
       .o_count(ans_count)
   );
+
+  // Output register, alternating between the VC0 and VC1 answer FIFOs
+  assign ans_load = !o_ans_valid || i_ans_ready;
+  assign pick1 = ans1_valid && (!ans0_valid || !last1_r);
+  assign ans0_pop = ans_load && ans0_valid && !pick1;
+  assign ans1_pop = ans_load && pick1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ans_valid <= 1'b0;
+      last1_r <= 1'b0;
+    end else if (ans_load) begin
+      o_ans_valid <= ans0_valid || ans1_valid;
+      if (ans0_valid || ans1_valid) begin
+        last1_r <= pick1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ans_load && (ans0_valid || ans1_valid)) begin
+      o_ans <= pick1 ? ans1 : ans0;
+    end
+  end
 
   // ====================================================================
   // COUNTERS AND LOG
@@ -424,16 +632,20 @@ module kh_rx
   logic        log_ready;
   kh_log_rec_t log_in;
 
+  // Sources never count the same event in one cycle: completions wait for a
+  // busy VC1 decision, and VC0 decisions wait for both.
   always_comb begin
-    ctr_nxt = '0;
-    if (done_fire) begin
-      ctr_nxt[CTR_WRITE_RX] = !done_ans.nack;
+    ctr_nxt = vc1_ctr;
+    if (done_valid) begin
+      ctr_nxt[CTR_WRITE_RX] = !done_ans.nack && !done_vc1;
       ctr_nxt[CTR_NACK_PROT_TX] = done_ans.nack && done_ans.code == NACK_PROT;
       ctr_nxt[CTR_NACK_FAULT_TX] = done_ans.nack && done_ans.code == NACK_FAULT;
     end
     if (dec_fire) begin
-      ctr_nxt[CTR_RX_HOLD_DROP] = outcome == OUT_HOLD;
-      ctr_nxt[CTR_SERVED_BUSY]  = outcome == OUT_BUSY;
+      if (outcome == OUT_HOLD) begin
+        ctr_nxt[CTR_RX_HOLD_DROP] = 1'b1;
+      end
+      ctr_nxt[CTR_SERVED_BUSY] = outcome == OUT_BUSY;
       if (outcome == OUT_PROT) begin
         ctr_nxt[CTR_NACK_PROT_TX] = 1'b1;
       end
@@ -443,7 +655,10 @@ module kh_rx
   always_comb begin
     log_push = 1'b0;
     log_in   = '0;
-    if (done_fire && done_ans.nack) begin
+    if (vc1_log_valid) begin
+      log_push = 1'b1;
+      log_in   = vc1_log;
+    end else if (done_valid && done_ans.nack) begin
       log_push = 1'b1;
       log_in.kind = LOG_NACK_SENT;
       log_in.vi = done_ans.src_vi;
@@ -508,6 +723,11 @@ module kh_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_push |-> ans_push_ready);
   a_ready_through_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_packet_r |-> o_rx0_ready);
+  a_one_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(vc1_job_valid && dec_fire && outcome == OUT_ACCEPT));
+  a_job_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> i_job_ready);
   a_ans_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ans_valid && !i_ans_ready |=> o_ans_valid && $stable(

@@ -5,21 +5,30 @@ module kh_rx_wr
 (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
-    // Payload flits into the packet buffer
+    // Payload flits into the packet buffers of VC0 and VC1
     input  logic                              i_buf_wr,
     input  logic          [RX_BUF_ADDR_W-1:0] i_buf_addr,
     input  logic          [       DATA_W-1:0] i_buf_data,
+    input  logic                              i_buf1_wr,
+    input  logic          [RX_BUF_ADDR_W-1:0] i_buf1_addr,
+    input  logic          [       DATA_W-1:0] i_buf1_data,
     // Accepted packets
     input  logic                              i_job_valid,
-    output logic                              o_job_ready,
+    output logic                              o_job_ready,        // for a VC0 job
+    output logic                              o_job1_ready,       // for a VC1 job
     input  kh_rx_job_t                        i_job,
     input  kh_answer_t                        i_job_ans,          // answer with nack and code clear
+    input  kh_rx_cover_t                      i_job_cover,
     output logic                              o_slot_done,        // last beat read from the slot
+    output logic                              o_slot_done_vc1,
     output logic          [    RX_SLOT_W-1:0] o_slot_done_index,
-    // Packets with every B response in
+    // Packets with every B response in, taken whenever valid
+    input  logic                              i_done_ready,       // room for a VC0 answer
+    input  logic                              i_done1_ready,      // room for a VC1 answer
     output logic                              o_done_valid,
-    input  logic                              i_done_ready,
     output kh_answer_t                        o_done,
+    output logic                              o_done_vc1,
+    output kh_rx_cover_t                      o_done_cover,
     // Teardown fence
     input  kh_teardown_t                      i_teardown,
     output logic                              o_td_busy,
@@ -73,8 +82,11 @@ module kh_rx_wr
   logic [RX_NUM_ENTRY-1:0] ent_page_r;  // page fault seen
   logic [RX_NUM_ENTRY-1:0] ent_prot_r;  // permission or other fault seen
   logic [RX_NUM_ENTRY-1:0] ent_fenced_r;  // VI torn down meanwhile
+  logic [RX_NUM_ENTRY-1:0] ent_vc1_r;
   logic [1:0] ent_left_r[RX_NUM_ENTRY];  // bursts without B
   kh_answer_t ent_ans_r[RX_NUM_ENTRY];
+  kh_rx_cover_t ent_cover_r[RX_NUM_ENTRY];
+  logic [RX_ENTRY_W:0] vc0_count_r;
 
   logic [RX_NUM_ENTRY-1:0] ent_done;
   logic [RX_ENTRY_W-1:0] alloc_entry;
@@ -84,19 +96,25 @@ module kh_rx_wr
   logic done_fire;
   logic [RX_ENTRY_W-1:0] b_entry;
 
+  // VC0 packets may not take every entry, because their answers can wait on
+  // VC1 output and a READ_RESP must never wait behind them.
   assign alloc_entry = lowest(~ent_valid_r);
-  assign o_job_ready = job_ready_fifo && (ent_valid_r != '1);
-  assign job_push = i_job_valid && o_job_ready;
+  assign o_job1_ready = job_ready_fifo && (ent_valid_r != '1);
+  assign o_job_ready = o_job1_ready && 32'(vc0_count_r) < RX_VC0_ENTRIES;
+  assign job_push = i_job_valid && (i_job.vc1 ? o_job1_ready : o_job_ready);
 
   always_comb begin
     for (int entry = 0; entry < RX_NUM_ENTRY; entry++) begin
-      ent_done[entry] = ent_valid_r[entry] && ent_left_r[entry] == 2'd0;
+      ent_done[entry] = ent_valid_r[entry] && ent_left_r[entry] == 2'd0
+          && (ent_vc1_r[entry] ? i_done1_ready : i_done_ready);
     end
   end
 
   assign done_entry = lowest(ent_done);
   assign o_done_valid = ent_done != '0;
-  assign done_fire = o_done_valid && i_done_ready;
+  assign done_fire = o_done_valid;
+  assign o_done_vc1 = ent_vc1_r[done_entry];
+  assign o_done_cover = ent_cover_r[done_entry];
   assign b_entry = i_b.tag[RX_ENTRY_W-1:0];
 
   // Permission and other faults outrank a page fault, because a retry cannot help
@@ -126,10 +144,14 @@ module kh_rx_wr
       ent_page_r   <= '0;
       ent_prot_r   <= '0;
       ent_fenced_r <= '0;
+      ent_vc1_r    <= '0;
+      vc0_count_r  <= '0;
       for (int entry = 0; entry < RX_NUM_ENTRY; entry++) begin
         ent_left_r[entry] <= '0;
       end
     end else begin
+      vc0_count_r <= vc0_count_r + (RX_ENTRY_W + 1)'(job_push && !i_job.vc1)
+          - (RX_ENTRY_W + 1)'(done_fire && !o_done_vc1);
       for (int entry = 0; entry < RX_NUM_ENTRY; entry++) begin
         if (done_fire && done_entry == RX_ENTRY_W'(entry)) begin
           ent_valid_r[entry] <= 1'b0;
@@ -138,6 +160,7 @@ module kh_rx_wr
           ent_page_r[entry]   <= 1'b0;
           ent_prot_r[entry]   <= 1'b0;
           ent_fenced_r[entry] <= 1'b0;
+          ent_vc1_r[entry]    <= i_job.vc1;
           ent_left_r[entry]   <= job_split ? 2'd2 : 2'd1;
         end else begin
           if (i_b_valid && b_entry == RX_ENTRY_W'(entry)) begin
@@ -157,7 +180,8 @@ module kh_rx_wr
 
   always_ff @(posedge i_clk) begin
     if (job_push) begin
-      ent_ans_r[alloc_entry] <= i_job_ans;
+      ent_ans_r[alloc_entry]   <= i_job_ans;
+      ent_cover_r[alloc_entry] <= i_job_cover;
     end
   end
 
@@ -198,11 +222,14 @@ module kh_rx_wr
   );
 
   // ====================================================================
-  // PACKET BUFFER
+  // PACKET BUFFERS
   // ====================================================================
   logic                     rd_en;
   logic [RX_BUF_ADDR_W-1:0] rd_addr;
   logic [       DATA_W-1:0] rd_data;
+  logic [       DATA_W-1:0] rd0_data;
+  logic [       DATA_W-1:0] rd1_data;
+  logic                     pend_vc1_r;
 
   kh_ram_1r1w #(
       .DEPTH(RX_BUF_DEPTH),
@@ -212,10 +239,25 @@ module kh_rx_wr
       .i_wr_en  (i_buf_wr),
       .i_wr_addr(i_buf_addr),
       .i_wr_data(i_buf_data),
-      .i_rd_en  (rd_en),
+      .i_rd_en  (rd_en && !issue.job.vc1),
       .i_rd_addr(rd_addr),
-      .o_rd_data(rd_data)
+      .o_rd_data(rd0_data)
   );
+
+  kh_ram_1r1w #(
+      .DEPTH(RX_BUF_DEPTH),
+      .WIDTH(DATA_W)
+  ) u_buf1 (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_buf1_wr),
+      .i_wr_addr(i_buf1_addr),
+      .i_wr_data(i_buf1_data),
+      .i_rd_en  (rd_en && issue.job.vc1),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd1_data)
+  );
+
+  assign rd_data = pend_vc1_r ? rd1_data : rd0_data;
 
   // ====================================================================
   // BEAT FEEDER
@@ -248,6 +290,7 @@ module kh_rx_wr
   assign issue_pop = rd_en && last_beat;
 
   assign o_slot_done = issue_pop;
+  assign o_slot_done_vc1 = issue.job.vc1;
   assign o_slot_done_index = issue.job.slot;
 
   always_comb begin
@@ -289,6 +332,7 @@ module kh_rx_wr
     if (rd_en) begin
       pend_strb_r <= strb;
       pend_last_r <= wlast;
+      pend_vc1_r  <= issue.job.vc1;
     end
   end
 
@@ -363,8 +407,7 @@ module kh_rx_wr
       o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       o_w
   ));
-  a_done_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done_valid && !i_done_ready |=> o_done_valid);
+  a_vc0_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(vc0_count_r) <= RX_VC0_ENTRIES);
 
 endmodule

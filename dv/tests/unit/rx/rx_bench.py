@@ -7,12 +7,24 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from env.memory import MemoryModel
-from env.packet import FLIT_BYTES, PAGE_BYTES, MemFault, Nack, Opcode, head_to_bytes, place_payload, tag_pack
+from env.packet import (
+    FLIT_BYTES,
+    PAGE_BYTES,
+    MemFault,
+    Nack,
+    Opcode,
+    Status,
+    head_to_bytes,
+    place_payload,
+    read_tag_pack,
+    tag_pack,
+)
 
 PERIOD_PS = 2500
 VERDICT_DELAY = 2  # tail taken to verdict, at least
 RB_CONTEXT = 7
-CTR = {"WRITE_RX": 19, "NACK_PROT_TX": 20, "NACK_FAULT_TX": 21, "RX_HOLD_DROP": 31, "SERVED_BUSY": 39}
+CTR = {"WRITE_RX": 19, "NACK_PROT_TX": 20, "NACK_FAULT_TX": 21, "RX_HOLD_DROP": 31, "RESP_NO_ACK_SLOT": 33,
+       "READ_STALE": 34, "SERVED_BUSY": 39}
 LOG_NACK_SENT = 3
 LOG_RX_DROP = 2
 
@@ -25,6 +37,14 @@ CFG_FIELDS = (
 ANSWER_FIELDS = (("nack", 1), ("code", 8), ("dst_node", 16), ("dst_vi", 8), ("src_vi", 8), ("path", 4),
                  ("tag", 32), ("inc", 16))
 LOG_FIELDS = (("kind", 8), ("vi", 8), ("node", 16), ("tag", 32), ("code", 8))
+JOB_FIELDS = (("src_va", 48), ("dst_va", 48), ("len", 32), ("peer_node", 16), ("peer_vi", 8), ("vi", 8),
+              ("pdid", 16), ("peer_inc", 16), ("read_tag", 32), ("path", 4))
+OFFER_FIELDS = (("index", 8), ("gen", 24))
+OPEN_FIELDS = (("index", 8), ("gen", 24), ("va", 48), ("len", 32), ("vi", 8), ("asid", 16), ("msg_slot", 8),
+               ("msg_gen", 16))
+DONE_FIELDS = (("slot", 8), ("gen", 16), ("status", 8))
+CHUNK_BYTES = 0x10000
+BLOCK_BYTES = 0x400
 
 
 def pack(fields, values):
@@ -51,7 +71,7 @@ class Vi:
 
 
 class Packet:
-    def __init__(self, bench, opcode, vi, va, payload, pdid, verdict_ok=True, arrival_age=0):
+    def __init__(self, bench, opcode, vi, va, payload, pdid, verdict_ok=True, arrival_age=0, extra=None):
         self.opcode, self.vi, self.va, self.payload, self.pdid = opcode, vi, va, bytes(payload), pdid
         self.verdict_ok = verdict_ok
         self.arrival_age = arrival_age
@@ -63,13 +83,18 @@ class Packet:
         self.src_vi = bench.rng.randrange(256)
         self.inc = bench.rng.randrange(0x10000)
         self.path = bench.rng.randrange(16)
-        self.length = len(self.payload) if opcode == Opcode.WRITE else 64
+        self.length = len(self.payload) if opcode in (Opcode.WRITE, Opcode.READ_RESP) else 64
         fields = {
             "opcode": opcode, "dst_node": 1, "src_node": self.src_node, "dst_vi": vi, "src_vi": self.src_vi,
             "pdid": pdid, "path": self.path, "tag": self.tag, "va": va, "len": self.length, "inc": self.inc,
         }
+        fields.update(extra or {})
+        if opcode == Opcode.READ_ERR:
+            fields["len"] = 0
+        self.fields = fields
+        self.vc = 1 if opcode in (Opcode.READ_RESP, Opcode.READ_ERR) else 0
         self.flits = [int.from_bytes(head_to_bytes(fields), "little")]
-        if opcode == Opcode.WRITE:
+        if opcode in (Opcode.WRITE, Opcode.READ_RESP):
             self.flits += [int.from_bytes(f, "little") for f in place_payload(fields, self.payload)]
         self.expect = None  # answer as (nack, code), "drop", or None for no answer
         self.answered = 0
@@ -77,6 +102,36 @@ class Packet:
         self.lost = False  # in flight at a reset
         self.fenced = False  # its VI was torn down before the answer
         self.fault_based = False  # the outcome depends on memory faults
+        self.chunk = None  # read chunk a READ_RESP or READ_ERR names
+        self.may_drop = False  # a READ_RESP that may find no answer slot
+        self.job = None  # served job seen for a READ_REQ
+
+
+class Chunk:
+    """Reference state of one read-table entry, from the specification."""
+
+    def __init__(self, index, gen, vi, asid, va, length, slot, msg_gen):
+        self.index, self.gen, self.vi, self.asid = index, gen, vi, asid
+        self.va, self.length, self.slot, self.msg_gen = va, length, slot, msg_gen
+        self.state = "open"  # open, closing, closed
+        self.status = None
+        self.needed = set(range((va % CHUNK_BYTES) // BLOCK_BYTES, ((va + length - 1) % CHUNK_BYTES) // BLOCK_BYTES + 1))
+        self.blocks = set()
+        self.pending = 0  # READ_RESP accepted and not yet answered
+        self.reported = 0
+
+    @property
+    def read_tag(self):
+        return read_tag_pack(self.index, self.gen)
+
+    def covers(self, va, length):
+        return self.va <= va and va + length <= self.va + self.length
+
+    def settle(self):
+        if self.state == "open" and self.pending == 0 and self.needed <= self.blocks:
+            self.state, self.status = "closing", Status.OK
+        if self.state == "closing" and self.pending == 0:
+            self.state = "closed"
 
 
 class Bench:
@@ -88,7 +143,8 @@ class Bench:
         self.limit = 0
         self.serial = 0
         self.errors = []
-        self.cfg = {"node_id": 1, "rx_hold": rx_hold, "path_enable": 0xFFFF}
+        self.cfg = {"node_id": 1, "rx_hold": rx_hold, "path_enable": 0xFFFF, "incarnation": 0x5A17,
+                    "read_timeout": 1 << 30}
         self.memory = MemoryModel(dut.i_clk, lambda name: getattr(dut, name), reset=dut.i_rst_n, seed=seed + 1,
                                   period_ps=PERIOD_PS, **memory_args)
         self.vis = {}
@@ -98,7 +154,6 @@ class Bench:
         self.rx_gap = 0.0
         self.verdicts = deque()  # (cycle, ok)
         self.taken = deque()  # packets fully taken, waiting for a verdict
-        self.by_tag = {}
         self.packets = []
         self.rb_queue = deque()
         self.teardown = None
@@ -112,6 +167,22 @@ class Bench:
         self.td_busy = []
         self.head_ready_after_reset = []
         self.rx_ready_low = 0
+        # VC1 and read path
+        self.queue1 = deque()
+        self.current1 = None
+        self.flit1 = 0
+        self.verdicts1 = deque()
+        self.rx1_ready_low = 0
+        self.job_ready_p = 1.0
+        self.chunk_ready_p = 1.0
+        self.done_ready_p = 1.0
+        self.offers = deque()  # (index, gen) taken from o_chunk
+        self.next_gen = {}  # index -> generation the next offer must carry
+        self.open_queue = deque()
+        self.chunks = {}  # index -> Chunk of the current opening
+        self.all_chunks = []
+        self.jobs = []
+        self.chunk_dones = []
 
     # SETUP
 
@@ -125,8 +196,11 @@ class Bench:
         d = self.dut
         for name in ("i_rx0_valid", "i_rx0_flit", "i_rx0_arrival", "i_rx0_verdict_valid", "i_rx0_verdict_ok",
                      "i_rx1_valid", "i_rx1_flit", "i_rx1_arrival", "i_rx1_verdict_valid", "i_rx1_verdict_ok",
-                     "i_rb_req", "i_teardown"):
+                     "i_rb_req", "i_teardown", "i_open_valid", "i_open"):
             getattr(d, name).value = 0
+        d.i_job_ready.value = 0
+        d.i_chunk_ready.value = 0
+        d.i_chunk_done_ready.value = 0
         d.i_ans_ready.value = 0
         d.i_log_ready.value = 0
         d.i_time.value = self.cycle & 0xFFFFFFFF
@@ -199,12 +273,68 @@ class Bench:
         self.packets.append(packet)
         return packet
 
-    def read_request(self, vi, pdid=None):
+    def read_request(self, vi, pdid=None, length=None):
         ctx = self.vis[vi]
-        packet = Packet(self, Opcode.READ_REQ, vi, 0x1000, b"", ctx.pdid if pdid is None else pdid)
+        length = self.rng.randint(1, 0x10000) if length is None else length
+        extra = {"aux_va": self.rng.getrandbits(48), "read_tag": self.rng.getrandbits(32), "len": length}
+        packet = Packet(self, Opcode.READ_REQ, vi, self.rng.getrandbits(48), b"", ctx.pdid if pdid is None else pdid,
+                        extra=extra)
         self.queue.append(packet)
         self.packets.append(packet)
         return packet
+
+    # READ PATH
+
+    def open_chunk(self, vi, va, length, slot=None, msg_gen=None):
+        """Open the oldest offered entry for a chunk of the local VA range."""
+        assert self.offers, "no read-table entry offered"
+        assert va // CHUNK_BYTES == (va + length - 1) // CHUNK_BYTES, "chunk crosses 64 KiB"
+        index, gen = self.offers.popleft()
+        ctx = self.vis[vi]
+        chunk = Chunk(index, gen, vi, ctx.asid, va, length, self.rng.randrange(256) if slot is None else slot,
+                      self.rng.randrange(0x10000) if msg_gen is None else msg_gen)
+        self.open_queue.append(chunk)
+        return chunk
+
+    def read_resp(self, chunk, offset, length, inc=None, read_tag=None, verdict_ok=True, payload=None, va=None):
+        va = chunk.va + offset if va is None else va
+        payload = bytes(self.rng.getrandbits(8) for _ in range(length)) if payload is None else payload
+        extra = {"peer_inc": self.cfg["incarnation"] if inc is None else inc,
+                 "read_tag": chunk.read_tag if read_tag is None else read_tag}
+        packet = Packet(self, Opcode.READ_RESP, chunk.vi, va, payload, 0x77, verdict_ok, extra=extra)
+        packet.chunk = chunk
+        self.queue1.append(packet)
+        self.packets.append(packet)
+        return packet
+
+    def resend(self, packet):
+        """A second copy of a READ_RESP, same tag and bytes."""
+        copy = Packet.__new__(Packet)
+        copy.__dict__.update(packet.__dict__)
+        copy.expect, copy.answered, copy.answer_cycle = None, 0, None
+        self.queue1.append(copy)
+        self.packets.append(copy)
+        return copy
+
+    def read_err(self, chunk, status, inc=None, read_tag=None):
+        extra = {"peer_inc": self.cfg["incarnation"] if inc is None else inc, "nack": int(status),
+                 "read_tag": chunk.read_tag if read_tag is None else read_tag}
+        packet = Packet(self, Opcode.READ_ERR, chunk.vi, 0, b"", 0x77, extra=extra)
+        packet.chunk = chunk
+        self.queue1.append(packet)
+        self.packets.append(packet)
+        return packet
+
+    def chunk_pieces(self, chunk):
+        """READ_RESP pieces of a chunk, cut at local 1 KiB boundaries."""
+        pieces = []
+        va = chunk.va
+        end = chunk.va + chunk.length
+        while va < end:
+            stop = min(end, (va // BLOCK_BYTES + 1) * BLOCK_BYTES)
+            pieces.append((va - chunk.va, stop - va))
+            va = stop
+        return pieces
 
     # REFERENCE
 
@@ -215,17 +345,43 @@ class Bench:
         ctx = self.vis.get(packet.vi)
         if packet.opcode == Opcode.WRITE and packet.arrival_age > self.cfg["rx_hold"] + 64:
             return "drop"
+        if packet.opcode == Opcode.READ_RESP:
+            return self._read_resp_outcome(packet)
+        if packet.opcode == Opcode.READ_ERR:
+            chunk = packet.chunk
+            if packet.fields["peer_inc"] == self.cfg["incarnation"] and chunk.state == "open" \
+                    and packet.fields["read_tag"] == chunk.read_tag:
+                chunk.state, chunk.status = "closing", packet.fields["nack"]
+                chunk.settle()
+            return None
         prot = ctx is None or not ctx.enabled or ctx.pdid != packet.pdid
         if packet.opcode == Opcode.READ_REQ:
-            return (1, Nack.PROT if prot else Nack.BUSY)
+            return (1, Nack.PROT) if prot else "serve"
         if prot:
             return (1, Nack.PROT)
+        return self._write_outcome(packet, ctx.asid)
+
+    def _read_resp_outcome(self, packet):
+        chunk = packet.chunk
+        if packet.arrival_age > self.cfg["rx_hold"] + 64:
+            return "drop"
+        if packet.fields["peer_inc"] != self.cfg["incarnation"]:
+            packet.stale = True
+            return "drop"
+        if chunk.state != "open" or packet.fields["read_tag"] != chunk.read_tag \
+                or not chunk.covers(packet.va, packet.length):
+            packet.stale = True
+            return (1, Nack.STALE)
+        chunk.pending += 1
+        return self._write_outcome(packet, chunk.asid)
+
+    def _write_outcome(self, packet, asid):
         packet.fault_based = True
         codes = set()
         first = packet.va & ~63
         last = (packet.va + packet.length - 1) & ~63
         for page in range(first >> 12, (last >> 12) + 1):
-            entry = self.memory.smmu.entry(ctx.asid, page << 12)
+            entry = self.memory.smmu.entry(asid, page << 12)
             codes.add(MemFault.PAGE if entry is None else entry.write_fault)
         if codes & {MemFault.PERM, MemFault.OTHER}:
             return (1, Nack.PROT)
@@ -279,9 +435,47 @@ class Bench:
             d.i_rx0_verdict_ok.value = int(verdict_packet.verdict_ok)
             verdict_packet.expect = self.outcome(verdict_packet)
 
-        # VC1 traffic is taken and dropped
-        d.i_rx1_valid.value = int(self.rng.random() < 0.05)
-        d.i_rx1_flit.value = (3 << 512) | self.rng.getrandbits(64)
+        # VC1 flits and verdicts
+        if self.current1 is None and self.queue1 and self.rng.random() >= self.rx_gap:
+            self.current1 = self.queue1.popleft()
+            self.flit1 = 0
+            self.current1.arrival = (self.cycle - self.current1.arrival_age) & 0xFFFFFFFF
+        packet1 = self.current1
+        if packet1 is not None:
+            head = self.flit1 == 0
+            tail = self.flit1 == len(packet1.flits) - 1
+            d.i_rx1_valid.value = 1
+            d.i_rx1_flit.value = (int(head) << 513) | (int(tail) << 512) | packet1.flits[self.flit1]
+            d.i_rx1_arrival.value = packet1.arrival
+        else:
+            d.i_rx1_valid.value = 0
+        d.i_rx1_verdict_valid.value = 0
+        if self.verdicts1 and self.verdicts1[0][0] <= self.cycle:
+            _, verdict_packet = self.verdicts1.popleft()
+            d.i_rx1_verdict_valid.value = 1
+            d.i_rx1_verdict_ok.value = int(verdict_packet.verdict_ok)
+            verdict_packet.expect = self.outcome(verdict_packet)
+            verdict_packet.decided_cycle = self.cycle
+
+        # Read table opens and the kh_tx and kh_rel sides
+        d.i_open_valid.value = 0
+        if self.open_queue:
+            chunk = self.open_queue.popleft()
+            d.i_open_valid.value = 1
+            d.i_open.value = pack(OPEN_FIELDS, {"index": chunk.index, "gen": chunk.gen, "va": chunk.va,
+                                                "len": chunk.length, "vi": chunk.vi, "asid": chunk.asid,
+                                                "msg_slot": chunk.slot, "msg_gen": chunk.msg_gen})
+            if not self.vis[chunk.vi].enabled:
+                chunk.state, chunk.status = "closing", Status.FLUSHED
+                chunk.settle()
+            self.chunks[chunk.index] = chunk
+            self.all_chunks.append(chunk)
+        job_ready = int(self.rng.random() < self.job_ready_p)
+        chunk_ready = int(self.rng.random() < self.chunk_ready_p)
+        done_ready = int(self.rng.random() < self.done_ready_p)
+        d.i_job_ready.value = job_ready
+        d.i_chunk_ready.value = chunk_ready
+        d.i_chunk_done_ready.value = done_ready
 
         ans_ready = int(self.rng.random() < self.ans_ready_p)
         log_ready = int(self.rng.random() < self.log_ready_p)
@@ -290,14 +484,13 @@ class Bench:
 
         await ReadOnly()
         self._sample(packet, ans_ready, log_ready)
+        self._sample_read(packet1, job_ready, chunk_ready, done_ready)
 
     def _sample(self, packet, ans_ready, log_ready):
         d = self.dut
         rx_ready = int(d.o_rx0_ready.value)
         if self.since_reset == 1:
             self.head_ready_after_reset.append(rx_ready)
-        if not int(d.o_rx1_ready.value):
-            self.error("VC1 not ready")
         if packet is not None:
             if not rx_ready:
                 self.rx_ready_low += 1
@@ -323,14 +516,77 @@ class Bench:
         if int(d.o_ans_valid.value) and ans_ready:
             self._check_answer(unpack(ANSWER_FIELDS, int(d.o_ans.value)))
 
-    def _check_answer(self, ans):
-        packet = self.by_tag.get(ans["tag"])
+    def _sample_read(self, packet1, job_ready, chunk_ready, done_ready):
+        d = self.dut
+        if packet1 is not None:
+            if not int(d.o_rx1_ready.value):
+                self.rx1_ready_low += 1
+                if self.flit1:
+                    self.error("VC1 ready dropped inside a packet")
+            elif self.flit1 == len(packet1.flits) - 1:
+                self.current1 = None
+                last = self.verdicts1[-1][0] if self.verdicts1 else 0
+                when = max(self.cycle + VERDICT_DELAY + self.rng.choice((0, 0, 0, 1, 4)), last + 1)
+                self.verdicts1.append((when, packet1))
+            else:
+                self.flit1 += 1
+        if int(d.o_job_valid.value):
+            if not job_ready:
+                self.error("served job offered without a free job slot")
+            self._check_job(unpack(JOB_FIELDS, int(d.o_job.value)))
+        if int(d.o_chunk_valid.value) and chunk_ready:
+            # An entry is offered again once its close is in the done register,
+            # possibly before kh_rel takes that done, but always with a new generation.
+            offer = unpack(OFFER_FIELDS, int(d.o_chunk.value))
+            index, gen = offer["index"], offer["gen"]
+            if gen != self.next_gen.get(index, 0):
+                self.error(f"entry {index} offered with generation {gen}, expected {self.next_gen.get(index, 0)}")
+            self.next_gen[index] = (gen + 1) & 0xFFFFFF
+            self.offers.append((index, gen))
+        if int(d.o_chunk_done_valid.value) and done_ready:
+            done = unpack(DONE_FIELDS, int(d.o_chunk_done.value))
+            self.chunk_dones.append(done)
+            chunk = next((c for c in self.all_chunks if c.slot == done["slot"] and c.msg_gen == done["gen"]
+                          and c.state != "lost"), None)
+            if chunk is None:
+                self.error(f"chunk done for no open chunk: {done}")
+            else:
+                chunk.reported += 1
+                chunk.reported_status = done["status"]
+                chunk.done_cycle = self.cycle
+                if chunk.reported > 1:
+                    self.error(f"chunk {chunk.index}/{chunk.gen} reported twice")
+                for packet in self.packets:
+                    if packet.chunk is chunk and packet.opcode == Opcode.READ_RESP and packet.expect == (0, 0) \
+                            and not packet.fenced and not packet.lost \
+                            and self.memory.read(chunk.asid, packet.va, packet.length) != packet.payload:
+                        self.error(f"chunk {chunk.index}/{chunk.gen} closed before {packet.tag:#x} is in memory")
+
+    def jobs_seen(self):
+        return list(self.jobs)
+
+    def _check_job(self, job):
+        packet = next((p for p in self.packets if p.opcode == Opcode.READ_REQ and p.job is None
+                       and p.fields["read_tag"] == job["read_tag"] and not p.lost), None)
         if packet is None:
-            packet = next((p for p in self.packets if p.tag == ans["tag"] and not p.lost), None)
-            if packet is None:
-                self.error(f"answer for unknown tag {ans['tag']:#x}")
-                return
-            self.by_tag[packet.tag] = packet
+            self.error(f"served job for no READ_REQ: {job}")
+            return
+        packet.job = job
+        self.jobs.append(job)
+        want = {"src_va": packet.va & ((1 << 48) - 1), "dst_va": packet.fields["aux_va"] & ((1 << 48) - 1),
+                "len": packet.fields["len"], "peer_node": packet.src_node, "peer_vi": packet.src_vi,
+                "vi": packet.vi, "pdid": packet.pdid, "peer_inc": packet.inc, "path": packet.path & 15}
+        for name, value in want.items():
+            if job[name] != value:
+                self.error(f"job for tag {packet.tag:#x}: {name} {job[name]:#x}, expected {value:#x}")
+
+    def _check_answer(self, ans):
+        # Copies of a READ_RESP share a tag and are answered in decision order
+        copies = [p for p in self.packets if p.tag == ans["tag"] and not p.lost]
+        if not copies:
+            self.error(f"answer for unknown tag {ans['tag']:#x}")
+            return
+        packet = next((p for p in copies if not p.answered and p.expect not in (None, "drop")), copies[0])
         packet.answered += 1
         packet.answer_cycle = self.cycle
         packet.answer = (ans["nack"], ans["code"])
@@ -341,14 +597,26 @@ class Bench:
         for name, value in want.items():
             if ans[name] != value:
                 self.error(f"tag {packet.tag:#x} answer {name} {ans[name]:#x}, expected {value:#x}")
+        if packet.expect == "serve":
+            want_answer = (0, 0) if packet.job is not None else (1, Nack.BUSY)
+            if packet.answer != want_answer:
+                self.error(f"READ_REQ {packet.tag:#x} answered {packet.answer}, job {packet.job}")
+            return
         if packet.expect is None or packet.expect == "drop":
             self.error(f"tag {packet.tag:#x} answered {packet.answer}, expected {packet.expect}")
         elif packet.answer != tuple(int(x) for x in packet.expect) and not packet.fenced:
             self.error(f"tag {packet.tag:#x} answered {packet.answer}, expected {packet.expect}")
+        asid = packet.chunk.asid if packet.chunk is not None else self.vis[packet.vi].asid
         if packet.answer == (0, 0):
-            ctx = self.vis[packet.vi]
-            if self.memory.read(ctx.asid, packet.va, packet.length) != packet.payload:
+            if self.memory.read(asid, packet.va, packet.length) != packet.payload:
                 self.error(f"tag {packet.tag:#x} ACKed before its data is in memory")
+        if packet.opcode == Opcode.READ_RESP and packet.expect not in (None, "drop") and packet.expect[1] != Nack.STALE:
+            chunk = packet.chunk
+            chunk.pending -= 1
+            if packet.answer == (0, 0):
+                chunk.blocks.add((packet.va % CHUNK_BYTES) // BLOCK_BYTES)
+                chunk.blocks.add(((packet.va + packet.length - 1) % CHUNK_BYTES) // BLOCK_BYTES)
+            chunk.settle()
 
     # CONTROL
 
@@ -363,24 +631,47 @@ class Bench:
         for packet in self.packets:
             if packet.answered == 0:
                 packet.lost = True
-        if self.current is not None:
-            self.current.lost = True
+        for packet in (self.current, self.current1):
+            if packet is not None:
+                packet.lost = True
         self.current = None
+        self.current1 = None
         self.verdicts.clear()
+        self.verdicts1.clear()
         self.rb_queue.clear()
+        for chunk in self.all_chunks:
+            chunk.state = "lost" if chunk.state != "closed" or not chunk.reported else chunk.state
+        self.offers.clear()
+        self.open_queue.clear()
+        self.next_gen.clear()
+        self.chunks.clear()
         for ctx in self.vis.values():
             ctx.enabled = False
         self.in_reset = False
         self.since_reset = 0
 
+    def teardown_vi(self, vi):
+        """Teardown pulse next cycle, with its effect on the reference."""
+        self.teardown = vi
+        self.vis[vi].enabled = False
+        for chunk in self.chunks.values():
+            if chunk.vi == vi and chunk.state == "open":
+                chunk.state, chunk.status = "closing", Status.FLUSHED
+                chunk.settle()
+        for packet in self.packets:
+            if packet.vi == vi and not packet.answered and not packet.lost:
+                packet.fenced = True
+
     async def drain(self, limit):
         for _ in range(limit):
-            if not self.queue and self.current is None and not self.verdicts and all(
-                    p.answered or p.lost or p.expect in (None, "drop") for p in self.packets):
+            if not self.queue and self.current is None and not self.verdicts and not self.queue1 \
+                    and self.current1 is None and not self.verdicts1 and all(
+                    p.answered or p.lost or p.may_drop or p.expect in (None, "drop") for p in self.packets):
                 await self.run(40)
                 return
             await self.step()
-        waiting = [hex(p.tag) for p in self.packets if not (p.answered or p.lost or p.expect in (None, "drop"))]
+        waiting = [(hex(p.tag), p.opcode, p.expect, hex(p.va), p.length) for p in self.packets
+                   if not (p.answered or p.lost or p.may_drop or p.expect in (None, "drop"))]
         raise AssertionError(f"watchdog: {len(waiting)} packets unanswered after {limit} cycles: {waiting[:5]}")
 
     # FINAL CHECKS
@@ -388,10 +679,11 @@ class Bench:
     def check_memory(self):
         """Every byte of every touched page against the reference."""
         pages = {}
+        strength = {"never": 0, "may": 1, "must": 2}
         for packet in self.packets:
-            if packet.opcode != Opcode.WRITE:
+            if packet.opcode not in (Opcode.WRITE, Opcode.READ_RESP):
                 continue
-            ctx = self.vis[packet.vi]
+            asid = packet.chunk.asid if packet.chunk is not None else self.vis[packet.vi].asid
             if packet.answered and packet.answer == (0, 0):
                 rule = "must"
             elif packet.lost or packet.fenced or (packet.answered and packet.fault_based):
@@ -400,7 +692,10 @@ class Bench:
                 rule = "never"
             for i, byte in enumerate(packet.payload):
                 va = packet.va + i
-                pages.setdefault((ctx.asid, va >> 12), {})[va & 0xFFF] = (byte, rule)
+                page = pages.setdefault((asid, va >> 12), {})
+                old = page.get(va & 0xFFF)
+                if old is None or strength[rule] > strength[old[1]]:
+                    page[va & 0xFFF] = (byte, rule)
         for (asid, page_number), expected in pages.items():
             if self.memory.smmu.entry(asid, page_number << 12) is None:
                 continue
@@ -418,15 +713,35 @@ class Bench:
                     self.error(f"asid {asid:#x} va {va:#x}: {got[offset]} is foreign")
                     return
 
+    def check_chunks(self):
+        """Each closed chunk reported exactly once with its status, open ones not at all."""
+        for packet in self.packets:
+            if packet.may_drop and not packet.answered and not packet.lost and packet.expect not in (None, "drop"):
+                if not getattr(packet, "undone", False) and packet.expect[1] != Nack.STALE:
+                    packet.undone = True
+                    packet.chunk.pending -= 1
+        for chunk in self.all_chunks:
+            chunk.settle()
+            if chunk.state == "closed":
+                if chunk.reported != 1:
+                    self.error(f"chunk {chunk.index}/{chunk.gen} reported {chunk.reported} times")
+                elif chunk.reported_status != chunk.status:
+                    self.error(f"chunk {chunk.index}/{chunk.gen} closed {chunk.reported_status}, "
+                               f"expected {chunk.status}")
+            elif chunk.reported:
+                self.error(f"chunk {chunk.index}/{chunk.gen} reported while {chunk.state}")
+
     def check_counters(self):
         answers = [p.answer for p in self.packets if p.answered]
-        acks = sum(1 for a in answers if a == (0, 0))
+        acks = sum(1 for p in self.packets if p.answered and p.answer == (0, 0) and p.opcode == Opcode.WRITE)
         prot = sum(1 for a in answers if a == (1, Nack.PROT))
         fault = sum(1 for a in answers if a == (1, Nack.FAULT))
         busy = sum(1 for a in answers if a == (1, Nack.BUSY))
-        drops = sum(1 for p in self.packets if p.expect == "drop" and not p.lost)
+        drops = sum(1 for p in self.packets if p.expect == "drop" and not p.lost and not getattr(p, "stale", False))
+        stale = sum(1 for p in self.packets if getattr(p, "stale", False) and not p.lost)
+        no_slot = sum(1 for p in self.packets if p.may_drop and not p.answered and not p.lost)
         want = {"WRITE_RX": acks, "NACK_PROT_TX": prot, "NACK_FAULT_TX": fault, "SERVED_BUSY": busy,
-                "RX_HOLD_DROP": drops}
+                "RX_HOLD_DROP": drops, "READ_STALE": stale, "RESP_NO_ACK_SLOT": no_slot}
         for name, value in want.items():
             if self.counters[name] != value:
                 self.error(f"counter {name} {self.counters[name]}, expected {value}")
@@ -440,8 +755,9 @@ class Bench:
                 continue
             if packet.expect in (None, "drop") and packet.answered:
                 self.error(f"tag {packet.tag:#x} should have had no answer")
-            if packet.expect not in (None, "drop") and not packet.answered:
+            if packet.expect not in (None, "drop") and not packet.answered and not packet.may_drop:
                 self.error(f"tag {packet.tag:#x} never answered")
+        self.check_chunks()
         self.check_memory()
         self.check_counters()
         assert not self.memory.violations, self.memory.violations[:5]

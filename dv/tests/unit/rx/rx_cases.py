@@ -25,11 +25,12 @@ async def bring_up(dut, seed=SEED, vis=(1, 2, 3), **args):
 
 @cocotb.test()
 async def random_writes(dut):
-    """Writes of 1 to 1024 bytes at every alignment, with bad CRCs, protection misses and faulting pages."""
+    """Writes of 1 to 1024 bytes at every alignment, with bad CRCs, protection misses, faulting pages and READ_REQ."""
     bench = await bring_up(dut, read_latency=10, b_latency=(4, 80), aw_stall=0.1, w_stall=0.15)
     bench.limit = 60000
     bench.ans_ready_p = 0.7
     bench.log_ready_p = 0.5
+    bench.job_ready_p = 0.5
     bench.add_vi(4, PDID[4], ASID[4], enable=False)
     mem = bench.memory
     fault_pages = {1: MemFault.PAGE, 2: MemFault.PERM, 3: MemFault.OTHER}

@@ -19,20 +19,31 @@ SOURCES = [
     RTL / "rx" / "kh_rx_pkg.sv",
     RTL / "rx" / "kh_rx_ctx.sv",
     RTL / "rx" / "kh_rx_wr.sv",
+    RTL / "rx" / "kh_rx_rtab.sv",
+    RTL / "rx" / "kh_rx_vc1.sv",
     RTL / "rx" / "kh_rx.sv",
     HERE / "tb_rx.sv",
 ]
+BUILDS = {"small": {"NUM_VI": 32, "NUM_RCHUNK": 16}, "large": {"NUM_VI": 256, "NUM_RCHUNK": 64}}
 
 
-@pytest.mark.parametrize("build,num_vi,testcase", [("small", 32, None), ("large", 256, "line_rate")])
-def test_rx(build, num_vi, testcase):
+@pytest.mark.parametrize(
+    "build,module,testcase",
+    [
+        ("small", "rx_cases", None),
+        ("small", "rx_read_cases", None),
+        ("large", "rx_cases", "line_rate"),
+        ("large", "rx_read_cases", "read_placement"),
+    ],
+)
+def test_rx(build, module, testcase):
     run(
         toplevel="tb_rx",
         sources=SOURCES,
-        module="rx_cases",
+        module=module,
         test_dir=HERE,
-        build_name=f"rxaxi/rx_{build}",
-        parameters={"NUM_VI": num_vi},
+        build_name=f"rxread/rx_{build}",
+        parameters=BUILDS[build],
         seed=57,
         testcase=testcase,
     )

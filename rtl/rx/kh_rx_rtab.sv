@@ -1,0 +1,366 @@
+// Read table of locally initiated read chunks: offers, opens, completion bitmaps and closes.
+module kh_rx_rtab
+  import kh_pkg::*;
+  import kh_rx_pkg::*;
+#(
+    parameter int unsigned NUM_RCHUNK = LARGE_NUM_RCHUNK
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic            [  TIME_W-1:0] i_time,
+    input  logic            [  TIME_W-1:0] i_read_timeout,
+    input  kh_teardown_t                   i_teardown,
+    output logic                           o_td_busy,
+    // Free entries offered to kh_tx
+    output logic                           o_chunk_valid,
+    input  logic                           i_chunk_ready,
+    output kh_chunk_offer_t                o_chunk,
+    // kh_tx opens an offered entry
+    input  logic                           i_open_valid,
+    output logic                           o_open_ready,
+    input  kh_chunk_open_t                 i_open,
+    input  logic                           i_open_enable,       // VI enabled and not torn down now
+    // READ_RESP head check, one cycle after the head
+    input  logic            [        31:0] i_look_tag,
+    input  logic            [    VA_W-1:0] i_look_va,
+    input  logic            [RX_LEN_W-1:0] i_look_len,
+    output logic                           o_look_match,
+    output logic            [    VI_W-1:0] o_look_vi,
+    output logic            [  ASID_W-1:0] o_look_asid,
+    output kh_rx_cover_t                   o_look_cover,
+    // Decision of a READ_RESP or READ_ERR
+    input  logic            [        31:0] i_dec_tag,
+    output logic                           o_dec_open,
+    input  logic                           i_accept,            // READ_RESP taken for writing
+    input  logic                           i_err_valid,         // READ_ERR for an open chunk
+    input  kh_status_e                     i_err_status,
+    // READ_RESP with every B response in
+    input  logic                           i_wdone_valid,
+    input  logic                           i_wdone_ok,
+    input  kh_rx_cover_t                   i_wdone_cover,
+    // Closed chunks to kh_rel
+    output logic                           o_chunk_done_valid,
+    input  logic                           i_chunk_done_ready,
+    output kh_msg_done_t                   o_chunk_done
+);
+
+  localparam int unsigned IDX_W = $clog2(NUM_RCHUNK);
+  localparam int unsigned LEFT_W = $clog2(RX_NUM_ENTRY + 1);
+  localparam int unsigned NUM_BLOCK = 1 << BLOCK_W;
+  localparam int unsigned HI_W = VA_W - CHUNK_OFS_W;
+
+  typedef enum logic [1:0] {
+    RT_FREE,
+    RT_OFFERED,  // in the offer register or held by kh_tx
+    RT_OPEN,
+    RT_CLOSING   // status known, waiting for writes and the done port
+  } rt_state_e;
+
+  function automatic logic [IDX_W-1:0] lowest(input logic [NUM_RCHUNK-1:0] bits);
+    logic [IDX_W-1:0] index;
+    index = '0;
+    for (int entry = NUM_RCHUNK - 1; entry >= 0; entry--) begin
+      if (bits[entry]) begin
+        index = IDX_W'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic tag_in_table(input logic [RTAG_INDEX_W-1:0] index);
+    return 32'(index) < NUM_RCHUNK;
+  endfunction
+
+  // The sum wraps for a whole 64 KiB chunk, which still gives block 63
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BLOCK_W-1:0] last_block(input logic [CHUNK_OFS_W-1:0] start,
+                                                    input logic [RX_LEN_W-1:0] len);
+    logic [CHUNK_OFS_W-1:0] last;
+    last = start + CHUNK_OFS_W'(len) - 1'b1;
+    return last[CHUNK_OFS_W-1-:BLOCK_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ====================================================================
+  // TABLE
+  // ====================================================================
+  rt_state_e                    state_r     [NUM_RCHUNK];
+  logic       [ RTAG_GEN_W-1:0] gen_r       [NUM_RCHUNK];
+  logic       [       VI_W-1:0] vi_r        [NUM_RCHUNK];
+  logic       [     ASID_W-1:0] asid_r      [NUM_RCHUNK];
+  logic       [       HI_W-1:0] va_hi_r     [NUM_RCHUNK];
+  logic       [CHUNK_OFS_W-1:0] start_r     [NUM_RCHUNK];
+  logic       [  CHUNK_OFS_W:0] end_r       [NUM_RCHUNK];  // start plus length
+  logic       [  NUM_BLOCK-1:0] bitmap_r    [NUM_RCHUNK];
+  logic       [     LEFT_W-1:0] left_r      [NUM_RCHUNK];  // writes outstanding
+  logic       [     TIME_W-1:0] open_time_r [NUM_RCHUNK];
+  kh_status_e                   status_r    [NUM_RCHUNK];
+  logic       [            7:0] msg_slot_r  [NUM_RCHUNK];
+  logic       [           15:0] msg_gen_r   [NUM_RCHUNK];
+  logic       [ NUM_RCHUNK-1:0] fenced_r;
+
+  logic       [ NUM_RCHUNK-1:0] free_mask;
+  logic       [ NUM_RCHUNK-1:0] report_mask;
+  logic       [ NUM_RCHUNK-1:0] complete;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
+      free_mask[entry] = state_r[entry] == RT_FREE;
+      report_mask[entry] = state_r[entry] == RT_CLOSING && left_r[entry] == '0;
+      complete[entry] = state_r[entry] == RT_OPEN && left_r[entry] == '0 && (&bitmap_r[entry]);
+    end
+  end
+
+  // ====================================================================
+  // OFFER AND REPORT REGISTERS
+  // ====================================================================
+  logic             offer_load;
+  logic [IDX_W-1:0] offer_index;
+  logic             report_load;
+  logic [IDX_W-1:0] report_index;
+  logic             report_fenced_r;
+
+  assign offer_index  = lowest(free_mask);
+  assign offer_load   = (!o_chunk_valid || i_chunk_ready) && free_mask != '0;
+  assign report_index = lowest(report_mask);
+  assign report_load  = (!o_chunk_done_valid || i_chunk_done_ready) && report_mask != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_chunk_valid      <= 1'b0;
+      o_chunk_done_valid <= 1'b0;
+      report_fenced_r    <= 1'b0;
+    end else begin
+      if (offer_load) begin
+        o_chunk_valid <= 1'b1;
+      end else if (i_chunk_ready) begin
+        o_chunk_valid <= 1'b0;
+      end
+      if (report_load) begin
+        o_chunk_done_valid <= 1'b1;
+        report_fenced_r    <= fenced_r[report_index];
+      end else if (i_chunk_done_ready) begin
+        o_chunk_done_valid <= 1'b0;
+        report_fenced_r    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (offer_load) begin
+      o_chunk.index <= RTAG_INDEX_W'(offer_index);
+      o_chunk.gen   <= gen_r[offer_index];
+    end
+    if (report_load) begin
+      o_chunk_done.slot   <= msg_slot_r[report_index];
+      o_chunk_done.gen    <= msg_gen_r[report_index];
+      o_chunk_done.status <= status_r[report_index];
+    end
+  end
+
+  assign o_td_busy = (fenced_r & ~free_mask) != '0 || (o_chunk_done_valid && report_fenced_r);
+
+  // ====================================================================
+  // TIMEOUT SCAN
+  // ====================================================================
+  // One entry per cycle. The elapsed time is registered before the compare,
+  // and the close checks that the entry still holds the same opening.
+  logic [     IDX_W-1:0] scan_r;
+  logic [     IDX_W-1:0] scan_index_r;
+  logic [RTAG_GEN_W-1:0] scan_gen_r;
+  logic                  scan_open_r;
+  logic [    TIME_W-1:0] scan_elapsed_r;
+  logic                  timeout_hit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_r      <= '0;
+      scan_open_r <= 1'b0;
+    end else begin
+      scan_r      <= (32'(scan_r) == NUM_RCHUNK - 1) ? '0 : scan_r + 1'b1;
+      scan_open_r <= state_r[scan_r] == RT_OPEN;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scan_index_r   <= scan_r;
+    scan_gen_r     <= gen_r[scan_r];
+    scan_elapsed_r <= i_time - open_time_r[scan_r];
+  end
+
+  assign timeout_hit = scan_open_r && scan_elapsed_r > i_read_timeout
+      && state_r[scan_index_r] == RT_OPEN && gen_r[scan_index_r] == scan_gen_r;
+
+  // ====================================================================
+  // LOOKUPS
+  // ====================================================================
+  logic [      IDX_W-1:0] look_index;
+  logic [CHUNK_OFS_W-1:0] look_start;
+  logic [  CHUNK_OFS_W:0] look_end;
+  logic [      IDX_W-1:0] dec_index;
+
+  assign look_index = IDX_W'(i_look_tag[RTAG_INDEX_W-1:0]);
+  assign look_start = i_look_va[CHUNK_OFS_W-1:0];
+  assign look_end = (CHUNK_OFS_W + 1)'(look_start) + (CHUNK_OFS_W + 1)'(i_look_len);
+
+  assign o_look_match = tag_in_table(
+      i_look_tag[RTAG_INDEX_W-1:0]
+  ) && state_r[look_index] == RT_OPEN && gen_r[look_index] == i_look_tag[31:RTAG_INDEX_W] &&
+      va_hi_r[look_index] == i_look_va[VA_W-1:CHUNK_OFS_W] && look_start >= start_r[look_index] &&
+      look_end <= end_r[look_index] && i_look_len != '0;
+  assign o_look_vi = vi_r[look_index];
+  assign o_look_asid = asid_r[look_index];
+  assign o_look_cover.index = i_look_tag[RTAG_INDEX_W-1:0];
+  assign o_look_cover.first = look_start[CHUNK_OFS_W-1-:BLOCK_W];
+  assign o_look_cover.last = last_block(look_start, i_look_len);
+
+  assign dec_index = IDX_W'(i_dec_tag[RTAG_INDEX_W-1:0]);
+  assign o_dec_open = tag_in_table(
+      i_dec_tag[RTAG_INDEX_W-1:0]
+  ) && state_r[dec_index] == RT_OPEN && gen_r[dec_index] == i_dec_tag[31:RTAG_INDEX_W] &&
+      !(i_teardown.valid && i_teardown.vi == vi_r[dec_index]);
+
+  // ====================================================================
+  // OPEN
+  // ====================================================================
+  logic [      IDX_W-1:0] open_index;
+  logic [CHUNK_OFS_W-1:0] open_start;
+  logic [  CHUNK_OFS_W:0] open_end;
+  logic [  NUM_BLOCK-1:0] open_bitmap;  // blocks outside the chunk count as done
+
+  assign o_open_ready = i_rst_n;
+  assign open_index = IDX_W'(i_open.index);
+  assign open_start = i_open.va[CHUNK_OFS_W-1:0];
+  assign open_end = (CHUNK_OFS_W + 1)'(open_start) + (CHUNK_OFS_W + 1)'(i_open.len);
+
+  always_comb begin
+    for (int block = 0; block < NUM_BLOCK; block++) begin
+      open_bitmap[block] = BLOCK_W'(block) < open_start[CHUNK_OFS_W-1-:BLOCK_W]
+          || BLOCK_W'(block) > last_block(open_start, RX_LEN_W'(i_open.len));
+    end
+  end
+
+  // ====================================================================
+  // ENTRY UPDATE
+  // ====================================================================
+  logic             open_fire;
+  logic [IDX_W-1:0] wdone_index;
+
+  assign open_fire   = i_open_valid && o_open_ready;
+  assign wdone_index = IDX_W'(i_wdone_cover.index);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fenced_r <= '0;
+      for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
+        state_r[entry] <= RT_FREE;
+        gen_r[entry]   <= '0;
+        left_r[entry]  <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
+        // Outstanding writes
+        if (i_accept && dec_index == IDX_W'(entry)) begin
+          if (!(i_wdone_valid && wdone_index == IDX_W'(entry))) begin
+            left_r[entry] <= left_r[entry] + 1'b1;
+          end
+        end else if (i_wdone_valid && wdone_index == IDX_W'(entry)) begin
+          left_r[entry] <= left_r[entry] - 1'b1;
+        end
+
+        // State
+        case (state_r[entry])
+          RT_FREE: begin
+            if (offer_load && offer_index == IDX_W'(entry)) begin
+              state_r[entry] <= RT_OFFERED;
+            end
+          end
+          RT_OFFERED: begin
+            if (open_fire && open_index == IDX_W'(entry)) begin
+              state_r[entry]  <= i_open_enable ? RT_OPEN : RT_CLOSING;
+              status_r[entry] <= ST_FLUSHED;
+              fenced_r[entry] <= i_teardown.valid && i_teardown.vi == i_open.vi;
+            end
+          end
+          RT_OPEN: begin
+            if (i_teardown.valid && i_teardown.vi == vi_r[entry]) begin
+              state_r[entry]  <= RT_CLOSING;
+              status_r[entry] <= ST_FLUSHED;
+              fenced_r[entry] <= 1'b1;
+            end else if (i_err_valid && dec_index == IDX_W'(entry)) begin
+              state_r[entry]  <= RT_CLOSING;
+              status_r[entry] <= i_err_status;
+            end else if (timeout_hit && scan_index_r == IDX_W'(entry)) begin
+              state_r[entry]  <= RT_CLOSING;
+              status_r[entry] <= ST_TIMEOUT;
+            end else if (complete[entry] && !(i_accept && dec_index == IDX_W'(entry))) begin
+              state_r[entry]  <= RT_CLOSING;
+              status_r[entry] <= ST_OK;
+            end
+          end
+          default: begin
+            if (report_load && report_index == IDX_W'(entry)) begin
+              state_r[entry]  <= RT_FREE;
+              gen_r[entry]    <= gen_r[entry] + 1'b1;
+              fenced_r[entry] <= 1'b0;
+            end else if (i_teardown.valid && i_teardown.vi == vi_r[entry]) begin
+              fenced_r[entry] <= 1'b1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Chunk fields, written at the open and by READ_RESP completions
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
+      if (open_fire && open_index == IDX_W'(entry) && state_r[entry] == RT_OFFERED) begin
+        vi_r[entry]        <= i_open.vi;
+        asid_r[entry]      <= i_open.asid;
+        va_hi_r[entry]     <= i_open.va[VA_W-1:CHUNK_OFS_W];
+        start_r[entry]     <= open_start;
+        end_r[entry]       <= open_end;
+        bitmap_r[entry]    <= open_bitmap;
+        open_time_r[entry] <= i_time;
+        msg_slot_r[entry]  <= i_open.msg_slot;
+        msg_gen_r[entry]   <= i_open.msg_gen;
+      end else if (i_wdone_valid && i_wdone_ok && wdone_index == IDX_W'(entry)) begin
+        bitmap_r[entry][i_wdone_cover.first] <= 1'b1;
+        bitmap_r[entry][i_wdone_cover.last]  <= 1'b1;
+      end
+    end
+  end
+
+  // ====================================================================
+  // ASSERTIONS
+  // ====================================================================
+  a_open_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_fire |-> tag_in_table(
+      i_open.index
+  ) && state_r[open_index] == RT_OFFERED && gen_r[open_index] == i_open.gen);
+  a_open_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_fire |-> i_open.len != '0 && open_end <= (CHUNK_OFS_W + 1)'(1 << CHUNK_OFS_W));
+  a_accept_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> o_dec_open);
+  a_err_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> o_dec_open);
+  a_wdone_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wdone_valid |-> left_r[wdone_index] != '0);
+  a_left_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept |-> 32'(left_r[dec_index]) < RX_NUM_ENTRY);
+  a_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chunk_valid && !i_chunk_ready |=> o_chunk_valid && $stable(
+      o_chunk
+  ));
+  a_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chunk_done_valid && !i_chunk_done_ready |=> o_chunk_done_valid && $stable(
+      o_chunk_done
+  ));
+
+endmodule

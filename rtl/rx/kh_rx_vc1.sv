@@ -1,0 +1,431 @@
+// VC1 receive: READ_RESP and READ_ERR intake, answer slot reservation, decision and VC1 answers.
+module kh_rx_vc1
+  import kh_pkg::*;
+  import kh_rx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [TIME_W-1:0] i_time,
+    input logic [23:0] i_rx_hold,
+    input logic [INC_W-1:0] i_incarnation,
+    // VC1 packets from kh_fmt
+    input logic i_rx1_valid,
+    output logic o_rx1_ready,
+    input kh_rx_flit_t i_rx1_flit,
+    input logic [TIME_W-1:0] i_rx1_arrival,
+    input logic i_rx1_verdict_valid,
+    input logic i_rx1_verdict_ok,
+    // Payload flits into the VC1 packet buffer
+    output logic o_buf_wr,
+    output logic [RX_BUF_ADDR_W-1:0] o_buf_addr,
+    output logic [DATA_W-1:0] o_buf_data,
+    // Read table check one cycle after the head
+    output logic [31:0] o_look_tag,
+    output logic [VA_W-1:0] o_look_va,
+    output logic [RX_LEN_W-1:0] o_look_len,
+    input logic i_look_match,
+    input logic [VI_W-1:0] i_look_vi,
+    input logic [ASID_W-1:0] i_look_asid,
+    input kh_rx_cover_t i_look_cover,
+    // Decision against the read table
+    output logic [31:0] o_dec_tag,
+    input logic i_dec_open,
+    output logic o_err_valid,
+    output kh_status_e o_err_status,
+    output logic o_busy,  // answer, job, log or shared count now
+    // Accepted READ_RESP to the write engine, taken whenever valid
+    output logic o_job_valid,
+    input logic i_job_ready,
+    output kh_rx_job_t o_job,
+    output kh_answer_t o_job_ans,
+    output kh_rx_cover_t o_job_cover,
+    input logic i_slot_done,
+    input logic [RX_SLOT_W-1:0] i_slot_done_index,
+    // READ_RESP answers from the write engine, never while o_busy
+    input logic i_done_valid,
+    input kh_answer_t i_done_ans,
+    // VC1 answers
+    output logic o_ans_valid,
+    input logic i_ans_ready,
+    output kh_answer_t o_ans,
+    // Counter pulses and log records of this cycle
+    output kh_ctr_vec_t o_ctr,
+    output logic o_log_valid,
+    output kh_log_rec_t o_log
+);
+
+  localparam int unsigned RESV_W = $clog2(RX_ANS1_DEPTH + 1);
+
+  typedef enum logic [2:0] {
+    V1_DISCARD,    // bad CRC, unknown opcode, or READ_ERR for no open chunk
+    V1_HOLD,
+    V1_NO_SLOT,
+    V1_WRONG_INC,
+    V1_STALE,
+    V1_ACCEPT,
+    V1_CLOSE
+  } outcome_e;
+
+  // ====================================================================
+  // PACKET INTAKE
+  // ====================================================================
+  kh_rx_pkt_t slot_pkt_r[RX_NUM_SLOT];
+  logic [VI_W-1:0] slot_vi_r[RX_NUM_SLOT];  // chunk fields from the head check
+  logic [ASID_W-1:0] slot_asid_r[RX_NUM_SLOT];
+  kh_rx_cover_t slot_cover_r[RX_NUM_SLOT];
+  logic [RX_NUM_SLOT-1:0] slot_match_r;
+  logic [RX_NUM_SLOT-1:0] slot_resv_r;  // holds an answer slot
+  logic [RX_NUM_SLOT-1:0] slot_free_r;
+  logic [RX_NUM_SLOT-1:0] slot_verdict_r;
+  logic [RX_NUM_SLOT-1:0] slot_ok_r;
+  logic [RX_NUM_SLOT-1:0] slot_late_r;
+  logic in_packet_r;
+  logic [RX_SLOT_W-1:0] fill_slot_r;
+  logic [RX_BEAT_W-1:0] fill_beat_r;
+  logic fill_over_r;
+  logic check_r;
+  logic [RX_SLOT_W-1:0] check_slot_r;
+  logic [RESV_W-1:0] resv_r;  // answer slots reserved or queued
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_head_t rx_head;  // only some head fields are kept
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rx_take;
+  logic head_take;
+  logic body_take;
+  logic reserve;
+  logic [RX_SLOT_W-1:0] new_slot;
+  kh_rx_pkt_t new_pkt;
+
+  assign rx_head = kh_head_t'(i_rx1_flit.data);
+  assign o_rx1_ready = i_rst_n && (in_packet_r || slot_free_r != '0);
+  assign rx_take = i_rx1_valid && o_rx1_ready;
+  assign head_take = rx_take && i_rx1_flit.head;
+  assign body_take = rx_take && !i_rx1_flit.head;
+  assign reserve = head_take && rx_head.opcode == OP_READ_RESP && 32'(resv_r) < RX_ANS1_DEPTH;
+
+  always_comb begin
+    new_slot = '0;
+    for (int slot = RX_NUM_SLOT - 1; slot >= 0; slot--) begin
+      if (slot_free_r[slot]) begin
+        new_slot = RX_SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    new_pkt.opcode = rx_head.opcode;
+    new_pkt.nack = 8'(rx_head.nack);
+    new_pkt.src_node = rx_head.src_node;
+    new_pkt.dst_vi = rx_head.dst_vi;
+    new_pkt.src_vi = rx_head.src_vi;
+    new_pkt.pdid = rx_head.pdid;
+    new_pkt.path = rx_head.path[PATH_W-1:0];
+    new_pkt.tag = rx_head.tag;
+    new_pkt.va = rx_head.va[VA_W-1:0];
+    new_pkt.aux_va = '0;
+    new_pkt.len = rx_head.len[RX_LEN_W-1:0];
+    new_pkt.inc = rx_head.inc;
+    new_pkt.peer_inc = rx_head.peer_inc;
+    new_pkt.read_tag = rx_head.read_tag;
+    new_pkt.arrival = i_rx1_arrival;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_packet_r <= 1'b0;
+      fill_slot_r <= '0;
+      fill_beat_r <= '0;
+      fill_over_r <= 1'b0;
+      check_r     <= 1'b0;
+    end else begin
+      check_r <= head_take;
+      if (head_take) begin
+        in_packet_r <= !i_rx1_flit.tail;
+        fill_slot_r <= new_slot;
+        fill_beat_r <= '0;
+        fill_over_r <= 1'b0;
+      end else if (body_take) begin
+        in_packet_r <= !i_rx1_flit.tail;
+        fill_beat_r <= fill_beat_r + 1'b1;
+        fill_over_r <= fill_over_r || fill_beat_r == '1;
+      end
+    end
+  end
+
+  assign o_buf_wr   = body_take && !fill_over_r;
+  assign o_buf_addr = {fill_slot_r, fill_beat_r};
+  assign o_buf_data = i_rx1_flit.data;
+
+  always_ff @(posedge i_clk) begin
+    if (head_take) begin
+      slot_pkt_r[new_slot] <= new_pkt;
+      check_slot_r <= new_slot;
+    end
+    if (check_r) begin
+      slot_vi_r[check_slot_r] <= i_look_vi;
+      slot_asid_r[check_slot_r] <= i_look_asid;
+      slot_cover_r[check_slot_r] <= i_look_cover;
+    end
+  end
+
+  // Chunk check in the cycle after the head, from the registered head fields
+  assign o_look_tag = slot_pkt_r[check_slot_r].read_tag;
+  assign o_look_va  = slot_pkt_r[check_slot_r].va;
+  assign o_look_len = slot_pkt_r[check_slot_r].len;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_late_r <= '0;
+    end else begin
+      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
+        slot_late_r[slot] <= (i_time - slot_pkt_r[slot].arrival) >= TIME_W'(i_rx_hold);
+      end
+    end
+  end
+
+  // ====================================================================
+  // VERDICT AND DECISION ORDER
+  // ====================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 verdict_q_ready;
+  logic                 decide_q_ready;
+  logic [  RX_SLOT_W:0] verdict_q_count;
+  logic [  RX_SLOT_W:0] decide_q_count;
+  logic [   RESV_W-1:0] ans_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 verdict_q_valid;
+  logic [RX_SLOT_W-1:0] verdict_slot;
+  logic                 decide_q_valid;
+  logic [RX_SLOT_W-1:0] dec_slot;
+  logic                 dec_fire;
+
+  kh_fifo #(
+      .WIDTH(RX_SLOT_W),
+      .DEPTH(RX_NUM_SLOT)
+  ) u_verdict_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(head_take),
+      .o_ready(verdict_q_ready),
+      .i_data (new_slot),
+      .o_valid(verdict_q_valid),
+      .i_ready(i_rx1_verdict_valid),
+      .o_data (verdict_slot),
+      .o_count(verdict_q_count)
+  );
+
+  kh_fifo #(
+      .WIDTH(RX_SLOT_W),
+      .DEPTH(RX_NUM_SLOT)
+  ) u_decide_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(head_take),
+      .o_ready(decide_q_ready),
+      .i_data (new_slot),
+      .o_valid(decide_q_valid),
+      .i_ready(dec_fire),
+      .o_data (dec_slot),
+      .o_count(decide_q_count)
+  );
+
+  // ====================================================================
+  // DECISION
+  // ====================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rx_pkt_t dec_pkt;  // READ_REQ fields and the arrival are not needed here
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       dec_valid;
+  logic       dec_resv;
+  outcome_e   outcome;
+
+  assign dec_pkt   = slot_pkt_r[dec_slot];
+  assign dec_valid = decide_q_valid && slot_verdict_r[dec_slot];
+  assign dec_resv  = slot_resv_r[dec_slot];
+  assign o_dec_tag = dec_pkt.read_tag;
+
+  always_comb begin
+    if (!slot_ok_r[dec_slot]) begin
+      outcome = V1_DISCARD;
+    end else if (dec_pkt.opcode == OP_READ_RESP) begin
+      if (slot_late_r[dec_slot]) begin
+        outcome = V1_HOLD;
+      end else if (!dec_resv) begin
+        outcome = V1_NO_SLOT;
+      end else if (dec_pkt.peer_inc != i_incarnation) begin
+        outcome = V1_WRONG_INC;
+      end else if (!(slot_match_r[dec_slot] && i_dec_open)) begin
+        outcome = V1_STALE;
+      end else begin
+        outcome = V1_ACCEPT;
+      end
+    end else if (dec_pkt.opcode == OP_READ_ERR) begin
+      outcome = (dec_pkt.peer_inc == i_incarnation && i_dec_open) ? V1_CLOSE : V1_DISCARD;
+    end else begin
+      outcome = V1_DISCARD;
+    end
+  end
+
+  // Only an accepted READ_RESP waits, for a write engine entry
+  assign dec_fire = dec_valid && (outcome != V1_ACCEPT || i_job_ready);
+  assign o_busy = dec_fire && outcome inside {V1_HOLD, V1_NO_SLOT, V1_STALE, V1_ACCEPT};
+  assign o_err_valid = dec_fire && outcome == V1_CLOSE;
+  assign o_err_status = kh_status_e'(dec_pkt.nack);
+
+  kh_answer_t dec_ans;
+
+  always_comb begin
+    dec_ans = '0;
+    dec_ans.nack = outcome != V1_ACCEPT;
+    dec_ans.code = (outcome == V1_ACCEPT) ? NACK_NONE : NACK_STALE;
+    dec_ans.dst_node = dec_pkt.src_node;
+    dec_ans.dst_vi = dec_pkt.src_vi;
+    dec_ans.src_vi = (outcome == V1_ACCEPT) ? slot_vi_r[dec_slot] : dec_pkt.dst_vi;
+    dec_ans.path = dec_pkt.path;
+    dec_ans.tag = dec_pkt.tag;
+    dec_ans.inc = dec_pkt.inc;
+  end
+
+  assign o_job_valid = dec_fire && outcome == V1_ACCEPT;
+  assign o_job_ans   = dec_ans;
+  assign o_job_cover = slot_cover_r[dec_slot];
+
+  always_comb begin
+    o_job.vc1 = 1'b1;
+    o_job.slot = dec_slot;
+    o_job.va = dec_pkt.va;
+    o_job.beats = payload_flits(dec_pkt.va[5:0], LEN_W'(dec_pkt.len));
+    o_job.end_lane = dec_pkt.va[5:0] + dec_pkt.len[5:0] - 6'd1;
+    o_job.asid = slot_asid_r[dec_slot];
+  end
+
+  // ====================================================================
+  // SLOT STATE
+  // ====================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_free_r    <= '1;
+      slot_verdict_r <= '0;
+      slot_ok_r      <= '0;
+      slot_resv_r    <= '0;
+      slot_match_r   <= '0;
+    end else begin
+      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
+        if (head_take && new_slot == RX_SLOT_W'(slot)) begin
+          slot_free_r[slot]    <= 1'b0;
+          slot_verdict_r[slot] <= 1'b0;
+          slot_resv_r[slot]    <= reserve;
+          slot_match_r[slot]   <= 1'b0;
+        end else begin
+          if (dec_fire && outcome != V1_ACCEPT && dec_slot == RX_SLOT_W'(slot)) begin
+            slot_free_r[slot] <= 1'b1;
+          end
+          if (i_slot_done && i_slot_done_index == RX_SLOT_W'(slot)) begin
+            slot_free_r[slot] <= 1'b1;
+          end
+          if (i_rx1_verdict_valid && verdict_slot == RX_SLOT_W'(slot)) begin
+            slot_verdict_r[slot] <= 1'b1;
+            slot_ok_r[slot] <= i_rx1_verdict_ok;
+          end
+          if (check_r && check_slot_r == RX_SLOT_W'(slot)) begin
+            slot_match_r[slot] <= i_look_match;
+          end
+        end
+      end
+    end
+  end
+
+  // ====================================================================
+  // ANSWER SLOTS
+  // ====================================================================
+  // A READ_RESP holds one answer slot from its head until its answer leaves
+  // the FIFO, or until it ends without an answer. So every push finds room,
+  // and VC1 input never waits for VC1 output.
+  logic ans_push;
+  logic ans_pop;
+  logic ans_push_ready;
+  logic release_slot;
+  kh_answer_t ans_in;
+
+  assign ans_push = (dec_fire && outcome == V1_STALE) || i_done_valid;
+  assign ans_in = (dec_fire && outcome == V1_STALE) ? dec_ans : i_done_ans;
+  assign ans_pop = o_ans_valid && i_ans_ready;
+  assign release_slot = dec_fire && dec_resv && outcome inside {V1_DISCARD, V1_HOLD, V1_WRONG_INC};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_r <= '0;
+    end else begin
+      resv_r <= resv_r + RESV_W'(reserve) - RESV_W'(ans_pop) - RESV_W'(release_slot);
+    end
+  end
+
+  kh_fifo #(
+      .WIDTH($bits(kh_answer_t)),
+      .DEPTH(RX_ANS1_DEPTH)
+  ) u_ans (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ans_push),
+      .o_ready(ans_push_ready),
+      .i_data (ans_in),
+      .o_valid(o_ans_valid),
+      .i_ready(i_ans_ready),
+      .o_data (o_ans),
+      .o_count(ans_count)
+  );
+
+  // ====================================================================
+  // COUNTERS AND LOG
+  // ====================================================================
+  always_comb begin
+    o_ctr = '0;
+    if (dec_fire) begin
+      o_ctr[CTR_RX_HOLD_DROP] = outcome == V1_HOLD;
+      o_ctr[CTR_RESP_NO_ACK_SLOT] = outcome == V1_NO_SLOT;
+      o_ctr[CTR_READ_STALE] = outcome inside {V1_WRONG_INC, V1_STALE};
+    end
+  end
+
+  always_comb begin
+    o_log_valid = dec_fire && outcome inside {V1_HOLD, V1_NO_SLOT};
+    o_log = '0;
+    o_log.kind = LOG_RX_DROP;
+    o_log.vi = dec_pkt.dst_vi;
+    o_log.node = dec_pkt.src_node;
+    o_log.tag = dec_pkt.tag;
+    o_log.code = (outcome == V1_HOLD) ? 8'(CTR_RX_HOLD_DROP) : 8'(CTR_RESP_NO_ACK_SLOT);
+  end
+
+  // ====================================================================
+  // ASSERTIONS
+  // ====================================================================
+  a_body_in_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) body_take |-> in_packet_r);
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_take |-> verdict_q_ready && decide_q_ready);
+  a_verdict_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rx1_verdict_valid |-> verdict_q_valid && !slot_verdict_r[verdict_slot]);
+  a_checked_before_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_valid |-> !(check_r && check_slot_r == dec_slot));
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(dec_fire && outcome == V1_STALE && i_done_valid));
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_push |-> ans_push_ready);
+  a_resv_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(resv_r) <= RX_ANS1_DEPTH && 32'(ans_count) <= 32'(resv_r));
+  a_ready_through_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_packet_r |-> o_rx1_ready);
+  a_ans_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ans_valid && !i_ans_ready |=> o_ans_valid && $stable(
+      o_ans
+  ));
+
+endmodule
