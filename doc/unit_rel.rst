@@ -3,7 +3,7 @@ kh_rel reliability tracker
 
 ``kh_rel`` holds one tracking entry per packet in flight, matches ACKs and
 NACKs to entries, asks the launchers for retransmissions, and completes
-packetizer channels and RDMA messages. It is split into four modules:
+packetizer channels and RDMA messages. It is split into six modules:
 
 .. list-table::
    :header-rows: 1
@@ -17,8 +17,12 @@ packetizer channels and RDMA messages. It is split into four modules:
    * - ``kh_rel_wheel``
      - lazy timer wheel
    * - ``kh_rel_pipe``
-     - tracking RAMs, per-entry flops, message records and the
-       read-modify-write pipeline
+     - tracking RAMs, per-entry flops, message records, owed notices and
+       teardown, around the two modules below
+   * - ``kh_rel_issue``
+     - answer and departure queues, source priority, hazard keys, resend cap
+   * - ``kh_rel_decide``
+     - stage 2 decision and stage 3 write-back registers
 
 Allocation and the free list
 ----------------------------
@@ -64,7 +68,7 @@ Each RAM has exactly one writer, so no write port is shared.
    * - message RAM
      - pipeline write-back
      - generation, done, finished, final count and valid, first error,
-       stop sent
+       stop sent (``NUM_MSG + NUM_SERVED`` records)
    * - flops per entry
      - several
      - live, linked, fresh, first copy departed, message slot
@@ -130,15 +134,16 @@ nothing is bypassed. Back-to-back events of one entry or one message are four
 cycles apart.
 
 Sources in priority order: answers, departures of later copies, packetizer
-cancels, ``kh_tx`` cancels, chunk completions, final counts, timer pops. The
+cancels, ``kh_tx`` cancels, chunk completions, final counts, owed notices,
+timer pops. The
 highest source that is clear of the stages issues, so a blocked answer lets a
 different entry's event through. Answers and departures have no ready and wait
 in queues of 8. First departures are blind writes to the departure RAM and
 never use a slot.
 
-Outputs with a ready (resend, stop, done) leave through queues. An event
-issues only when each queue it can push has room for everything already in
-the pipeline. Resends requested and not yet departed or cancelled are limited
+Outputs with a ready (resend, stop, done) leave through queues. A timer pop
+issues only when both resend queues have room for everything already in the
+pipeline, and message notices without room are owed (see Messages). Resends requested and not yet departed or cancelled are limited
 to 8, which bounds the departure queue. The log queue holds 4 records and
 drops with ``o_log_lost`` when full.
 
@@ -152,13 +157,22 @@ The cursor moves to the next slot once time has passed the end of the current
 one and both its lists are empty. It pops one entry per cycle, reading each
 next pointer and taking the following entry straight from the read data.
 
+A link goes into the slot of its deadline, counted from the cursor, or into
+the cursor slot when the deadline is already due there. The insert is
+registered, so a due entry computed against the old cursor follows the
+cursor if it moved in between. An insert into the cursor slot holds the pop
+and the cursor advance for that cycle. When the list's next pointer is in
+flight, the new entry takes the read data as its next pointer, because the
+head flop is stale until the read returns. A retransmission is therefore
+requested at most one slot (32 cycles) plus the pop and pipeline latency
+after its deadline when the wheel is not backed up.
+
 The wheel is lazy:
 
 - freeing an entry leaves it linked, and a popped entry that is free is
   dropped at issue without a pipeline slot;
-- an entry is linked at most ``min(TIMEOUT, BACKOFF_BASE)`` ahead, and never
-  less than two slots ahead of the cursor, so a deadline moved earlier is
-  still found by a pop before it;
+- an entry is linked at most ``min(TIMEOUT, BACKOFF_BASE)`` ahead, so a
+  deadline moved earlier is still found by a pop before it;
 - a popped entry whose deadline has not come is linked again;
 - an entry allocated while still linked from its previous use is not linked
   again, and the old link pops it in time.
@@ -169,8 +183,12 @@ A list holds at most ``NUM_TRACK`` entries, which is why ``TIMEOUT`` and
 Messages
 --------
 
-Entries with owner ``OWN_MSG`` or ``OWN_SERVED`` count as one finished unit of
-message record ``owner.slot`` when they complete, with their status. A chunk
+There are ``NUM_MSG + NUM_SERVED`` message records, indexed by
+``owner.slot``. ``kh_tx`` uses records 0 to ``NUM_MSG - 1`` for its messages
+and ``NUM_MSG + job`` for served read jobs, and the final count, chunk
+completion, stop and done ports carry the same index. Entries with owner
+``OWN_MSG`` or ``OWN_SERVED`` count as one finished unit of their record when
+they complete, with their status. A chunk
 completion from ``kh_rx`` counts one unit. ``OWN_CHUNK`` entries (READ_REQ)
 record an error in the message of ``owner.slot`` but count no unit, because
 the chunk completes through ``kh_rx``. The final count event sets the final
@@ -185,7 +203,18 @@ its message at the failure and counts its unit when its drain ends.
 An event whose message generation is older than the record's, or equal to a
 record that is done, is ignored and counted in ``STALE_ANSWER``. A newer
 generation starts the record afresh, so ``kh_tx`` must advance a slot's
-generation each time it reuses the slot.
+generation each time it reuses the slot, and must reuse it only after taking
+its done.
+
+Message events never wait for the stop and done queues. An event issues
+with a room bit, set when both queues can take everything already in the
+pipeline. A stop or done decided without room is owed instead: a flag per
+record is set at write-back and the record already shows ``stop_sent`` or
+``done``. A round-robin picker (``kh_prio_enc2``) offers one owing record to
+the issue stage as an ``EV_NOTE`` event, which issues only with room, reads
+the record and posts the notice. A done replaces an owed stop of the same
+record, so a record owes at most one notice. However long ``kh_tx`` holds its
+ready low, the flags cannot overflow and answers keep flowing.
 
 Teardown
 --------
@@ -261,26 +290,56 @@ random backpressure.
        random messages with PROT NACKs, stops and slot reuse
    * - ``reset_mid_traffic``
      - reset under traffic, outputs low in reset, traffic again after
+   * - ``served_and_reads``
+     - 70 messages: RDMA writes on records 2 to 9, reads on records 10 to 15
+       whose READ_REQ entries are ACKed or NACKed PROT and whose chunks close
+       later with OK, FAULT or PROT, and served jobs on records
+       ``NUM_MSG + job``
+   * - ``message_hold``
+     - messages and packetizer traffic while ``kh_tx`` holds stop and done
+       ready low for 2,500 and 2,000 cycles, more than 8 notices owed
+   * - ``resend_timing_light``
+     - at most four packets in flight, most copies lost or NACKed, every
+       resend and timer failure checked against ``RESEND_BOUND`` (64 cycles)
+   * - ``same_message_ack_burst``
+     - 20 ACKs of one message on consecutive cycles (expected to fail, see
+       below)
 
-All eight pass (``python3 -m pytest -q dv/tests/unit/rel``, about 40 s with
-the build). The largest delay of a resend past its deadline is logged by each
-test:
+``python3 -m pytest -q dv/tests/unit/rel`` runs the first eleven in one
+simulation (about 35 s with the build) and the last in a build of its own,
+marked as an expected failure. All eleven pass. The largest delay of a
+resend past its deadline, as each test logs it:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Largest delay (cycles)
-   * - ``backoff_and_limit``
-     - 68
-   * - ``reset_mid_traffic``, ``messages``, ``teardown_fence``
-     - 70 to 73
+   * - ``resend_timing_light``
+     - 38
+   * - ``teardown_fence``, ``backoff_and_limit``
+     - 37 and 39
+   * - ``messages``
+     - 55
+   * - ``reset_mid_traffic``, ``message_hold``
+     - 70 and 106
    * - ``time_wrap``
      - 162
    * - ``random_mix``, ``drain_and_resend_pending``
-     - 416 and 440
+     - 416 and 418
 
-In the random tests most of the 128 entries start together and expire
-together, and the resend cap and the launcher latency set the pace, so the
-interface figure of 64 cycles is met only under light load. The random tests
-therefore bound the delay at 1,200 cycles, and ``backoff_and_limit`` at 100.
+The 38 cycles are measured at the resend port, which leaves 26 cycles of the
+interface figure for the launcher and ``kh_net``. In the random tests most of
+the 128 entries start together and expire together, and the resend cap and
+the launcher latency set the pace, so they bound the delay at 1,200 cycles.
+
+Known issues
+------------
+
+- Events of one message issue at least four cycles apart, because the
+  message record is a hazard key and nothing is bypassed. Answers have no
+  ready and wait in an 8-entry queue, so a burst of more than about ten ACKs
+  of one message on consecutive cycles overflows it (assertion
+  ``a_ans_never_dropped``). ``same_message_ack_burst`` shows this and is
+  marked as an expected failure. A mix of answers to many entries at close
+  to one per cycle with duplicates can reach the same limit.

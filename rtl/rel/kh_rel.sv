@@ -5,7 +5,8 @@ module kh_rel
 #(
     parameter int NUM_VI = LARGE_NUM_VI,
     parameter int NUM_TRACK = LARGE_NUM_TRACK,
-    parameter int NUM_MSG = LARGE_NUM_MSG
+    parameter int NUM_MSG = LARGE_NUM_MSG,
+    parameter int NUM_SERVED = LARGE_NUM_SERVED
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -172,9 +173,10 @@ module kh_rel
   logic         ctr_exhausted;
 
   kh_rel_pipe #(
-      .NUM_VI   (NUM_VI),
-      .NUM_TRACK(NUM_TRACK),
-      .NUM_MSG  (NUM_MSG)
+      .NUM_VI    (NUM_VI),
+      .NUM_TRACK (NUM_TRACK),
+      .NUM_MSG   (NUM_MSG),
+      .NUM_SERVED(NUM_SERVED)
   ) u_pipe (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),

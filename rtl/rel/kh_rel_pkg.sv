@@ -55,7 +55,8 @@ package kh_rel_pkg;
     EV_CANCEL = 3'd2,
     EV_CHUNK  = 3'd3,
     EV_FINAL  = 3'd4,
-    EV_POP    = 3'd5
+    EV_NOTE   = 3'd5,  // owed stop or done of a message record
+    EV_POP    = 3'd6
   } kh_rel_event_e;
 
   typedef struct packed {
@@ -71,6 +72,7 @@ package kh_rel_pkg;
     logic [15:0]       gen;
     logic [23:0]       count;
     kh_status_e        status;
+    logic              room;        // stop and done queues had room at issue
   } kh_rel_event_t;
 
 endpackage

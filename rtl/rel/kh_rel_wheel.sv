@@ -28,37 +28,42 @@ module kh_rel_wheel
   localparam logic [TIME_W-1:0] SLOT_TIME = TIME_W'(1 << GRAN_W);
 
   // CURSOR
-  logic [  SLOT_W-1:0] cursor_r;
-  logic [  TIME_W-1:0] cursor_time_r;  // start of the cursor slot
-  logic [  TIME_W-1:0] cursor_end_r;
-  logic                slot_ready;
-  logic                advance;
+  logic [SLOT_W-1:0] cursor_r;
+  logic [TIME_W-1:0] cursor_time_r;  // start of the cursor slot
+  logic [TIME_W-1:0] cursor_end_r;
+  logic slot_ready;
+  logic advance;
 
   // LISTS
-  logic [   IDX_W-1:0] head_r                                     [NUM_LIST] [NUM_SLOT];
-  logic [NUM_SLOT-1:0] head_valid_r                               [NUM_LIST];
+  logic [IDX_W-1:0] head_r[NUM_LIST][NUM_SLOT];
+  logic [NUM_SLOT-1:0] head_valid_r[NUM_LIST];
 
   // LINK STAGES
   logic [NUM_LIST-1:0] link_in_valid;
-  logic [   IDX_W-1:0] link_in_index                              [NUM_LIST];
-  logic [  TIME_W-1:0] link_in_deadline                           [NUM_LIST];
+  logic [IDX_W-1:0] link_in_index[NUM_LIST];
+  logic [TIME_W-1:0] link_in_deadline[NUM_LIST];
   logic [NUM_LIST-1:0] link_valid_r;
-  logic [   IDX_W-1:0] link_index_r                               [NUM_LIST];
-  logic [  SLOT_W-1:0] link_slot_r                                [NUM_LIST];
-  logic [  SLOT_W-1:0] link_slot                                  [NUM_LIST];
+  logic [IDX_W-1:0] link_index_r[NUM_LIST];
+  logic [SLOT_W-1:0] link_slot_r[NUM_LIST];
+  logic [SLOT_W-1:0] link_slot[NUM_LIST];
+  logic [NUM_LIST-1:0] link_now;  // deadline in the cursor slot or already past
+  logic [NUM_LIST-1:0] link_now_r;
+  logic advance_r;
+  logic [SLOT_W-1:0] insert_slot[NUM_LIST];
+  logic [NUM_LIST-1:0] insert_cursor;  // insert into the slot being popped
 
   // POP ENGINE
-  logic                cand_valid_r;
-  logic [   IDX_W-1:0] cand_index_r;
-  logic                rd_pending_r;
-  logic                rd_list_r;
-  logic                load;
-  logic                load_more;
-  logic                load_list;
-  logic [   IDX_W-1:0] load_index;
+  logic cand_valid_r;
+  logic [IDX_W-1:0] cand_index_r;
+  logic rd_pending_r;
+  logic rd_list_r;
+  logic load;
+  logic load_more;
+  logic load_list;
+  logic [IDX_W-1:0] load_index;
   logic [NUM_LIST-1:0] next_rd_en;
-  logic [  NEXT_W-1:0] next_rd_data                               [NUM_LIST];
-  logic [  NEXT_W-1:0] next_wr_data                               [NUM_LIST];
+  logic [NEXT_W-1:0] next_rd_data[NUM_LIST];
+  logic [NEXT_W-1:0] next_wr_data[NUM_LIST];
 
   assign link_in_valid = {i_pipe_link_valid, i_alloc_link_valid};
   assign link_in_index[0] = i_alloc_link_index;
@@ -67,8 +72,8 @@ module kh_rel_wheel
   assign link_in_deadline[1] = i_pipe_link_deadline;
 
   // SLOT CHOICE
-  // A slot is counted from the cursor and kept at least two ahead, so the insert one cycle
-  // later never lands in the slot being popped even if the cursor moves in between.
+  // A deadline goes into its own slot counted from the cursor, or into the cursor slot once it
+  // is due. The insert is one cycle later, so a due entry follows the cursor if it has moved.
   for (genvar list = 0; list < NUM_LIST; list++) begin : g_slot
     logic [TIME_W-1:0] ahead_time;
     logic [TIME_W-GRAN_W-1:0] ahead_raw;
@@ -78,8 +83,8 @@ module kh_rel_wheel
     assign ahead_raw  = ahead_time[TIME_W-1:GRAN_W];
 
     always_comb begin
-      if (ahead_time[TIME_W-1] || ahead_raw < (TIME_W - GRAN_W)'(2)) begin
-        ahead = SLOT_W'(2);
+      if (ahead_time[TIME_W-1]) begin
+        ahead = '0;
       end else if (ahead_raw > (TIME_W - GRAN_W)'(i_max_ahead)) begin
         ahead = i_max_ahead;
       end else begin
@@ -88,13 +93,18 @@ module kh_rel_wheel
     end
 
     assign link_slot[list] = cursor_r + ahead;
+    assign link_now[list] = ahead == '0;
+    assign insert_slot[list] = (link_now_r[list] && advance_r) ? cursor_r : link_slot_r[list];
+    assign insert_cursor[list] = link_valid_r[list] && insert_slot[list] == cursor_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_valid_r <= '0;
+      advance_r    <= 1'b0;
     end else begin
       link_valid_r <= link_in_valid;
+      advance_r    <= advance;
     end
   end
 
@@ -103,6 +113,7 @@ module kh_rel_wheel
       link_index_r[list] <= link_in_index[list];
       link_slot_r[list]  <= link_slot[list];
     end
+    link_now_r <= link_now;
   end
 
   // CURSOR AND POPS
@@ -114,9 +125,11 @@ module kh_rel_wheel
   assign load_list = rd_pending_r ? rd_list_r : !head_valid_r[0][cursor_r];
   assign load_index = rd_pending_r ? next_rd_data[rd_list_r][IDX_W-1:0] :
       head_r[load_list][cursor_r];
-  assign load = slot_ready && (!cand_valid_r || i_pop_take) && load_more;
+  // An insert into the cursor slot holds the pop and the cursor for a cycle, so the new head is
+  // neither skipped nor chained behind an entry that is leaving.
+  assign load = slot_ready && (!cand_valid_r || i_pop_take) && load_more && !(|insert_cursor);
   assign advance = slot_ready && !rd_pending_r && !head_valid_r[0][cursor_r] &&
-      !head_valid_r[1][cursor_r];
+      !head_valid_r[1][cursor_r] && !(|insert_cursor);
 
   assign o_pop_valid = cand_valid_r;
   assign o_pop_index = cand_index_r;
@@ -164,7 +177,7 @@ module kh_rel_wheel
       end
       for (int list = 0; list < NUM_LIST; list++) begin
         if (link_valid_r[list]) begin
-          head_valid_r[list][link_slot_r[list]] <= 1'b1;
+          head_valid_r[list][insert_slot[list]] <= 1'b1;
         end
       end
     end
@@ -176,7 +189,7 @@ module kh_rel_wheel
     end
     for (int list = 0; list < NUM_LIST; list++) begin
       if (link_valid_r[list]) begin
-        head_r[list][link_slot_r[list]] <= link_index_r[list];
+        head_r[list][insert_slot[list]] <= link_index_r[list];
       end
     end
   end
@@ -184,9 +197,9 @@ module kh_rel_wheel
   // NEXT POINTERS
   for (genvar list = 0; list < NUM_LIST; list++) begin : g_next
     assign next_rd_en[list] = load && (load_list == 1'(list));
-    assign next_wr_data[list] = {
-      head_valid_r[list][link_slot_r[list]], head_r[list][link_slot_r[list]]
-    };
+    // While this list's next pointer is in flight, the cursor head is the read data
+    assign next_wr_data[list] = (insert_cursor[list] && rd_pending_r && rd_list_r == 1'(list)) ?
+        next_rd_data[list] : {head_valid_r[list][insert_slot[list]], head_r[list][insert_slot[list]]};
 
     kh_ram_1r1w #(
         .DEPTH(NUM_TRACK),
@@ -204,9 +217,9 @@ module kh_rel_wheel
 
   // ASSERTIONS
   for (genvar list = 0; list < NUM_LIST; list++) begin : g_check
-    a_insert_ahead :
+    a_insert_not_behind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        link_valid_r[list] |-> link_slot_r[list] != cursor_r);
+        link_valid_r[list] |-> SLOT_W'(insert_slot[list] - cursor_r) <= SLOT_W'(NUM_SLOT - 2));
   end
   a_max_ahead_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

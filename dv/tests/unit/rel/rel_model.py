@@ -124,7 +124,9 @@ class RelModel:
         self.live[entry.index] = entry
         if entry.msg is not None:
             rec = self.messages.setdefault(entry.msg, self.new_msg())
-            rec["launched"] += 1
+            # A READ_REQ only records an error, its chunk counts through the chunk completion
+            if entry.kind in (OWN_MSG, OWN_SERVED):
+                rec["launched"] += 1
 
     @staticmethod
     def new_msg():
@@ -284,6 +286,10 @@ class RelModel:
                     self.ctr[CTR_RETRY_EXHAUSTED] += 1
                 self.ctr[CTR_TIMEOUT] += 1
                 want = ST_TIMEOUT
+                if deadline is not None and entry.is_write and entry.resent:
+                    # A resent WRITE that fails still waits out DRAIN after its last copy
+                    deadline = max(deadline, entry.last_depart + self.cfg["drain"])
+                    self.check(time >= deadline, f"failure of {index} at {time} before DRAIN")
                 if deadline is not None and slack is not None:
                     self.check(time <= deadline + slack, f"timeout of {index} late")
                 self.check(status is None or status == want, f"index {index} status {status}")

@@ -9,12 +9,16 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from rel_model import (ANSWER, CFG, CHAN_DONE, DEPART, FINAL, LAUNCH, MSG_DONE, MSG_REF, NACK_BUSY,
-                       NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE, OFFER, OWN_MSG, OWN_PKT, OWNER,
-                       PATH_RPT, RESEND, ST_OK, ST_TIMEOUT, TAG, TEARDOWN, CH_ACKED, CH_NACKED,
-                       CH_TIMEOUT, Entry, RelModel, pack, tag_word, unpack, weighted)
+                       NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE, OFFER, OWN_CHUNK, OWN_MSG,
+                       OWN_PKT, OWN_SERVED, OWNER, PATH_RPT, RESEND, ST_FAULT, ST_OK, ST_PROT,
+                       ST_TIMEOUT, TAG, TEARDOWN, CH_ACKED, CH_NACKED, CH_TIMEOUT, Entry, RelModel,
+                       pack, tag_word, unpack, weighted)
 
 NUM_TRACK = 128
 NUM_VI = 32
+NUM_MSG = 32
+NUM_SERVED = 16
+RESEND_BOUND = 64  # a resend leaves within this many cycles of its deadline at light load
 INC = 0x1234
 WATCHDOG = 200_000
 
@@ -65,6 +69,8 @@ class Env:
         self.in_reset = False
         self.offers_seen = set()
         self.on_stop = None
+        self.on_free = None  # called with each entry freed without a channel completion
+        self.hold_msg = False  # kh_tx holds both message outputs back
         self.teardown_vi = None
         self.deferred = []
 
@@ -186,14 +192,14 @@ class Env:
             rpt = unpack(PATH_RPT, int(dut.o_path_rpt.value))
             self.path_rpt[rpt["timeout"]] += 1
 
-        ready = int(self.rng.random() > self.backpressure)
+        ready = int(self.rng.random() > self.backpressure and not self.hold_msg)
         dut.i_msg_stop_ready.value = ready
         if int(dut.o_msg_stop_valid.value) and ready:
             ref = unpack(MSG_REF, int(dut.o_msg_stop.value))
             self.msg_stop.append((ref["slot"], ref["gen"]))
             if self.on_stop:
                 self.on_stop(ref["slot"], ref["gen"])
-        ready = int(self.rng.random() > self.backpressure)
+        ready = int(self.rng.random() > self.backpressure and not self.hold_msg)
         dut.i_msg_done_ready.value = ready
         if int(dut.o_msg_done_valid.value) and ready:
             done = unpack(MSG_DONE, int(dut.o_msg_done.value))
@@ -218,7 +224,9 @@ class Env:
         if entry is not None and ((entry.gen + 1) & 0xFFFF) == gen:
             model.check(entry.kind != OWN_PKT or entry.fenced,
                         f"packetizer entry {index} freed with no chan_done")
-            model.complete(index, None, self.now(), None)
+            freed = model.complete(index, None, self.now(), None)
+            if freed is not None and self.on_free:
+                self.on_free(freed)
         model.offer(index, gen)
 
     def drive_inputs(self):
@@ -693,3 +701,213 @@ async def reset_mid_traffic(dut):
     await env.run(1500)
     await env.collect_all_tags()
     env.check_counters()
+
+
+# MESSAGES, SERVED JOBS AND READS
+class Messages:
+    """Stands in for kh_tx and kh_rx: RDMA writes, served jobs and reads with their chunks."""
+
+    def __init__(self, env):
+        self.env = env
+        self.msgs = {}
+        self.active = []
+        self.gens = {}
+        env.on_stop = self.stop
+        real_depart = env.on_depart
+
+        def depart(index, gen, attempt):
+            entry = env.model.live.get(index)
+            if entry is not None and entry.gen == gen and entry.kind == OWN_CHUNK:
+                self.chunk_answer(entry, attempt)
+            else:
+                real_depart(index, gen, attempt)
+        env.on_depart = depart
+
+    def stop(self, slot, gen):
+        msg = self.msgs.get((slot, gen))
+        assert msg is not None and not msg["stopped"], f"stop for unknown or stopped {slot}/{gen}"
+        msg["stopped"] = True
+
+    def chunk_answer(self, entry, attempt):
+        """The owner takes or refuses the READ_REQ, and kh_rx closes the chunk some time later."""
+        env, rng = self.env, self.env.rng
+        delay = rng.randint(4, 60)
+        if rng.random() < 0.1:
+            env.answer(delay, entry.index, entry.gen, attempt, 1, NACK_PROT)
+            status = ST_PROT
+        else:
+            env.answer(delay, entry.index, entry.gen, attempt)
+            status = ST_FAULT if rng.random() < 0.08 else ST_OK
+        env.push(env.chunk_q, delay + rng.randint(12, 60),
+                 {"slot": entry.msg[0], "gen": entry.msg[1], "status": status})
+
+    def start(self, slot, kind, units):
+        self.gens[slot] = (self.gens.get(slot, 0) + 1) & 0xFFFF
+        msg = {"slot": slot, "gen": self.gens[slot], "kind": kind, "units": units, "issued": 0,
+               "launched": 0, "pending": False, "stopped": False, "final": False}
+        self.msgs[(slot, msg["gen"])] = msg
+        self.active.append(msg)
+
+    def pump(self):
+        env = self.env
+        for msg in self.active:
+            if msg["final"] or msg["pending"]:
+                continue
+            if msg["stopped"] or msg["issued"] == msg["units"]:
+                msg["final"] = True
+                env.push(env.final_q, env.rng.randint(0, 3),
+                         {"slot": msg["slot"], "gen": msg["gen"], "count": msg["launched"]})
+                continue
+            msg["pending"] = True
+
+            def take(index, gen, msg=msg):
+                msg["pending"] = False
+                msg["issued"] += 1
+                msg["launched"] += 1
+                kind = OWN_CHUNK if msg["kind"] == "read" else msg["kind"]
+                env.launch(index, gen, kind, 1, msg["issued"], 0, (msg["slot"], msg["gen"]))
+            env.tag_want["tx"].append(take)
+        done = {(slot, gen) for slot, gen, _ in env.msg_done}
+        self.active[:] = [m for m in self.active if (m["slot"], m["gen"]) not in done]
+
+    def idle_slots(self):
+        busy = {m["slot"] for m in self.active}
+        writes = [slot for slot in range(2, 10) if slot not in busy]
+        reads = [slot for slot in range(10, 16) if slot not in busy]
+        served = [NUM_MSG + job for job in range(NUM_SERVED) if NUM_MSG + job not in busy]
+        return writes, reads, served
+
+    def start_some(self, limit, rate=0.03, most_active=8):
+        """Now and then start a message on an idle slot, so that answers of one message interleave
+        with others the way a fabric spreads them."""
+        rng = self.env.rng
+        if len(self.msgs) >= limit or len(self.active) >= most_active or rng.random() > rate:
+            return
+        writes, reads, served = self.idle_slots()
+        kind, slots, most = rng.choice([(OWN_MSG, writes, 10), ("read", reads, 4),
+                                        (OWN_SERVED, served, 6)])
+        if slots:
+            self.start(rng.choice(slots), kind, rng.randint(1, most))
+
+    def check(self):
+        env, model = self.env, self.env.model
+        for (slot, gen), msg in self.msgs.items():
+            rec = model.messages.get((slot, gen))
+            assert rec is not None, f"message {slot}/{gen} never seen"
+            dones = [d for d in env.msg_done if d[0] == slot and d[1] == gen]
+            assert len(dones) == 1, f"message {slot}/{gen}: {len(dones)} completions"
+            want = rec["first_err"] if rec["first_err"] is not None else ST_OK
+            assert dones[0][2] == want, f"message {slot}/{gen} status {dones[0][2]}, model {want}"
+            assert len(rec["statuses"]) == rec["launched"] == msg["launched"], \
+                f"message {slot}/{gen} unit count"
+            stops = env.msg_stop.count((slot, gen))
+            assert stops <= 1, f"message {slot}/{gen}: {stops} stops"
+            if rec["first_err"] is None:
+                assert stops == 0, f"stop for clean message {slot}/{gen}"
+
+
+async def drain_all(env):
+    """Let queued stimulus and timers finish; freed entries are seen when their tags come back."""
+    await env.run_until(lambda: not env.launch_q and not env.depart_q and not env.answer_q and
+                        not env.final_q and not env.chunk_q, 20_000)
+    await env.run(2000)
+
+
+@cocotb.test()
+async def served_and_reads(dut):
+    """Served jobs at records NUM_MSG + job, reads whose READ_REQs count no unit, and writes."""
+    env = Env(dut, seed=21, fates=[("ack", 20), ("nack_retry", 2), ("drop", 1), ("nack_prot", 1)])
+    await env.start()
+    runner = Messages(env)
+    while len(runner.msgs) < 70 or runner.active:
+        runner.start_some(70)
+        runner.pump()
+        assert env.cycle < 60_000, "watchdog: messages did not finish"
+        await env.step()
+    await drain_all(env)
+    await env.collect_all_tags()
+    env.check_counters()
+    runner.check()
+    kinds = {m["kind"] for m in runner.msgs.values()}
+    assert kinds == {OWN_MSG, OWN_SERVED, "read"}, kinds
+    served = [d for d in env.msg_done if d[0] >= NUM_MSG]
+    assert len(served) >= 5, "too few served jobs completed"
+    assert any(d[2] != ST_OK for d in env.msg_done), "no failed message"
+
+
+@cocotb.test()
+async def message_hold(dut):
+    """kh_tx holds stop and done back for long stretches: answers keep flowing, nothing is lost."""
+    env = Env(dut, seed=22, fates=[("ack", 20), ("nack_retry", 2), ("drop", 1), ("nack_prot", 2)])
+    await env.start()
+    runner = Messages(env)
+    state, idle, pump_pkts = start_packets(env, 10_000, 0.3, vis=range(16, 20))
+    seen = 0
+    holds = [(300, 2800), (3500, 5500)]
+    owed_peak = 0
+    for begin, end in holds:
+        while env.cycle < end:
+            env.hold_msg = begin <= env.cycle
+            if env.cycle == begin:
+                chan_at_hold = len(env.chan_done)
+                done_at_hold = len(env.msg_done)
+            runner.start_some(80, rate=0.05, most_active=14)
+            runner.pump()
+            while seen < len(env.chan_done):
+                idle.append(env.chan_done[seen][0])
+                seen += 1
+            pump_pkts()
+            await env.step()
+        owed_peak = max(owed_peak, sum(1 for m in runner.active if m["final"]))
+        assert len(env.msg_done) == done_at_hold, "a done left while held"
+        assert len(env.chan_done) > chan_at_hold + 20, "packetizer answers stalled by the hold"
+    env.hold_msg = False
+    while runner.active:
+        runner.pump()
+        assert env.cycle < 40_000, "watchdog: messages did not finish"
+        await env.step()
+    await drain_all(env)
+    await env.collect_all_tags()
+    env.check_counters()
+    runner.check()
+    dut._log.info("messages waiting on a held notice at the end of a hold: %d", owed_peak)
+    assert owed_peak > 8, "the hold did not owe more notices than the output queue holds"
+
+
+@cocotb.test()
+async def resend_timing_light(dut):
+    """Light load: every resend leaves within RESEND_BOUND cycles of its deadline."""
+    env = Env(dut, seed=23, cfg={"timeout": 300, "backoff_base": 260, "backoff_max": 1},
+              fates=[("drop", 3), ("nack_retry", 2), ("ack", 1)], slack=RESEND_BOUND)
+    env.backpressure = 0.0
+    await env.start()
+    # The four channels of one VI keep at most four packets in flight
+    await pkt_traffic(env, 32, mbx_share=0.25, vis=[0])
+    env.check_counters()
+    dut._log.info("largest resend delay at light load: %d cycles", env.model.max_late)
+    assert env.ctr.get(15, 0) > 40, "too few retransmissions to be a test"
+    assert env.model.max_late <= RESEND_BOUND
+
+
+@cocotb.test(skip="ack_burst" not in cocotb.plusargs)
+async def same_message_ack_burst(dut):
+    """Twenty ACKs of one message on consecutive cycles, as a receiver's bunched B responses give."""
+    env = Env(dut, seed=24, fates=[("ack", 1)])
+    env.backpressure = 0.0
+    await env.start()
+    tags = []
+
+    def take(index, gen):
+        tags.append((index, gen))
+        env.launch(index, gen, OWN_MSG, 1, len(tags), 0, (2, 1), delay=1)
+
+    env.on_depart = lambda *args: None
+    for _ in range(20):
+        env.tag_want["tx"].append(take)
+    await env.run_until(lambda: len(tags) == 20 and not env.launch_q and not env.depart_q, 500)
+    for k, (index, gen) in enumerate(tags):
+        env.answer(5 + k, index, gen, 0)
+    env.push(env.final_q, 2, {"slot": 2, "gen": 1, "count": 20})
+    await env.run(200)
+    assert env.ctr.get(12, 0) == 20, f"{env.ctr.get(12, 0)} of 20 ACKs matched"
+    assert (2, 1, ST_OK) in env.msg_done, env.msg_done

@@ -1,0 +1,386 @@
+// Event queues, source priority and the entry and message hazard check at issue.
+module kh_rel_issue
+  import kh_pkg::*;
+  import kh_rel_pkg::*;
+#(
+    parameter int NUM_TRACK = LARGE_NUM_TRACK,
+    parameter int NUM_REC = LARGE_NUM_MSG + LARGE_NUM_SERVED,
+    localparam int IDX_W = $clog2(NUM_TRACK),
+    localparam int REC_W = $clog2(NUM_REC)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Event sources
+    input logic i_ans_valid,  // incarnation already checked
+    input kh_answer_rx_t i_ans,
+    input logic i_depart_valid,
+    input kh_depart_t i_depart,
+    output logic o_dep_blind,  // first departure, recorded without a slot
+    input logic i_pkt_cancel_valid,
+    output logic o_pkt_cancel_ready,
+    input kh_cancel_t i_pkt_cancel,
+    input logic i_tx_cancel_valid,
+    output logic o_tx_cancel_ready,
+    input kh_cancel_t i_tx_cancel,
+    input logic i_final_valid,
+    output logic o_final_ready,
+    input kh_final_t i_final,
+    input logic i_chunk_done_valid,
+    output logic o_chunk_done_ready,
+    input kh_msg_done_t i_chunk_done,
+    input logic i_note_valid,
+    input logic [REC_W-1:0] i_note_rec,
+    output logic o_note_take,
+    input logic i_pop_valid,
+    input logic [IDX_W-1:0] i_pop_index,
+    output logic o_pop_take,
+    output logic o_pop_drop,
+
+    // Entry flops and room
+    input logic [NUM_TRACK-1:0] i_live,
+    input logic [NUM_TRACK-1:0] i_has_msg,
+    input logic [REC_W-1:0] i_msg_rec[NUM_TRACK],
+    input logic i_msg_room,  // stop and done queues can take four more
+    input logic i_resend_room,  // both resend queues can take four more
+    input logic i_resend_valid,  // a resend leaves the pipeline
+
+    // Issued event
+    output logic                      o_rd_entry,
+    output logic                      o_rd_msg,
+    output logic          [IDX_W-1:0] o_idx,
+    output logic          [REC_W-1:0] o_rec,
+    output logic                      o_idx_ok,
+    output kh_rel_event_t             o_ev,
+
+    // Stage 1 key
+    output logic             o_s1_valid,
+    output logic             o_s1_entry,
+    output logic             o_s1_has_msg,
+    output logic [IDX_W-1:0] o_s1_idx,
+    output logic [REC_W-1:0] o_s1_rec
+);
+
+  localparam int NUM_STAGE = 3;
+  localparam int ANS_DEPTH = 8;
+  // Resends requested and not yet departed or cancelled are capped, so their departures
+  // always fit the queue however long answers keep the pipeline busy.
+  localparam int RESEND_LIMIT = 8;
+  localparam int DEP_DEPTH = RESEND_LIMIT;
+  localparam int RESEND_CNT_W = $clog2(RESEND_LIMIT + 1);
+
+  // Event sources in priority order
+  typedef enum logic [2:0] {
+    SRC_ANS  = 3'd0,
+    SRC_DEP  = 3'd1,
+    SRC_PCAN = 3'd2,
+    SRC_TCAN = 3'd3,
+    SRC_CHNK = 3'd4,
+    SRC_FIN  = 3'd5,
+    SRC_NOTE = 3'd6,
+    SRC_POP  = 3'd7
+  } src_e;
+  localparam int NUM_SRC = 8;
+
+  // Helpers look at the index field only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [IDX_W-1:0] tag_idx(input kh_tag_t tag);
+    return tag.index[IDX_W-1:0];
+  endfunction
+
+  function automatic logic idx_in_range(input kh_tag_t tag);
+    return 32'(tag.index) < NUM_TRACK;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // INPUT QUEUES
+  logic ans_in_ready;
+  logic ans_valid;
+  logic ans_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_answer_rx_t ans_head;  // incarnation was checked on entry
+  logic [$clog2(ANS_DEPTH+1)-1:0] ans_count;  // drained ahead of every other source
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic dep_queue;
+  logic dep_in_ready;
+  logic dep_valid;
+  logic dep_take;
+  kh_depart_t dep_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(DEP_DEPTH+1)-1:0] dep_count;  // bounded by the resend cap
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kh_fifo #(
+      .WIDTH($bits(kh_answer_rx_t)),
+      .DEPTH(ANS_DEPTH)
+  ) u_ans_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_ans_valid),
+      .o_ready(ans_in_ready),
+      .i_data (i_ans),
+      .o_valid(ans_valid),
+      .i_ready(ans_take),
+      .o_data (ans_head),
+      .o_count(ans_count)
+  );
+
+  // First copies only record their time, so they never take a pipeline slot.
+  assign o_dep_blind = i_depart_valid && i_depart.tag.attempt == '0 && !i_depart.expired;
+  assign dep_queue   = i_depart_valid && !o_dep_blind;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_depart_t)),
+      .DEPTH(DEP_DEPTH)
+  ) u_dep_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(dep_queue),
+      .o_ready(dep_in_ready),
+      .i_data (i_depart),
+      .o_valid(dep_valid),
+      .i_ready(dep_take),
+      .o_data (dep_head),
+      .o_count(dep_count)
+  );
+
+  // STAGE KEYS
+  logic [NUM_STAGE-1:0] key_valid_r;
+  logic [NUM_STAGE-1:0] key_entry_r;
+  logic [    IDX_W-1:0] key_idx_r     [NUM_STAGE];
+  logic [NUM_STAGE-1:0] key_has_msg_r;
+  logic [    REC_W-1:0] key_rec_r     [NUM_STAGE];
+
+  function automatic logic entry_busy(
+      input logic [IDX_W-1:0] idx, input logic [NUM_STAGE-1:0] valid,
+      input logic [NUM_STAGE-1:0] entry, input logic [IDX_W-1:0] keys[NUM_STAGE]);
+    logic hit;
+    hit = 1'b0;
+    for (int stage = 0; stage < NUM_STAGE; stage++) begin
+      hit |= valid[stage] && entry[stage] && keys[stage] == idx;
+    end
+    return hit;
+  endfunction
+
+  function automatic logic rec_busy(input logic [REC_W-1:0] rec, input logic [NUM_STAGE-1:0] valid,
+                                    input logic [NUM_STAGE-1:0] has_msg,
+                                    input logic [REC_W-1:0] keys[NUM_STAGE]);
+    logic hit;
+    hit = 1'b0;
+    for (int stage = 0; stage < NUM_STAGE; stage++) begin
+      hit |= valid[stage] && has_msg[stage] && keys[stage] == rec;
+    end
+    return hit;
+  endfunction
+
+  // CANDIDATES
+  logic          [RESEND_CNT_W-1:0] resend_out_r;
+  logic          [     NUM_SRC-1:0] cand_valid;
+  logic          [     NUM_SRC-1:0] cand_entry;
+  logic          [       IDX_W-1:0] cand_idx     [NUM_SRC];
+  logic          [     NUM_SRC-1:0] cand_idx_ok;
+  logic          [       REC_W-1:0] cand_rec     [NUM_SRC];
+  logic          [     NUM_SRC-1:0] cand_rec_ok;
+  kh_rel_event_t                    cand_ev      [NUM_SRC];
+  logic                             sel_found;
+  src_e                             sel;
+
+  always_comb begin
+    for (int src = 0; src < NUM_SRC; src++) begin
+      cand_ev[src] = '0;
+      cand_rec[src] = '0;
+      cand_rec_ok[src] = 1'b0;
+      cand_idx_ok[src] = 1'b1;
+    end
+
+    cand_ev[SRC_ANS].kind = EV_ANS;
+    cand_ev[SRC_ANS].tag = ans_head.tag;
+    cand_ev[SRC_ANS].nack = ans_head.nack;
+    cand_ev[SRC_ANS].code = ans_head.code;
+    cand_ev[SRC_ANS].path = ans_head.path;
+    cand_ev[SRC_ANS].node = ans_head.src_node;
+    cand_valid[SRC_ANS] = ans_valid;
+    cand_entry[SRC_ANS] = 1'b1;
+    cand_idx[SRC_ANS] = tag_idx(ans_head.tag);
+    cand_idx_ok[SRC_ANS] = idx_in_range(ans_head.tag);
+
+    cand_ev[SRC_DEP].kind = EV_DEPART;
+    cand_ev[SRC_DEP].tag = dep_head.tag;
+    cand_ev[SRC_DEP].expired = dep_head.expired;
+    cand_ev[SRC_DEP].time_stamp = dep_head.time_stamp;
+    cand_valid[SRC_DEP] = dep_valid;
+    cand_entry[SRC_DEP] = 1'b1;
+    cand_idx[SRC_DEP] = tag_idx(dep_head.tag);
+    cand_idx_ok[SRC_DEP] = idx_in_range(dep_head.tag);
+
+    cand_ev[SRC_PCAN].kind = EV_CANCEL;
+    cand_ev[SRC_PCAN].tag = i_pkt_cancel.tag;
+    cand_valid[SRC_PCAN] = i_pkt_cancel_valid;
+    cand_entry[SRC_PCAN] = 1'b1;
+    cand_idx[SRC_PCAN] = tag_idx(i_pkt_cancel.tag);
+    cand_idx_ok[SRC_PCAN] = idx_in_range(i_pkt_cancel.tag);
+
+    cand_ev[SRC_TCAN].kind = EV_CANCEL;
+    cand_ev[SRC_TCAN].tag = i_tx_cancel.tag;
+    cand_valid[SRC_TCAN] = i_tx_cancel_valid;
+    cand_entry[SRC_TCAN] = 1'b1;
+    cand_idx[SRC_TCAN] = tag_idx(i_tx_cancel.tag);
+    cand_idx_ok[SRC_TCAN] = idx_in_range(i_tx_cancel.tag);
+
+    cand_ev[SRC_CHNK].kind = EV_CHUNK;
+    cand_ev[SRC_CHNK].slot = i_chunk_done.slot;
+    cand_ev[SRC_CHNK].gen = i_chunk_done.gen;
+    cand_ev[SRC_CHNK].status = i_chunk_done.status;
+    cand_valid[SRC_CHNK] = i_chunk_done_valid;
+    cand_entry[SRC_CHNK] = 1'b0;
+    cand_idx[SRC_CHNK] = '0;
+    cand_rec[SRC_CHNK] = i_chunk_done.slot[REC_W-1:0];
+    cand_rec_ok[SRC_CHNK] = 32'(i_chunk_done.slot) < NUM_REC;
+
+    cand_ev[SRC_FIN].kind = EV_FINAL;
+    cand_ev[SRC_FIN].slot = i_final.slot;
+    cand_ev[SRC_FIN].gen = i_final.gen;
+    cand_ev[SRC_FIN].count = i_final.count;
+    cand_valid[SRC_FIN] = i_final_valid;
+    cand_entry[SRC_FIN] = 1'b0;
+    cand_idx[SRC_FIN] = '0;
+    cand_rec[SRC_FIN] = i_final.slot[REC_W-1:0];
+    cand_rec_ok[SRC_FIN] = 32'(i_final.slot) < NUM_REC;
+
+    // An owed notice needs queue room of its own, since posting it is all it does
+    cand_ev[SRC_NOTE].kind = EV_NOTE;
+    cand_ev[SRC_NOTE].slot = 8'(i_note_rec);
+    cand_valid[SRC_NOTE] = i_note_valid && i_msg_room;
+    cand_entry[SRC_NOTE] = 1'b0;
+    cand_idx[SRC_NOTE] = '0;
+    cand_rec[SRC_NOTE] = i_note_rec;
+    cand_rec_ok[SRC_NOTE] = 1'b1;
+
+    // A popped entry that is already free leaves its list here, with no slot used
+    cand_ev[SRC_POP].kind = EV_POP;
+    cand_ev[SRC_POP].tag.index = TAG_INDEX_W'(i_pop_index);
+    cand_valid[SRC_POP] = i_pop_valid && i_live[i_pop_index] && i_resend_room &&
+        resend_out_r <= RESEND_CNT_W'(RESEND_LIMIT - NUM_STAGE - 1);
+    cand_entry[SRC_POP] = 1'b1;
+    cand_idx[SRC_POP] = i_pop_index;
+  end
+
+  assign o_pop_drop = i_pop_valid && !i_live[i_pop_index];
+
+  // SELECTION
+  // Highest priority source that is clear of the stages ahead
+  always_comb begin
+    sel_found = 1'b0;
+    sel = SRC_ANS;
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (!sel_found && cand_valid[src]) begin
+        if (cand_entry[src] ? !entry_busy(
+                cand_idx[src], key_valid_r, key_entry_r, key_idx_r
+            ) : !(cand_rec_ok[src] && rec_busy(
+                cand_rec[src], key_valid_r, key_has_msg_r, key_rec_r
+            ))) begin
+          sel_found = 1'b1;
+          sel = src_e'(src);
+        end
+      end
+    end
+  end
+
+  // The message of an entry event is known from flops, and a clash with it costs a bubble.
+  // Message events never wait for queue room: a notice without room is owed instead.
+  logic sel_has_msg;
+  logic issue;
+
+  assign sel_has_msg = cand_entry[sel] ?
+      (cand_idx_ok[sel] && i_has_msg[cand_idx[sel]]) : cand_rec_ok[sel];
+  assign o_rec = cand_entry[sel] ? i_msg_rec[cand_idx[sel]] : cand_rec[sel];
+  assign issue = sel_found && !(sel_has_msg && rec_busy(
+      o_rec, key_valid_r, key_has_msg_r, key_rec_r
+  ));
+  assign o_rd_entry = issue && cand_entry[sel];
+  assign o_rd_msg = issue && sel_has_msg;
+  assign o_idx = cand_idx[sel];
+  assign o_idx_ok = cand_idx_ok[sel];
+
+  always_comb begin
+    o_ev = cand_ev[sel];
+    o_ev.room = i_msg_room;
+  end
+
+  assign ans_take = issue && sel == SRC_ANS;
+  assign dep_take = issue && sel == SRC_DEP;
+  assign o_pkt_cancel_ready = issue && sel == SRC_PCAN;
+  assign o_tx_cancel_ready = issue && sel == SRC_TCAN;
+  assign o_chunk_done_ready = issue && sel == SRC_CHNK;
+  assign o_final_ready = issue && sel == SRC_FIN;
+  assign o_note_take = issue && sel == SRC_NOTE;
+  assign o_pop_take = o_pop_drop || (issue && sel == SRC_POP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_valid_r <= '0;
+    end else begin
+      key_valid_r <= {key_valid_r[NUM_STAGE-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    key_entry_r   <= {key_entry_r[NUM_STAGE-2:0], cand_entry[sel]};
+    key_has_msg_r <= {key_has_msg_r[NUM_STAGE-2:0], sel_has_msg};
+    key_idx_r[0]  <= cand_idx[sel];
+    key_rec_r[0]  <= o_rec;
+    for (int stage = 1; stage < NUM_STAGE; stage++) begin
+      key_idx_r[stage] <= key_idx_r[stage-1];
+      key_rec_r[stage] <= key_rec_r[stage-1];
+    end
+  end
+
+  assign o_s1_valid = key_valid_r[0];
+  assign o_s1_entry = key_entry_r[0];
+  assign o_s1_has_msg = key_has_msg_r[0];
+  assign o_s1_idx = key_idx_r[0];
+  assign o_s1_rec = key_rec_r[0];
+
+  // OUTSTANDING RESENDS
+  logic resend_back;
+
+  assign resend_back = dep_take || o_pkt_cancel_ready || o_tx_cancel_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resend_out_r <= '0;
+    end else if (i_resend_valid && !resend_back) begin
+      resend_out_r <= resend_out_r + 1'b1;
+    end else if (!i_resend_valid && resend_back && resend_out_r != '0) begin
+      resend_out_r <= resend_out_r - 1'b1;
+    end
+  end
+
+  // ASSERTIONS
+  a_ans_never_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_valid |-> ans_in_ready);
+  a_depart_never_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_queue |-> dep_in_ready);
+  a_resend_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resend_out_r <= RESEND_CNT_W'(RESEND_LIMIT));
+  a_resend_back_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resend_back && !i_resend_valid |-> resend_out_r != '0);
+  a_note_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_note_take |-> i_msg_room);
+  a_issue_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        ans_take,
+        dep_take,
+        o_pkt_cancel_ready,
+        o_tx_cancel_ready,
+        o_chunk_done_ready,
+        o_final_ready,
+        o_note_take,
+        issue && sel == SRC_POP
+      }
+  ));
+
+endmodule
