@@ -1,0 +1,42 @@
+"""Runs the kh_cq unit tests on the small build, and one on the large build."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+
+from env.sim import RTL, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [
+    RTL / "pkg" / "kh_pkg.sv",
+    RTL / "common" / "kh_ram_1r1w.sv",
+    RTL / "common" / "kh_fifo.sv",
+    RTL / "common" / "kh_rr_arb.sv",
+    RTL / "cq" / "kh_cq_pkg.sv",
+    RTL / "cq" / "kh_cq_ctx.sv",
+    RTL / "cq" / "kh_cq.sv",
+]
+
+
+@pytest.mark.parametrize(
+    "build,num_vi,testcase",
+    [
+        ("small", 32, None),
+        ("large", 256, "full_rate"),
+    ],
+)
+def test_cq(build, num_vi, testcase):
+    run(
+        toplevel="kh_cq",
+        sources=SOURCES,
+        module="tb_cq",
+        test_dir=HERE,
+        build_name=f"cq/{build}",
+        parameters={"NUM_VI": num_vi},
+        seed=23,
+        testcase=testcase,
+        plusargs=[f"+num_vi={num_vi}"],
+    )

@@ -1,0 +1,3 @@
+cq/kh_cq_pkg.sv
+cq/kh_cq_ctx.sv
+cq/kh_cq.sv
