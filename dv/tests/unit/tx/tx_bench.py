@@ -1,0 +1,251 @@
+"""Cycle-driven bench around kh_tx with models of kh_rel, kh_cq, kh_rx, kh_fmt and memory."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+import tx_models as m
+
+
+class Bench:
+    def __init__(self, dut, seed, latency=40, num_vi=32):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.mem = m.Memory(latency)
+        self.num_vi = num_vi
+        self.cycle = 0
+        self.limit = 200000
+        # knobs
+        self.desc_ready_p = 1.0
+        self.data_ready_p = 1.0
+        self.rsv_full = set()  # VIs whose CQ is full
+        self.rsv_p = 1.0
+        self.tag_p = 1.0
+        self.chunk_p = 1.0
+        self.auto_done = True
+        # state
+        self.rb_queue = deque()
+        self.rb_rsp = deque()
+        self.rb_sent = deque()
+        self.tag_index = 0
+        self.tag_gen = 1
+        self.chunk_index = 0
+        self.chunk_gen = 1
+        self.job_queue = deque()
+        self.resend_queue = deque()
+        self.stop_queue = deque()
+        self.done_queue = deque()
+        self.td_pending = None
+        self.packets = []
+        self.cur = None
+        self.opens = []
+        self.recs = []
+        self.finals = []
+        self.cancels = []
+        self.logs = []
+        self.rsv = []
+        self.tagged = {}  # (slot, gen) -> tags launched
+        self.jobs_taken = []
+        self.data_cycles = []
+        self.waiting_finals = []
+        self.done_status = {}
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
+        self.idle_inputs()
+        self.dut.i_rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(self.dut.i_clk)
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    def cfg(self, **kw):
+        values = dict(node_id=5, incarnation=3, backoff_base=64, backoff_max=2, retry_limit=3)
+        values.update(kw)
+        self.dut.i_cfg.value = m.CFG.pack(**values)
+
+    def idle_inputs(self):
+        d = self.dut
+        self.cfg()
+        for name in ("i_rb_req", "i_teardown", "i_tag_valid", "i_desc_ready", "i_data_ready",
+                     "i_resend_valid", "i_cancel_ready", "i_final_ready", "i_msg_stop_valid",
+                     "i_msg_done_valid", "i_rsv_ready", "i_rec_ready", "i_job_valid", "i_chunk_valid",
+                     "i_open_ready", "i_dr_ready", "i_dr_r_valid", "i_sr_ready", "i_sr_r_valid", "i_r",
+                     "i_log_ready", "i_time", "i_tag", "i_resend", "i_msg_stop", "i_msg_done", "i_job",
+                     "i_chunk"):
+            getattr(d, name).value = 0
+
+    async def reset(self, cycles=3):
+        self.dut.i_rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.i_clk)
+        self.mem.pending.clear()
+        self.mem.busy = None
+        self.cur = None
+        self.rb_sent.clear()
+        self.dut.i_rst_n.value = 1
+
+    # REGISTER BUS
+    def context(self, vi, pdid, asid, base, log2):
+        data = (pdid << 16) | (asid << 32) | (base << 64) | (log2 << 128)
+        self.rb_queue.append(m.RB_REQ.pack(valid=1, write=1, priv=1, region=m.RB_CONTEXT, vi=vi, wdata=data,
+                                           wstrb=(1 << 24) - 1 - 1))
+        self.rb_queue.append(m.RB_REQ.pack(valid=1, write=1, priv=1, region=m.RB_CONTEXT, vi=vi,
+                                           wdata=data | 1, wstrb=1))
+
+    def tail(self, vi, value, strb=0xF):
+        self.rb_queue.append(m.RB_REQ.pack(valid=1, write=1, region=m.RB_DOORBELL, vi=vi, wdata=value,
+                                           wstrb=strb))
+
+    def read_doorbell(self, vi):
+        self.rb_queue.append(m.RB_REQ.pack(valid=1, write=0, region=m.RB_DOORBELL, vi=vi))
+
+    def put_desc(self, base, log2, index, opcode, length, local, remote, node, rvi, cookie):
+        line = bytearray(64)
+        line[0] = opcode
+        line[4:8] = length.to_bytes(4, "little")
+        line[8:16] = local.to_bytes(8, "little")
+        line[16:24] = remote.to_bytes(8, "little")
+        line[24:26] = node.to_bytes(2, "little")
+        line[26] = rvi
+        line[32:40] = cookie.to_bytes(8, "little")
+        self.mem.write(base + (index % (1 << log2)) * 64, bytes(line))
+
+    # CYCLE LOOP
+    async def run(self):
+        d = self.dut
+        while True:
+            await FallingEdge(d.i_clk)
+            self.cycle += 1
+            self.mem.cycle = self.cycle
+            assert self.cycle < self.limit, "cycle watchdog"
+            d.i_time.value = self.cycle & 0xFFFFFFFF
+            if not d.i_rst_n.value:
+                self.idle_inputs()
+                continue
+            rng = self.rng
+            # drive
+            rb = self.rb_queue.popleft() if self.rb_queue else 0
+            d.i_rb_req.value = rb
+            self.rb_sent.append(rb)
+            tag_valid = rng.random() < self.tag_p
+            d.i_tag_valid.value = int(tag_valid)
+            d.i_tag.value = m.TAG_OFFER.pack(index=self.tag_index, gen=self.tag_gen)
+            chunk_valid = rng.random() < self.chunk_p
+            d.i_chunk_valid.value = int(chunk_valid)
+            d.i_chunk.value = m.CHUNK_OFFER.pack(index=self.chunk_index, gen=self.chunk_gen)
+            d.i_open_ready.value = int(rng.random() < 0.8)
+            # kh_fmt takes a descriptor only once the previous payload is in
+            free = self.cur is None or len(self.cur.beats) == self.cur.need
+            d.i_desc_ready.value = int(free and rng.random() < self.desc_ready_p)
+            d.i_data_ready.value = int(not free and rng.random() < self.data_ready_p)
+            d.i_cancel_ready.value = int(rng.random() < 0.7)
+            d.i_final_ready.value = int(rng.random() < 0.7)
+            d.i_rec_ready.value = int(rng.random() < 0.8)
+            d.i_log_ready.value = 1
+            d.i_dr_ready.value = int(rng.random() < 0.8)
+            d.i_sr_ready.value = int(rng.random() < 0.95)
+            rsv_vi = int(d.o_rsv_vi.value)
+            d.i_rsv_ready.value = int(rsv_vi not in self.rsv_full and rng.random() < self.rsv_p)
+            d.i_job_valid.value = int(bool(self.job_queue))
+            d.i_job.value = self.job_queue[0] if self.job_queue else 0
+            d.i_resend_valid.value = int(bool(self.resend_queue))
+            d.i_resend.value = self.resend_queue[0] if self.resend_queue else 0
+            d.i_msg_stop_valid.value = int(bool(self.stop_queue))
+            d.i_msg_stop.value = self.stop_queue[0] if self.stop_queue else 0
+            done_valid = bool(self.done_queue) and self.done_queue[0][0] <= self.cycle
+            d.i_msg_done_valid.value = int(done_valid)
+            d.i_msg_done.value = self.done_queue[0][1] if done_valid else 0
+            d.i_teardown.value = m.TEARDOWN.pack(valid=1, vi=self.td_pending) if self.td_pending is not None else 0
+            self.td_pending = None
+            beat = self.mem.beat()
+            d.i_dr_r_valid.value = int(beat is not None and beat[0] == "dr")
+            d.i_sr_r_valid.value = int(beat is not None and beat[0] == "sr")
+            d.i_r.value = beat[1] if beat else 0
+            await ReadOnly()
+            self.sample(tag_valid, chunk_valid, done_valid)
+
+    def sample(self, tag_valid, chunk_valid, done_valid):
+        d = self.dut
+        v = lambda name: int(getattr(d, name).value)
+        if len(self.rb_sent) == 3:
+            req = m.RB_REQ.unpack(self.rb_sent.popleft())
+            rsp = m.RB_RSP.unpack(v("o_rb_rsp"))
+            if req["valid"] and req["region"] == m.RB_DOORBELL:
+                self.rb_rsp.append((req, rsp))
+            else:
+                assert rsp["err"] == 0 and rsp["rdata"] == 0, "answer outside the doorbell region"
+        if v("o_rsv_valid") and v("i_rsv_ready"):
+            self.rsv.append(v("o_rsv_vi"))
+        if v("o_dr_valid") and v("i_dr_ready"):
+            self.mem.request("dr", m.MEM_REQ.unpack(v("o_dr")))
+        if v("o_sr_valid") and v("i_sr_ready"):
+            self.mem.request("sr", m.MEM_REQ.unpack(v("o_sr")))
+        if tag_valid and v("o_tag_ready"):
+            self.tag_index = (self.tag_index + 1) % 128
+            self.tag_gen = (self.tag_gen + 1) & 0xFFFF
+        if chunk_valid and v("o_chunk_ready"):
+            self.chunk_index = (self.chunk_index + 1) % 16
+            self.chunk_gen += 1
+        if v("o_open_valid") and v("i_open_ready"):
+            self.opens.append(m.CHUNK_OPEN.unpack(v("o_open")))
+        if v("o_desc_valid") and v("i_desc_ready"):
+            assert self.cur is None or len(self.cur.beats) == self.cur.need, "descriptor before payload ended"
+            pkt = m.Packet(m.DESC.unpack(v("o_desc")), self.cycle)
+            self.packets.append(pkt)
+            self.cur = pkt
+            if pkt.need == 0:
+                self.count_sent(pkt)
+        if v("o_data_valid") and v("i_data_ready"):
+            beat = m.BEAT.unpack(v("o_data"))
+            assert self.cur is not None and len(self.cur.beats) < self.cur.need, "beat without packet"
+            self.cur.beats.append(beat["data"])
+            assert beat["last"] == int(len(self.cur.beats) == self.cur.need), "last flag"
+            if beat["last"]:
+                self.count_sent(self.cur)
+            self.data_cycles.append(self.cycle)
+        if v("o_cancel_valid") and v("i_cancel_ready"):
+            self.cancels.append(m.TAG.unpack(v("o_cancel")))
+        if v("o_final_valid") and v("i_final_ready"):
+            fin = m.FINAL.unpack(v("o_final"))
+            self.finals.append(fin)
+            if self.auto_done:
+                self.waiting_finals.append(fin)
+        # kh_rel completes a message once every launched packet has left and finished
+        for fin in list(self.waiting_finals):
+            key = (fin["slot"], fin["gen"])
+            assert self.tagged.get(key, 0) <= fin["count"], f"final count {fin} below packets sent"
+            if self.tagged.get(key, 0) == fin["count"]:
+                self.waiting_finals.remove(fin)
+                status = self.done_status.get(key, 0)
+                self.done_queue.append((self.cycle + self.rng.randint(2, 30),
+                                        m.MSG_DONE.pack(slot=fin["slot"], gen=fin["gen"], status=status)))
+        if v("o_rec_valid") and v("i_rec_ready"):
+            self.recs.append(m.CQ_REC.unpack(v("o_rec")))
+        if v("o_log_valid") and v("i_log_ready"):
+            self.logs.append(v("o_log"))
+        if self.job_queue and v("o_job_ready"):
+            self.jobs_taken.append(m.JOB.unpack(self.job_queue.popleft()))
+        if self.resend_queue and v("o_resend_ready"):
+            self.resend_queue.popleft()
+        if self.stop_queue and v("o_msg_stop_ready"):
+            self.stop_queue.popleft()
+        if done_valid and v("o_msg_done_ready"):
+            self.done_queue.popleft()
+
+    def count_sent(self, pkt):
+        pkt.done = True
+        if not pkt.desc["retransmit"] and pkt.desc["opcode"] != m.OP_READ_ERR:
+            key = (pkt.owner["slot"], pkt.desc["msg_gen"])
+            self.tagged[key] = self.tagged.get(key, 0) + 1
+
+    async def wait(self, cond, cycles=20000):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+            if cond():
+                return
+        raise AssertionError("cycle watchdog")

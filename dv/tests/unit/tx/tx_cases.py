@@ -1,0 +1,318 @@
+"""kh_tx unit tests: segmentation, payload placement, reads, served jobs, resends, faults, goodput."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import tx_models as m
+from tx_bench import Bench
+
+DESC_BASE = 0x10_0000
+LOG2 = 4
+PDID = {0: 0x111, 1: 0x222, 2: 0x333, 5: 0x555}
+ASID = {0: 7, 1: 8, 2: 9, 5: 10}
+
+
+class Ring:
+    def __init__(self, bench, vi):
+        self.bench = bench
+        self.vi = vi
+        self.base = DESC_BASE + vi * 0x1000
+        self.tail = 0
+        self.posted = []
+        bench.context(vi, PDID[vi], ASID[vi], self.base, LOG2)
+
+    def post(self, opcode, length, local, remote, node=9, rvi=3, ring=True):
+        cookie = (self.vi << 32) | (len(self.posted) + 1)
+        self.bench.put_desc(self.base, LOG2, self.tail, opcode, length, local, remote, node, rvi, cookie)
+        self.posted.append(dict(vi=self.vi, index=self.tail, opcode=opcode, len=length, local=local,
+                                remote=remote, node=node, rvi=rvi, cookie=cookie))
+        self.tail += 1
+        if ring:
+            self.bench.tail(self.vi, self.tail)
+
+
+def expect_status(d, num_vi=32):
+    if d["opcode"] not in (1, 2) or d["rvi"] >= num_vi or d["node"] == 0xFFFF:
+        return m.ST_BAD_DESC
+    return m.ST_OK
+
+
+def check_write_packets(bench, posted):
+    """Every WRITE message is sent as destination 1 KiB pieces with the source bytes in place."""
+    groups = {}
+    for pkt in bench.packets:
+        if pkt.desc["opcode"] == m.OP_WRITE and not pkt.desc["retransmit"]:
+            groups.setdefault((pkt.owner["slot"], pkt.desc["msg_gen"]), []).append(pkt)
+    by_key = {(d["vi"], d["remote"]): d for d in posted if d["opcode"] == 1 and d["len"] > 0
+              and expect_status(d) == m.ST_OK}
+    seen = set()
+    for key, pkts in groups.items():
+        pkts.sort(key=lambda p: p.owner["number"])
+        first = pkts[0].desc
+        d = by_key.get((first["src_vi"], first["va"]))
+        assert d is not None, f"packet group {key} matches no descriptor: {first}"
+        seen.add((d["vi"], d["remote"]))
+        pieces = m.split(d["remote"], d["len"], 1024)
+        assert len(pieces) == len(pkts), f"{len(pkts)} packets for {len(pieces)} pieces"
+        for number, (pkt, (offset, size)) in enumerate(zip(pkts, pieces)):
+            check_packet(bench, pkt, number, d["remote"] + offset, size, d["local"] + offset)
+            assert pkt.desc["dst_node"] == d["node"] and pkt.desc["dst_vi"] == d["rvi"]
+            assert pkt.desc["pdid"] == PDID[d["vi"]] and pkt.owner["kind"] == m.OWN_MSG
+    assert seen == set(by_key), f"messages not sent: {set(by_key) - seen}"
+
+
+def check_packet(bench, pkt, number, va, size, src):
+    assert pkt.owner["number"] == number, f"packet number {pkt.owner} vs {number}"
+    assert pkt.desc["va"] == va and pkt.desc["len"] == size, f"geometry {pkt.desc['va']:#x}/{pkt.desc['len']} vs {va:#x}/{size}"
+    assert len(pkt.beats) == pkt.need
+    payload, raw = pkt.payload()
+    want = bytes(bench.mem.byte(src + i) for i in range(size))
+    assert payload == want, f"payload of packet at {va:#x}"
+    low = va % 64
+    assert raw[:low] == bytes(low) and raw[low + size:] == bytes(len(raw) - low - size), "pad bytes"
+
+
+def check_records(bench, posted, status=None):
+    recs = {(r["vi"], r["desc_index"]): r for r in bench.recs}
+    assert len(recs) == len(bench.recs), "duplicate CQ record"
+    for d in posted:
+        r = recs.get((d["vi"], d["index"]))
+        assert r is not None, f"no CQ record for {d}"
+        want = (status or {}).get((d["vi"], d["index"]), expect_status(d))
+        assert r["status"] == want, f"status {r['status']} vs {want} for {d}"
+        assert r["cookie"] == d["cookie"] and r["len"] == d["len"] and r["opcode"] == d["opcode"]
+
+
+async def setup(dut, seed=1, latency=40):
+    bench = Bench(dut, seed, latency)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def write_segments(dut):
+    """WRITEs of 1 B to 5 KiB at mixed offsets, zero length, bad descriptors, backpressure, full CQ."""
+    bench = await setup(dut, seed=11)
+    bench.desc_ready_p = 0.7
+    bench.data_ready_p = 0.8
+    bench.tag_p = 0.8
+    rings = [Ring(bench, vi) for vi in (0, 1, 2)]
+    rng = bench.rng
+    bench.rsv_full.add(2)
+    for i in range(14):
+        ring = rings[i % 3]
+        length = rng.choice([1, 63, 64, 65, 1000, 1024, 1025, 3000, 5000, rng.randint(1, 5000)])
+        local = 0x20_0000 + i * 0x4000 + rng.choice([0, 0x10, 0x30, 0x3C0, 0xFF1])
+        remote = 0x80_0000 + i * 0x4000 + rng.choice([0, 0x8, 0x200, 0x3FF, 0xFC0])
+        ring.post(1, length, local, remote)
+    rings[0].post(1, 0, 0x1000, 0x90_0000)
+    rings[1].post(7, 100, 0x1000, 0x91_0000)
+    rings[1].post(1, 100, 0x1000, 0x92_0000, rvi=40)
+    rings[2].post(1, 100, 0x1000, 0x93_0000, node=0xFFFF)
+    posted = [d for r in rings for d in r.posted]
+    await bench.wait(lambda: bench.cycle > 600)
+    assert all(rec["vi"] != 2 for rec in bench.recs) and 2 not in bench.rsv
+    bench.rsv_full.clear()
+    await bench.wait(lambda: len(bench.recs) == len(posted), 30000)
+    check_write_packets(bench, posted)
+    check_records(bench, posted)
+    assert not bench.cancels
+
+
+@cocotb.test()
+async def read_chunks(dut):
+    """READ_REQ chunks cut at 64 KiB local boundaries, with one chunk opened per request."""
+    bench = await setup(dut, seed=12)
+    bench.chunk_p = 0.6
+    ring = Ring(bench, 1)
+    cases = []
+    for local_off in (0x0, 0x10, 0x30, 0x200, 0x3C0):
+        for length in (1, 1000, 65536, 65536 + 77, 200 * 1024):
+            cases.append((local_off, length))
+    for i, (local_off, length) in enumerate(cases[:15]):
+        ring.post(2, length, 0x100_0000 + i * 0x10_0000 + local_off, 0x4000_0000 + i * 0x10_0000 + 0x30 * (i % 3))
+    await bench.wait(lambda: len(bench.recs) == len(ring.posted), 30000)
+    for i, (local_off, length) in enumerate(cases[15:]):
+        ring.post(2, length, 0x300_0000 + i * 0x10_0000 + local_off, 0x5000_0000 + i * 0x10_0000)
+    await bench.wait(lambda: len(bench.recs) == len(ring.posted), 30000)
+    check_records(bench, ring.posted)
+    reqs = [p for p in bench.packets if p.desc["opcode"] == m.OP_READ_REQ]
+    assert len(reqs) == len(bench.opens)
+    by_tag = {(o["gen"] << 8) | o["index"]: o for o in bench.opens}
+    groups = {}
+    for pkt in reqs:
+        o = by_tag[pkt.desc["read_tag"]]
+        assert pkt.owner["kind"] == m.OWN_CHUNK and pkt.desc["aux_va"] == o["va"] and pkt.desc["len"] == o["len"]
+        assert o["msg_slot"] == pkt.owner["slot"] and o["msg_gen"] == pkt.desc["msg_gen"]
+        assert o["vi"] == 1 and o["asid"] == ASID[1] and pkt.need == 0
+        groups.setdefault((o["msg_slot"], o["msg_gen"]), []).append(pkt)
+    for d in ring.posted:
+        pieces = m.split(d["local"], d["len"], 65536)
+        match = [g for g in groups.values() if min(p.desc["aux_va"] for p in g) == d["local"]]
+        assert len(match) == 1, f"chunks of {d}"
+        got = sorted((p.desc["aux_va"] - d["local"], p.desc["len"], p.desc["va"]) for p in match[0])
+        want = [(off, size, d["remote"] + off) for off, size in pieces]
+        assert got == want, f"chunking of {d}: {got[:3]} vs {want[:3]}"
+        assert all(p.desc["dst_node"] == d["node"] and p.desc["dst_vi"] == d["rvi"] for p in match[0])
+
+
+@cocotb.test()
+async def served_jobs(dut):
+    """Served jobs become READ_RESP packets at the initiator's alignment, a failed job one READ_ERR."""
+    bench = await setup(dut, seed=13)
+    bench.data_ready_p = 0.7
+    Ring(bench, 5)
+    await bench.wait(lambda: bench.cycle > 20)
+    jobs = []
+    for i, (src_off, dst_off, length) in enumerate([(0, 0, 4096), (0x10, 0x30, 3000), (0x3F, 0x200, 65536),
+                                                    (0x21, 0x3C0, 1), (0x5, 0x7, 2049)]):
+        job = dict(src_va=0x70_0000 + i * 0x2_0000 + src_off, dst_va=0xA0_0000 + i * 0x2_0000 + dst_off,
+                   len=length, peer_node=44, peer_vi=6, vi=5, pdid=PDID[5], peer_inc=0x99,
+                   read_tag=(i << 8) | 3, path=1)
+        jobs.append(job)
+        bench.job_queue.append(m.JOB.pack(**job))
+    bench.auto_done = False
+    await bench.wait(lambda: len(bench.finals) == len(jobs), 40000)
+    for fin in bench.finals:
+        status = m.ST_PROT if fin["slot"] == bench.finals[1]["slot"] else m.ST_OK
+        bench.done_queue.append((bench.cycle, m.MSG_DONE.pack(slot=fin["slot"], gen=fin["gen"], status=status)))
+    await bench.wait(lambda: not bench.done_queue and bench.cycle > 0, 2000)
+    await bench.wait(lambda: any(p.desc["opcode"] == m.OP_READ_ERR for p in bench.packets), 2000)
+    for job in jobs:
+        pkts = sorted((p for p in bench.packets if p.desc["opcode"] == m.OP_READ_RESP
+                       and p.desc["read_tag"] == job["read_tag"]), key=lambda p: p.owner["number"])
+        pieces = m.split(job["dst_va"], job["len"], 1024)
+        assert len(pkts) == len(pieces)
+        for number, (pkt, (offset, size)) in enumerate(zip(pkts, pieces)):
+            check_packet(bench, pkt, number, job["dst_va"] + offset, size, job["src_va"] + offset)
+            assert pkt.desc["dst_node"] == 44 and pkt.desc["dst_vi"] == 6 and pkt.desc["src_vi"] == 5
+            assert pkt.desc["peer_inc"] == 0x99 and pkt.owner["kind"] == m.OWN_SERVED
+            assert pkt.owner["slot"] >= 32
+        final = [f for f in bench.finals if f["slot"] == pkts[0].owner["slot"]]
+        assert final[0]["count"] == len(pieces)
+    errs = [p for p in bench.packets if p.desc["opcode"] == m.OP_READ_ERR]
+    assert len(errs) == 1 and errs[0].desc["err_code"] == m.ST_PROT
+    assert errs[0].desc["read_tag"] == jobs[1]["read_tag"] and errs[0].desc["peer_inc"] == 0x99
+    assert errs[0].desc["dst_node"] == 44 and errs[0].owner["kind"] == m.OWN_SERVED
+    assert not bench.recs
+
+
+@cocotb.test()
+async def resend_and_stop(dut):
+    """A resend re-reads its packet; a stop ends launching with the count so far; stopped resends cancel."""
+    bench = await setup(dut, seed=14)
+    bench.data_ready_p = 0.3
+    ring = Ring(bench, 0)
+    ring.post(1, 8192, 0x20_0010, 0x80_0000)
+    ring.post(1, 40000, 0x30_0000, 0x90_0100)
+    await bench.wait(lambda: len([p for p in bench.packets if p.desc["va"] >= 0x90_0000]) >= 3, 20000)
+    victim = next(p for p in bench.packets if p.desc["va"] >= 0x90_0000)
+    first = next(p for p in bench.packets if p.desc["va"] < 0x90_0000)
+    tag = dict(first.tag)
+    tag["attempt"] = 1
+    bench.resend_queue.append(m.RESEND.pack(owner=first.desc["owner"], tag=m.TAG.pack(**tag), avoid_path=2,
+                                            first_time=77))
+    bench.stop_queue.append(m.MSG_REF.pack(slot=victim.owner["slot"], gen=victim.desc["msg_gen"]))
+    key = (victim.owner["slot"], victim.desc["msg_gen"])
+    orig_done = bench.done_queue
+
+    await bench.wait(lambda: any((f["slot"], f["gen"]) == key for f in bench.finals), 20000)
+    fin = next(f for f in bench.finals if (f["slot"], f["gen"]) == key)
+    sent = [p for p in bench.packets if (p.owner["slot"], p.desc["msg_gen"]) == key and not p.desc["retransmit"]]
+    assert fin["count"] == len(sent) < 40
+    # resend after the stop is cancelled
+    tag2 = dict(victim.tag)
+    tag2["attempt"] = 1
+    bench.resend_queue.append(m.RESEND.pack(owner=victim.desc["owner"], tag=m.TAG.pack(**tag2)))
+    await bench.wait(lambda: len(bench.cancels) == 1, 5000)
+    assert bench.cancels[0] == tag2
+    await bench.wait(lambda: len(bench.recs) == 2, 20000)
+    await bench.wait(lambda: all(p.done for p in bench.packets), 2000)
+    again = [p for p in bench.packets if p.desc["retransmit"]]
+    assert len(again) == 1
+    pkt = again[0]
+    assert pkt.tag == tag and pkt.desc["avoid_valid"] == 1 and pkt.desc["avoid_path"] == 2
+    assert pkt.desc["first_time"] == 77
+    check_packet(bench, pkt, first.owner["number"], first.desc["va"], first.desc["len"],
+                 0x20_0010 + first.desc["va"] - 0x80_0000)
+    check_records(bench, ring.posted)
+
+
+@cocotb.test()
+async def source_faults(dut):
+    """A page fault is retried and the data still arrives; a permission fault ends with SRC_FAULT."""
+    bench = await setup(dut, seed=15)
+    ring = Ring(bench, 2)
+    bench.mem.fault(0x40_1000, m.MFLT_PAGE, count=1)
+    bench.mem.fault(0x50_2000, m.MFLT_PERM)
+    bench.mem.fault(0x60_0000, m.MFLT_PAGE)
+    ring.post(1, 6000, 0x40_0400, 0xB0_0000)
+    ring.post(1, 9000, 0x50_0000, 0xC0_0000)
+    ring.post(1, 3000, 0x60_0000, 0xD0_0000)
+    await bench.wait(lambda: len(bench.recs) == 3, 30000)
+    status = {(2, 1): m.ST_SRC_FAULT, (2, 2): m.ST_SRC_FAULT}
+    check_records(bench, ring.posted, status)
+    good = [p for p in bench.packets if p.desc["va"] >= 0xB0_0000 and p.desc["va"] < 0xC0_0000]
+    pieces = m.split(0xB0_0000, 6000, 1024)
+    assert len(good) == len(pieces)
+    for pkt in good:
+        offset = pkt.desc["va"] - 0xB0_0000
+        check_packet(bench, pkt, pkt.owner["number"], pkt.desc["va"], pkt.desc["len"], 0x40_0400 + offset)
+    bad = [p for p in bench.packets if 0xC0_0000 <= p.desc["va"] < 0xD0_0000]
+    fin = [f for f in bench.finals if bad and f["slot"] == bad[0].owner["slot"]]
+    assert len(bad) == 8 and fin and fin[0]["count"] == 8
+    assert not [p for p in bench.packets if p.desc["va"] >= 0xD0_0000]
+    assert len(bench.logs) >= 2
+
+
+@cocotb.test()
+async def doorbell_registers(dut):
+    """DB_TAIL beyond the ring size is refused; DB_HEAD follows the fetches."""
+    bench = await setup(dut, seed=16)
+    ring = Ring(bench, 0)
+    bench.tail(0, 17)
+    bench.tail(0, 16)
+    bench.read_doorbell(0)
+    await bench.wait(lambda: len(bench.rb_rsp) == 3, 200)
+    assert bench.rb_rsp[0][1]["err"] == 1 and bench.rb_rsp[1][1]["err"] == 0
+    assert bench.rb_rsp[2][1]["rdata"] & 0xFFFFFFFF == 16
+    await bench.wait(lambda: len(bench.recs) == 16, 20000)
+    bench.read_doorbell(0)
+    await bench.wait(lambda: len(bench.rb_rsp) == 4, 200)
+    assert bench.rb_rsp[3][1]["rdata"] == 16 | (16 << 64)
+
+
+@cocotb.test()
+async def goodput(dut):
+    """A 64 KiB WRITE at 200-cycle read latency keeps the payload stream near line rate."""
+    bench = await setup(dut, seed=17, latency=200)
+    ring = Ring(bench, 0)
+    ring.post(1, 65536, 0x20_0010, 0x80_0000)
+    await bench.wait(lambda: len(bench.recs) == 1, 20000)
+    check_write_packets(bench, ring.posted)
+    cycles = bench.data_cycles
+    span = cycles[-1] - cycles[0] + 1
+    ratio = len(cycles) / span
+    dut._log.info("goodput: %d payload beats in %d cycles, %.1f%% of the port", len(cycles), span, 100 * ratio)
+    assert ratio >= 16 / 18, f"payload beats per cycle {ratio:.3f}"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset while a long WRITE streams, then a new ring works from the first cycle."""
+    bench = await setup(dut, seed=18)
+    bench.data_ready_p = 0.9
+    ring = Ring(bench, 0)
+    ring.post(1, 30000, 0x20_0000, 0x80_0000)
+    await bench.wait(lambda: len(bench.packets) >= 5, 20000)
+    await bench.reset()
+    bench.packets.clear()
+    bench.recs.clear()
+    bench.tagged.clear()
+    bench.done_queue.clear()
+    assert int(dut.o_desc_valid.value) == 0
+    ring = Ring(bench, 1)
+    ring.post(1, 2500, 0x21_0030, 0x81_0000)
+    await bench.wait(lambda: len(bench.recs) == 1, 20000)
+    check_write_packets(bench, ring.posted)
+    check_records(bench, ring.posted)

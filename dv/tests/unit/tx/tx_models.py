@@ -1,0 +1,170 @@
+"""Struct packing and Python models of the units around kh_tx."""
+
+import random
+from collections import deque
+
+from cocotb.triggers import FallingEdge, ReadOnly
+
+
+class Struct:
+    """Packed struct given MSB first as (name, width) pairs."""
+
+    def __init__(self, *fields):
+        self.fields = list(fields)
+        self.width = sum(w for _, w in fields)
+
+    def pack(self, **values):
+        out = 0
+        for name, width in self.fields:
+            out = (out << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return out
+
+    def unpack(self, value):
+        out = {}
+        for name, width in reversed(self.fields):
+            out[name] = value & ((1 << width) - 1)
+            value >>= width
+        return out
+
+
+OWNER = Struct(("kind", 2), ("slot", 8), ("number", 24))
+TAG = Struct(("attempt", 4), ("gen", 16), ("index", 12))
+DESC = Struct(
+    ("opcode", 8), ("dst_node", 16), ("dst_vi", 8), ("src_vi", 8), ("pdid", 16), ("tag", 32),
+    ("va", 48), ("aux_va", 48), ("len", 32), ("read_tag", 32), ("peer_inc", 16), ("owner", 34),
+    ("msg_gen", 16), ("retransmit", 1), ("avoid_valid", 1), ("avoid_path", 4),
+    ("first_time", 32), ("err_code", 8),
+)
+RB_REQ = Struct(
+    ("valid", 1), ("write", 1), ("priv", 1), ("region", 4), ("vi", 8), ("chan", 2), ("line", 6),
+    ("wdata", 512), ("wstrb", 64),
+)
+RB_RSP = Struct(("err", 1), ("rdata", 512))
+CFG = Struct(
+    ("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24), ("backoff_max", 4),
+    ("retry_limit", 4), ("lifetime", 32), ("fabric_lat", 24), ("rx_hold", 24), ("read_timeout", 32),
+    ("path_fail_cnt", 8), ("path_holddown", 24), ("path_enable", 16), ("drain", 24),
+    ("lifetime_written", 1),
+)
+TEARDOWN = Struct(("valid", 1), ("vi", 8))
+TAG_OFFER = Struct(("index", 12), ("gen", 16))
+BEAT = Struct(("data", 512), ("last", 1))
+RESEND = Struct(("owner", 34), ("tag", 32), ("avoid_path", 4), ("first_time", 32))
+FINAL = Struct(("slot", 8), ("gen", 16), ("count", 24))
+MSG_REF = Struct(("slot", 8), ("gen", 16))
+MSG_DONE = Struct(("slot", 8), ("gen", 16), ("status", 8))
+CQ_REC = Struct(("vi", 8), ("cookie", 64), ("desc_index", 32), ("opcode", 8), ("status", 8), ("len", 32))
+JOB = Struct(
+    ("src_va", 48), ("dst_va", 48), ("len", 32), ("peer_node", 16), ("peer_vi", 8), ("vi", 8),
+    ("pdid", 16), ("peer_inc", 16), ("read_tag", 32), ("path", 4),
+)
+CHUNK_OFFER = Struct(("index", 8), ("gen", 24))
+CHUNK_OPEN = Struct(
+    ("index", 8), ("gen", 24), ("va", 48), ("len", 32), ("vi", 8), ("asid", 16), ("msg_slot", 8),
+    ("msg_gen", 16),
+)
+MEM_REQ = Struct(("addr", 48), ("len", 8), ("asid", 16), ("tag", 8))
+RBEAT = Struct(("tag", 8), ("data", 512), ("last", 1), ("fault", 2))
+
+OP_WRITE, OP_READ_REQ, OP_READ_RESP, OP_READ_ERR = 1, 3, 4, 5
+OWN_MSG, OWN_SERVED, OWN_CHUNK = 1, 2, 3
+ST_OK, ST_SRC_FAULT, ST_TIMEOUT, ST_BAD_DESC, ST_PROT = 0, 3, 4, 7, 1
+RB_DOORBELL, RB_CONTEXT = 4, 7
+MFLT_PAGE, MFLT_PERM = 1, 2
+
+
+def mem_byte(addr):
+    """Background memory content, a fixed function of the address."""
+    return ((addr * 131) ^ (addr >> 7) ^ (addr >> 17)) & 0xFF
+
+
+def payload_flits(va, length):
+    return 0 if length == 0 else ((va % 64) + length + 63) // 64
+
+
+def split(cut_va, length, unit):
+    """Offsets and lengths of pieces cut at unit boundaries of cut_va."""
+    out = []
+    offset = 0
+    while offset < length:
+        room = unit - ((cut_va + offset) % unit)
+        size = min(room, length - offset)
+        out.append((offset, size))
+        offset += size
+    return out
+
+
+class Memory:
+    """Read clients of kh_axi_m: fixed latency, one R beat per cycle, per-page faults."""
+
+    def __init__(self, latency=40):
+        self.latency = latency
+        self.lines = {}  # line address -> 64 bytes written by the test
+        self.faults = {}  # page -> [code, remaining count or None]
+        self.pending = deque()  # (due, client, tag, addr, beats)
+        self.reads = []  # (client, addr, beats)
+        self.cycle = 0
+        self.busy = None
+
+    def write(self, addr, data):
+        for i, byte in enumerate(data):
+            line = (addr + i) & ~63
+            buf = self.lines.setdefault(line, bytearray(mem_byte(line + j) for j in range(64)))
+            buf[(addr + i) % 64] = byte
+
+    def line(self, addr):
+        if addr in self.lines:
+            return bytes(self.lines[addr])
+        return bytes(mem_byte(addr + j) for j in range(64))
+
+    def byte(self, addr):
+        return self.line(addr & ~63)[addr % 64]
+
+    def fault(self, addr, code, count=None):
+        self.faults[addr >> 12] = [code, count]
+
+    def request(self, client, req):
+        assert req["addr"] % 64 == 0
+        beats = req["len"] + 1
+        assert beats <= 16, "burst over 16 beats"
+        assert (req["addr"] >> 12) == ((req["addr"] + beats * 64 - 1) >> 12), "burst crosses 4 KiB"
+        self.reads.append((client, req["addr"], beats))
+        code = 0
+        entry = self.faults.get(req["addr"] >> 12)
+        if entry:
+            code = entry[0]
+            if entry[1] is not None:
+                entry[1] -= 1
+                if entry[1] <= 0:
+                    del self.faults[req["addr"] >> 12]
+        self.pending.append([self.cycle + self.latency, client, req["tag"], req["addr"], beats, code, 0])
+
+    def beat(self):
+        """The R beat of this cycle, or None."""
+        if self.busy is None and self.pending and self.pending[0][0] <= self.cycle:
+            self.busy = self.pending.popleft()
+        if self.busy is None:
+            return None
+        due, client, tag, addr, beats, code, index = self.busy
+        data = int.from_bytes(self.line(addr + 64 * index), "little")
+        last = index == beats - 1
+        self.busy[6] += 1
+        if last:
+            self.busy = None
+        return client, RBEAT.pack(tag=tag, data=data, last=int(last), fault=code)
+
+
+class Packet:
+    def __init__(self, desc, cycle):
+        self.desc = desc
+        self.owner = OWNER.unpack(desc["owner"])
+        self.tag = TAG.unpack(desc["tag"])
+        self.beats = []
+        self.cycle = cycle
+        self.done = False
+        self.need = payload_flits(desc["va"], desc["len"]) if desc["opcode"] in (OP_WRITE, OP_READ_RESP) else 0
+
+    def payload(self):
+        raw = b"".join(b.to_bytes(64, "little") for b in self.beats)
+        low = self.desc["va"] % 64
+        return raw[low : low + self.desc["len"]], raw

@@ -1,0 +1,257 @@
+// RDMA transmit engine: descriptor rings, message segmentation, served reads.
+module kh_tx
+  import kh_pkg::*;
+  import kh_tx_pkg::*;
+#(
+    parameter int NUM_VI = LARGE_NUM_VI,
+    parameter int NUM_MSG = LARGE_NUM_MSG,
+    parameter int NUM_SERVED = LARGE_NUM_SERVED,
+    parameter int NUM_RCHUNK = LARGE_NUM_RCHUNK
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  kh_rb_req_t                i_rb_req,
+    output kh_rb_rsp_t                o_rb_rsp,
+    input  kh_cfg_t                   i_cfg,
+    input  logic         [TIME_W-1:0] i_time,
+    input  kh_teardown_t              i_teardown,
+    output logic                      o_td_busy,
+    output kh_ctr_vec_t               o_ctr,
+    output logic                      o_log_valid,
+    input  logic                      i_log_ready,
+    output kh_log_rec_t               o_log,
+    output logic                      o_log_lost,
+
+    // Tags from kh_rel
+    input  logic          i_tag_valid,
+    output logic          o_tag_ready,
+    input  kh_tag_offer_t i_tag,
+
+    // Packets to kh_fmt
+    output logic        o_desc_valid,
+    input  logic        i_desc_ready,
+    output kh_tx_desc_t o_desc,
+    output logic        o_data_valid,
+    input  logic        i_data_ready,
+    output kh_beat_t    o_data,
+
+    // Message events with kh_rel
+    input  logic         i_resend_valid,
+    output logic         o_resend_ready,
+    input  kh_resend_t   i_resend,
+    output logic         o_cancel_valid,
+    input  logic         i_cancel_ready,
+    output kh_cancel_t   o_cancel,
+    output logic         o_final_valid,
+    input  logic         i_final_ready,
+    output kh_final_t    o_final,
+    input  logic         i_msg_stop_valid,
+    output logic         o_msg_stop_ready,
+    input  kh_msg_ref_t  i_msg_stop,
+    input  logic         i_msg_done_valid,
+    output logic         o_msg_done_ready,
+    input  kh_msg_done_t i_msg_done,
+
+    // Completion queue slots and records
+    output logic                  o_rsv_valid,
+    output logic       [VI_W-1:0] o_rsv_vi,
+    input  logic                  i_rsv_ready,
+    output logic                  o_rec_valid,
+    input  logic                  i_rec_ready,
+    output kh_cq_rec_t            o_rec,
+
+    // Served jobs and read chunks with kh_rx
+    input  logic            i_job_valid,
+    output logic            o_job_ready,
+    input  kh_served_job_t  i_job,
+    input  logic            i_chunk_valid,
+    output logic            o_chunk_ready,
+    input  kh_chunk_offer_t i_chunk,
+    output logic            o_open_valid,
+    input  logic            i_open_ready,
+    output kh_chunk_open_t  o_open,
+
+    // Memory clients
+    output logic          o_dr_valid,
+    input  logic          i_dr_ready,
+    output kh_mem_req_t   o_dr,
+    input  logic          i_dr_r_valid,
+    input  kh_mem_rbeat_t i_r,
+    output logic          o_sr_valid,
+    input  logic          i_sr_ready,
+    output kh_mem_req_t   o_sr,
+    input  logic          i_sr_r_valid
+);
+
+  localparam int NUM_ENT = NUM_MSG + NUM_SERVED;
+
+  // TEARDOWN TRACKING
+  logic            td_active_r;
+  logic [VI_W-1:0] td_vi_r;
+  logic            db_td_busy;
+  logic            msg_td_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      td_active_r <= 1'b0;
+      td_vi_r     <= '0;
+    end else if (i_teardown.valid) begin
+      td_active_r <= 1'b1;
+      td_vi_r     <= i_teardown.vi;
+    end else if (!db_td_busy && !msg_td_busy) begin
+      td_active_r <= 1'b0;
+    end
+  end
+
+  assign o_td_busy = td_active_r;
+  assign o_ctr = '0;
+
+  // DOORBELLS AND FETCH
+  logic           [           NUM_VI-1:0]             enable;
+  logic           [           NUM_VI-1:0][ASID_W-1:0] asid;
+  logic           [$clog2(NUM_MSG+1)-1:0]             free_count;
+  logic                                               fetch_valid;
+  logic                                               fetch_ready;
+  kh_tx_fetched_t                                     fetch;
+
+  kh_tx_db #(
+      .NUM_VI (NUM_VI),
+      .NUM_MSG(NUM_MSG)
+  ) u_db (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rb_req     (i_rb_req),
+      .o_rb_rsp     (o_rb_rsp),
+      .i_teardown   (i_teardown),
+      .i_td_vi      (td_vi_r),
+      .o_td_busy    (db_td_busy),
+      .o_enable     (enable),
+      .o_asid       (asid),
+      .i_free_count (free_count),
+      .o_rsv_valid  (o_rsv_valid),
+      .o_rsv_vi     (o_rsv_vi),
+      .i_rsv_ready  (i_rsv_ready),
+      .o_dr_valid   (o_dr_valid),
+      .i_dr_ready   (i_dr_ready),
+      .o_dr         (o_dr),
+      .i_dr_r_valid (i_dr_r_valid),
+      .i_r          (i_r),
+      .o_fetch_valid(fetch_valid),
+      .i_fetch_ready(fetch_ready),
+      .o_fetch      (fetch)
+  );
+
+  // MESSAGE TABLE AND SCHEDULER
+  logic                       plan_valid;
+  logic                       plan_ready;
+  kh_tx_plan_t                plan;
+  logic         [NUM_ENT-1:0] stop;
+  logic                       event_valid;
+  kh_tx_event_t               event_rec;
+
+  kh_tx_msg #(
+      .NUM_VI    (NUM_VI),
+      .NUM_MSG   (NUM_MSG),
+      .NUM_SERVED(NUM_SERVED),
+      .NUM_RCHUNK(NUM_RCHUNK)
+  ) u_msg (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_teardown      (i_teardown),
+      .i_td_vi         (td_vi_r),
+      .o_td_busy       (msg_td_busy),
+      .i_enable        (enable),
+      .i_asid          (asid),
+      .o_free_count    (free_count),
+      .i_fetch_valid   (fetch_valid),
+      .o_fetch_ready   (fetch_ready),
+      .i_fetch         (fetch),
+      .i_job_valid     (i_job_valid),
+      .o_job_ready     (o_job_ready),
+      .i_job           (i_job),
+      .i_resend_valid  (i_resend_valid),
+      .o_resend_ready  (o_resend_ready),
+      .i_resend        (i_resend),
+      .o_final_valid   (o_final_valid),
+      .i_final_ready   (i_final_ready),
+      .o_final         (o_final),
+      .i_msg_stop_valid(i_msg_stop_valid),
+      .o_msg_stop_ready(o_msg_stop_ready),
+      .i_msg_stop      (i_msg_stop),
+      .i_msg_done_valid(i_msg_done_valid),
+      .o_msg_done_ready(o_msg_done_ready),
+      .i_msg_done      (i_msg_done),
+      .o_rec_valid     (o_rec_valid),
+      .i_rec_ready     (i_rec_ready),
+      .o_rec           (o_rec),
+      .o_plan_valid    (plan_valid),
+      .i_plan_ready    (plan_ready),
+      .o_plan          (plan),
+      .o_stop          (stop),
+      .i_event_valid   (event_valid),
+      .i_event         (event_rec),
+      .o_log_valid     (o_log_valid),
+      .i_log_ready     (i_log_ready),
+      .o_log           (o_log),
+      .o_log_lost      (o_log_lost)
+  );
+
+  // SOURCE READS AND LAUNCH
+  kh_tx_src #(
+      .NUM_ENT(NUM_ENT)
+  ) u_src (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_time        (i_time),
+      .i_plan_valid  (plan_valid),
+      .o_plan_ready  (plan_ready),
+      .i_plan        (plan),
+      .i_stop        (stop),
+      .o_event_valid (event_valid),
+      .o_event       (event_rec),
+      .i_tag_valid   (i_tag_valid),
+      .o_tag_ready   (o_tag_ready),
+      .i_tag         (i_tag),
+      .i_chunk_valid (i_chunk_valid),
+      .o_chunk_ready (o_chunk_ready),
+      .i_chunk       (i_chunk),
+      .o_open_valid  (o_open_valid),
+      .i_open_ready  (i_open_ready),
+      .o_open        (o_open),
+      .o_desc_valid  (o_desc_valid),
+      .i_desc_ready  (i_desc_ready),
+      .o_desc        (o_desc),
+      .o_data_valid  (o_data_valid),
+      .i_data_ready  (i_data_ready),
+      .o_data        (o_data),
+      .o_cancel_valid(o_cancel_valid),
+      .i_cancel_ready(i_cancel_ready),
+      .o_cancel      (o_cancel),
+      .o_sr_valid    (o_sr_valid),
+      .i_sr_ready    (i_sr_ready),
+      .o_sr          (o_sr),
+      .i_sr_r_valid  (i_sr_r_valid),
+      .i_r           (i_r)
+  );
+
+  // ASSERTIONS
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
+      o_desc
+  ));
+  a_data_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_data_valid && !i_data_ready |=> o_data_valid && $stable(
+      o_data
+  ));
+  a_cancel_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cancel_valid && !i_cancel_ready |=> o_cancel_valid && $stable(
+      o_cancel
+  ));
+  a_tag_needs_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_ready |-> i_tag_valid);
+
+endmodule

@@ -1,0 +1,790 @@
+// Message and served-job table, completion events and the packet scheduler.
+module kh_tx_msg
+  import kh_pkg::*;
+  import kh_tx_pkg::*;
+#(
+    parameter int NUM_VI = LARGE_NUM_VI,
+    parameter int NUM_MSG = LARGE_NUM_MSG,
+    parameter int NUM_SERVED = LARGE_NUM_SERVED,
+    parameter int NUM_RCHUNK = LARGE_NUM_RCHUNK,
+    localparam int NUM_ENT = NUM_MSG + NUM_SERVED
+) (
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  kh_teardown_t                                     i_teardown,
+    input  logic         [             VI_W-1:0]             i_td_vi,
+    output logic                                             o_td_busy,
+    input  logic         [           NUM_VI-1:0]             i_enable,
+    input  logic         [           NUM_VI-1:0][ASID_W-1:0] i_asid,
+    output logic         [$clog2(NUM_MSG+1)-1:0]             o_free_count,
+
+    input  logic           i_fetch_valid,
+    output logic           o_fetch_ready,
+    input  kh_tx_fetched_t i_fetch,
+
+    input  logic           i_job_valid,
+    output logic           o_job_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    input  kh_served_job_t i_job,        // the request path is not needed to serve it
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic       i_resend_valid,
+    output logic       o_resend_ready,
+    input  kh_resend_t i_resend,
+
+    output logic         o_final_valid,
+    input  logic         i_final_ready,
+    output kh_final_t    o_final,
+    input  logic         i_msg_stop_valid,
+    output logic         o_msg_stop_ready,
+    input  kh_msg_ref_t  i_msg_stop,
+    input  logic         i_msg_done_valid,
+    output logic         o_msg_done_ready,
+    input  kh_msg_done_t i_msg_done,
+
+    output logic       o_rec_valid,
+    input  logic       i_rec_ready,
+    output kh_cq_rec_t o_rec,
+
+    output logic                       o_plan_valid,
+    input  logic                       i_plan_ready,
+    output kh_tx_plan_t                o_plan,
+    output logic         [NUM_ENT-1:0] o_stop,
+    input  logic                       i_event_valid,
+    input  kh_tx_event_t               i_event,
+
+    output logic        o_log_valid,
+    input  logic        i_log_ready,
+    output kh_log_rec_t o_log,
+    output logic        o_log_lost
+);
+
+  localparam int ENT_W = $clog2(NUM_ENT);
+  localparam int MSG_W = $clog2(NUM_MSG);
+  localparam int JOB_W = NUM_SERVED > 1 ? $clog2(NUM_SERVED) : 1;
+  localparam int RC_W = $clog2(NUM_RCHUNK);
+  localparam int VI_IDX_W = $clog2(NUM_VI);
+  localparam int PIPE_W = 6;  // packets of one entry inside the unit
+  localparam logic [PIPE_W-1:0] PIPE_MAX = PIPE_W'(48);
+  localparam int PLAN_DEPTH = 8;
+  localparam int REC_DEPTH = 8;
+
+  // ENTRY STATE
+  logic [   NUM_ENT-1:0]                 alloc_r;
+  logic [   NUM_ENT-1:0][           1:0] kind_r;
+  logic [   NUM_ENT-1:0][          15:0] gen_r;
+  logic [   NUM_ENT-1:0][      VI_W-1:0] vi_r;
+  logic [   NUM_ENT-1:0][     NUM_W-1:0] total_r;
+  logic [   NUM_ENT-1:0][     NUM_W-1:0] issued_r;
+  logic [   NUM_ENT-1:0][     NUM_W-1:0] launched_r;
+  logic [   NUM_ENT-1:0][    PIPE_W-1:0] new_pipe_r;
+  logic [   NUM_ENT-1:0][    PIPE_W-1:0] resend_pipe_r;
+  logic [   NUM_ENT-1:0]                 stop_r;  // stop from kh_rel
+  logic [   NUM_ENT-1:0]                 fault_r;  // source fault
+  logic [   NUM_ENT-1:0]                 fault_first_r;  // source fault before any stop
+  logic [   NUM_ENT-1:0]                 final_sent_r;
+  logic [   NUM_ENT-1:0]                 td_r;
+  logic [   NUM_ENT-1:0]                 imm_r;  // completes without traffic
+  logic [   NUM_ENT-1:0][           7:0] imm_status_r;
+
+  // Chunks opened per read-table index, for READ_REQ resends
+  logic [NUM_RCHUNK-1:0][     NUM_W-1:0] chunk_number_r;
+  logic [NUM_RCHUNK-1:0][RTAG_GEN_W-1:0] chunk_gen_r;
+
+  logic [   NUM_ENT-1:0]                 halted;
+  logic [   NUM_ENT-1:0]                 work_req;
+  logic [   NUM_ENT-1:0]                 final_need;
+  logic [   NUM_ENT-1:0]                 td_free_need;
+  logic [   NUM_ENT-1:0]                 imm_need;
+  logic [   NUM_ENT-1:0]                 house_req;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENT; e++) begin
+      halted[e] = stop_r[e] || fault_r[e] || td_r[e];
+      work_req[e] = alloc_r[e] && !imm_r[e] && !halted[e] && !final_sent_r[e] &&
+          issued_r[e] != total_r[e] && new_pipe_r[e] < PIPE_MAX;
+      final_need[e] = alloc_r[e] && !imm_r[e] && !td_r[e] && !final_sent_r[e] &&
+          new_pipe_r[e] == '0 && (issued_r[e] == total_r[e] || stop_r[e] || fault_r[e]);
+      td_free_need[e] = alloc_r[e] && td_r[e] && new_pipe_r[e] == '0 && resend_pipe_r[e] == '0;
+      imm_need[e] = alloc_r[e] && imm_r[e] && !td_r[e];
+      house_req[e] = final_need[e] || td_free_need[e] || imm_need[e];
+    end
+  end
+
+  assign o_stop = halted;
+
+  // FREE ENTRY PICKS
+  logic                  msg_free_valid_r;
+  logic [     MSG_W-1:0] msg_free_r;
+  logic                  job_free_valid_r;
+  logic [     JOB_W-1:0] job_free_r;
+  logic                  fetch_alloc;
+  logic                  job_alloc;
+  logic [       MSG_W:0] free_count_r;
+
+  logic [   NUM_MSG-1:0] msg_avail;
+  logic [NUM_SERVED-1:0] job_avail;
+  logic                  msg_avail_any;
+  logic [     MSG_W-1:0] msg_first;
+  logic                  job_avail_any;
+  logic [     JOB_W-1:0] job_first;
+
+  // The entry taken this cycle is still marked free in alloc_r
+  always_comb begin
+    msg_avail = ~alloc_r[NUM_MSG-1:0];
+    if (fetch_alloc) msg_avail[msg_free_r] = 1'b0;
+    job_avail = ~alloc_r[NUM_ENT-1:NUM_MSG];
+    if (job_alloc) job_avail[job_free_r] = 1'b0;
+    msg_avail_any = |msg_avail;
+    msg_first = '0;
+    for (int m = NUM_MSG - 1; m >= 0; m--) begin
+      if (msg_avail[m]) msg_first = MSG_W'(m);
+    end
+    job_avail_any = |job_avail;
+    job_first = '0;
+    for (int j = NUM_SERVED - 1; j >= 0; j--) begin
+      if (job_avail[j]) job_first = JOB_W'(j);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      msg_free_valid_r <= 1'b0;
+      msg_free_r       <= '0;
+      job_free_valid_r <= 1'b0;
+      job_free_r       <= '0;
+    end else begin
+      msg_free_valid_r <= msg_avail_any;
+      msg_free_r       <= msg_first;
+      job_free_valid_r <= job_avail_any;
+      job_free_r       <= job_first;
+    end
+  end
+
+  // kh_rx answers BUSY without a free job slot, so jobs win the table write port
+  assign o_job_ready = job_free_valid_r;
+  assign job_alloc = i_job_valid && o_job_ready;
+  assign o_fetch_ready = msg_free_valid_r && !job_alloc;
+  assign fetch_alloc = i_fetch_valid && o_fetch_ready;
+  assign o_free_count = free_count_r;
+
+  // New entry contents
+  logic                     bad_desc;
+  logic                     fetch_write;
+  kh_tx_entry_t             fetch_entry;
+  kh_tx_entry_t             job_entry;
+  logic         [NUM_W-1:0] fetch_total;
+  logic         [NUM_W-1:0] job_total;
+  logic         [      7:0] fetch_status;
+  logic         [ENT_W-1:0] fetch_ent;
+  logic         [ENT_W-1:0] job_ent;
+
+  always_comb begin
+    bad_desc = (i_fetch.opcode != DESC_WRITE && i_fetch.opcode != DESC_READ) ||
+        32'(i_fetch.remote_vi) >= NUM_VI || i_fetch.node == 16'hFFFF;
+    fetch_write = i_fetch.opcode == DESC_WRITE;
+    fetch_status = i_fetch.fault ? ST_SRC_FAULT : bad_desc ? ST_BAD_DESC : ST_OK;
+
+    fetch_entry.cut_va = fetch_write ? i_fetch.remote_va : i_fetch.local_va;
+    fetch_entry.other_va = fetch_write ? i_fetch.local_va : i_fetch.remote_va;
+    fetch_entry.len = i_fetch.len;
+    fetch_entry.node = i_fetch.node;
+    fetch_entry.dst_vi = i_fetch.remote_vi;
+    fetch_entry.src_vi = i_fetch.vi;
+    fetch_entry.pdid = i_fetch.pdid;
+    fetch_entry.asid = i_fetch.asid;
+    fetch_entry.read_tag = '0;
+    fetch_entry.peer_inc = '0;
+    fetch_entry.cookie = i_fetch.cookie;
+    fetch_entry.desc_index = i_fetch.index;
+    fetch_entry.opcode = i_fetch.opcode;
+    if (fetch_write) begin
+      fetch_total = NUM_W'(({23'd0, fetch_entry.cut_va[PKT_SHIFT-1:0]} + 33'(i_fetch.len) +
+                             33'((1 << PKT_SHIFT) - 1)) >> PKT_SHIFT);
+    end else begin
+      fetch_total = NUM_W'(({17'd0, fetch_entry.cut_va[CHUNK_SHIFT-1:0]} + 33'(i_fetch.len) +
+                             33'((1 << CHUNK_SHIFT) - 1)) >> CHUNK_SHIFT);
+    end
+
+    job_entry.cut_va = i_job.dst_va;
+    job_entry.other_va = i_job.src_va;
+    job_entry.len = i_job.len;
+    job_entry.node = i_job.peer_node;
+    job_entry.dst_vi = i_job.peer_vi;
+    job_entry.src_vi = i_job.vi;
+    job_entry.pdid = i_job.pdid;
+    job_entry.asid = i_asid[VI_IDX_W'(i_job.vi)];
+    job_entry.read_tag = i_job.read_tag;
+    job_entry.peer_inc = i_job.peer_inc;
+    job_entry.cookie = '0;
+    job_entry.desc_index = '0;
+    job_entry.opcode = OP_READ_RESP;
+    job_total = NUM_W'(({23'd0, i_job.dst_va[PKT_SHIFT-1:0]} + 33'(i_job.len) +
+                        33'((1 << PKT_SHIFT) - 1)) >> PKT_SHIFT);
+
+    fetch_ent = ENT_W'(msg_free_r);
+    job_ent = ENT_W'(NUM_MSG) + ENT_W'(job_free_r);
+  end
+
+  // TABLE RAM
+  logic                     table_wr_en;
+  logic         [ENT_W-1:0] table_wr_addr;
+  kh_tx_entry_t             table_wr_data;
+  logic                     table_rd_en;
+  logic         [ENT_W-1:0] table_rd_addr;
+  kh_tx_entry_t             table_rd_data;
+
+  assign table_wr_en   = job_alloc || fetch_alloc;
+  assign table_wr_addr = job_alloc ? job_ent : fetch_ent;
+  assign table_wr_data = job_alloc ? job_entry : fetch_entry;
+
+  kh_ram_1r1w #(
+      .DEPTH(NUM_ENT),
+      .WIDTH($bits(kh_tx_entry_t))
+  ) u_table (
+      .i_clk    (i_clk),
+      .i_wr_en  (table_wr_en),
+      .i_wr_addr(table_wr_addr),
+      .i_wr_data(table_wr_data),
+      .i_rd_en  (table_rd_en),
+      .i_rd_addr(table_rd_addr),
+      .o_rd_data(table_rd_data)
+  );
+
+  // SCHEDULER PICKS
+  logic             work_valid;
+  logic [ENT_W-1:0] work_pick;
+  logic             work_accept;
+  logic             house_valid;
+  logic [ENT_W-1:0] house_pick;
+  logic             house_accept;
+
+  kh_prio_enc2 #(
+      .N    (NUM_ENT),
+      .GROUP(16)
+  ) u_work_pick (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (work_req),
+      .i_accept(work_accept),
+      .o_valid (work_valid),
+      .o_index (work_pick)
+  );
+
+  kh_prio_enc2 #(
+      .N    (NUM_ENT),
+      .GROUP(16)
+  ) u_house_pick (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (house_req),
+      .i_accept(house_accept),
+      .o_valid (house_valid),
+      .o_index (house_pick)
+  );
+
+  // STAGE 0: ONE ITEM PER CYCLE
+  // Credits cover every item already in the three stages.
+  typedef struct packed {
+    kh_tx_item_e      kind;
+    logic [ENT_W-1:0] entry;
+    logic [15:0]      gen;
+    logic [1:0]       ekind;
+    logic [NUM_W-1:0] number;
+    logic [7:0]       status;
+    kh_resend_t       resend;
+    logic [31:0]      read_tag;
+  } item_t;
+
+  logic                             s1_valid_r;
+  item_t                            s1_r;
+  logic                             s0_valid;
+  item_t                            s0;
+  logic                             credit_ok;
+  logic  [                     4:0] stages_busy;
+  logic  [$clog2(PLAN_DEPTH+1)-1:0] plan_count;
+  logic  [ $clog2(REC_DEPTH+1)-1:0] rec_count;
+  logic                             s2_valid_r;
+  logic                             s3_valid_r;
+
+  assign stages_busy = 5'(s1_valid_r) + 5'(s2_valid_r) + 5'(s3_valid_r);
+  assign credit_ok = 32'(plan_count) + 32'(stages_busy) < PLAN_DEPTH &&
+      32'(rec_count) + 32'(stages_busy) < REC_DEPTH;
+
+  logic      [ENT_W-1:0] done_ent;
+  logic                  done_match;
+  logic      [      7:0] done_status;
+  logic      [ENT_W-1:0] rs_ent;
+  logic                  rs_alive;
+  logic      [ RC_W-1:0] rs_chunk;
+  logic                  house_ok;
+  logic                  final_free;
+  logic                  free_en;
+  logic      [ENT_W-1:0] free_ent;
+  logic                  final_load;
+  logic                  final_valid_r;
+  kh_final_t             final_r;
+
+  assign done_ent = ENT_W'(i_msg_done.slot);
+  assign done_match = 32'(i_msg_done.slot) < NUM_ENT && alloc_r[done_ent] &&
+      gen_r[done_ent] == i_msg_done.gen && !imm_r[done_ent];
+  assign done_status = fault_first_r[done_ent] ? ST_SRC_FAULT : i_msg_done.status;
+  assign rs_ent = ENT_W'(i_resend.owner.slot);
+  assign rs_alive = 32'(i_resend.owner.slot) < NUM_ENT && alloc_r[rs_ent] && !imm_r[rs_ent] &&
+      !halted[rs_ent];
+  assign rs_chunk = RC_W'(i_resend.owner.number);
+  assign final_free = !final_valid_r || i_final_ready;
+  assign house_ok = house_valid && house_req[house_pick] &&
+      (td_free_need[house_pick] || (imm_need[house_pick] && credit_ok) ||
+       (final_need[house_pick] && final_free));
+
+  always_comb begin
+    s0_valid = 1'b0;
+    s0 = '0;
+    o_msg_done_ready = 1'b0;
+    o_resend_ready = 1'b0;
+    house_accept = 1'b0;
+    work_accept = 1'b0;
+    free_en = 1'b0;
+    free_ent = '0;
+    final_load = 1'b0;
+    if (i_msg_done_valid) begin
+      o_msg_done_ready = credit_ok;
+      if (credit_ok && done_match) begin
+        free_en = 1'b1;
+        free_ent = done_ent;
+        s0.entry = done_ent;
+        s0.gen = i_msg_done.gen;
+        s0.ekind = kind_r[done_ent];
+        s0.status = done_status;
+        if (!td_r[done_ent]) begin
+          if (kind_r[done_ent] != EK_SERVED) begin
+            s0_valid = 1'b1;
+            s0.kind  = IT_CQ;
+          end else if (done_status != ST_OK) begin
+            s0_valid = 1'b1;
+            s0.kind  = IT_ERR;
+          end
+        end
+      end
+    end else if (i_resend_valid) begin
+      o_resend_ready = credit_ok;
+      s0_valid = credit_ok;
+      s0.kind = rs_alive ? IT_RESEND : IT_CANCEL;
+      s0.entry = rs_ent;
+      s0.gen = gen_r[rs_ent];
+      s0.ekind = kind_r[rs_ent];
+      s0.resend = i_resend;
+      s0.number = i_resend.owner.kind == OWN_CHUNK ? chunk_number_r[rs_chunk] :
+          i_resend.owner.number;
+      s0.read_tag = {chunk_gen_r[rs_chunk], 8'(rs_chunk)};
+    end else if (house_ok) begin
+      house_accept = 1'b1;
+      s0.entry = house_pick;
+      s0.gen = gen_r[house_pick];
+      s0.ekind = kind_r[house_pick];
+      s0.status = imm_status_r[house_pick];
+      if (td_free_need[house_pick]) begin
+        free_en  = 1'b1;
+        free_ent = house_pick;
+      end else if (imm_need[house_pick]) begin
+        free_en  = 1'b1;
+        free_ent = house_pick;
+        s0_valid = kind_r[house_pick] != EK_SERVED;
+        s0.kind  = IT_CQ;
+      end else begin
+        final_load = 1'b1;
+      end
+    end else if (work_valid && work_req[work_pick] && credit_ok) begin
+      work_accept = 1'b1;
+      s0_valid = 1'b1;
+      s0.kind = IT_NEW;
+      s0.entry = work_pick;
+      s0.gen = gen_r[work_pick];
+      s0.ekind = kind_r[work_pick];
+      s0.number = issued_r[work_pick];
+    end
+  end
+
+  assign table_rd_en   = s0_valid;
+  assign table_rd_addr = s0.entry;
+
+  // Final count register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      final_valid_r <= 1'b0;
+    end else if (final_load) begin
+      final_valid_r <= 1'b1;
+    end else if (i_final_ready) begin
+      final_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (final_load) begin
+      final_r.slot  <= 8'(house_pick);
+      final_r.gen   <= gen_r[house_pick];
+      final_r.count <= launched_r[house_pick];
+    end
+  end
+
+  assign o_final_valid = final_valid_r;
+  assign o_final = final_r;
+  assign o_msg_stop_ready = 1'b1;
+
+  // ENTRY UPDATES
+  logic ev_new;
+  logic ev_resent;
+  logic [ENT_W-1:0] ev_ent;
+
+  assign ev_ent = ENT_W'(i_event.entry);
+  assign ev_new = i_event_valid && (i_event.kind == EV_LAUNCH || i_event.kind == EV_DROP);
+  assign ev_resent = i_event_valid && i_event.kind == EV_RESENT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r       <= '0;
+      gen_r         <= '0;
+      new_pipe_r    <= '0;
+      resend_pipe_r <= '0;
+      free_count_r  <= (MSG_W + 1)'(NUM_MSG);
+    end else begin
+      free_count_r <= free_count_r - (MSG_W + 1)'(fetch_alloc) +
+          (MSG_W + 1)'(free_en && 32'(free_ent) < NUM_MSG);
+      for (int e = 0; e < NUM_ENT; e++) begin
+        new_pipe_r[e] <= new_pipe_r[e] +
+            PIPE_W'(s0_valid && s0.kind == IT_NEW && s0.entry == ENT_W'(e)) -
+            PIPE_W'(ev_new && ev_ent == ENT_W'(e));
+        resend_pipe_r[e] <= resend_pipe_r[e] +
+            PIPE_W'(s0_valid && s0.kind == IT_RESEND && s0.entry == ENT_W'(e)) -
+            PIPE_W'(ev_resent && ev_ent == ENT_W'(e));
+      end
+      if (free_en) begin
+        alloc_r[free_ent] <= 1'b0;
+      end
+      if (fetch_alloc) begin
+        alloc_r[fetch_ent] <= 1'b1;
+        gen_r[fetch_ent]   <= gen_r[fetch_ent] + 1'b1;
+      end
+      if (job_alloc) begin
+        alloc_r[job_ent] <= 1'b1;
+        gen_r[job_ent]   <= gen_r[job_ent] + 1'b1;
+      end
+    end
+  end
+
+  logic td_now;
+  assign td_now = i_teardown.valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r        <= '0;
+      fault_r       <= '0;
+      fault_first_r <= '0;
+      final_sent_r  <= '0;
+      td_r          <= '0;
+      imm_r         <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENT; e++) begin
+        if (td_now && alloc_r[e] && vi_r[e] == i_teardown.vi) td_r[e] <= 1'b1;
+      end
+      if (i_msg_stop_valid && 32'(i_msg_stop.slot) < NUM_ENT &&
+          alloc_r[ENT_W'(i_msg_stop.slot)] && gen_r[ENT_W'(i_msg_stop.slot)] == i_msg_stop.gen) begin
+        stop_r[ENT_W'(i_msg_stop.slot)] <= 1'b1;
+      end
+      if (i_event_valid && i_event.fault) begin
+        fault_r[ev_ent] <= 1'b1;
+        if (!stop_r[ev_ent] && !fault_r[ev_ent]) fault_first_r[ev_ent] <= 1'b1;
+      end
+      if (final_load) final_sent_r[house_pick] <= 1'b1;
+      if (fetch_alloc) begin
+        stop_r[fetch_ent]        <= 1'b0;
+        fault_r[fetch_ent]       <= 1'b0;
+        fault_first_r[fetch_ent] <= 1'b0;
+        final_sent_r[fetch_ent]  <= 1'b0;
+        td_r[fetch_ent]          <= td_now && i_teardown.vi == i_fetch.vi;
+        imm_r[fetch_ent]         <= i_fetch.fault || bad_desc || i_fetch.len == '0;
+      end
+      if (job_alloc) begin
+        stop_r[job_ent] <= 1'b0;
+        fault_r[job_ent] <= 1'b0;
+        fault_first_r[job_ent] <= 1'b0;
+        final_sent_r[job_ent] <= 1'b0;
+        td_r[job_ent] <= (td_now && i_teardown.vi == i_job.vi) || !i_enable[VI_IDX_W'(i_job.vi)];
+        imm_r[job_ent] <= job_total == '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (work_accept) issued_r[work_pick] <= issued_r[work_pick] + 1'b1;
+    if (i_event_valid && i_event.kind == EV_LAUNCH) begin
+      launched_r[ev_ent] <= launched_r[ev_ent] + 1'b1;
+    end
+    if (i_event_valid && i_event.chunk) begin
+      chunk_number_r[RC_W'(i_event.chunk_index)] <= i_event.number;
+      chunk_gen_r[RC_W'(i_event.chunk_index)]    <= i_event.chunk_gen;
+    end
+    if (fetch_alloc) begin
+      kind_r[fetch_ent]       <= fetch_write ? EK_WRITE : EK_READ;
+      vi_r[fetch_ent]         <= i_fetch.vi;
+      total_r[fetch_ent]      <= fetch_total;
+      issued_r[fetch_ent]     <= '0;
+      launched_r[fetch_ent]   <= '0;
+      imm_status_r[fetch_ent] <= fetch_status;
+    end
+    if (job_alloc) begin
+      kind_r[job_ent]       <= EK_SERVED;
+      vi_r[job_ent]         <= i_job.vi;
+      total_r[job_ent]      <= job_total;
+      issued_r[job_ent]     <= '0;
+      launched_r[job_ent]   <= '0;
+      imm_status_r[job_ent] <= ST_OK;
+    end
+  end
+
+  // STAGES 1 TO 3: PACKET GEOMETRY
+  // Packet n starts at offset n * 2^S - (cut_va mod 2^S), so no multiply is needed.
+  item_t                    s2_r;
+  item_t                    s3_r;
+  kh_tx_entry_t             s2_data_r;
+  // verilator lint_off UNUSEDSIGNAL
+  kh_tx_entry_t             s3_data_r;  // the VAs are used from stage 2 only
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [  LEN_W:0] s2_offset_r;
+  logic         [ VA_W-1:0] s3_cut_r;
+  logic         [ VA_W-1:0] s3_other_r;
+  logic         [LEN_W-1:0] s3_remain_r;
+  logic                     s1_read;
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [LEN_W+8:0] s1_offset;  // offsets stay below 2^33
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [     15:0] s1_low;
+
+  assign s1_read = s1_r.ekind == EK_READ;
+
+  always_comb begin
+    s1_low = s1_read ? table_rd_data.cut_va[15:0] : {6'd0, table_rd_data.cut_va[9:0]};
+    if (s1_r.number == '0) begin
+      s1_offset = '0;
+    end else if (s1_read) begin
+      s1_offset = {s1_r.number, 16'd0} - (LEN_W + 9)'(s1_low);
+    end else begin
+      s1_offset = (LEN_W + 9)'({s1_r.number, 10'd0}) - (LEN_W + 9)'(s1_low);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= s0_valid;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_r        <= s0;
+    s2_r        <= s1_r;
+    s2_data_r   <= table_rd_data;
+    s2_offset_r <= (LEN_W + 1)'(s1_offset);
+    s3_r        <= s2_r;
+    s3_data_r   <= s2_data_r;
+    s3_cut_r    <= s2_data_r.cut_va + VA_W'(s2_offset_r);
+    s3_other_r  <= s2_data_r.other_va + VA_W'(s2_offset_r);
+    s3_remain_r <= s2_data_r.len - LEN_W'(s2_offset_r);
+  end
+
+  // Plan build
+  logic [16:0] s3_room;
+  logic [LEN_W-1:0] s3_len;
+  kh_tx_plan_t s3_plan;
+  kh_cq_rec_t s3_rec;
+  logic s3_plan_push;
+  logic s3_rec_push;
+
+  always_comb begin
+    if (s3_r.ekind == EK_READ) begin
+      s3_room = 17'h10000 - 17'(s3_cut_r[15:0]);
+    end else begin
+      s3_room = 17'(11'h400 - 11'(s3_cut_r[9:0]));
+    end
+    s3_len = s3_remain_r < LEN_W'(s3_room) ? s3_remain_r : LEN_W'(s3_room);
+
+    s3_plan = '0;
+    s3_plan.kind = s3_r.kind;
+    s3_plan.entry = 8'(s3_r.entry);
+    s3_plan.number = s3_r.number;
+    s3_plan.asid = s3_data_r.asid;
+    s3_plan.attempts = 4'd1;
+    s3_plan.desc.dst_node = s3_data_r.node;
+    s3_plan.desc.dst_vi = s3_data_r.dst_vi;
+    s3_plan.desc.src_vi = s3_data_r.src_vi;
+    s3_plan.desc.pdid = s3_data_r.pdid;
+    s3_plan.desc.len = s3_len;
+    s3_plan.desc.msg_gen = s3_r.gen;
+    s3_plan.desc.owner.slot = 8'(s3_r.entry);
+    s3_plan.desc.owner.number = s3_r.number;
+    s3_plan.desc.err_code = ST_OK;
+    case (s3_r.ekind)
+      EK_READ: begin
+        s3_plan.desc.opcode = OP_READ_REQ;
+        s3_plan.desc.owner.kind = OWN_CHUNK;
+        s3_plan.desc.va = s3_other_r;
+        s3_plan.desc.aux_va = s3_cut_r;
+        s3_plan.desc.read_tag = s3_r.read_tag;
+      end
+      EK_SERVED: begin
+        s3_plan.desc.opcode = OP_READ_RESP;
+        s3_plan.desc.owner.kind = OWN_SERVED;
+        s3_plan.desc.va = s3_cut_r;
+        s3_plan.src_va = s3_other_r;
+        s3_plan.desc.read_tag = s3_data_r.read_tag;
+        s3_plan.desc.peer_inc = s3_data_r.peer_inc;
+      end
+      default: begin
+        s3_plan.desc.opcode = OP_WRITE;
+        s3_plan.desc.owner.kind = OWN_MSG;
+        s3_plan.desc.va = s3_cut_r;
+        s3_plan.src_va = s3_other_r;
+      end
+    endcase
+    if (s3_r.kind == IT_RESEND || s3_r.kind == IT_CANCEL) begin
+      s3_plan.desc.tag = s3_r.resend.tag;
+      s3_plan.desc.retransmit = 1'b1;
+      s3_plan.desc.avoid_valid = 1'b1;
+      s3_plan.desc.avoid_path = s3_r.resend.avoid_path;
+      s3_plan.desc.first_time = s3_r.resend.first_time;
+      s3_plan.desc.owner = s3_r.resend.owner;
+    end
+    if (s3_r.kind == IT_ERR) begin
+      s3_plan.desc.opcode = OP_READ_ERR;
+      s3_plan.desc.va = '0;
+      s3_plan.desc.len = '0;
+      s3_plan.desc.owner.kind = OWN_SERVED;
+      s3_plan.desc.owner.number = '0;
+      s3_plan.desc.err_code = kh_status_e'(s3_r.status);
+    end
+
+    s3_rec.vi = s3_data_r.src_vi;
+    s3_rec.cookie = s3_data_r.cookie;
+    s3_rec.desc_index = s3_data_r.desc_index;
+    s3_rec.opcode = s3_data_r.opcode;
+    s3_rec.status = kh_status_e'(s3_r.status);
+    s3_rec.len = s3_data_r.len;
+
+    s3_plan_push = s3_valid_r && s3_r.kind != IT_CQ;
+    s3_rec_push = s3_valid_r && s3_r.kind == IT_CQ;
+  end
+
+  // OUTPUT QUEUES
+  logic plan_in_ready;
+  logic rec_in_ready;
+  logic rec_fifo_valid;
+  kh_cq_rec_t rec_fifo;
+  logic rec_pop;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_tx_plan_t)),
+      .DEPTH(PLAN_DEPTH)
+  ) u_plan_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s3_plan_push),
+      .o_ready(plan_in_ready),
+      .i_data (s3_plan),
+      .o_valid(o_plan_valid),
+      .i_ready(i_plan_ready),
+      .o_data (o_plan),
+      .o_count(plan_count)
+  );
+
+  kh_fifo #(
+      .WIDTH($bits(kh_cq_rec_t)),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s3_rec_push),
+      .o_ready(rec_in_ready),
+      .i_data (s3_rec),
+      .o_valid(rec_fifo_valid),
+      .i_ready(rec_pop),
+      .o_data (rec_fifo),
+      .o_count(rec_count)
+  );
+
+  // Records of a VI torn down after they were queued are dropped here
+  assign o_rec_valid = rec_fifo_valid && i_enable[VI_IDX_W'(rec_fifo.vi)];
+  assign o_rec = rec_fifo;
+  assign rec_pop = rec_fifo_valid && (i_rec_ready || !i_enable[VI_IDX_W'(rec_fifo.vi)]);
+
+  // ERROR LOG
+  logic log_push;
+  logic log_in_ready;
+  kh_log_rec_t log_rec;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2:0] log_count;  // occupancy is not needed
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign log_push = s3_valid_r && (s3_r.kind == IT_ERR ||
+      (s3_r.kind == IT_CQ && (s3_r.status == ST_SRC_FAULT || s3_r.status == ST_BAD_DESC)));
+  assign log_rec.kind = LOG_MSG_FAILED;
+  assign log_rec.vi = s3_data_r.src_vi;
+  assign log_rec.node = s3_data_r.node;
+  assign log_rec.tag = s3_r.kind == IT_ERR ? s3_data_r.read_tag : s3_data_r.desc_index;
+  assign log_rec.code = s3_r.status;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_log_rec_t)),
+      .DEPTH(4)
+  ) u_log_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(log_push && log_in_ready),
+      .o_ready(log_in_ready),
+      .i_data (log_rec),
+      .o_valid(o_log_valid),
+      .i_ready(i_log_ready),
+      .o_data (o_log),
+      .o_count(log_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_log_lost <= 1'b0;
+    end else begin
+      o_log_lost <= log_push && !log_in_ready;
+    end
+  end
+
+  // TEARDOWN
+  always_comb begin
+    o_td_busy = rec_fifo_valid || s1_valid_r || s2_valid_r || s3_valid_r;
+    for (int e = 0; e < NUM_ENT; e++) begin
+      if (alloc_r[e] && vi_r[e] == i_td_vi) o_td_busy = 1'b1;
+    end
+  end
+
+  // ASSERTIONS
+  a_plan_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_plan_push |-> plan_in_ready);
+  a_rec_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_rec_push |-> rec_in_ready);
+  a_final_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_final_valid && !i_final_ready |=> o_final_valid && $stable(
+      o_final
+  ));
+  a_event_entry_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_valid && i_event.kind != EV_RESENT |-> alloc_r[ev_ent] && new_pipe_r[ev_ent] != '0);
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_alloc |-> !alloc_r[fetch_ent]);
+  a_job_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_alloc |-> !alloc_r[job_ent]);
+
+endmodule

@@ -1,0 +1,88 @@
+// Types shared by the RDMA transmit engine submodules.
+package kh_tx_pkg;
+  import kh_pkg::*;
+
+  localparam int unsigned PKT_SHIFT = 10;  // 1 KiB packets at the destination
+  localparam int unsigned CHUNK_SHIFT = 16;  // 64 KiB read chunks at the local VA
+  localparam int unsigned NUM_W = 24;  // packet or chunk number
+  localparam int unsigned LB_DEPTH = 256;  // landing buffer beats
+  localparam int unsigned LB_W = 8;
+
+  // Entry kinds
+  typedef enum logic [1:0] {
+    EK_WRITE  = 2'd0,
+    EK_READ   = 2'd1,
+    EK_SERVED = 2'd2
+  } kh_tx_kind_e;
+
+  // Work item kinds through the scheduler
+  typedef enum logic [2:0] {
+    IT_NEW    = 3'd0,
+    IT_RESEND = 3'd1,
+    IT_CANCEL = 3'd2,
+    IT_ERR    = 3'd3,
+    IT_CQ     = 3'd4
+  } kh_tx_item_e;
+
+  // Static part of a message or served job, kept in the table RAM
+  typedef struct packed {
+    logic [VA_W-1:0]   cut_va;      // side whose boundaries cut the packets
+    logic [VA_W-1:0]   other_va;
+    logic [LEN_W-1:0]  len;
+    logic [NODE_W-1:0] node;
+    logic [VI_W-1:0]   dst_vi;
+    logic [VI_W-1:0]   src_vi;
+    logic [PDID_W-1:0] pdid;
+    logic [ASID_W-1:0] asid;
+    logic [31:0]       read_tag;
+    logic [INC_W-1:0]  peer_inc;
+    logic [63:0]       cookie;
+    logic [31:0]       desc_index;
+    logic [7:0]        opcode;
+  } kh_tx_entry_t;
+
+  // Fetched descriptor handed from the doorbell block to the message table
+  typedef struct packed {
+    logic [VI_W-1:0]   vi;
+    logic [PDID_W-1:0] pdid;
+    logic [ASID_W-1:0] asid;
+    logic [31:0]       index;
+    logic              fault;
+    logic [7:0]        opcode;
+    logic [LEN_W-1:0]  len;
+    logic [VA_W-1:0]   local_va;
+    logic [VA_W-1:0]   remote_va;
+    logic [NODE_W-1:0] node;
+    logic [VI_W-1:0]   remote_vi;
+    logic [63:0]       cookie;
+  } kh_tx_fetched_t;
+
+  // Packet plan from the scheduler to the source reader
+  typedef struct packed {
+    kh_tx_item_e       kind;
+    logic [7:0]        entry;
+    logic [NUM_W-1:0]  number;
+    logic [VA_W-1:0]   src_va;
+    logic [ASID_W-1:0] asid;
+    logic [3:0]        attempts;  // source read attempts so far
+    kh_tx_desc_t       desc;
+  } kh_tx_plan_t;
+
+  // Outcome of a plan at the launch stage, back to the message table
+  typedef enum logic [1:0] {
+    EV_LAUNCH = 2'd0,  // new packet got its tag
+    EV_DROP   = 2'd1,  // new packet dropped without a tag
+    EV_RESENT = 2'd2   // resend sent or cancelled
+  } kh_tx_event_e;
+
+  typedef struct packed {
+    kh_tx_event_e            kind;
+    logic [7:0]              entry;
+    logic                    fault;
+    logic                    chunk;        // a read chunk was opened
+    logic [RTAG_INDEX_W-1:0] chunk_index;
+    logic [RTAG_GEN_W-1:0]   chunk_gen;
+    logic [NUM_W-1:0]        number;
+  } kh_tx_event_t;
+
+endpackage

@@ -1,0 +1,634 @@
+// Source reads, landing buffer, launch decisions and the byte rotator.
+module kh_tx_src
+  import kh_pkg::*;
+  import kh_tx_pkg::*;
+#(
+    parameter int NUM_ENT = LARGE_NUM_MSG + LARGE_NUM_SERVED
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input kh_cfg_t              i_cfg,    // only the retry fields are used
+    // verilator lint_on UNUSEDSIGNAL
+    input logic    [TIME_W-1:0] i_time,
+
+    input  logic                       i_plan_valid,
+    output logic                       o_plan_ready,
+    input  kh_tx_plan_t                i_plan,
+    input  logic         [NUM_ENT-1:0] i_stop,
+    output logic                       o_event_valid,
+    output kh_tx_event_t               o_event,
+
+    input  logic          i_tag_valid,
+    output logic          o_tag_ready,
+    input  kh_tag_offer_t i_tag,
+
+    input  logic            i_chunk_valid,
+    output logic            o_chunk_ready,
+    input  kh_chunk_offer_t i_chunk,
+    output logic            o_open_valid,
+    input  logic            i_open_ready,
+    output kh_chunk_open_t  o_open,
+
+    output logic        o_desc_valid,
+    input  logic        i_desc_ready,
+    output kh_tx_desc_t o_desc,
+    output logic        o_data_valid,
+    input  logic        i_data_ready,
+    output kh_beat_t    o_data,
+
+    output logic       o_cancel_valid,
+    input  logic       i_cancel_ready,
+    output kh_cancel_t o_cancel,
+
+    output logic          o_sr_valid,
+    input  logic          i_sr_ready,
+    output kh_mem_req_t   o_sr,
+    input  logic          i_sr_r_valid,
+    input  kh_mem_rbeat_t i_r
+);
+
+  localparam int QUEUE_DEPTH = 32;  // packets between read issue and launch
+  localparam int Q_W = $clog2(QUEUE_DEPTH);
+  localparam int RETRY_DEPTH = 4;
+  localparam int BEAT_DEPTH = 4;
+  localparam int ENT_W = $clog2(NUM_ENT);
+
+  typedef struct packed {
+    kh_tx_plan_t       plan;
+    logic [TIME_W-1:0] due;
+  } retry_t;
+
+  typedef struct packed {
+    logic            skip;
+    logic [LB_W-1:0] base;
+    logic [4:0]      nsrc;   // source lines in the landing buffer
+    logic [4:0]      nout;   // payload beats
+    logic            prime;  // first source line only primes the rotator
+    logic [5:0]      rot;
+    logic [5:0]      lo;
+    logic [5:0]      hi;
+  } read_job_t;
+
+  // INTAKE
+  logic                   retry_valid;
+  retry_t                 retry_head;
+  logic                   retry_due;
+  logic                   retry_pop;
+  logic                   cur_valid_r;
+  kh_tx_plan_t            cur_r;
+  logic                   cur_first_r;
+  logic        [VA_W-7:0] cur_line_r;
+  logic        [     4:0] cur_remain_r;
+  logic        [     4:0] cur_nsrc_r;
+  logic        [ Q_W-1:0] cur_slot_r;
+  logic                   cur_burst_r;
+
+  logic                   load;
+  kh_tx_plan_t            load_plan;
+  logic                   load_payload;
+  logic        [    11:0] load_span;
+
+  assign retry_due = retry_valid && $signed(i_time - retry_head.due) >= 0;
+  assign load = !cur_valid_r && (retry_due || i_plan_valid);
+  assign retry_pop = load && retry_due;
+  assign o_plan_ready = !cur_valid_r && !retry_due;
+  assign load_plan = retry_due ? retry_head.plan : i_plan;
+  assign load_payload = (load_plan.kind == IT_NEW || load_plan.kind == IT_RESEND) &&
+      (load_plan.desc.opcode == OP_WRITE || load_plan.desc.opcode == OP_READ_RESP) &&
+      load_plan.desc.len != '0;
+  assign load_span = 12'(load_plan.src_va[5:0]) + load_plan.desc.len[11:0] + 12'd63;
+
+  // Queue bookkeeping
+  logic                                                   q_push;
+  logic                                                   q_pop;
+  logic                                                   q_in_ready;
+  logic                                                   q_valid;
+  kh_tx_plan_t                                            q_head;
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [$clog2(QUEUE_DEPTH+1)-1:0]                q_count;  // room comes from o_ready
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [                  Q_W-1:0]                q_wr_ptr_r;
+  logic        [                  Q_W-1:0]                q_rd_ptr_r;
+  logic        [          QUEUE_DEPTH-1:0][LB_W-1:0]      q_base_r;
+  logic        [          QUEUE_DEPTH-1:0][     4:0]      q_split_r;
+  logic        [          QUEUE_DEPTH-1:0][     4:0]      q_nsrc_r;
+  logic        [          QUEUE_DEPTH-1:0][     1:0]      q_expect_r;
+  logic        [          QUEUE_DEPTH-1:0][     1:0]      q_landed_r;
+  logic        [          QUEUE_DEPTH-1:0][     1:0]      q_fault_r;
+  logic        [          QUEUE_DEPTH-1:0][     1:0][4:0] q_beat_r;
+
+  // Burst issue
+  logic        [                   LB_W:0]                used_r;  // landing buffer beats reserved
+  logic        [                 LB_W-1:0]                alloc_ptr_r;
+  logic        [                      4:0]                burst_beats;
+  logic        [                      6:0]                to_page;
+  logic                                                   space_ok;
+  logic                                                   burst_go;
+  logic                                                   empty_push;
+  logic        [                  Q_W-1:0]                burst_slot;
+
+  always_comb begin
+    to_page = 7'd64 - 7'(cur_line_r[5:0]);
+    burst_beats = cur_remain_r;
+    if (burst_beats > 5'd16) burst_beats = 5'd16;
+    if (7'(burst_beats) > to_page) burst_beats = 5'(to_page);
+    space_ok = (used_r + (LB_W + 1)'(burst_beats)) <= (LB_W + 1)'(LB_DEPTH);
+  end
+
+  assign burst_slot = cur_first_r ? q_wr_ptr_r : cur_slot_r;
+  assign o_sr_valid = cur_valid_r && cur_remain_r != '0 && space_ok && (!cur_first_r || q_in_ready);
+  assign o_sr.addr = {cur_line_r, 6'd0};
+  assign o_sr.len = 8'(burst_beats - 1'b1);
+  assign o_sr.asid = cur_r.asid;
+  assign o_sr.tag = MEM_CLIENT_TAG_W'({burst_slot, cur_burst_r});
+  assign burst_go = o_sr_valid && i_sr_ready;
+  assign empty_push = cur_valid_r && cur_first_r && cur_remain_r == '0 && q_in_ready;
+  assign q_push = empty_push || (burst_go && cur_first_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= 1'b0;
+      alloc_ptr_r <= '0;
+    end else begin
+      if (load) begin
+        cur_valid_r <= 1'b1;
+      end else if (empty_push || (burst_go && cur_remain_r == burst_beats)) begin
+        cur_valid_r <= 1'b0;
+      end
+      if (burst_go) alloc_ptr_r <= alloc_ptr_r + LB_W'(burst_beats);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      cur_r        <= load_plan;
+      cur_first_r  <= 1'b1;
+      cur_burst_r  <= 1'b0;
+      cur_line_r   <= load_plan.src_va[VA_W-1:6];
+      cur_remain_r <= load_payload ? 5'(load_span >> 6) : 5'd0;
+      cur_nsrc_r   <= load_payload ? 5'(load_span >> 6) : 5'd0;
+    end else if (burst_go) begin
+      cur_first_r  <= 1'b0;
+      cur_burst_r  <= 1'b1;
+      cur_slot_r   <= burst_slot;
+      cur_line_r   <= cur_line_r + (VA_W - 6)'(burst_beats);
+      cur_remain_r <= cur_remain_r - burst_beats;
+    end
+  end
+
+  kh_fifo_ram #(
+      .WIDTH($bits(kh_tx_plan_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(q_push),
+      .o_ready(q_in_ready),
+      .i_data (cur_r),
+      .o_valid(q_valid),
+      .i_ready(q_pop),
+      .o_data (q_head),
+      .o_count(q_count)
+  );
+
+  // LANDING
+  logic [   Q_W-1:0] land_slot;
+  logic              land_burst;
+  logic              land_wr_r;
+  logic [  LB_W-1:0] land_addr_r;
+  logic [DATA_W-1:0] land_data_r;
+
+  assign land_slot  = Q_W'(i_r.tag >> 1);
+  assign land_burst = i_r.tag[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      land_wr_r <= 1'b0;
+    end else begin
+      land_wr_r <= i_sr_r_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    land_addr_r <= q_base_r[land_slot] + (land_burst ? LB_W'(q_split_r[land_slot]) : '0) +
+        LB_W'(q_beat_r[land_slot][land_burst]);
+    land_data_r <= i_r.data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_wr_ptr_r <= '0;
+      q_rd_ptr_r <= '0;
+    end else begin
+      if (q_push) q_wr_ptr_r <= q_wr_ptr_r + 1'b1;
+      if (q_pop) q_rd_ptr_r <= q_rd_ptr_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (q_push) begin
+      q_base_r[q_wr_ptr_r]   <= alloc_ptr_r;
+      q_split_r[q_wr_ptr_r]  <= burst_beats;
+      q_nsrc_r[q_wr_ptr_r]   <= cur_nsrc_r;
+      q_expect_r[q_wr_ptr_r] <= empty_push ? 2'd0 : (cur_remain_r > burst_beats ? 2'd2 : 2'd1);
+      q_landed_r[q_wr_ptr_r] <= '0;
+      q_fault_r[q_wr_ptr_r]  <= MFLT_NONE;
+      q_beat_r[q_wr_ptr_r]   <= '0;
+    end
+    if (i_sr_r_valid) begin
+      q_beat_r[land_slot][land_burst] <= q_beat_r[land_slot][land_burst] + 1'b1;
+      if (i_r.last) q_landed_r[land_slot] <= q_landed_r[land_slot] + 1'b1;
+      if (q_fault_r[land_slot] == MFLT_NONE) q_fault_r[land_slot] <= i_r.fault;
+    end
+  end
+
+  logic [DATA_W-1:0] lb_rd_data;
+  logic              lb_rd_en;
+  logic [  LB_W-1:0] lb_rd_addr;
+
+  kh_ram_1r1w #(
+      .DEPTH(LB_DEPTH),
+      .WIDTH(DATA_W)
+  ) u_landing (
+      .i_clk    (i_clk),
+      .i_wr_en  (land_wr_r),
+      .i_wr_addr(land_addr_r),
+      .i_wr_data(land_data_r),
+      .i_rd_en  (lb_rd_en),
+      .i_rd_addr(lb_rd_addr),
+      .o_rd_data(lb_rd_data)
+  );
+
+  // LAUNCH DECISION AT THE QUEUE HEAD
+  logic         [Q_W-1:0] hs;
+  logic                   h_ready;
+  logic                   h_stop;
+  logic                   h_payload;
+  logic                   h_fault;
+  logic                   h_retry;
+  logic                   h_read_req;
+  logic                   desc_room;
+  logic                   reader_room;
+  logic                   cancel_room;
+  logic                   retry_room;
+
+  logic                   desc_push;
+  kh_tx_desc_t            desc_in;
+  logic                   job_push;
+  read_job_t              job_in;
+  logic                   cancel_push;
+  logic                   retry_push;
+  retry_t                 retry_in;
+  logic                   event_push;
+  kh_tx_event_t           event_in;
+
+  assign hs = q_rd_ptr_r;
+  assign h_ready = q_valid && q_landed_r[hs] == q_expect_r[hs];
+  assign h_stop = i_stop[ENT_W'(q_head.entry)];
+  assign h_payload = q_nsrc_r[hs] != '0;
+  assign h_fault = q_fault_r[hs] != MFLT_NONE;
+  assign h_retry = q_fault_r[hs] == MFLT_PAGE && q_head.attempts < i_cfg.retry_limit;
+  assign h_read_req = q_head.desc.opcode == OP_READ_REQ;
+
+  // Retry delay, capped at 2^30 cycles
+  logic [ 3:0] backoff_shift;
+  logic [54:0] backoff;
+
+  always_comb begin
+    backoff_shift = q_head.attempts - 1'b1;
+    if (backoff_shift > i_cfg.backoff_max) backoff_shift = i_cfg.backoff_max;
+    backoff = 55'(i_cfg.backoff_base) << backoff_shift;
+    if (backoff > 55'(1 << 30)) backoff = 55'(1 << 30);
+  end
+
+  // Rotator job
+  logic [5:0] h_dst_low;
+  logic [5:0] h_src_low;
+
+  always_comb begin
+    h_dst_low = q_head.desc.va[5:0];
+    h_src_low = q_head.src_va[5:0];
+    job_in.skip = !desc_push;
+    job_in.base = q_base_r[hs];
+    job_in.nsrc = q_nsrc_r[hs];
+    job_in.nout = payload_flits(h_dst_low, q_head.desc.len);
+    job_in.prime = h_src_low >= h_dst_low;
+    job_in.rot = h_src_low - h_dst_low;
+    job_in.lo = h_dst_low;
+    job_in.hi = 6'(h_dst_low + 6'(q_head.desc.len) - 1'b1);
+  end
+
+  always_comb begin
+    q_pop = 1'b0;
+    desc_push = 1'b0;
+    job_push = 1'b0;
+    cancel_push = 1'b0;
+    retry_push = 1'b0;
+    event_push = 1'b0;
+    o_tag_ready = 1'b0;
+    o_chunk_ready = 1'b0;
+    o_open_valid = 1'b0;
+    desc_in = q_head.desc;
+    retry_in.plan = q_head;
+    retry_in.plan.attempts = q_head.attempts + 1'b1;
+    retry_in.due = i_time + TIME_W'(backoff);
+    event_in = '0;
+    event_in.entry = q_head.entry;
+    event_in.number = q_head.number;
+    event_in.kind = q_head.kind == IT_NEW ? EV_DROP : EV_RESENT;
+    if (h_ready) begin
+      case (q_head.kind)
+        IT_CANCEL: begin
+          if (cancel_room) begin
+            q_pop = 1'b1;
+            cancel_push = 1'b1;
+          end
+        end
+        IT_ERR: begin
+          if (desc_room) begin
+            q_pop = 1'b1;
+            desc_push = 1'b1;
+          end
+        end
+        default: begin
+          if (h_fault && h_retry) begin
+            if (retry_room && reader_room) begin
+              q_pop = 1'b1;
+              retry_push = 1'b1;
+              job_push = 1'b1;
+            end
+          end else if (h_fault || h_stop) begin
+            if (reader_room && (q_head.kind == IT_NEW || cancel_room)) begin
+              q_pop = 1'b1;
+              job_push = h_payload;
+              cancel_push = q_head.kind != IT_NEW;
+              event_push = 1'b1;
+              event_in.fault = h_fault;
+            end
+          end else if (q_head.kind == IT_RESEND) begin
+            if (desc_room && reader_room) begin
+              q_pop = 1'b1;
+              desc_push = 1'b1;
+              job_push = h_payload;
+              event_push = 1'b1;
+            end
+          end else if (h_read_req) begin
+            o_open_valid = desc_room && i_tag_valid && i_chunk_valid;
+            if (o_open_valid && i_open_ready) begin
+              q_pop = 1'b1;
+              desc_push = 1'b1;
+              o_tag_ready = 1'b1;
+              o_chunk_ready = 1'b1;
+              event_push = 1'b1;
+              event_in.kind = EV_LAUNCH;
+              event_in.chunk = 1'b1;
+              event_in.chunk_index = i_chunk.index;
+              event_in.chunk_gen = i_chunk.gen;
+            end
+          end else begin
+            if (desc_room && reader_room && i_tag_valid) begin
+              q_pop = 1'b1;
+              desc_push = 1'b1;
+              job_push = 1'b1;
+              o_tag_ready = 1'b1;
+              event_push = 1'b1;
+              event_in.kind = EV_LAUNCH;
+            end
+          end
+        end
+      endcase
+    end
+    if (q_head.kind == IT_NEW) begin
+      desc_in.tag = '{attempt: '0, gen: i_tag.gen, index: i_tag.index};
+      desc_in.retransmit = 1'b0;
+      desc_in.avoid_valid = 1'b0;
+    end
+    if (q_head.kind == IT_NEW && h_read_req) begin
+      desc_in.read_tag = {i_chunk.gen, i_chunk.index};
+      desc_in.owner.number = 24'(i_chunk.index);
+    end
+  end
+
+  assign o_open.index = i_chunk.index;
+  assign o_open.gen = i_chunk.gen;
+  assign o_open.va = q_head.desc.aux_va;
+  assign o_open.len = q_head.desc.len;
+  assign o_open.vi = q_head.desc.src_vi;
+  assign o_open.asid = q_head.asid;
+  assign o_open.msg_slot = q_head.entry;
+  assign o_open.msg_gen = q_head.desc.msg_gen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_event_valid <= 1'b0;
+    end else begin
+      o_event_valid <= event_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_event <= event_in;
+  end
+
+  // Output and side queues
+  kh_cancel_t cancel_in;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] desc_count;  // room comes from o_ready
+  logic [1:0] cancel_count;
+  logic [2:0] retry_count;
+  logic [1:0] job_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cancel_in.tag = q_head.desc.tag;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_tx_desc_t)),
+      .DEPTH(2)
+  ) u_desc_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(desc_push),
+      .o_ready(desc_room),
+      .i_data (desc_in),
+      .o_valid(o_desc_valid),
+      .i_ready(i_desc_ready),
+      .o_data (o_desc),
+      .o_count(desc_count)
+  );
+
+  kh_fifo #(
+      .WIDTH($bits(kh_cancel_t)),
+      .DEPTH(2)
+  ) u_cancel_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cancel_push),
+      .o_ready(cancel_room),
+      .i_data (cancel_in),
+      .o_valid(o_cancel_valid),
+      .i_ready(i_cancel_ready),
+      .o_data (o_cancel),
+      .o_count(cancel_count)
+  );
+
+  kh_fifo #(
+      .WIDTH($bits(retry_t)),
+      .DEPTH(RETRY_DEPTH)
+  ) u_retry_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(retry_push),
+      .o_ready(retry_room),
+      .i_data (retry_in),
+      .o_valid(retry_valid),
+      .i_ready(retry_pop),
+      .o_data (retry_head),
+      .o_count(retry_count)
+  );
+
+  // READER AND ROTATOR
+  logic      job_valid;
+  read_job_t job_head;
+  logic      job_pop;
+
+  kh_fifo #(
+      .WIDTH($bits(read_job_t)),
+      .DEPTH(2)
+  ) u_job_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(job_push),
+      .o_ready(reader_room),
+      .i_data (job_in),
+      .o_valid(job_valid),
+      .i_ready(job_pop),
+      .o_data (job_head),
+      .o_count(job_count)
+  );
+
+  logic                                 rd_active_r;
+  read_job_t                            rd_job_r;
+  logic      [                     4:0] rd_step_r;
+  logic      [                     4:0] rd_steps;
+  logic                                 rd_go;
+  logic                                 rd_last_step;
+  logic                                 beat_credit;
+  logic      [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
+
+  logic                                 p1_valid_r;
+  logic                                 p1_emit_r;
+  logic                                 p1_zero_r;
+  logic                                 p1_start_r;
+  logic                                 p1_first_r;
+  logic                                 p1_last_r;
+  logic      [                     5:0] p1_rot_r;
+  logic      [                     5:0] p1_lo_r;
+  logic      [                     5:0] p1_hi_r;
+  logic      [              DATA_W-1:0] prev_r;
+
+  assign rd_steps = rd_job_r.skip ? 5'd1 : rd_job_r.nout + 5'(rd_job_r.prime);
+  assign beat_credit = 32'(beat_count) + 32'(p1_valid_r) < BEAT_DEPTH;
+  assign rd_go = rd_active_r && beat_credit;
+  assign rd_last_step = rd_go && rd_step_r == rd_steps - 1'b1;
+  assign job_pop = job_valid && (!rd_active_r || rd_last_step);
+  assign lb_rd_en = rd_go && !rd_job_r.skip && rd_step_r < rd_job_r.nsrc;
+  assign lb_rd_addr = rd_job_r.base + LB_W'(rd_step_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_active_r <= 1'b0;
+      rd_step_r   <= '0;
+      p1_valid_r  <= 1'b0;
+      used_r      <= '0;
+    end else begin
+      if (job_pop) begin
+        rd_active_r <= 1'b1;
+        rd_step_r   <= '0;
+      end else if (rd_last_step) begin
+        rd_active_r <= 1'b0;
+      end else if (rd_go) begin
+        rd_step_r <= rd_step_r + 1'b1;
+      end
+      p1_valid_r <= rd_go && !rd_job_r.skip;
+      used_r <= used_r + (burst_go ? (LB_W + 1)'(burst_beats) : '0) -
+          (rd_last_step ? (LB_W + 1)'(rd_job_r.nsrc) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_pop) rd_job_r <= job_head;
+    p1_emit_r  <= !(rd_job_r.prime && rd_step_r == '0);
+    p1_zero_r  <= rd_step_r >= rd_job_r.nsrc;
+    p1_start_r <= rd_step_r == '0;
+    p1_first_r <= rd_step_r == 5'(rd_job_r.prime);
+    p1_last_r  <= rd_step_r == rd_steps - 1'b1;
+    p1_rot_r   <= rd_job_r.rot;
+    p1_lo_r    <= rd_job_r.lo;
+    p1_hi_r    <= rd_job_r.hi;
+  end
+
+  logic     [  DATA_W-1:0] line;
+  logic     [  DATA_W-1:0] prev;
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [2*DATA_W-1:0] joined;  // upper half is shifted out
+  // verilator lint_on UNUSEDSIGNAL
+  logic     [  DATA_W-1:0] rotated;
+  logic     [  STRB_W-1:0] keep;
+  kh_beat_t                beat_in;
+  logic                    beat_push;
+  logic                    beat_in_ready;
+
+  always_comb begin
+    line = p1_zero_r ? '0 : lb_rd_data;
+    prev = p1_start_r ? '0 : prev_r;
+    joined = {line, prev} >> {p1_rot_r, 3'b000};
+    rotated = joined[DATA_W-1:0];
+    keep = '1;
+    if (p1_first_r) keep = keep & (STRB_W'('1) << p1_lo_r);
+    if (p1_last_r) keep = keep & (STRB_W'('1) >> (6'd63 - p1_hi_r));
+    for (int b = 0; b < STRB_W; b++) begin
+      beat_in.data[8*b+:8] = keep[b] ? rotated[8*b+:8] : 8'd0;
+    end
+    beat_in.last = p1_last_r;
+    beat_push = p1_valid_r && p1_emit_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_valid_r) prev_r <= line;
+  end
+
+  kh_fifo #(
+      .WIDTH($bits(kh_beat_t)),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(beat_push),
+      .o_ready(beat_in_ready),
+      .i_data (beat_in),
+      .o_valid(o_data_valid),
+      .i_ready(i_data_ready),
+      .o_data (o_data),
+      .o_count(beat_count)
+  );
+
+  // ASSERTIONS
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> q_in_ready);
+  a_beat_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> beat_in_ready);
+  a_landing_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) <= LB_DEPTH);
+  a_land_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sr_r_valid |-> q_landed_r[land_slot] < q_expect_r[land_slot]);
+  a_sr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sr_valid && !i_sr_ready |=> o_sr_valid && $stable(
+      o_sr
+  ));
+  a_open_needs_offers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open_valid |-> i_chunk_valid && i_tag_valid);
+
+endmodule
