@@ -8,5 +8,7 @@ pkg/kh_pkg.sv
 -F rel.f
 -F rx.f
 -F mbx.f
+-F cq.f
+-F tx.f
 -F axi_m.f
 kh_nic.sv

@@ -110,12 +110,12 @@ module kh_nic
   output logic [NUM_VC-1:0]      o_rx_credit
 );
 
-  localparam int unsigned NUM_LOG_SRC = 8;
-  localparam int unsigned NUM_TD_SRC = 4;
+  localparam int unsigned NUM_LOG_SRC = 9;
+  localparam int unsigned NUM_TD_SRC = 6;
 
   // SHARED NETS
   kh_rb_req_t rb_req;
-  kh_rb_rsp_t rsp_pkt, rsp_mbx, rsp_rx, rsp_err;
+  kh_rb_rsp_t rsp_pkt, rsp_mbx, rsp_rx, rsp_cq, rsp_tx, rsp_err;
   kh_rb_rsp_t rb_rsp;
   kh_cfg_t cfg;
   logic [TIME_W-1:0] now;
@@ -123,24 +123,31 @@ module kh_nic
   kh_td_state_t td_state;
   logic [NUM_TD_SRC-1:0] td_busy;
 
-  kh_ctr_vec_t ctr_host, ctr_pkt, ctr_fmt, ctr_net, ctr_rel, ctr_rx, ctr_mbx;
+  kh_ctr_vec_t ctr_host, ctr_pkt, ctr_fmt, ctr_net, ctr_rel, ctr_rx, ctr_mbx, ctr_cq, ctr_tx;
   logic [NUM_LOG_SRC-1:0] log_valid, log_ready, log_lost;
   kh_log_rec_t log_rec[NUM_LOG_SRC];
 
   // kh_host_if adds its own answer for contexts and globals
   assign rb_rsp = '{
-      err: rsp_pkt.err | rsp_mbx.err | rsp_rx.err | rsp_err.err,
-      rdata: rsp_pkt.rdata | rsp_mbx.rdata | rsp_rx.rdata | rsp_err.rdata
+      err: rsp_pkt.err | rsp_mbx.err | rsp_rx.err | rsp_cq.err | rsp_tx.err | rsp_err.err,
+      rdata: rsp_pkt.rdata | rsp_mbx.rdata | rsp_rx.rdata | rsp_cq.rdata | rsp_tx.rdata | rsp_err.rdata
   };
 
-  // Log source 7 is kept for the RDMA units
-  assign log_valid[7] = 1'b0;
-  assign log_lost[7] = 1'b0;
-  assign log_rec[7] = '0;
 
   // TX path
-  logic tag_pkt_valid, tag_pkt_ready;
-  kh_tag_offer_t tag_pkt;
+  logic tag_pkt_valid, tag_pkt_ready, tag_tx_valid, tag_tx_ready;
+  kh_tag_offer_t tag_pkt, tag_tx;
+  logic tx_desc_valid, tx_desc_ready, tx_data_valid, tx_data_ready;
+  kh_tx_desc_t tx_desc;
+  kh_beat_t tx_data;
+  logic tx_resend_valid, tx_resend_ready;
+  kh_resend_t tx_resend;
+  logic tx_cancel_valid, tx_cancel_ready;
+  kh_cancel_t tx_cancel;
+  logic final_valid, final_ready, msg_stop_valid, msg_stop_ready, msg_done_valid, msg_done_ready;
+  kh_final_t final_count;
+  kh_msg_ref_t msg_stop;
+  kh_msg_done_t msg_done;
   logic pkt_desc_valid, pkt_desc_ready, pkt_data_valid, pkt_data_ready;
   kh_tx_desc_t pkt_desc;
   kh_beat_t pkt_data;
@@ -179,6 +186,19 @@ module kh_nic
   kh_answer_rx_t rel_ans;
 
   logic ans_rx_valid, ans_rx_ready, ans_mbx_valid, ans_mbx_ready;
+
+  // RDMA read path between kh_rx, kh_tx and kh_rel
+  logic job_valid, job_ready;
+  kh_served_job_t job;
+  logic chunk_offer_valid, chunk_offer_ready;
+  kh_chunk_offer_t chunk_offer;
+  logic chunk_open_valid, chunk_open_ready;
+  kh_chunk_open_t chunk_open;
+  logic cq_rsv_valid, cq_rsv_ready, cq_rec_valid, cq_rec_ready;
+  logic [VI_W-1:0] cq_rsv_vi;
+  kh_cq_rec_t cq_rec;
+  logic chunk_done_valid, chunk_done_ready;
+  kh_msg_done_t chunk_done;
   kh_answer_t ans_rx, ans_mbx;
   logic mbx_quiet;
 
@@ -191,18 +211,9 @@ module kh_nic
   kh_mem_wbeat_t w_beat[3];
   kh_mem_bresp_t b_resp;
 
-  // The RDMA units are not in this build yet, so their clients stay idle
-  assign rd_valid = '0;
-  assign rd_req[0] = '0;
-  assign rd_req[1] = '0;
-  assign aw_valid[1] = 1'b0;
-  assign aw_req[1] = '0;
-  assign aw_full[1] = 1'b0;
 
   // Every slot write is one beat with all strobes set
   assign aw_full[0] = 1'b1;
-  assign w_valid[1] = 1'b0;
-  assign w_beat[1] = '0;
 
   // HOST INTERFACE
   kh_host_if #(
@@ -268,7 +279,7 @@ module kh_nic
       .i_rst_n          (i_rst_n),
       .i_rb_req         (rb_req),
       .o_rb_rsp         (rsp_err),
-      .i_ctr            (ctr_host | ctr_pkt | ctr_fmt | ctr_net | ctr_rel | ctr_rx | ctr_mbx),
+      .i_ctr            (ctr_host | ctr_pkt | ctr_fmt | ctr_net | ctr_rel | ctr_rx | ctr_mbx | ctr_cq | ctr_tx),
       .i_log_valid      (log_valid),
       .o_log_ready      (log_ready),
       .i_log            (log_rec),
@@ -336,12 +347,12 @@ module kh_nic
       .i_pkt_data_valid   (pkt_data_valid),
       .o_pkt_data_ready   (pkt_data_ready),
       .i_pkt_data         (pkt_data),
-      .i_tx_desc_valid    (1'b0),
-      .o_tx_desc_ready    (),
-      .i_tx_desc          ('0),
-      .i_tx_data_valid    (1'b0),
-      .o_tx_data_ready    (),
-      .i_tx_data          ('0),
+      .i_tx_desc_valid    (tx_desc_valid),
+      .o_tx_desc_ready    (tx_desc_ready),
+      .i_tx_desc          (tx_desc),
+      .i_tx_data_valid    (tx_data_valid),
+      .o_tx_data_ready    (tx_data_ready),
+      .i_tx_data          (tx_data),
       .i_ans_rx_valid     (ans_rx_valid),
       .o_ans_rx_ready     (ans_rx_ready),
       .i_ans_rx           (ans_rx),
@@ -446,9 +457,10 @@ module kh_nic
 
   // RELIABILITY
   kh_rel #(
-      .NUM_VI   (NUM_VI),
-      .NUM_TRACK(NUM_TRACK),
-      .NUM_MSG  (NUM_MSG)
+      .NUM_VI    (NUM_VI),
+      .NUM_TRACK (NUM_TRACK),
+      .NUM_MSG   (NUM_MSG),
+      .NUM_SERVED(NUM_SERVED)
   ) u_rel (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -464,9 +476,9 @@ module kh_nic
       .o_pkt_tag_valid   (tag_pkt_valid),
       .i_pkt_tag_ready   (tag_pkt_ready),
       .o_pkt_tag         (tag_pkt),
-      .o_tx_tag_valid    (),
-      .i_tx_tag_ready    (1'b0),
-      .o_tx_tag          (),
+      .o_tx_tag_valid    (tag_tx_valid),
+      .i_tx_tag_ready    (tag_tx_ready),
+      .o_tx_tag          (tag_tx),
       .i_launch_valid    (launch_valid),
       .i_launch          (launch),
       .i_depart_valid    (depart_valid),
@@ -476,36 +488,37 @@ module kh_nic
       .o_pkt_resend_valid(pkt_resend_valid),
       .i_pkt_resend_ready(pkt_resend_ready),
       .o_pkt_resend      (pkt_resend),
-      .o_tx_resend_valid (),
-      .i_tx_resend_ready (1'b1),
-      .o_tx_resend       (),
+      .o_tx_resend_valid (tx_resend_valid),
+      .i_tx_resend_ready (tx_resend_ready),
+      .o_tx_resend       (tx_resend),
       .i_pkt_cancel_valid(pkt_cancel_valid),
       .o_pkt_cancel_ready(pkt_cancel_ready),
       .i_pkt_cancel      (pkt_cancel),
-      .i_tx_cancel_valid (1'b0),
-      .o_tx_cancel_ready (),
-      .i_tx_cancel       ('0),
+      .i_tx_cancel_valid (tx_cancel_valid),
+      .o_tx_cancel_ready (tx_cancel_ready),
+      .i_tx_cancel       (tx_cancel),
       .o_chan_done_valid (chan_done_valid),
       .o_chan_done       (chan_done),
       .o_path_rpt_valid  (path_rpt_valid),
       .o_path_rpt        (path_rpt),
-      .i_final_valid     (1'b0),
-      .o_final_ready     (),
-      .i_final           ('0),
-      .o_msg_stop_valid  (),
-      .i_msg_stop_ready  (1'b1),
-      .o_msg_stop        (),
-      .o_msg_done_valid  (),
-      .i_msg_done_ready  (1'b1),
-      .o_msg_done        (),
-      .i_chunk_done_valid(1'b0),
-      .o_chunk_done_ready(),
-      .i_chunk_done      ('0)
+      .i_final_valid     (final_valid),
+      .o_final_ready     (final_ready),
+      .i_final           (final_count),
+      .o_msg_stop_valid  (msg_stop_valid),
+      .i_msg_stop_ready  (msg_stop_ready),
+      .o_msg_stop        (msg_stop),
+      .o_msg_done_valid  (msg_done_valid),
+      .i_msg_done_ready  (msg_done_ready),
+      .o_msg_done        (msg_done),
+      .i_chunk_done_valid(chunk_done_valid),
+      .o_chunk_done_ready(chunk_done_ready),
+      .i_chunk_done      (chunk_done)
   );
 
   // RECEIVE ENGINE
   kh_rx #(
-      .NUM_VI(NUM_VI)
+      .NUM_VI    (NUM_VI),
+      .NUM_RCHUNK(NUM_RCHUNK)
   ) u_rx (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -543,7 +556,19 @@ module kh_nic
       .i_w_ready          (w_ready[2]),
       .o_w                (w_beat[2]),
       .i_b_valid          (b_valid[2]),
-      .i_b                (b_resp)
+      .i_b                (b_resp),
+      .o_job_valid        (job_valid),
+      .i_job_ready        (job_ready),
+      .o_job              (job),
+      .o_chunk_valid      (chunk_offer_valid),
+      .i_chunk_ready      (chunk_offer_ready),
+      .o_chunk            (chunk_offer),
+      .i_open_valid       (chunk_open_valid),
+      .o_open_ready       (chunk_open_ready),
+      .i_open             (chunk_open),
+      .o_chunk_done_valid (chunk_done_valid),
+      .i_chunk_done_ready (chunk_done_ready),
+      .o_chunk_done       (chunk_done)
   );
 
   // MAILBOX
@@ -582,6 +607,110 @@ module kh_nic
       .o_w            (w_beat[0]),
       .i_b_valid      (b_valid[0]),
       .i_b            (b_resp)
+  );
+
+  // RDMA TRANSMIT
+  kh_tx #(
+      .NUM_VI    (NUM_VI),
+      .NUM_MSG   (NUM_MSG),
+      .NUM_SERVED(NUM_SERVED),
+      .NUM_RCHUNK(NUM_RCHUNK)
+  ) u_tx (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rb_req        (rb_req),
+      .o_rb_rsp        (rsp_tx),
+      .i_cfg           (cfg),
+      .i_time          (now),
+      .i_teardown      (teardown),
+      .o_td_busy       (td_busy[5]),
+      .o_ctr           (ctr_tx),
+      .o_log_valid     (log_valid[8]),
+      .i_log_ready     (log_ready[8]),
+      .o_log           (log_rec[8]),
+      .o_log_lost      (log_lost[8]),
+      .i_tag_valid     (tag_tx_valid),
+      .o_tag_ready     (tag_tx_ready),
+      .i_tag           (tag_tx),
+      .o_desc_valid    (tx_desc_valid),
+      .i_desc_ready    (tx_desc_ready),
+      .o_desc          (tx_desc),
+      .o_data_valid    (tx_data_valid),
+      .i_data_ready    (tx_data_ready),
+      .o_data          (tx_data),
+      .i_resend_valid  (tx_resend_valid),
+      .o_resend_ready  (tx_resend_ready),
+      .i_resend        (tx_resend),
+      .o_cancel_valid  (tx_cancel_valid),
+      .i_cancel_ready  (tx_cancel_ready),
+      .o_cancel        (tx_cancel),
+      .o_final_valid   (final_valid),
+      .i_final_ready   (final_ready),
+      .o_final         (final_count),
+      .i_msg_stop_valid(msg_stop_valid),
+      .o_msg_stop_ready(msg_stop_ready),
+      .i_msg_stop      (msg_stop),
+      .i_msg_done_valid(msg_done_valid),
+      .o_msg_done_ready(msg_done_ready),
+      .i_msg_done      (msg_done),
+      .o_rsv_valid     (cq_rsv_valid),
+      .o_rsv_vi        (cq_rsv_vi),
+      .i_rsv_ready     (cq_rsv_ready),
+      .o_rec_valid     (cq_rec_valid),
+      .i_rec_ready     (cq_rec_ready),
+      .o_rec           (cq_rec),
+      .i_job_valid     (job_valid),
+      .o_job_ready     (job_ready),
+      .i_job           (job),
+      .i_chunk_valid   (chunk_offer_valid),
+      .o_chunk_ready   (chunk_offer_ready),
+      .i_chunk         (chunk_offer),
+      .o_open_valid    (chunk_open_valid),
+      .i_open_ready    (chunk_open_ready),
+      .o_open          (chunk_open),
+      .o_dr_valid      (rd_valid[0]),
+      .i_dr_ready      (rd_ready[0]),
+      .o_dr            (rd_req[0]),
+      .i_dr_r_valid    (r_valid[0]),
+      .i_r             (r_beat),
+      .o_sr_valid      (rd_valid[1]),
+      .i_sr_ready      (rd_ready[1]),
+      .o_sr            (rd_req[1]),
+      .i_sr_r_valid    (r_valid[1])
+  );
+
+  // COMPLETION QUEUES
+  kh_cq #(
+      .NUM_VI(NUM_VI)
+  ) u_cq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rb_req   (rb_req),
+      .o_rb_rsp   (rsp_cq),
+      .i_cfg      (cfg),
+      .i_time     (now),
+      .i_teardown (teardown),
+      .o_td_busy  (td_busy[4]),
+      .o_ctr      (ctr_cq),
+      .o_log_valid(log_valid[7]),
+      .i_log_ready(log_ready[7]),
+      .o_log      (log_rec[7]),
+      .o_log_lost (log_lost[7]),
+      .i_rsv_valid(cq_rsv_valid),
+      .i_rsv_vi   (cq_rsv_vi),
+      .o_rsv_ready(cq_rsv_ready),
+      .i_rec_valid(cq_rec_valid),
+      .o_rec_ready(cq_rec_ready),
+      .i_rec      (cq_rec),
+      .o_aw_valid (aw_valid[1]),
+      .i_aw_ready (aw_ready[1]),
+      .o_aw       (aw_req[1]),
+      .o_aw_full  (aw_full[1]),
+      .o_w_valid  (w_valid[1]),
+      .i_w_ready  (w_ready[1]),
+      .o_w        (w_beat[1]),
+      .i_b_valid  (b_valid[1]),
+      .i_b        (b_resp)
   );
 
   // MEMORY PORT

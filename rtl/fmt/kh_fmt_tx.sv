@@ -130,7 +130,7 @@ module kh_fmt_tx
   always_comb begin
     head          = '0;
     head.opcode   = desc.opcode;
-    head.nack     = NACK_NONE;
+    head.nack     = (desc.opcode == OP_READ_ERR) ? kh_nack_e'(desc.err_code) : NACK_NONE;
     head.dst_node = desc.dst_node;
     head.src_node = i_node_id;
     head.dst_vi   = desc.dst_vi;
