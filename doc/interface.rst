@@ -757,6 +757,17 @@ are written in completion order, so operations of one VI can complete out of
 order. ``CQ_TAIL`` advances over a contiguous run of records whose writes
 have their B responses.
 
+A record write that returns a page fault is tried again after
+``BACKOFF_BASE`` cycles, up to ``RETRY_LIMIT`` attempts in all. When a
+permission or other fault ends it, or the attempts run out, the slot is not
+written, ``CQ_TAIL`` still advances over it so later records are not held,
+and a log record of type 8 carries the VI, the record index as its tag and
+the fault code. Software that polls the phase bit stops at such a slot and
+must read the error log. ``CQ_LOG2`` values above 16 are taken as 16.
+
+A fault on a descriptor read completes that descriptor with ``SRC_FAULT``
+and a zero cookie.
+
 Status codes
 ~~~~~~~~~~~~
 
@@ -1092,8 +1103,8 @@ incoming packets for it get NACK PROT, nothing new is launched for it, its
 tracking entries are fenced (no retransmission, answers ignored, freed at
 their next answer or timer pop), its served read jobs end, and its memory
 accesses drain. ``TD_STATUS`` shows busy until nothing of the VI remains, then
-done. No channel state changes and no CQ record is written for the VI after
-``TD_START``.
+done. No channel state changes and no CQ record is accepted for the VI after
+``TD_START``. Records that the CQ had already accepted are still written.
 
 Errors and counters
 -------------------

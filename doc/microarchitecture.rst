@@ -72,7 +72,7 @@ zero. ``kh_host_if`` ORs the answers. ``err`` refuses the beat (reasons 5 and
      -
    * - ``RB_CQ``
      - ``kh_cq``
-     - ``kh_tx`` (head for slot reservation)
+     -
    * - ``RB_CONTEXT``
      - ``kh_host_if`` (read-back)
      - every unit that keeps a copy of context fields
@@ -179,3 +179,27 @@ counters it owns (``kh_pkg`` names the owner of each) and zeros elsewhere.
 (``kh_log_rec_t``) through a valid/ready port into ``kh_err``. A unit that
 cannot wait drops the record and pulses its lost output, which ``kh_err``
 adds to ``LOG_OVERFLOW``.
+
+RDMA
+----
+
+``kh_tx`` reserves a CQ slot before each descriptor fetch with
+``o_rsv_valid`` and ``o_rsv_vi``. ``kh_cq`` drives ``o_rsv_ready`` from the
+named VI's free-slot count alone, and ``kh_tx`` may drop a request that was
+not taken and try another VI. Completion records go to ``kh_cq`` on a
+valid/ready channel (``kh_cq_rec_t``).
+
+Message records in ``kh_rel`` are indexed by ``owner.slot``. ``kh_tx`` uses
+slots 0 to ``NUM_MSG - 1`` for its messages and ``NUM_MSG`` plus the job
+number for served read jobs. ``kh_tx`` reuses a slot only after it has taken
+that slot's ``o_msg_done``, and advances the slot's generation at each reuse.
+For a READ_REQ (``OWN_CHUNK``), ``owner.number`` is the chunk's read-table
+index, so a resend can rebuild its read tag.
+
+``kh_rx`` owns the read table. It offers free entries to ``kh_tx``
+(``kh_chunk_offer_t``), ``kh_tx`` opens one per chunk (``kh_chunk_open_t``),
+and ``kh_rx`` reports each closed chunk to ``kh_rel`` as one finished unit of
+its message (``kh_msg_done_t``). Served read jobs go from ``kh_rx`` to
+``kh_tx`` as ``kh_served_job_t``. ``kh_tx`` holds ``o_job_ready`` high only
+while it has a free job slot, independent of ``o_job_valid``, and ``kh_rx``
+refuses a READ_REQ with NACK BUSY while it is low.
