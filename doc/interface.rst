@@ -1233,6 +1233,10 @@ Event counters, at ``0x10B000 + 8 * N``:
    * - 39
      - ``SERVED_BUSY``
      - READ_REQ refused with NACK BUSY
+   * - 40
+     - ``ANSWER_DROPPED``
+     - answers dropped because the answer queue was full (the sender's timer
+       recovers them)
 
 Error log record types: 1 host SLVERR, 2 receive drop, 3 NACK sent, 4
 packet failed, 5 mailbox slot fault, 6 uncorrectable ECC, 7 path failed, 8

@@ -206,7 +206,8 @@
 #define KH_CTR_ECC_UNCORRECTED    37u
 #define KH_CTR_STALE_INCARNATION  38u
 #define KH_CTR_SERVED_BUSY        39u
-#define KH_NUM_COUNTERS           40u
+#define KH_CTR_ANSWER_DROPPED     40u
+#define KH_NUM_COUNTERS           41u
 
 /* Status codes (channel code field, CQ record) */
 #define KH_ST_OK                  0u

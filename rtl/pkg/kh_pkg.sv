@@ -254,10 +254,11 @@ package kh_pkg;
     CTR_ECC_CORRECTED    = 6'd36,  // kh_err
     CTR_ECC_UNCORRECTED  = 6'd37,  // kh_err
     CTR_STALE_INCARNATION = 6'd38, // kh_rel
-    CTR_SERVED_BUSY      = 6'd39   // kh_rx
+    CTR_SERVED_BUSY      = 6'd39,  // kh_rx
+    CTR_ANSWER_DROPPED   = 6'd40   // kh_rel
   } kh_counter_e;
 
-  localparam int unsigned NUM_COUNTERS = 40;
+  localparam int unsigned NUM_COUNTERS = 41;
   localparam int unsigned COUNTER_W = 32;
 
   typedef logic [NUM_COUNTERS-1:0] kh_ctr_vec_t;
