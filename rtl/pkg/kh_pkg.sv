@@ -377,6 +377,7 @@ package kh_pkg;
   // Payload beats follow on the source's data channel, already placed at
   // destination alignment.
   typedef struct packed {
+    kh_status_e        err_code;     // READ_ERR status, in the head's nack byte
     kh_opcode_e        opcode;
     logic [NODE_W-1:0] dst_node;
     logic [VI_W-1:0]   dst_vi;
@@ -394,7 +395,6 @@ package kh_pkg;
     logic              avoid_valid;
     logic [PATH_W-1:0] avoid_path;   // path of the failed attempt
     logic [TIME_W-1:0] first_time;   // first departure, for the mailbox retry stop
-    kh_status_e        err_code;     // READ_ERR status, in the head's nack byte
   } kh_tx_desc_t;
 
   typedef struct packed {

@@ -395,8 +395,8 @@ async def test_access_rules(dut):
     await expect_read(GLB + 3 * 64, SLVERR, 3)
     await expect_read(TDB + 64, SLVERR, 3)
     await expect_read(LOGB + 64, SLVERR, 3)
-    await expect_read(CTRB + 5 * 64, SLVERR, 3)
-    await expect_read(CTRB + 4 * 64, OKAY)
+    await expect_read(CTRB + 6 * 64, SLVERR, 3)
+    await expect_read(CTRB + 5 * 64, OKAY)
     await expect_read(0x10C000, SLVERR, 3)
     await expect_read(0x104000, SLVERR, 3)
     # 4 writes to read-only lines
