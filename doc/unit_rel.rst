@@ -137,9 +137,20 @@ Sources in priority order: answers, departures of later copies, packetizer
 cancels, ``kh_tx`` cancels, chunk completions, final counts, owed notices,
 timer pops. The
 highest source that is clear of the stages issues, so a blocked answer lets a
-different entry's event through. Answers and departures have no ready and wait
-in queues of 8. First departures are blind writes to the departure RAM and
-never use a slot.
+different entry's event through. Answers and departures have no ready. First
+departures are blind writes to the departure RAM and never use a slot, and
+later departures wait in a queue of 8.
+
+Answers wait in a queue of 32 (``kh_fifo_ram``). Answers to one message issue
+four cycles apart, so a burst of them on consecutive cycles backs up here. An
+answer that arrives while the queue is full is dropped before it touches any
+entry and is counted in ``ANSWER_DROPPED``. The protocol already recovers a
+lost answer: the entry times out, its packet is resent, and the receiver
+treats the copy as a duplicate. A dropped ACK therefore costs one timeout, one
+retransmission and, for a WRITE, the DRAIN wait. A burst of up to 32 answers
+of one message is never dropped. With one answer taken every four cycles, a
+burst of N answers on consecutive cycles loses about N - 32 - N/4 of them
+(43 of 100).
 
 Outputs with a ready (resend, stop, done) leave through queues. A timer pop
 issues only when both resend queues have room for everything already in the
@@ -249,6 +260,8 @@ Counters and log
      - a packet fails at the retry limit
    * - ``STALE_INCARNATION``
      - an answer carries another incarnation
+   * - ``ANSWER_DROPPED``
+     - an answer with the right incarnation finds the answer queue full
 
 A failed packet logs ``PKT_FAILED`` with its VI, tag and status.
 
@@ -302,13 +315,24 @@ random backpressure.
      - at most four packets in flight, most copies lost or NACKed, every
        resend and timer failure checked against ``RESEND_BOUND`` (64 cycles)
    * - ``same_message_ack_burst``
-     - 20 ACKs of one message on consecutive cycles (expected to fail, see
-       below)
+     - 20 ACKs of one message on consecutive cycles, all matched, none dropped
+   * - ``same_message_ack_flood``
+     - 100 ACKs of one message on consecutive cycles, resent copies ACKed
+       later
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the first eleven in one
-simulation (about 35 s with the build) and the last in a build of its own,
-marked as an expected failure. All eleven pass. The largest delay of a
-resend past its deadline, as each test logs it:
+In ``same_message_ack_flood`` the testbench learns from the
+``ANSWER_DROPPED`` pulse, one cycle after each answer, whether the model
+should apply that answer or count it as lost. The test then checks that every
+packet finishes exactly once with OK and the message completes once, that the
+set of resent packets is exactly the set whose ACK was dropped, that
+``TIMEOUT``, ``RETRANSMIT`` and ``ANSWER_DROPPED`` are equal, that matched
+plus dropped answers equal the answers sent, and that the burst lost between
+100 - 32 - 26 and 100 - 32 ACKs. Every other test treats any drop as an
+error.
+
+``python3 -m pytest -q dv/tests/unit/rel`` runs all thirteen tests in one
+simulation, and all pass. The largest delay of a resend past its deadline, as
+each test logs it:
 
 .. list-table::
    :header-rows: 1
@@ -327,19 +351,21 @@ resend past its deadline, as each test logs it:
      - 162
    * - ``random_mix``, ``drain_and_resend_pending``
      - 416 and 418
+   * - ``same_message_ack_flood``
+     - 493
 
 The 38 cycles are measured at the resend port, which leaves 26 cycles of the
 interface figure for the launcher and ``kh_net``. In the random tests most of
 the 128 entries start together and expire together, and the resend cap and
 the launcher latency set the pace, so they bound the delay at 1,200 cycles.
+The flood test is the same case, with 43 entries expiring together.
 
 Known issues
 ------------
 
 - Events of one message issue at least four cycles apart, because the
-  message record is a hazard key and nothing is bypassed. Answers have no
-  ready and wait in an 8-entry queue, so a burst of more than about ten ACKs
-  of one message on consecutive cycles overflows it (assertion
-  ``a_ans_never_dropped``). ``same_message_ack_burst`` shows this and is
-  marked as an expected failure. A mix of answers to many entries at close
-  to one per cycle with duplicates can reach the same limit.
+  message record is a hazard key and nothing is bypassed. A burst of more
+  than about 40 answers of one message on consecutive cycles therefore loses
+  answers at the full queue. Each loss is counted and recovered by the timer,
+  at the cost of one timeout per lost answer. Answers to many entries at
+  close to one per cycle, mixed with duplicates, can fill the queue as well.

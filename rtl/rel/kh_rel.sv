@@ -155,6 +155,7 @@ module kh_rel
   );
 
   // PIPELINE
+  logic         ans_dropped;
   logic         msg_room;
   logic         resend_room;
   logic         resend_valid;
@@ -190,6 +191,7 @@ module kh_rel
       .i_depart             (i_depart),
       .i_ans_valid          (ans_ok),
       .i_ans                (i_ans),
+      .o_ans_dropped        (ans_dropped),
       .i_pkt_cancel_valid   (i_pkt_cancel_valid),
       .o_pkt_cancel_ready   (o_pkt_cancel_ready),
       .i_pkt_cancel         (i_pkt_cancel),
@@ -351,6 +353,7 @@ module kh_rel
       o_ctr[CTR_TIMEOUT]           <= ctr_timeout;
       o_ctr[CTR_RETRY_EXHAUSTED]   <= ctr_exhausted;
       o_ctr[CTR_STALE_INCARNATION] <= stale_inc;
+      o_ctr[CTR_ANSWER_DROPPED]    <= ans_dropped;
       o_log_lost                   <= log_valid && !log_in_ready;
     end
   end
@@ -364,6 +367,11 @@ module kh_rel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_valid |-> stop_in_ready);
   a_done_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> done_in_ready);
+  a_ans_drop_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ans_dropped |=> o_ctr[CTR_ANSWER_DROPPED]);
+  a_ans_drop_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_dropped |-> ans_ok);
   a_chan_done_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_chan_done_valid |-> 32'(o_chan_done.vi) < NUM_VI);

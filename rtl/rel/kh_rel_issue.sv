@@ -14,6 +14,7 @@ module kh_rel_issue
     // Event sources
     input logic i_ans_valid,  // incarnation already checked
     input kh_answer_rx_t i_ans,
+    output logic o_ans_dropped,  // queue full, the answer is lost
     input logic i_depart_valid,
     input kh_depart_t i_depart,
     output logic o_dep_blind,  // first departure, recorded without a slot
@@ -62,7 +63,10 @@ module kh_rel_issue
 );
 
   localparam int NUM_STAGE = 3;
-  localparam int ANS_DEPTH = 8;
+  // Answers of one message issue four cycles apart and back up here. An answer that finds the
+  // queue full is dropped and counted, and the entry's own timeout resends its packet.
+  localparam int ANS_DEPTH = 32;
+  localparam int ANS_CNT_W = $clog2(ANS_DEPTH + 1);
   // Resends requested and not yet departed or cancelled are capped, so their departures
   // always fit the queue however long answers keep the pipeline busy.
   localparam int RESEND_LIMIT = 8;
@@ -99,8 +103,8 @@ module kh_rel_issue
   logic ans_take;
   /* verilator lint_off UNUSEDSIGNAL */
   kh_answer_rx_t ans_head;  // incarnation was checked on entry
-  logic [$clog2(ANS_DEPTH+1)-1:0] ans_count;  // drained ahead of every other source
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [ANS_CNT_W-1:0] ans_count;
   logic dep_queue;
   logic dep_in_ready;
   logic dep_valid;
@@ -110,7 +114,7 @@ module kh_rel_issue
   logic [$clog2(DEP_DEPTH+1)-1:0] dep_count;  // bounded by the resend cap
   /* verilator lint_on UNUSEDSIGNAL */
 
-  kh_fifo #(
+  kh_fifo_ram #(
       .WIDTH($bits(kh_answer_rx_t)),
       .DEPTH(ANS_DEPTH)
   ) u_ans_fifo (
@@ -125,9 +129,12 @@ module kh_rel_issue
       .o_count(ans_count)
   );
 
+  // A full queue drops the answer before it touches any state
+  assign o_ans_dropped = i_ans_valid && !ans_in_ready;
+
   // First copies only record their time, so they never take a pipeline slot.
   assign o_dep_blind = i_depart_valid && i_depart.tag.attempt == '0 && !i_depart.expired;
-  assign dep_queue   = i_depart_valid && !o_dep_blind;
+  assign dep_queue = i_depart_valid && !o_dep_blind;
 
   kh_fifo #(
       .WIDTH($bits(kh_depart_t)),
@@ -357,8 +364,11 @@ module kh_rel_issue
   end
 
   // ASSERTIONS
-  a_ans_never_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_valid |-> ans_in_ready);
+  a_ans_drop_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ans_dropped |-> ans_count == ANS_CNT_W'(ANS_DEPTH));
+  c_ans_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_dropped);
   a_depart_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_queue |-> dep_in_ready);
   a_resend_cap :

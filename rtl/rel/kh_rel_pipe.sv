@@ -25,6 +25,7 @@ module kh_rel_pipe
     input  kh_depart_t    i_depart,
     input  logic          i_ans_valid,         // incarnation already checked
     input  kh_answer_rx_t i_ans,
+    output logic          o_ans_dropped,       // answer queue full
     input  logic          i_pkt_cancel_valid,
     output logic          o_pkt_cancel_ready,
     input  kh_cancel_t    i_pkt_cancel,
@@ -130,6 +131,7 @@ module kh_rel_pipe
       .i_rst_n           (i_rst_n),
       .i_ans_valid       (i_ans_valid),
       .i_ans             (i_ans),
+      .o_ans_dropped     (o_ans_dropped),
       .i_depart_valid    (i_depart_valid),
       .i_depart          (i_depart),
       .o_dep_blind       (dep_blind),

@@ -9,6 +9,8 @@ CH_ACKED, CH_NACKED, CH_TIMEOUT = 2, 3, 4
 OWN_PKT, OWN_MSG, OWN_SERVED, OWN_CHUNK = 0, 1, 2, 3
 CTR_ACK_RX, CTR_NACK_RX, CTR_STALE_ANSWER = 12, 13, 14
 CTR_RETRANSMIT, CTR_TIMEOUT, CTR_RETRY_EXHAUSTED, CTR_STALE_INCARNATION = 15, 16, 17, 38
+CTR_ANSWER_DROPPED = 40
+NUM_COUNTERS = 41
 NACK_STATUS = {NACK_FAULT: ST_FAULT, NACK_FULL: ST_FULL, NACK_BUSY: ST_BUSY}
 
 
@@ -93,7 +95,8 @@ class RelModel:
         self.live = {}  # index -> Entry
         self.gen_next = {}  # index -> generation expected at the next offer
         self.ctr = {k: 0 for k in (CTR_ACK_RX, CTR_NACK_RX, CTR_STALE_ANSWER, CTR_RETRANSMIT,
-                                   CTR_TIMEOUT, CTR_RETRY_EXHAUSTED, CTR_STALE_INCARNATION)}
+                                   CTR_TIMEOUT, CTR_RETRY_EXHAUSTED, CTR_STALE_INCARNATION,
+                                   CTR_ANSWER_DROPPED)}
         self.completions = []
         self.errors = []
         self.messages = {}  # (slot, gen) -> dict
@@ -205,6 +208,10 @@ class RelModel:
                 entry.state = "BACKOFF"
         else:
             self.finish(entry, ST_PROT, time)
+
+    def answer_dropped(self):
+        """An answer lost at the full answer queue changes no entry and is only counted."""
+        self.ctr[CTR_ANSWER_DROPPED] += 1
 
     def teardown(self, vi):
         for entry in self.live.values():

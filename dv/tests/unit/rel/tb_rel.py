@@ -8,8 +8,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from rel_model import (ANSWER, CFG, CHAN_DONE, DEPART, FINAL, LAUNCH, MSG_DONE, MSG_REF, NACK_BUSY,
-                       NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE, OFFER, OWN_CHUNK, OWN_MSG,
+from rel_model import (ANSWER, CFG, CHAN_DONE, CTR_ANSWER_DROPPED, DEPART, FINAL, LAUNCH, MSG_DONE,
+                       MSG_REF, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE,
+                       NUM_COUNTERS, OFFER, OWN_CHUNK, OWN_MSG,
                        OWN_PKT, OWN_SERVED, OWNER, PATH_RPT, RESEND, ST_FAULT, ST_OK, ST_PROT,
                        ST_TIMEOUT, TAG, TEARDOWN, CH_ACKED, CH_NACKED, CH_TIMEOUT, Entry, RelModel,
                        pack, tag_word, unpack, weighted)
@@ -73,6 +74,13 @@ class Env:
         self.hold_msg = False  # kh_tx holds both message outputs back
         self.teardown_vi = None
         self.deferred = []
+        self.cancel_share = 0.06
+        # With drop_aware set, an answer reaches the model one cycle late, once ANSWER_DROPPED
+        # has shown whether the full queue lost it
+        self.drop_aware = False
+        self.pending_answer = None
+        self.answers_sent = 0
+        self.dropped = []  # (cycle, answer) lost at the full queue
 
     def live_summary(self):
         return [(e.index, e.gen, e.state, e.attempt, e.expect, e.departed, e.fenced)
@@ -154,6 +162,18 @@ class Env:
 
     def sample_outputs(self):
         dut, model, t = self.dut, self.model, self.now()
+        dropped = (int(dut.o_ctr.value) >> CTR_ANSWER_DROPPED) & 1
+        if self.pending_answer is not None:
+            ans, sent = self.pending_answer
+            self.pending_answer = None
+            if dropped:
+                model.answer_dropped()
+                self.dropped.append((self.cycle - 1, ans))
+            else:
+                model.answer(ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"],
+                             ans["inc"], sent)
+        elif dropped:
+            model.check(False, f"answer dropped at cycle {self.cycle - 1}")
         # Tag offers: a new offer proves the index was freed
         for port in ("pkt", "tx"):
             valid = int(getattr(dut, f"o_{port}_tag_valid").value)
@@ -212,7 +232,7 @@ class Env:
         self.log_lost += int(dut.o_log_lost.value)
 
         ctr = int(dut.o_ctr.value)
-        for bit in range(40):
+        for bit in range(NUM_COUNTERS):
             if (ctr >> bit) & 1:
                 self.ctr[bit] = self.ctr.get(bit, 0) + 1
         self.td_busy = int(dut.o_td_busy.value)
@@ -254,9 +274,14 @@ class Env:
                                             "tag": tag_word(ans["index"], ans["gen"], ans["attempt"]),
                                             "inc": ans["inc"], "path": ans["path"], "src_node": 9})
             dut.i_ans_valid.value = 1
-            # Queued answers reach the pipeline after events taken by handshake this cycle
-            self.deferred.insert(0, lambda ans=ans, t=t: model.answer(
-                ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"], ans["inc"], t))
+            self.answers_sent += 1
+            if self.drop_aware:
+                self.pending_answer = (ans, t)
+            else:
+                # Queued answers reach the pipeline after events taken by handshake this cycle
+                self.deferred.insert(0, lambda ans=ans, t=t: model.answer(
+                    ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"], ans["inc"],
+                    t))
         for port in ("pkt", "tx"):
             queue = self.cancel_q[port]
             valid = bool(queue) and queue[0][0] <= self.cycle
@@ -368,7 +393,7 @@ class Env:
             # Late ACK of the old copy, before or after the new copy leaves
             early = rng.random() < 0.5
             self.answer(rng.randint(1, 4) if early else delay + 10, index, gen, late[1])
-        if entry is not None and rng.random() < 0.06:
+        if entry is not None and rng.random() < self.cancel_share:
             self.push(self.cancel_q[port], rng.randint(2, 10), (index, gen, attempt))
             return
         path = rng.randrange(4)
@@ -889,25 +914,83 @@ async def resend_timing_light(dut):
     assert env.model.max_late <= RESEND_BOUND
 
 
-@cocotb.test(skip="ack_burst" not in cocotb.plusargs)
+async def ack_burst(env, count, slot):
+    """Launch count packets of one message, then ACK every first copy on consecutive cycles."""
+    tags = []
+
+    def take(index, gen):
+        tags.append((index, gen))
+        env.launch(index, gen, OWN_MSG, 1, len(tags), 0, (slot, 1), delay=1)
+
+    for _ in range(count):
+        env.tag_want["tx"].append(take)
+    await env.run_until(lambda: len(tags) == count and not env.launch_q and not env.depart_q,
+                        4 * count + 100)
+    for k, (index, gen) in enumerate(tags):
+        env.answer(5 + k, index, gen, 0)
+    env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": count})
+    return tags
+
+
+def check_message(env, slot, count):
+    rec = env.model.messages[(slot, 1)]
+    dones = [d for d in env.msg_done if d[:2] == (slot, 1)]
+    assert dones == [(slot, 1, ST_OK)], dones
+    assert rec["statuses"] == [ST_OK] * count, rec["statuses"]
+
+
+@cocotb.test()
 async def same_message_ack_burst(dut):
     """Twenty ACKs of one message on consecutive cycles, as a receiver's bunched B responses give."""
     env = Env(dut, seed=24, fates=[("ack", 1)])
     env.backpressure = 0.0
     await env.start()
-    tags = []
-
-    def take(index, gen):
-        tags.append((index, gen))
-        env.launch(index, gen, OWN_MSG, 1, len(tags), 0, (2, 1), delay=1)
-
     env.on_depart = lambda *args: None
-    for _ in range(20):
-        env.tag_want["tx"].append(take)
-    await env.run_until(lambda: len(tags) == 20 and not env.launch_q and not env.depart_q, 500)
-    for k, (index, gen) in enumerate(tags):
-        env.answer(5 + k, index, gen, 0)
-    env.push(env.final_q, 2, {"slot": 2, "gen": 1, "count": 20})
+    await ack_burst(env, 20, 2)
     await env.run(200)
     assert env.ctr.get(12, 0) == 20, f"{env.ctr.get(12, 0)} of 20 ACKs matched"
-    assert (2, 1, ST_OK) in env.msg_done, env.msg_done
+    await env.collect_all_tags()
+    env.check_counters()
+    check_message(env, 2, 20)
+
+
+@cocotb.test()
+async def same_message_ack_flood(dut):
+    """A hundred ACKs of one message on consecutive cycles: the full queue drops some, each drop
+    is counted, and the timer resends recover every packet."""
+    env = Env(dut, seed=25, fates=[("ack", 1)])
+    env.backpressure = 0.2
+    env.cancel_share = 0.0
+    env.drop_aware = True
+    await env.start()
+    count = 100
+
+    # Only resent copies are answered here, the first copies get the burst
+    def depart(index, gen, attempt):
+        if attempt > 0:
+            env.answer(env.rng.randint(4, 80), index, gen, attempt)
+
+    env.on_depart = depart
+    tags = await ack_burst(env, count, 3)
+    burst_end = env.cycle + 5 + count + 2
+    await env.run_until(lambda: (3, 1) in {d[:2] for d in env.msg_done}, 6000)
+    await drain_all(env)
+    await env.collect_all_tags()
+    env.check_counters()
+    check_message(env, 3, count)
+
+    # One answer is taken every four cycles at best, and 32 wait in the queue
+    burst_drops = [ans for cycle, ans in env.dropped if cycle <= burst_end and ans["attempt"] == 0]
+    least = count - 32 - (count + 3) // 4 - 1
+    dut._log.info("ACK flood: %d of %d burst ACKs dropped, %d drops in all", len(burst_drops),
+                  count, len(env.dropped))
+    assert least <= len(burst_drops) <= count - 32, f"{len(burst_drops)} burst ACKs dropped"
+    drops = env.ctr.get(CTR_ANSWER_DROPPED, 0)
+    matched = env.ctr.get(12, 0) + env.ctr.get(14, 0)
+    assert matched + drops == env.answers_sent, f"{matched} matched, {drops} dropped, " \
+        f"{env.answers_sent} sent"
+    # Each lost answer costs its packet exactly one timeout and one resend
+    assert env.ctr.get(16, 0) == drops and env.ctr.get(15, 0) == drops, env.ctr
+    resent = {e.index for e in env.model.completions if e.msg == (3, 1) and e.attempt > 0}
+    assert resent == {ans["index"] for _, ans in env.dropped}, "resent packets differ from drops"
+    assert env.ctr.get(12, 0) == count and env.ctr.get(14, 0) == 0, env.ctr
