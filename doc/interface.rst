@@ -488,10 +488,10 @@ Times are in clock cycles.
      - ``DRAIN``
      - 23:0
      - 8192
-     - quiet time D after the last copy of a resent WRITE
+     - quiet time D after the last copy of a packet sent more than once
 
 ``L``, ``W``, ``H`` and ``D`` must be equal on every node. Software must keep
-``L > W + H``, ``D >= W + H`` plus the memory write time, and ``TIMEOUT`` and
+``L > W + H``, ``D > W + H + M`` where M is the longest memory write time, and ``TIMEOUT`` and
 ``BACKOFF_BASE`` at least ``2 * NUM_TRACK`` cycles (see Timers below).
 
 Teardown, error log and counters
@@ -674,10 +674,13 @@ written by two messages at once.
 
 The dedup table has ``NUM_DEDUP / 4`` sets of 4 ways. The set of a message is
 ``(tag.index ^ tag.gen ^ src_node ^ inc) mod (NUM_DEDUP / 4)``, each term
-taken as a 16-bit value. A delivered entry older than ``L`` counts as free. A
-pending entry keeps its way until it is delivered or removed, and a delivered
-entry stays visible to every lookup that started before it was written to the
-table. The RX latency from the cycle the last flit of a mailbox packet is on
+taken as a 16-bit value. A delivered entry whose age is over ``L`` no longer
+hits, but its way becomes free only when its age is over ``L + H``, both in
+the full-set check and for the write at delivery. Otherwise a new message
+could take the way while a duplicate of the old one is still held in the
+receiver. A pending entry keeps its way until it is delivered or removed,
+and a delivered entry stays visible to every lookup that started before it
+was written to the table. The RX latency from the cycle the last flit of a mailbox packet is on
 ``i_rx_*`` to the cycle the slot write's AWVALID rises is at most 10 cycles,
 on every packet, whatever other traffic is in the NIC.
 
@@ -1027,9 +1030,16 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
 - A receiver drops without an answer a WRITE, MBX or READ_RESP packet whose
   accept decision comes more than ``H`` cycles after its head flit arrived
   (``RX_HOLD_DROP`` or ``MBX_HOLD_DROP``).
-- A WRITE packet that was sent more than once does not finish until ``D``
-  cycles after its last copy left, so no delayed copy can land after the
-  operation's completion is reported.
+- A tracked packet that was sent more than once, or that fails while a copy
+  of it may still be in the fabric, does not finish until ``D`` cycles after
+  its last copy left, so no delayed copy can land or be enqueued after the
+  operation's completion is reported. An ACK that arrives during this wait
+  turns a failure into OK.
+- A mailbox packet that was sent more than once and fails on a NACK reports
+  ``TIMEOUT``, not the NACK's code, because an earlier copy may have been
+  enqueued.
+- No tracked packet leaves the NIC within ``D`` cycles after reset, so a copy
+  sent before the reset cannot land after a newer write has completed.
 - A packet whose retransmission has been requested but whose copy has not yet
   left is not finished by an ACK that arrives meanwhile. It finishes when that
   copy leaves or is cancelled, so a payload or source buffer is never read

@@ -203,3 +203,10 @@ its message (``kh_msg_done_t``). Served read jobs go from ``kh_rx`` to
 ``kh_tx`` as ``kh_served_job_t``. ``kh_tx`` holds ``o_job_ready`` high only
 while it has a free job slot, independent of ``o_job_valid``, and ``kh_rx``
 refuses a READ_REQ with NACK BUSY while it is low.
+
+The protocol model fixes three timing rules between units. ``kh_tx`` sends a
+message's final count no earlier than the cycle after it sees the stop, and
+counts every tag assigned up to then. A timer pop that drops a free entry in
+the cycle that entry is allocated must leave the new allocation linked, so
+the allocation sees the linked bit already cleared. A read chunk closes only
+when no accepted write into it is waiting for its B response.
