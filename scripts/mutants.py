@@ -122,11 +122,15 @@ def write_table(rows):
 
 
 def apply(row, rtl_dir):
+    """Replace the drawn line, found by its text nearest its recorded number."""
     path = rtl_dir / row["file"]
+    if not path.exists():
+        raise ValueError(f"mutant {row['id']}: {row['file']} is gone")
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if lines[index].rstrip("\n") != row["old"]:
-        raise ValueError(f"mutant {row['id']}: line {row['line']} of {row['file']} has changed")
+    hits = [i for i, line in enumerate(lines) if line.rstrip("\n") == row["old"]]
+    if not hits:
+        raise ValueError(f"mutant {row['id']}: its line in {row['file']} is gone")
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
     lines[index] = row["new"] + "\n"
     path.write_text("".join(lines))
 
