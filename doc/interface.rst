@@ -676,7 +676,8 @@ The dedup table has ``NUM_DEDUP / 4`` sets of 4 ways. The set of a message is
 ``(tag.index ^ tag.gen ^ src_node ^ inc) mod (NUM_DEDUP / 4)``, each term
 taken as a 16-bit value. A delivered entry whose age is over ``L`` no longer
 hits, but its way becomes free only when its age is over ``L + H``, both in
-the full-set check and for the write at delivery. Otherwise a new message
+the full-set check and for the write at delivery. The hit age is taken at
+the packet's head arrival, and the way age at the set read. Otherwise a new message
 could take the way while a duplicate of the old one is still held in the
 receiver. A pending entry keeps its way until it is delivered or removed,
 and a delivered entry stays visible to every lookup that started before it

@@ -15,8 +15,9 @@ tail has passed the slot. The unit is split into four files:
      - packet buffer, candidate and decision stages, slot address stage,
        write port, answer and log FIFOs, quiet period, counters
    * - ``kh_mbx_ctx``
-     - per-VI context copy (``ENABLE``, ``PDID``, ``ASID``, ``MBX_BASE``,
-       ``MBX_LOG2``), ``MBX_HEAD``, reserved tail, published tail, register bus
+     - per-VI context copy (``PDID``, ``ASID``, ``MBX_BASE`` and ``MBX_LOG2``
+       in a ``kh_ram_1r1w`` of ``NUM_VI`` lines of 79 bits, ``ENABLE`` in
+       flops), ``MBX_HEAD``, reserved tail, published tail, register bus
    * - ``kh_mbx_dedup``
      - four way RAMs (``kh_ram_1r1w``, ``NUM_DEDUP / 4`` entries of 93 bits
        each), lookup compare, clear after reset, age sweep
@@ -28,14 +29,27 @@ Pipeline
 --------
 
 A packet is two flits. The head flit takes one of four buffer slots and starts
-the dedup lookup in the same cycle. The set is ``(index ^ gen ^ src_node ^
-inc) mod (NUM_DEDUP / 4)``. The four ways return the next cycle, and each way
-is reduced to a live bit (valid, and age at the packet's head arrival at most
-``LIFETIME``) and a match bit, which are kept with the slot.
+two reads in the same cycle: the dedup set and the context line of its VI. The
+set is ``(index ^ gen ^ src_node ^ inc) mod (NUM_DEDUP / 4)``. The four ways
+return the next cycle, and each is reduced to two bits that are kept with the
+slot:
 
-The candidate stage loads the next packet to decide every cycle from committed
-state: the context and ring pointers of its VI, the pending table (key hit,
-ways held in its set, recovery of its VI) and the way bits. The decision stage
+- match: valid, the same key, and an age at the packet's head arrival of at
+  most ``LIFETIME``
+- held: valid, and an age at the time of the read of at most
+  ``LIFETIME + RX_HOLD``
+
+A way that is not held is free for a new message. An entry between ``L`` and
+``L + H`` therefore no longer hits but still fills its way, because a copy
+stamped earlier can still be waiting upstream. The way chosen at accept is
+written at delivery, and by then the old entry is only older. ``L + H`` is
+registered, so a change of either register reaches the compare one cycle
+later.
+
+The candidate stage loads the next packet to decide every cycle: ``ENABLE``
+and the ring pointers of its VI, the context fields kept with the slot, the
+pending table (key hit, ways held in its set, recovery of its VI) and the way
+bits. The decision stage
 then needs only the CRC verdict, so the decision is made in the verdict cycle.
 After an accept, the candidate stage skips one cycle so that the next decision
 sees the new reserved tail and pending entry without a forwarding path. This
@@ -47,6 +61,8 @@ two-flit packets on the input.
 
    * - Step
      - Cycle
+   * - head flit taken, dedup set and context line read
+     - before t
    * - tail flit taken
      - t
    * - CRC verdict (from ``kh_fmt``)
@@ -61,14 +77,14 @@ two-flit packets on the input.
 The decision takes the first rule that applies, in this order: bad verdict
 (discarded without a count), quiet period, hold bound, NACK PROT, dedup hit on
 a delivered entry (ACK again), dedup hit on a pending entry (dropped), NACK
-BUSY (set full or VI recovering), NACK FULL, accept.
+BUSY (four ways held or VI recovering), NACK FULL, accept.
 
 Buffer, pending table and ready
 -------------------------------
 
 ``o_rx_ready`` is high inside a packet and, between packets, only while a
-buffer slot is free and the pending table has an entry for every undecided
-packet plus one. So an accept never waits for a table entry, and a packet whose
+buffer slot is free, the pending table has an entry for every undecided
+packet plus one, and no context write holds the context RAM read port. So an accept never waits for a table entry, and a packet whose
 head has been taken is never refused. A slot is freed in order once its
 decision has no write, or once its AW and W have both been taken.
 
@@ -100,13 +116,36 @@ B response.
 Answers share one 4-entry FIFO. Decision answers go first, then publication
 ACKs, then rollback NACKs.
 
+Context writes
+--------------
+
+A context line write is applied in two steps. In the cycle after the request
+the RAM line is read, and head flits are held off for that cycle because the
+read port is taken. One cycle later the line is merged with the write data
+under its byte strobes and written back, ``ENABLE`` is updated in its flop
+and, on a rising ``ENABLE``, the ring pointers are cleared. So a context write
+commits two cycles after its request.
+
+Two hazards are covered around the write:
+
+- A read issued in the cycle of a write to the same VI returns the written
+  line from a bypass register. This serves both a second context write to the
+  same line on the next cycle and a head flit taken in the write cycle.
+- Packets of the VI that have read their line but are not yet decided take
+  the merged line in the write cycle. Decided packets keep their copy, which
+  is safe because a VI can be written only while it is disabled and drained.
+
+A line that has not been written since reset reads as zeros, through a flop
+per VI, so partial writes after reset merge onto zeros as the flops used to.
+
 Dedup table upkeep
 ------------------
 
 After reset the unit writes every set invalid, one set per cycle, and the
 quiet output stays high until this clear is done. Lookups made during the
 clear are dropped as quiet. The sweep then reads sets in cycles without a
-lookup and clears ways older than ``LIFETIME + RX_HOLD``. A clear is skipped
+lookup and clears ways older than ``LIFETIME + RX_HOLD``, the same bound that
+frees a way for a new message. A clear is skipped
 when the way is held by a pending entry or its write port is taken by a
 delivery, and the same set is read again.
 
@@ -192,18 +231,73 @@ NACK FAULT for every slot written.
      - random traffic to three VIs with duplicates, bad verdicts, faults and
        head writes, reset in mid-traffic and a head flit taken in the first
        cycle after reset
+   * - ``way_free_after_margin``
+     - four ways aged between ``L`` and ``L + H`` give NACK BUSY to a new
+       message and to a copy of one of them, one way past ``L + H`` takes
+       exactly one message, and a copy of an entry between ``L`` and
+       ``L + H`` is a new message whose old way stays held
+   * - ``context_write_under_traffic``
+     - a whole-line write, a PDID write and an ``ENABLE`` write to one VI on
+       consecutive cycles, at four placements in a stream that mixes in an
+       enabled VI, and four times with packets waiting undecided behind a
+       full answer FIFO
+   * - ``proto_*``
+     - the protocol model counterexamples below
+
+Seven counterexamples of the protocol model concern the receiver, and each
+has a test. New tests are named after their model variant and use ``L = 400``
+and ``H = 300`` where ages matter. The remaining mailbox counterexamples
+(retry stop, drain, and the sender's handling of answers) belong to the
+sending side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model variant
+     - Test
+     - Case
+   * - ``proto_dedup_no_pending_way``
+     - ``set_full_with_pending``
+     - a pending entry counts as a held way
+   * - ``proto_dedup_no_way_margin``
+     - ``proto_dedup_no_way_margin``
+     - a foreign message delivered past the original's ``L`` takes the empty
+       way, and a copy stamped at ``L - 1`` is ACKed again
+   * - ``proto_mbx_no_pending_keep``
+     - ``retry_races_delivery``
+     - a copy whose RAM read races the delivery write
+   * - ``proto_mbx_no_sweep_margin``
+     - ``proto_mbx_no_sweep_margin``
+     - a copy stamped at ``L - 1`` and decided ``H - 15`` cycles later, with
+       the sweep passing the set meanwhile, is ACKed again
+   * - ``proto_mbx_no_rx_quiet``
+     - ``proto_mbx_no_rx_quiet``
+     - a resend after a receiver reset is dropped in the quiet period
+   * - ``proto_mbx_no_inc_echo``
+     - ``proto_mbx_no_inc_echo``
+     - a new incarnation with the same index and generation is a new
+       message, and every answer echoes its packet's incarnation
+   * - ``proto_mbx_no_nack_unknown``
+     - ``proto_mbx_no_nack_unknown``
+     - a resend faults and is NACKed FAULT, then the first copy is taken
+       into the same slot and ACKed
 
 All tests pass on the small build, and ``burst_latency`` also passes on the
 large build. The worst measured tail-to-AW latency in ``burst_latency`` is 4
-cycles.
+cycles. We also ran the suite on copies of the RTL with one fault each, and
+every fault was caught: a way freed at ``L`` (the previous design, caught by
+``way_free_after_margin`` and ``proto_dedup_no_way_margin``), a sweep at
+``L`` (``way_free_after_margin`` and ``proto_mbx_no_sweep_margin``), and no
+context forwarding, no bypass or no head hold-off
+(``context_write_under_traffic``).
 
 Known limits
 ------------
 
-- The per-VI context and ring pointers are flops (about 45,000 in the large
-  build). A RAM holding the context fields would need a forwarding path from
-  the register bus.
-- The dedup RAMs are plain ``kh_ram_1r1w`` without SECDED.
+- The ring pointers (``MBX_HEAD``, reserved and published tail) stay in
+  flops, about 25,000 in the large build, because they are read and updated
+  on every accept.
+- The dedup and context RAMs are plain ``kh_ram_1r1w`` without SECDED.
 - A pending entry that is delivered counts as a dedup hit regardless of its
   age. It is held only until the lookups in flight have been decided, so this
   matters only when ``LIFETIME`` is shorter than a slot write's latency.

@@ -75,13 +75,11 @@ module kh_mbx
   logic [SET_W-1:0] slot_set_r[NUM_SLOT];
   logic [6:0] slot_len_r[NUM_SLOT];
   logic [DATA_W-1:0] slot_payload_r[NUM_SLOT];
-  logic [DEDUP_WAYS-1:0] slot_live_r[NUM_SLOT];
+  logic [DEDUP_WAYS-1:0] slot_held_r[NUM_SLOT];
   logic [DEDUP_WAYS-1:0] slot_match_r[NUM_SLOT];
   logic [PEND_W-1:0] slot_pend_r[NUM_SLOT];
   logic [31:0] slot_seq_r[NUM_SLOT];
-  logic [BASE_W-1:0] slot_base_r[NUM_SLOT];
-  logic [4:0] slot_log2_r[NUM_SLOT];
-  logic [ASID_W-1:0] slot_asid_r[NUM_SLOT];
+  kh_mbx_ctx_t slot_ctx_r[NUM_SLOT];  // context of the VI, read at the head flit
   logic [BASE_W-1:0] slot_line_r[NUM_SLOT];  // slot address, 64-byte units
 
   logic [NUM_SLOT-1:0] slot_quiet_r;  // looked up while the table was clearing
@@ -104,16 +102,17 @@ module kh_mbx
   logic in_packet_r;
 
   // Sub-block wires
+  logic ctx_block;
+  kh_mbx_ctx_t look_ctx;
+  logic fwd_valid;
+  logic [VI_W-1:0] fwd_vi;
+  kh_mbx_ctx_t fwd_ctx;
   logic ctx_enable;
-  logic [PDID_W-1:0] ctx_pdid;
-  logic [ASID_W-1:0] ctx_asid;
-  logic [BASE_W-1:0] ctx_base;
-  logic [4:0] ctx_log2;
   logic [31:0] ctx_head;
   logic [31:0] ctx_rtail;
 
   logic ret_valid;
-  logic [DEDUP_WAYS-1:0] ret_live;
+  logic [DEDUP_WAYS-1:0] ret_held;
   logic [DEDUP_WAYS-1:0] ret_match;
   logic [SET_W-1:0] sweep_set;
   logic [DEDUP_WAYS-1:0] sweep_reserved;
@@ -157,8 +156,9 @@ module kh_mbx
   assign rx_take = i_rx_valid && o_rx_ready;
   assign head_take = rx_take && i_rx_flit.head;
 
-  // A whole packet needs a buffer slot and, should it be accepted, a pending entry
-  assign o_rx_ready = i_rst_n && (in_packet_r || (32'(used_r) < NUM_SLOT &&
+  // A whole packet needs a buffer slot and, should it be accepted, a pending entry. A head
+  // also waits while a context write holds the context RAM read port.
+  assign o_rx_ready = i_rst_n && (in_packet_r || (!ctx_block && 32'(used_r) < NUM_SLOT &&
       32'(pend_count) + 32'(undecided_r) < NUM_PEND));
 
   always_comb begin
@@ -201,9 +201,6 @@ module kh_mbx
   logic                            cand_set_full_r;
   logic            [MBX_WAY_W-1:0] cand_way_r;
   logic            [         31:0] cand_rtail_r;
-  logic            [   BASE_W-1:0] cand_base_r;
-  logic            [          4:0] cand_log2_r;
-  logic            [   ASID_W-1:0] cand_asid_r;
   kh_teardown_t                    teardown_prev_r;
   logic                            teardown_hit;
   logic                            quiet_r;
@@ -260,21 +257,25 @@ module kh_mbx
   logic [    SLOT_W-1:0] next_slot;
   logic                  next_present;
   logic                  next_looked;
-  logic [DEDUP_WAYS-1:0] next_live;
+  logic [DEDUP_WAYS-1:0] next_held;
   logic [DEDUP_WAYS-1:0] next_match;
   logic [DEDUP_WAYS-1:0] next_taken;
   logic [DEDUP_WAYS-1:0] next_free;
   logic [    SLOT_W-1:0] look_slot_r;
+  logic [    PDID_W-1:0] next_pdid;
+  logic [           4:0] next_log2;
   logic [          31:0] ring_size;
 
   assign next_slot = decide ? dec_slot + 1'b1 : dec_slot;
   assign next_present = 32'(undecided_r) > 32'(decide);
   assign next_looked = slot_looked_r[next_slot] || (ret_valid && look_slot_r == next_slot);
-  assign next_live = slot_looked_r[next_slot] ? slot_live_r[next_slot] : ret_live;
+  assign next_held = slot_looked_r[next_slot] ? slot_held_r[next_slot] : ret_held;
   assign next_match = slot_looked_r[next_slot] ? slot_match_r[next_slot] : ret_match;
-  assign next_taken = next_live | query_ways;
+  assign next_taken = next_held | query_ways;
   assign next_free = ~next_taken & (~(~next_taken) + 1'b1);
-  assign ring_size = 32'd1 << ctx_log2;
+  assign next_pdid = slot_looked_r[next_slot] ? slot_ctx_r[next_slot].pdid : look_ctx.pdid;
+  assign next_log2 = slot_looked_r[next_slot] ? slot_ctx_r[next_slot].log2 : look_ctx.log2;
+  assign ring_size = 32'd1 << next_log2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,7 +288,7 @@ module kh_mbx
   end
 
   always_ff @(posedge i_clk) begin
-    cand_prot_r <= !ctx_enable || ctx_pdid != slot_pdid_r[next_slot] ||
+    cand_prot_r <= !ctx_enable || next_pdid != slot_pdid_r[next_slot] ||
         32'(slot_msg_r[next_slot].vi) >= NUM_VI;
     cand_full_r <= (ctx_rtail - ctx_head) == ring_size;
     cand_late_r <= (i_time - slot_msg_r[next_slot].arrival) >= TIME_W'(i_cfg.rx_hold);
@@ -302,9 +303,6 @@ module kh_mbx
       end
     end
     cand_rtail_r <= ctx_rtail;
-    cand_base_r  <= ctx_base;
-    cand_log2_r  <= ctx_log2;
-    cand_asid_r  <= ctx_asid;
   end
 
   // SLOT ADDRESS STAGE
@@ -312,7 +310,7 @@ module kh_mbx
   logic [SLOT_W-1:0] addr_slot_r;
   logic [      31:0] slot_index;
 
-  assign slot_index = slot_seq_r[addr_slot_r] & ((32'd1 << slot_log2_r[addr_slot_r]) - 32'd1);
+  assign slot_index = slot_seq_r[addr_slot_r] & ((32'd1 << slot_ctx_r[addr_slot_r].log2) - 32'd1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -346,7 +344,7 @@ module kh_mbx
     o_aw = '0;
     o_aw.addr = {slot_line_r[out_slot], 6'b0};
     o_aw.len = '0;
-    o_aw.asid = slot_asid_r[out_slot];
+    o_aw.asid = slot_ctx_r[out_slot].asid;
     o_aw.tag = MEM_CLIENT_TAG_W'(slot_pend_r[out_slot]);
     o_w.data = slot_payload_r[out_slot];
     o_w.strb = '1;
@@ -429,6 +427,10 @@ module kh_mbx
   end
 
   // BUFFER DATA
+  logic [NUM_SLOT-1:0] fwd_open;
+
+  assign fwd_open = lookup_open_r & ~decided_onehot;
+
   always_ff @(posedge i_clk) begin
     if (head_take) begin
       slot_msg_r[rx_ptr_r] <= rx_msg;
@@ -440,18 +442,22 @@ module kh_mbx
       slot_payload_r[fill_ptr_r] <= i_rx_flit.data & rx_byte_mask;
     end
     if (ret_valid) begin
-      slot_live_r[look_slot_r]  <= ret_live;
+      slot_held_r[look_slot_r]  <= ret_held;
       slot_match_r[look_slot_r] <= ret_match;
+      slot_ctx_r[look_slot_r]   <= look_ctx;
+    end
+    // A context write reaches the packets of its VI that are still undecided
+    for (int slot = 0; slot < NUM_SLOT; slot++) begin
+      if (fwd_valid && fwd_open[slot] && slot_msg_r[slot].vi == fwd_vi) begin
+        slot_ctx_r[slot] <= fwd_ctx;
+      end
     end
     if (accept) begin
       slot_pend_r[dec_slot] <= alloc_index;
       slot_seq_r[dec_slot]  <= cand_rtail_r;
-      slot_base_r[dec_slot] <= cand_base_r;
-      slot_log2_r[dec_slot] <= cand_log2_r;
-      slot_asid_r[dec_slot] <= cand_asid_r;
     end
     if (addr_valid_r) begin
-      slot_line_r[addr_slot_r] <= slot_base_r[addr_slot_r] + BASE_W'(slot_index);
+      slot_line_r[addr_slot_r] <= slot_ctx_r[addr_slot_r].base + BASE_W'(slot_index);
     end
   end
 
@@ -624,12 +630,15 @@ module kh_mbx
       .i_rb_req        (i_rb_req),
       .o_rb_rsp        (o_rb_rsp),
       .i_teardown      (i_teardown),
+      .o_look_block    (ctx_block),
+      .i_look_valid    (head_take),
+      .i_look_vi       (rx_head.dst_vi),
+      .o_look_ctx      (look_ctx),
+      .o_fwd_valid     (fwd_valid),
+      .o_fwd_vi        (fwd_vi),
+      .o_fwd_ctx       (fwd_ctx),
       .i_rd_vi         (slot_msg_r[next_slot].vi),
       .o_rd_enable     (ctx_enable),
-      .o_rd_pdid       (ctx_pdid),
-      .o_rd_asid       (ctx_asid),
-      .o_rd_base       (ctx_base),
-      .o_rd_log2       (ctx_log2),
       .o_rd_head       (ctx_head),
       .o_rd_rtail      (ctx_rtail),
       .i_reserve_valid (accept),
@@ -653,7 +662,7 @@ module kh_mbx
       .i_lookup_key    (rx_msg.key),
       .i_lookup_arrival(i_rx_arrival),
       .o_ret_valid     (ret_valid),
-      .o_ret_live      (ret_live),
+      .o_ret_held      (ret_held),
       .o_ret_match     (ret_match),
       .i_wr_valid      (publish_valid),
       .i_wr_set        (publish_set),

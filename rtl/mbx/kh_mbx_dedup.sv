@@ -17,7 +17,7 @@ module kh_mbx_dedup
     input  kh_mbx_key_t                    i_lookup_key,
     input  logic          [    TIME_W-1:0] i_lookup_arrival,
     output logic                           o_ret_valid,
-    output logic          [DEDUP_WAYS-1:0] o_ret_live,
+    output logic          [DEDUP_WAYS-1:0] o_ret_held,        // way not free for a new message
     output logic          [DEDUP_WAYS-1:0] o_ret_match,
     // Delivery write
     input  logic                           i_wr_valid,
@@ -99,6 +99,17 @@ module kh_mbx_dedup
     assign rd_entry[way] = rd_data[way];
   end
 
+  // L + H, registered off the compare path
+  logic [TIME_W:0] margin_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      margin_limit_r <= '0;
+    end else begin
+      margin_limit_r <= {1'b0, i_lifetime} + (TIME_W + 1)'(i_rx_hold);
+    end
+  end
+
   // LOOKUP COMPARE
   logic                     lookup_r;
   kh_mbx_key_t              lookup_key_r;
@@ -119,12 +130,15 @@ module kh_mbx_dedup
     end
   end
 
-  // Age is judged at the packet's head arrival
+  // A hit needs an age of at most L at the packet's head arrival. The way stays held until
+  // its age now is over L + H, because a copy stamped earlier may still be waiting upstream.
   always_comb begin
     for (int way = 0; way < DEDUP_WAYS; way++) begin
-      o_ret_live[way] = rd_entry[way].valid &&
-          (lookup_arrival_r - rd_entry[way].stamp) <= i_lifetime;
-      o_ret_match[way] = o_ret_live[way] && rd_entry[way].key == lookup_key_r;
+      o_ret_held[way] = rd_entry[way].valid &&
+          {1'b0, i_time - rd_entry[way].stamp} <= margin_limit_r;
+      o_ret_match[way] = rd_entry[way].valid &&
+          (lookup_arrival_r - rd_entry[way].stamp) <= i_lifetime &&
+          rd_entry[way].key == lookup_key_r;
     end
   end
 
@@ -132,14 +146,11 @@ module kh_mbx_dedup
 
   // AGE SWEEP
   // An entry older than L + H is cleared so that a wrapped timestamp never makes it live again.
-  logic [TIME_W:0] sweep_limit;
-
-  assign sweep_limit = {1'b0, i_lifetime} + (TIME_W + 1)'(i_rx_hold);
   assign o_sweep_set = sweep_set_r;
 
   always_comb begin
     for (int way = 0; way < DEDUP_WAYS; way++) begin
-      expired[way] = rd_entry[way].valid && {1'b0, i_time - rd_entry[way].stamp} > sweep_limit;
+      expired[way] = rd_entry[way].valid && {1'b0, i_time - rd_entry[way].stamp} > margin_limit_r;
     end
   end
 

@@ -21,6 +21,14 @@ package kh_mbx_pkg;
     logic [TIME_W-1:0] stamp;  // head arrival of the delivered message
   } kh_mbx_entry_t;
 
+  // Context fields read once per packet, at its head flit
+  typedef struct packed {
+    logic [PDID_W-1:0] pdid;
+    logic [ASID_W-1:0] asid;
+    logic [VA_W-7:0]   base;  // ring base, 64-byte units
+    logic [4:0]        log2;
+  } kh_mbx_ctx_t;
+
   // What a message keeps for its answer and its dedup entry
   typedef struct packed {
     kh_mbx_key_t              key;

@@ -70,6 +70,10 @@ class Scoreboard:
     def add_ring(self, vi, base, log2, asid):
         self.rings[vi] = (RingModel(base, log2), asid)
 
+    def forget(self, key):
+        """The dedup entry of key is past L, so a copy of it is a new message again."""
+        self.delivered.discard(key)
+
     def ring_of(self, addr):
         for vi, (ring, asid) in self.rings.items():
             if ring.base <= addr < ring.base + ring.size * 64:

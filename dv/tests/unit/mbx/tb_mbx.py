@@ -18,18 +18,18 @@ def num_sets(dut):
     return int(dut.NUM_DEDUP.value) // 4
 
 
-async def bring_up(dut, log2=(2, 3, 4), seed=SEED):
+async def bring_up(dut, log2=(2, 3, 4), seed=SEED, lifetime=LIFETIME, rx_hold=RX_HOLD):
     bench = Bench(dut, seed, num_sets(dut))
     bench.limit = TEST_CYCLES
     bench.start()
-    bench.set_cfg(LIFETIME, RX_HOLD, 0)
+    bench.set_cfg(lifetime, rx_hold, 0)
     await bench.reset()
-    bench.set_cfg(LIFETIME, RX_HOLD, 1)
+    bench.set_cfg(lifetime, rx_hold, 1)
     board = Scoreboard(bench)
     for vi, size in zip((1, 2, 3), log2):
         bench.rb_write_context(vi, 1, PDID[vi], ASID[vi], BASE[vi], size)
         board.add_ring(vi, BASE[vi], size, ASID[vi])
-    await bench.wait_for(lambda: not int(dut.o_quiet.value), LIFETIME + 2000, "quiet end")
+    await bench.wait_for(lambda: not int(dut.o_quiet.value), lifetime + 2000, "quiet end")
     return bench, board
 
 
@@ -39,7 +39,7 @@ class Keys:
         self.payloads = {}
         self.set_use = {}
 
-    def packet(self, vi, src_node=5, inc=9, size=40, attempt=0, key=None, **kwargs):
+    def packet(self, vi, src_node=5, inc=9, size=40, attempt=0, key=None, pdid=None, **kwargs):
         if key is None:
             self.index += 1
             gen = (self.index * 0x9E37) & 0xFFFF
@@ -49,8 +49,8 @@ class Keys:
             key = (src_node, inc, self.index & 0xFFF, gen)
             self.set_use[set_of(key, 128)] = self.set_use.get(set_of(key, 128), 0) + 1
         payload = self.payloads.setdefault(key, key_payload(key, size, self.index))
-        return Packet(key[0], key[1], key[2], key[3], attempt, vi, 4, PDID[vi], 1, payload,
-                      **kwargs)
+        pdid = PDID[vi] if pdid is None else pdid
+        return Packet(key[0], key[1], key[2], key[3], attempt, vi, 4, pdid, 1, payload, **kwargs)
 
 
 def answers_for(bench, key):
@@ -457,4 +457,276 @@ async def random_traffic_and_reset(dut):
         board.add_ring(vi, BASE[vi], size, ASID[vi])
     await bench.wait_for(lambda: not int(dut.o_quiet.value), LIFETIME + 2000, "quiet end")
     await random_phase(bench, board, keys, 80)
+    board.check_done()
+
+
+# DEDUP AGE MARGIN
+# Short L and H keep the waits for an entry to age within the cycle budget.
+SHORT_L = 400
+SHORT_H = 300
+
+
+async def wait_until(bench, cycle):
+    await bench.wait_for(lambda: bench.cycle >= cycle, TEST_CYCLES, f"cycle {cycle}")
+
+
+def age_now(bench, packet):
+    return bench.cycle - packet.arrival
+
+
+@cocotb.test()
+async def way_free_after_margin(dut):
+    bench, board = await bring_up(dut, log2=(5, 5, 5), lifetime=SHORT_L, rx_hold=SHORT_H)
+    keys = Keys()
+
+    # Set A: one old entry, three younger ones
+    set_a = same_set_keys(6, num_sets(dut))
+    oldest = keys.packet(1, key=set_a[0])
+    bench.send(oldest)
+    await bench.drain()
+    await bench.run(60)
+    younger = [keys.packet(1, key=key) for key in set_a[1:4]]
+    for packet in younger:
+        bench.send(packet)
+    await bench.drain()
+    assert len(bench.writes) == 4
+
+    # Every way aged between L and L + H: a new message and a copy of the oldest both get BUSY
+    await wait_until(bench, younger[-1].arrival + SHORT_L + 10)
+    newcomer = keys.packet(1, key=set_a[4])
+    copy = keys.packet(1, key=oldest.key, attempt=1)
+    bench.send(newcomer)
+    bench.send(copy)
+    await bench.drain()
+    assert SHORT_L < age_now(bench, younger[-1]) and age_now(bench, oldest) < SHORT_L + SHORT_H
+    for packet in (newcomer, copy):
+        got = answers_for(bench, packet.key)[-1]
+        assert got["nack"] and got["code"] == 4, f"{packet.key}: {got}"
+    assert len(bench.writes) == 4, "a way between L and L + H was reused"
+
+    # Once the oldest is over L + H its way, and only its way, is free
+    await wait_until(bench, oldest.arrival + SHORT_L + SHORT_H + 10)
+    assert age_now(bench, younger[0]) <= SHORT_L + SHORT_H - 20
+    retry = keys.packet(1, key=newcomer.key, attempt=1)
+    bench.send(retry)
+    await bench.drain()
+    got = answers_for(bench, retry.key)[-1]
+    assert not got["nack"] and got["attempt"] == 1, f"not accepted past L + H: {got}"
+    another = keys.packet(1, key=set_a[5])
+    bench.send(another)
+    await bench.drain()
+    got = answers_for(bench, another.key)[-1]
+    assert got["nack"] and got["code"] == 4, f"more than one way freed: {got}"
+    assert len(bench.writes) == 5
+
+    # Set B: a copy of an entry between L and L + H misses, and that way stays held
+    set_b = same_set_keys(4, num_sets(dut), inc=10)
+    first = [keys.packet(2, key=key) for key in set_b[:3]]
+    for packet in first:
+        bench.send(packet)
+    await bench.drain()
+    await wait_until(bench, first[-1].arrival + SHORT_L + 10)
+    board.forget(first[0].key)
+    stale_copy = keys.packet(2, key=first[0].key, attempt=1)
+    bench.send(stale_copy)
+    await bench.drain()
+    got = answers_for(bench, stale_copy.key)
+    assert [(a["nack"], a["attempt"]) for a in got] == [(0, 0), (0, 1)], f"stale copy: {got}"
+    assert key_of_slot(bench.writes[-1]["data"]) == first[0].key, "stale copy not a new message"
+    fourth = keys.packet(2, key=set_b[3])
+    bench.send(fourth)
+    await bench.drain()
+    got = answers_for(bench, fourth.key)[-1]
+    assert got["nack"] and got["code"] == 4, f"old way of the stale copy reused: {got}"
+    assert bench.counters["MBX_DUP"] == 0
+    board.check_done()
+
+
+# PROTOCOL MODEL COUNTEREXAMPLES
+@cocotb.test()
+async def proto_dedup_no_way_margin(dut):
+    bench, board = await bring_up(dut, log2=(5, 5, 5), lifetime=SHORT_L, rx_hold=SHORT_H)
+    keys = Keys()
+    same = same_set_keys(4, num_sets(dut))
+    original = keys.packet(1, key=same[0])
+    bench.send(original)
+    await bench.drain()
+    others = [keys.packet(1, key=key) for key in same[1:3]]
+    for packet in others:
+        bench.send(packet)
+    await bench.drain()
+
+    # A foreign message past the original's L is delivered while a copy stamped at L - 1 waits
+    await wait_until(bench, original.arrival + SHORT_L + 10)
+    foreign = keys.packet(1, key=same[3], src_node=7)
+    bench.send(foreign)
+    await bench.drain()
+    assert not answers_for(bench, foreign.key)[-1]["nack"]
+    copy = keys.packet(1, key=original.key, attempt=1)
+    copy.arrival = original.arrival + SHORT_L - 1
+    bench.send(copy)
+    await bench.drain()
+    got = answers_for(bench, original.key)
+    assert [(a["nack"], a["attempt"]) for a in got] == [(0, 0), (0, 1)], f"copy: {got}"
+    assert sum(key_of_slot(w["data"]) == original.key for w in bench.writes) == 1
+    assert bench.counters["MBX_DUP"] == 1
+    board.check_done()
+
+
+@cocotb.test()
+async def proto_mbx_no_sweep_margin(dut):
+    bench, board = await bring_up(dut, log2=(5, 5, 5), lifetime=SHORT_L, rx_hold=SHORT_H)
+    keys = Keys()
+    original = keys.packet(3)
+    bench.send(original)
+    await bench.drain()
+
+    # Stamped at L - 1 and held almost H, so the sweep passes the set meanwhile
+    stamp = original.arrival + SHORT_L - 1
+    await wait_until(bench, stamp + SHORT_H - 15)
+    copy = keys.packet(3, key=original.key, attempt=1)
+    copy.arrival = stamp
+    bench.send(copy)
+    await bench.drain()
+    got = answers_for(bench, original.key)
+    assert [(a["nack"], a["attempt"]) for a in got] == [(0, 0), (0, 1)], f"copy: {got}"
+    assert len(bench.writes) == 1 and bench.counters["MBX_HOLD_DROP"] == 0
+    board.check_done()
+
+
+@cocotb.test()
+async def proto_mbx_no_rx_quiet(dut):
+    bench, board = await bring_up(dut, lifetime=SHORT_L, rx_hold=SHORT_H)
+    keys = Keys()
+    original = keys.packet(1)
+    bench.send(original)
+    await bench.drain()
+    assert len(bench.writes) == 1
+
+    # Receiver reset with the ACK lost, then the resend
+    await bench.reset()
+    bench.set_cfg(SHORT_L, SHORT_H, 1)
+    board = Scoreboard(bench)
+    bench.observers[:] = [board.observe]
+    bench.writes.clear()
+    bench.answers.clear()
+    bench.rb_write_context(1, 1, PDID[1], ASID[1], BASE[1], 2)
+    board.add_ring(1, BASE[1], 2, ASID[1])
+    await bench.run(20)
+    assert int(dut.o_quiet.value)
+    bench.send(keys.packet(1, key=original.key, attempt=1))
+    await bench.drain()
+    assert not bench.writes and not bench.answers, "resend taken during the quiet period"
+    assert bench.counters["MBX_QUIET_DROP"] == 1
+    await bench.wait_for(lambda: not int(dut.o_quiet.value), SHORT_L + 2000, "quiet end")
+    fresh = keys.packet(1)
+    bench.send(fresh)
+    await bench.drain()
+    assert len(bench.writes) == 1 and not answers_for(bench, fresh.key)[0]["nack"]
+    board.check_done()
+
+
+@cocotb.test()
+async def proto_mbx_no_inc_echo(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    before = keys.packet(2, inc=9)
+    bench.send(before)
+    await bench.drain()
+
+    # The sender restarts with a new incarnation and reuses index and generation
+    after = keys.packet(2, key=(before.src_node, 10, before.index, before.gen))
+    bench.send(after)
+    late = keys.packet(2, key=before.key, attempt=1)
+    bench.send(late)
+    await bench.drain()
+    assert len(bench.writes) == 2, "new incarnation taken as a duplicate"
+    got_after = answers_for(bench, after.key)
+    assert len(got_after) == 1 and not got_after[0]["nack"] and got_after[0]["inc"] == 10
+    got_before = answers_for(bench, before.key)
+    assert [a["attempt"] for a in got_before] == [0, 1] and all(a["inc"] == 9 for a in got_before)
+    board.check_done()
+
+
+@cocotb.test()
+async def proto_mbx_no_nack_unknown(dut):
+    bench, board = await bring_up(dut)
+    keys = Keys()
+    first = keys.packet(2)
+    second = keys.packet(2, key=first.key, attempt=1)
+
+    # The resend lands first and its slot write faults, then the first copy is taken
+    bench.fault_slots[BASE[2]] = 1
+    bench.send(second)
+    await bench.drain()
+    bench.send(first)
+    await bench.drain()
+    got = answers_for(bench, first.key)
+    assert [(a["nack"], a["code"], a["attempt"]) for a in got] == [(1, 2, 1), (0, 0, 0)], got
+    assert [w["addr"] for w in bench.writes] == [BASE[2], BASE[2]]
+    assert await read_pointers(bench, 2) == (0, 1)
+    board.check_done()
+
+
+# CONTEXT WRITES UNDER TRAFFIC
+def rb_write_context_bytes(bench, vi, offset, value, count):
+    """Write count bytes of the context line at a byte offset, other strobes off."""
+    data = value << (8 * offset)
+    strobes = ((1 << count) - 1) << offset
+    bench.rb_queue.append((1, 7, vi, data, strobes))
+
+
+@cocotb.test()
+async def context_write_under_traffic(dut):
+    bench, board = await bring_up(dut, log2=(6, 3, 4))
+    keys = Keys()
+    vi = 6
+    for round_index in range(8):
+        pdid = 0x600 + round_index
+        base = 0x60000 + round_index * 0x1000
+        asid = 0x60 + round_index
+        held = round_index % 2 == 1
+
+        # Even rounds move the writes across a stream that mixes in an enabled VI. Odd rounds
+        # fill the answer FIFO with PROT so that later packets wait undecided across the writes.
+        bench.ans_ready_p = 0.0 if held else 1.0
+        packets = [keys.packet(vi, pdid=pdid) for _ in range(8)]
+        others = [keys.packet(1) for _ in range(4)]
+        stream = packets if held else [p for pair in zip(packets[::2], packets[1::2], others)
+                                       for p in pair]
+        for packet in stream:
+            bench.send(packet)
+        await bench.run(30 if held else round_index // 2 + 3)
+
+        # Whole line with a wrong PDID, then PDID bytes, then ENABLE, on consecutive cycles
+        bench.rb_write_context(vi, 0, 0xDEAD, asid, base, 4)
+        rb_write_context_bytes(bench, vi, 2, pdid, 2)
+        rb_write_context_bytes(bench, vi, 0, 1, 1)
+        board.rings.pop(vi, None)
+        board.add_ring(vi, base, 4, asid)
+        await bench.wait_for(lambda: not bench.rb_queue and not bench.rb_inflight, 50, "writes")
+        await bench.run(10)
+        bench.ans_ready_p = 1.0
+        await bench.drain()
+
+        # Packets decided before the enable get PROT, every later one is taken
+        outcome = []
+        for packet in packets:
+            got = answers_for(bench, packet.key)
+            assert len(got) == 1, f"round {round_index}: {packet.key} answered {got}"
+            outcome.append("PROT" if got[0]["nack"] and got[0]["code"] == 1 else
+                           "ACK" if not got[0]["nack"] else f"NACK {got[0]['code']}")
+        prot = outcome.count("PROT")
+        assert outcome == ["PROT"] * prot + ["ACK"] * (8 - prot), f"round {round_index}: {outcome}"
+        assert 0 < prot < 8, f"round {round_index}: {outcome}"
+        if held:
+            assert prot == 4, f"round {round_index}: waiting packets not forwarded: {outcome}"
+        if not held:
+            for packet in others:
+                got = answers_for(bench, packet.key)
+                assert len(got) == 1 and not got[0]["nack"], f"round {round_index}: {got}"
+
+        bench.teardown = vi
+        await bench.run(3)
+        await bench.wait_for(lambda: not int(dut.o_td_busy.value), 200, "teardown")
     board.check_done()

@@ -35,7 +35,7 @@ def test_mbx(build, num_vi, num_dedup, testcase):
         sources=SOURCES,
         module="tb_mbx",
         test_dir=HERE,
-        build_name=f"mbx/{build}",
+        build_name=f"mbx2/mbx_{build}",
         parameters={"NUM_VI": num_vi, "NUM_DEDUP": num_dedup},
         seed=11,
         testcase=testcase,
