@@ -1058,7 +1058,9 @@ tracked packet in flight is therefore visited at least once per
 least ``2 * NUM_TRACK``. A backoff longer than ``2^30`` cycles is cut to
 ``2^30``.
 
-When a packet of a message fails, the message stops. Packets of it that have
+When a packet of a message fails, the message stops (a failure that is still
+waiting out its drain stops the message only when the drain ends, because an
+ACK may still turn it into OK). Packets of it that have
 not been sent are dropped, packets in flight are no longer retransmitted, and
 the message completes with the first error once every sent packet is finished.
 Each operation produces exactly one completion: a channel state or one CQ

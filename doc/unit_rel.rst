@@ -57,8 +57,8 @@ Each RAM has exactly one writer, so no write port is shared.
      - generation, owner, message generation, mailbox, VI, epoch
    * - dynamic RAM
      - pipeline write-back
-     - state, attempt, ACK seen, resent, NACK count, status, last
-       departure, deadline
+     - state, attempt, ACK seen, resent, last copy NACKed, NACK count,
+       status, last departure, deadline
    * - departure RAM
      - first departure
      - departure time of attempt 0
@@ -99,7 +99,7 @@ Entry states
      - a resend was requested and its copy has not left
      - departure or cancel of that attempt
    * - DRAIN
-     - finished, the completion waits for DRAIN
+     - finished, the completion waits for DRAIN with its status
      - timer expiry
 
 Rules applied by the pipeline:
@@ -119,9 +119,26 @@ Rules applied by the pipeline:
 - An ACK in RESEND is remembered. The packet finishes when the copy leaves or
   is cancelled. A cancel without an ACK fails the packet with TIMEOUT.
 - A departure report with ``expired`` set fails the packet with TIMEOUT.
-- A WRITE (``OWN_PKT`` without the mailbox flag, or ``OWN_MSG``) that had a
-  second copy leave finishes no earlier than ``DRAIN`` after its last copy
-  left. It waits in DRAIN on the timer.
+  The expired copy never left, so the copy before it counts as the last one.
+- A mailbox packet that had a second copy leave and then fails reports
+  TIMEOUT, whatever the NACK code, because an earlier copy may have been
+  enqueued.
+
+DRAIN applies to every tracked packet, whatever its owner. A packet waits in
+DRAIN on the timer until ``DRAIN`` cycles after its last copy left when:
+
+- a second copy of it left, whether it finishes with OK or fails, or
+- it fails while the copy that left last has no answer. This is the case at a
+  timer expiry in WAIT, and at a cancel or an expired departure unless the
+  copy before was NACKed (the dynamic word keeps that bit).
+
+A packet that fails on a NACK of its only copy, or whose last copy left
+``DRAIN`` or more cycles ago, completes at once. An ACK of any attempt that
+arrives during the wait turns a pending failure into OK, and is counted in
+``ACK_RX`` and reported to its path. Any other answer in DRAIN is stale.
+Counters (``TIMEOUT``, ``RETRY_EXHAUSTED``) are pulsed when the failure is
+decided, and the log record and the completion carry the status held at the
+end of the wait.
 
 Pipeline
 --------
@@ -186,7 +203,10 @@ The wheel is lazy:
   deadline moved earlier is still found by a pop before it;
 - a popped entry whose deadline has not come is linked again;
 - an entry allocated while still linked from its previous use is not linked
-  again, and the old link pops it in time.
+  again, and the old link pops it in time;
+- when the wheel drops a free entry in the same cycle as that entry is
+  allocated, the allocation treats the linked bit as already cleared and
+  links the entry, because the drop takes the old link away.
 
 A list holds at most ``NUM_TRACK`` entries, which is why ``TIMEOUT`` and
 ``BACKOFF_BASE`` must be at least ``2 * NUM_TRACK`` cycles.
@@ -208,8 +228,10 @@ equals the finished count, with the first error or OK.
 
 The first error also posts ``o_msg_stop`` once, unless the same event
 completes the message. Entries of a stopped message are not retransmitted.
-They finish at their next answer or expiry. A resent WRITE that fails stops
-its message at the failure and counts its unit when its drain ends.
+They finish at their next answer or expiry. A packet whose failure waits in
+DRAIN reaches its message only when the drain ends, with the status it holds
+then, because an ACK during the drain can still turn it into OK. The message
+is therefore not stopped by that packet before then.
 
 An event whose message generation is older than the record's, or equal to a
 record that is done, is ignored and counted in ``STALE_ANSWER``. A newer
@@ -247,7 +269,8 @@ Counters and log
    * - Counter
      - Pulsed when
    * - ``ACK_RX``
-     - an ACK matches a live, unfenced entry
+     - an ACK matches a live, unfenced entry (in DRAIN, only one that turns
+       a pending failure into OK)
    * - ``NACK_RX``
      - a NACK matches the latest attempt
    * - ``STALE_ANSWER``
@@ -320,6 +343,65 @@ random backpressure.
      - 100 ACKs of one message on consecutive cycles, resent copies ACKed
        later
 
+A second module (``tb_rel_cases``) holds one directed test for each protocol
+model counterexample that reaches ``kh_rel`` (see ``protocol_check.rst``),
+named after the model variant that shows it. In these tests the testbench
+places every departure, answer and resend copy itself, with ``DRAIN`` set
+above ``TIMEOUT`` (2,000 against 600 cycles) so that a completion posted
+before the end of the drain is visible.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``proto_write_no_drain``
+     - an RDMA WRITE and a packetizer WRITE whose first copies are held and
+       whose resends are ACKed. The held copy's ACK arrives in the drain and
+       is stale, and both complete OK no earlier than ``DRAIN`` after the
+       resend left
+   * - ``proto_mbx_no_drain``
+     - two mailbox packets sent once and stopped at the retry stop. One ends
+       TIMEOUT and the other, whose slow ACK arrives in the drain, ends OK,
+       both no earlier than ``DRAIN`` after their only copy
+   * - ``proto_mbx_short_drain``
+     - eight such packets 7 cycles apart with ``DRAIN`` = 1,013. Every
+       completion comes 0 to 64 cycles after the end of its drain
+   * - ``proto_write_no_resend_hold``
+     - the first copy's ACK arrives while the resend waits for credits. No
+       completion for 300 cycles, then OK at once after a cancel, and OK
+       ``DRAIN`` after the copy left when it is sent
+   * - ``proto_mbx_no_stop_at_depart``
+     - a mailbox resend held 400 cycles and stopped as it departs. TIMEOUT
+       after the drain, one resend in all
+   * - ``proto_mbx_no_inc_echo``
+     - reset with a mailbox ACK outstanding, then the same index and
+       generation with a new incarnation. The old ACK is counted in
+       ``STALE_INCARNATION`` and the packet completes only on its own ACK
+   * - ``proto_mbx_no_nack_unknown``
+     - with a retry limit of 2, mailbox packets sent twice and NACKed FAULT
+       end TIMEOUT, or OK when the first copy's ACK comes in the drain. A
+       WRITE ends FAULT after the drain, and a mailbox packet NACKed PROT on
+       its only copy ends PROT at once
+   * - ``pipe_no_msg_key``
+     - the ACK of a message's first packet and its final count at offsets
+       -3 to +3 cycles. Each message completes once with both packets counted
+   * - ``pipe_no_link_min``
+     - a timeout of 3,000 cycles and NACK BUSY with a backoff of 300, at
+       eight phases of the wheel. Every resend comes within 64 cycles of its
+       backoff deadline
+   * - ``pipe_no_drop_first``
+     - an entry ACKed and left linked is taken again from the free list and
+       allocated -3 to +3 cycles from the cycle in which the wheel drops its
+       old link (found by a first run and repeated cycle for cycle after a
+       reset). At offset 0 the drop and the allocation meet, and at every
+       offset the new packet's lost copy times out and is resent
+   * - ``pipe_final_after_stop``
+     - a PROT NACK for one packet of a message while ``kh_tx`` takes the tag
+       of a further packet 0 to 7 cycles later, unless it has seen the stop.
+       The final count includes that packet, and the message completes once,
+       with PROT, after the packet is ACKed or has timed out and drained
+
 In ``same_message_ack_flood`` the testbench learns from the
 ``ANSWER_DROPPED`` pulse, one cycle after each answer, whether the model
 should apply that answer or count it as lost. The test then checks that every
@@ -330,9 +412,13 @@ plus dropped answers equal the answers sent, and that the burst lost between
 100 - 32 - 26 and 100 - 32 ACKs. Every other test treats any drop as an
 error.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs all thirteen tests in one
-simulation, and all pass. The largest delay of a resend past its deadline, as
-each test logs it:
+``python3 -m pytest -q dv/tests/unit/rel`` runs the two modules (13 and 11
+tests) on one build, and all pass in about 75 seconds with the build. We
+checked the directed tests against two broken copies of the RTL. Without the
+drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
+With the drain limited to resent packets and no mailbox TIMEOUT rule, five
+directed tests and seven random tests fail. The largest delay of a resend
+past its deadline, as each test logs it:
 
 .. list-table::
    :header-rows: 1
@@ -340,21 +426,23 @@ each test logs it:
    * - Test
      - Largest delay (cycles)
    * - ``resend_timing_light``
-     - 38
+     - 36
    * - ``teardown_fence``, ``backoff_and_limit``
      - 37 and 39
-   * - ``messages``
-     - 55
+   * - ``messages``, ``served_and_reads``
+     - 50 and 42
    * - ``reset_mid_traffic``, ``message_hold``
-     - 70 and 106
+     - 81 and 106
    * - ``time_wrap``
      - 162
    * - ``random_mix``, ``drain_and_resend_pending``
-     - 416 and 418
+     - 319 and 444
    * - ``same_message_ack_flood``
      - 493
+   * - ``pipe_no_link_min``
+     - 36
 
-The 38 cycles are measured at the resend port, which leaves 26 cycles of the
+The 36 cycles are measured at the resend port, which leaves 28 cycles of the
 interface figure for the launcher and ``kh_net``. In the random tests most of
 the 128 entries start together and expire together, and the resend cap and
 the launcher latency set the pace, so they bound the delay at 1,200 cycles.
@@ -363,6 +451,10 @@ The flood test is the same case, with 43 entries expiring together.
 Known issues
 ------------
 
+- A packet whose failure waits in DRAIN does not stop its message until the
+  drain ends, so ``kh_tx`` can go on launching packets of a failing message
+  for up to ``DRAIN`` cycles. Those packets finish normally and the message
+  still completes with the first error.
 - Events of one message issue at least four cycles apart, because the
   message record is a hazard key and nothing is bypassed. A burst of more
   than about 40 answers of one message on consecutive cycles therefore loses

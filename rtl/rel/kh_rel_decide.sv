@@ -82,6 +82,7 @@ module kh_rel_decide
       attempt: '0,
       ack_seen: 1'b0,
       resent: 1'b0,
+      answered: 1'b0,
       nacks: '0,
       status: ST_OK,
       last_depart: '0,
@@ -151,7 +152,8 @@ module kh_rel_decide
   assign s1_sta = kh_rel_static_t'(i_static_rd);
   assign s1_dyn = i_s1_fresh ? DYN_FRESH : kh_rel_dyn_t'(i_dyn_rd);
   assign s1_rec = kh_rel_msg_t'(i_msg_rd);
-  assign s1_last = (s1_ev.kind == EV_DEPART) ? s1_ev.time_stamp :
+  // An expired copy never left, so the copy before it is the last one out
+  assign s1_last = (s1_ev.kind == EV_DEPART && !s1_ev.expired) ? s1_ev.time_stamp :
       (s1_dyn.resent ? s1_dyn.last_depart : i_depart_rd);
   assign s1_sent = s1_dyn.resent || i_s1_departed || s1_ev.kind == EV_DEPART;
   // An owed notice reads the record as it stands
@@ -242,6 +244,7 @@ module kh_rel_decide
   kh_rel_dyn_t                d_dyn;
   logic                       d_dyn_we;
   logic                       d_free;
+  logic                       d_finish;  // completion decided, not fenced
   logic                       d_hold;  // entry stays live and needs a timer
   logic          [TIME_W-1:0] d_deadline;
   logic                       d_resend;
@@ -270,7 +273,7 @@ module kh_rel_decide
     logic fin_now;
     logic fence_free;
     logic stopped;
-    logic is_write;
+    logic copy_out;
     logic msg_count;
     logic msg_final;
     logic done_now;
@@ -283,6 +286,7 @@ module kh_rel_decide
     d_dyn = s2_dyn;
     d_dyn_we = 1'b0;
     d_free = 1'b0;
+    d_finish = 1'b0;
     d_hold = 1'b0;
     d_deadline = s2_dyn.deadline;
     d_resend = 1'b0;
@@ -317,7 +321,7 @@ module kh_rel_decide
     want_stop = 1'b0;
     want_done = 1'b0;
     stopped = s2_msg_same && s2_base.first_err != ST_OK;
-    is_write = s2_sta.owner.kind == OWN_MSG || (s2_sta.owner.kind == OWN_PKT && !s2_sta.mbx);
+    copy_out = 1'b0;
     code_status = nack_status(s2_ev.code);
 
     // EVENT
@@ -329,7 +333,17 @@ module kh_rel_decide
           d_stale = 1'b1;
           fence_free = 1'b1;
         end else if (s2_dyn.state == ES_DRAIN) begin
-          d_stale = 1'b1;
+          // An ACK of any copy during the drain turns a pending failure into OK
+          if (!s2_ev.nack && s2_dyn.status != ST_OK) begin
+            d_ack = 1'b1;
+            d_rpt_valid = 1'b1;
+            d_rpt = '{timeout: 1'b0, path: s2_ev.path};
+            d_dyn.status = ST_OK;
+            d_dyn_we = 1'b1;
+            d_hold = 1'b1;
+          end else begin
+            d_stale = 1'b1;
+          end
         end else if (!s2_ev.nack) begin
           d_ack = 1'b1;
           d_rpt_valid = 1'b1;
@@ -357,6 +371,7 @@ module kh_rel_decide
               d_dyn.deadline = s2_backoff_deadline;
               d_dyn.nacks = (s2_dyn.nacks == 4'hf) ? 4'hf : s2_dyn.nacks + 4'd1;
               d_dyn.status = code_status;
+              d_dyn.answered = 1'b1;
               d_dyn_we = 1'b1;
               d_hold = 1'b1;
               d_deadline = s2_backoff_deadline;
@@ -385,6 +400,7 @@ module kh_rel_decide
                   d_exhausted = !stopped;
                   fin = 1'b1;
                   fin_status = ST_TIMEOUT;
+                  copy_out = 1'b1;
                 end else begin
                   d_resend = 1'b1;
                 end
@@ -418,8 +434,9 @@ module kh_rel_decide
           if (s2_fenced) begin
             fence_free = 1'b1;
           end else if (s2_ev.expired) begin
-            fin_now = 1'b1;
+            fin = 1'b1;
             fin_status = ST_TIMEOUT;
+            copy_out = !s2_dyn.answered;
           end else begin
             d_dyn.resent = 1'b1;
             d_dyn.last_depart = s2_ev.time_stamp;
@@ -442,6 +459,7 @@ module kh_rel_decide
           end else begin
             fin = 1'b1;
             fin_status = s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
+            copy_out = !s2_dyn.answered;
           end
         end
       end
@@ -471,16 +489,20 @@ module kh_rel_decide
       d_dyn.state = ES_RESEND;
       d_dyn.attempt = s2_dyn.attempt + 1'b1;
       d_dyn.ack_seen = 1'b0;
+      d_dyn.answered = s2_dyn.state == ES_BACKOFF;
       d_dyn_we = 1'b1;
     end
 
+    // An earlier mailbox copy may have been enqueued, so a NACK code is not the outcome
+    if (fin && s2_sta.mbx && d_dyn.resent && fin_status != ST_OK) begin
+      fin_status = ST_TIMEOUT;
+    end
+
     // FINISH
-    // A resent WRITE holds its completion until DRAIN after its last copy left.
-    if (fin && is_write && d_dyn.resent && !s2_drain_done) begin
-      // The message stops at the failure, the unit is counted when the drain ends
-      if (s2_sta.owner.kind == OWN_MSG) begin
-        msg_err = fin_status;
-      end
+    // A packet sent more than once, or failing with its last copy unanswered, completes only
+    // DRAIN after that copy left. The failure stays pending, so it does not stop the message
+    // before the drain ends.
+    if (fin && (d_dyn.resent || (fin_status != ST_OK && copy_out)) && !s2_drain_done) begin
       d_dyn.state = ES_DRAIN;
       d_dyn.deadline = s2_drain_deadline;
       d_dyn.status = fin_status;
@@ -489,6 +511,7 @@ module kh_rel_decide
       d_deadline = s2_drain_deadline;
     end else if (fin || fin_now) begin
       d_free = 1'b1;
+      d_finish = 1'b1;
       d_status = fin_status;
       d_log_valid = fin_status != ST_OK;
       case (s2_sta.owner.kind)
@@ -510,6 +533,7 @@ module kh_rel_decide
 
     if (fence_free) begin
       d_free   = 1'b1;
+      d_finish = 1'b0;
       d_dyn_we = 1'b0;
       d_hold   = 1'b0;
     end
@@ -629,6 +653,13 @@ module kh_rel_decide
   end
 
   // ASSERTIONS
+  a_resent_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid && s2_entry && d_finish && d_dyn.resent |-> s2_drain_done);
+  a_resent_mbx_no_nack_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid && d_finish && s2_sta.mbx && d_dyn.resent
+      |-> d_status == ST_OK || d_status == ST_TIMEOUT);
   a_msg_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid && d_drop_stop |-> d_msg_we || s2_ev.kind == EV_NOTE);

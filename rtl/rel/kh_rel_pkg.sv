@@ -32,6 +32,7 @@ package kh_rel_pkg;
     logic [TAG_ATTEMPT_W-1:0] attempt;
     logic                     ack_seen;
     logic                     resent;
+    logic                     answered;     // the copy that left last was NACKed
     logic [3:0]               nacks;
     kh_status_e               status;
     logic [TIME_W-1:0]        last_depart;

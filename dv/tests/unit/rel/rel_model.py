@@ -71,6 +71,8 @@ class Entry:
         self.last_depart = None
         self.resent = False
         self.ack_seen = False
+        self.answered = False  # the copy that left last was NACKed
+        self.draining = False
         self.backoff_deadline = None
         self.backoff_status = None
         self.expect = None  # (status, earliest completion time)
@@ -78,11 +80,8 @@ class Entry:
         self.launch_time = launch_time
         self.fenced = False
         self.done = False
+        self.done_time = None
         self.status = None
-
-    @property
-    def is_write(self):
-        return self.kind == OWN_MSG or (self.kind == OWN_PKT and not self.mbx)
 
 
 class RelModel:
@@ -151,7 +150,7 @@ class RelModel:
             self.finish(entry, None, time, fenced=True)
             return
         if expired:
-            self.finish(entry, ST_TIMEOUT, time, drain=False)
+            self.finish(entry, ST_TIMEOUT, time, copy_out=not entry.answered)
             return
         entry.resent = True
         entry.last_depart = time
@@ -167,19 +166,28 @@ class RelModel:
         if entry.fenced:
             self.finish(entry, None, time, fenced=True)
             return
-        self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
+        self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time,
+                    copy_out=not entry.answered)
 
     def answer(self, index, gen, attempt, nack, code, inc, time):
         if inc != self.inc:
             self.ctr[CTR_STALE_INCARNATION] += 1
             return
         entry = self.live.get(index)
-        if entry is None or entry.gen != gen or entry.expect is not None:
+        if entry is None or entry.gen != gen:
             self.ctr[CTR_STALE_ANSWER] += 1
             return
         if entry.fenced:
             self.ctr[CTR_STALE_ANSWER] += 1
             self.finish(entry, None, time, fenced=True)
+            return
+        if entry.expect is not None:
+            # An ACK while the completion waits out DRAIN turns a pending failure into OK
+            if entry.draining and not nack and entry.expect[0] != ST_OK:
+                self.ctr[CTR_ACK_RX] += 1
+                entry.expect = (ST_OK, entry.expect[1])
+            else:
+                self.ctr[CTR_STALE_ANSWER] += 1
             return
         if not nack:
             self.ctr[CTR_ACK_RX] += 1
@@ -205,6 +213,7 @@ class RelModel:
                 entry.backoff_deadline = time + (self.cfg["backoff_base"] << shift)
                 entry.backoff_status = status
                 entry.nacks += 1
+                entry.answered = True
                 entry.state = "BACKOFF"
         else:
             self.finish(entry, ST_PROT, time)
@@ -218,16 +227,33 @@ class RelModel:
             if entry.vi == vi:
                 entry.fenced = True
 
-    def finish(self, entry, status, time, drain=True, fenced=False):
+    def final_status(self, entry, status):
+        """A resent mailbox packet that fails reports TIMEOUT, whatever ended it."""
+        if entry.mbx and entry.resent and status != ST_OK:
+            return ST_TIMEOUT
+        return status
+
+    def drain_end(self, entry, status, copy_out):
+        """Earliest completion: DRAIN after the last copy left, for a packet sent more than once
+        or failing with that copy unanswered."""
+        if entry.resent or (status != ST_OK and copy_out):
+            return entry.last_depart + self.cfg["drain"]
+        return None
+
+    def finish(self, entry, status, time, fenced=False, copy_out=False):
         if fenced:
             entry.expect = ("fenced", time)
             return
+        status = self.final_status(entry, status)
         earliest = time
-        if drain and entry.is_write and entry.resent:
-            earliest = max(time, entry.last_depart + self.cfg["drain"])
+        end = self.drain_end(entry, status, copy_out)
+        if end is not None and end > time:
+            earliest = end
+            entry.draining = True
         entry.expect = (status, earliest)
         entry.state = "FIN"
-        if entry.msg is not None and status != ST_OK:
+        # A pending failure reaches the message only when the drain ends
+        if entry.msg is not None and status != ST_OK and not entry.draining:
             rec = self.messages[entry.msg]
             if rec["first_err"] is None:
                 rec["first_err"] = status
@@ -245,6 +271,7 @@ class RelModel:
             self.check(time < stop_time + 10, f"resend of stopped message entry {index}")
         self.check(attempt == entry.attempt + 1, f"resend attempt {attempt} for {index}")
         self.check(avoid_path == entry.path, f"resend avoid path {avoid_path} != {entry.path}")
+        entry.answered = entry.state == "BACKOFF"
         if entry.state == "WAIT":
             self.check(entry.departed, f"resend of {index} before its copy left")
             deadline = entry.last_depart + self.cfg["timeout"]
@@ -270,7 +297,10 @@ class RelModel:
         self.check(entry is not None, f"completion for free index {index}")
         if entry is None:
             return None
-        if entry.expect is not None:
+        if entry.fenced:
+            # Fenced entries are freed at their next answer or pop, with no completion
+            self.check(status is None, f"completion output for fenced entry {index}")
+        elif entry.expect is not None:
             want, earliest = entry.expect
             if want == "fenced":
                 self.check(status is None, f"completion output for fenced entry {index}")
@@ -281,9 +311,7 @@ class RelModel:
                 status = want
         else:
             # Timer-driven failure
-            if entry.fenced:
-                self.check(status is None, f"completion output for fenced entry {index}")
-            elif entry.state == "WAIT":
+            if entry.state == "WAIT":
                 deadline = entry.last_depart + self.cfg["timeout"] if entry.departed else None
                 self.check(deadline is not None and time >= deadline,
                            f"timeout of {index} at {time} before {deadline}")
@@ -293,8 +321,8 @@ class RelModel:
                     self.ctr[CTR_RETRY_EXHAUSTED] += 1
                 self.ctr[CTR_TIMEOUT] += 1
                 want = ST_TIMEOUT
-                if deadline is not None and entry.is_write and entry.resent:
-                    # A resent WRITE that fails still waits out DRAIN after its last copy
+                if deadline is not None:
+                    # The last copy is unanswered, so the failure waits out DRAIN after it
                     deadline = max(deadline, entry.last_depart + self.cfg["drain"])
                     self.check(time >= deadline, f"failure of {index} at {time} before DRAIN")
                 if deadline is not None and slack is not None:
@@ -303,14 +331,17 @@ class RelModel:
                 status = want
             elif entry.state == "BACKOFF":
                 self.check(self.stopped(entry), f"index {index} failed in backoff")
-                self.check(status is None or status == entry.backoff_status,
-                           f"index {index} status {status}")
-                status = entry.backoff_status
+                want = self.final_status(entry, entry.backoff_status)
+                self.check(status is None or status == want, f"index {index} status {status}")
+                end = self.drain_end(entry, want, False)
+                self.check(end is None or time >= end, f"failure of {index} at {time} before DRAIN")
+                status = want
             else:
                 self.check(False, f"unexpected completion of {index} in {entry.state}")
         del self.live[index]
         self.gen_next[index] = (entry.gen + 1) & 0xFFFF
         entry.done = True
+        entry.done_time = time
         entry.status = status
         if not entry.fenced:
             self.completions.append(entry)

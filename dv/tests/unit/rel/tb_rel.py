@@ -37,11 +37,12 @@ FATES = [("ack", 55), ("drop", 12), ("nack_retry", 12), ("nack_prot", 4), ("nack
 class Env:
     """Drives every input port once per cycle and feeds the model with what crosses the ports."""
 
-    def __init__(self, dut, seed, cfg=None, time0=0, slack=1200, fates=None):
+    def __init__(self, dut, seed, cfg=None, time0=0, slack=1200, fates=None, inc=INC):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.cfg = dict(BASE_CFG, **(cfg or {}))
-        self.model = RelModel(self.cfg, NUM_TRACK, INC)
+        self.inc = inc
+        self.cfg = dict(BASE_CFG, incarnation=inc, **(cfg or {}))
+        self.model = RelModel(self.cfg, NUM_TRACK, inc)
         self.cycle = 0
         self.time0 = time0
         self.slack = slack
@@ -61,7 +62,10 @@ class Env:
         self.ctr = {}
         self.path_rpt = [0, 0]
         self.msg_done = []
+        self.msg_done_at = {}  # (slot, gen) -> time the done was taken
         self.msg_stop = []
+        self.depart_time = {}  # (index, gen, attempt) -> (time, expired)
+        self.expire_share = 0.3
         self.chan_done = []
         self.logs = 0
         self.log_lost = 0
@@ -224,6 +228,7 @@ class Env:
         if int(dut.o_msg_done_valid.value) and ready:
             done = unpack(MSG_DONE, int(dut.o_msg_done.value))
             self.msg_done.append((done["slot"], done["gen"], done["status"]))
+            self.msg_done_at.setdefault((done["slot"], done["gen"]), t)
 
         ready = int(self.rng.random() > 0.5)
         dut.i_log_ready.value = ready
@@ -304,6 +309,7 @@ class Env:
             self.teardown_vi = None
 
     def apply_depart(self, index, gen, attempt, t, expired):
+        self.depart_time[(index, gen, attempt)] = (t, expired)
         self.model.depart(index, gen, attempt, t, expired)
         if not expired:
             self.on_depart(index, gen, attempt)
@@ -350,7 +356,8 @@ class Env:
         self.push(self.launch_q, delay, (fields, action))
         self.copy_path[(index, gen, 0)] = path
 
-    def answer(self, delay, index, gen, attempt, nack=0, code=0, inc=INC):
+    def answer(self, delay, index, gen, attempt, nack=0, code=0, inc=None):
+        inc = self.inc if inc is None else inc
         path = self.copy_path.get((index, gen, attempt), 0)
         self.push(self.answer_q, delay, {"index": index, "gen": gen, "attempt": attempt,
                                          "nack": nack, "code": code, "inc": inc, "path": path})
@@ -376,7 +383,7 @@ class Env:
         if rng.random() < 0.05:
             self.answer(delay + 1, index, (gen + 5) & 0xFFFF, attempt)
         if rng.random() < 0.05:
-            self.answer(delay + 2, index, gen, attempt, inc=INC ^ 1)
+            self.answer(delay + 2, index, gen, attempt, inc=self.inc ^ 1)
         if attempt > 0 and rng.random() < 0.1:
             self.answer(delay + 3, index, gen, attempt - 1, 1, NACK_FAULT)
 
@@ -404,7 +411,7 @@ class Env:
                   "mbx": entry.mbx if entry else 0, "vi": entry.vi if entry else 0}
         if entry is not None:
             entry.path = path
-        expired = int(entry is not None and entry.mbx and rng.random() < 0.3)
+        expired = int(entry is not None and entry.mbx and rng.random() < self.expire_share)
 
         def action(t):
             self.push(self.depart_q, rng.randint(1, 4), (index, gen, attempt, expired))

@@ -12,13 +12,21 @@ SOURCES = [RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("rel.f")
 SMALL = {"NUM_VI": 32, "NUM_TRACK": 128, "NUM_MSG": 32, "NUM_SERVED": 16}
 
 
-def test_rel():
+def run_module(module):
     run(
         toplevel="kh_rel",
         sources=SOURCES,
-        module="tb_rel",
+        module=module,
         test_dir=HERE,
-        build_name="rel3/rel",
+        build_name="rel4/rel",
         parameters=SMALL,
         seed=2024,
     )
+
+
+def test_rel():
+    run_module("tb_rel")
+
+
+def test_rel_cases():
+    run_module("tb_rel_cases")

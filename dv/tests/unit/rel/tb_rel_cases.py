@@ -1,0 +1,455 @@
+"""Directed cases of kh_rel, one per protocol model counterexample that reaches the tracker."""
+
+import cocotb
+
+from rel_model import (CFG, NACK_BUSY, NACK_FAULT, NACK_PROT, OWN_MSG, OWN_PKT, ST_FAULT, ST_OK,
+                       ST_PROT, ST_TIMEOUT, TAG, pack, unpack)
+from tb_rel import INC, RESEND_BOUND, Env
+
+DIRECTED_CFG = {"timeout": 600, "backoff_base": 300, "backoff_max": 2, "retry_limit": 4,
+                "drain": 2000}
+CTR_RETRANSMIT, CTR_STALE_INCARNATION = 15, 38
+
+
+# HELPERS
+def directed_env(dut, seed, cfg=None, inc=INC):
+    """An environment where the test places every departure, answer and resend copy."""
+    env = Env(dut, seed, cfg=dict(DIRECTED_CFG, **(cfg or {})), slack=RESEND_BOUND, inc=inc)
+    env.backpressure = 0.0
+    env.cancel_share = 0.0
+    env.on_depart = lambda index, gen, attempt: None
+    env.resends = []
+    env.resend_hook = None
+
+    def record(port, resend):
+        tag = unpack(TAG, resend["tag"])
+        key = (tag["index"], tag["gen"], tag["attempt"])
+        entry = env.model.resend(*key, resend["avoid_path"], env.now(), env.slack)
+        item = (port, key, resend, entry)
+        env.resends.append(item)
+        if env.resend_hook:
+            env.resend_hook(item)
+
+    env.on_resend = record
+    return env
+
+
+async def restart(env_old, seed, cfg=None, inc=INC, rewind=False):
+    """Reset the unit in place under a fresh environment. With rewind set, time starts again
+    from zero, so a trial repeats an earlier one cycle for cycle."""
+    env = directed_env(env_old.dut, seed, cfg, inc)
+    env.cycle = 0 if rewind else env_old.cycle
+    env.dut.i_cfg.value = pack(CFG, env.cfg)
+    env.dut.i_time.value = env.now()
+    await env.reset(5)
+    return env
+
+
+def send_copy(env, item, delay, expired=0, path=1):
+    """The launcher sends the requested copy, which leaves (or is stopped) one cycle later."""
+    _, (index, gen, attempt), resend, entry = item
+    fields = {"tag": resend["tag"], "first": 0, "path": path, "owner": resend["owner"],
+              "msg_gen": entry.msg[1] if entry.msg else 0, "mbx": entry.mbx, "vi": entry.vi}
+    entry.path = path
+
+    def action(t):
+        env.push(env.depart_q, 1, (index, gen, attempt, expired))
+
+    env.push(env.launch_q, delay, (fields, action))
+
+
+def cancel_copy(env, item, delay):
+    port, key, _, _ = item
+    env.push(env.cancel_q[port], delay, key)
+
+
+async def take_tags(env, count, port):
+    got = []
+    for _ in range(count):
+        env.tag_want[port].append(lambda index, gen: got.append((index, gen)))
+    await env.run_until(lambda: len(got) == count, 100 + 4 * count)
+    return got
+
+
+async def wait_departed(env, keys, limit=200):
+    await env.run_until(lambda: all(key in env.depart_time for key in keys), limit)
+    return [env.depart_time[key][0] for key in keys]
+
+
+def chan_result(env, vi, chan):
+    found = [(code, entry) for key, code, entry in env.chan_done if key == (vi, chan)]
+    assert len(found) == 1, f"channel {vi}/{chan}: {len(found)} completions"
+    return found[0]
+
+
+# RULE 1: DRAIN
+@cocotb.test()
+async def proto_write_no_drain(dut):
+    """A WRITE whose first copy is held while its resend is ACKed completes only DRAIN after the
+    resend left, and the held copy's ACK in the drain is stale."""
+    env = directed_env(dut, 31)
+    await env.start()
+    drain = env.cfg["drain"]
+    (m_index, m_gen), = await take_tags(env, 1, "tx")
+    env.launch(m_index, m_gen, OWN_MSG, 1, 1, 0, (2, 1))
+    (p_index, p_gen), = await take_tags(env, 1, "pkt")
+    env.launch(p_index, p_gen, OWN_PKT, 0, 0, 0)
+    env.push(env.final_q, 2, {"slot": 2, "gen": 1, "count": 1})
+    await env.run_until(lambda: len(env.resends) == 2, 1000)
+    for item in env.resends:
+        send_copy(env, item, 5)
+    keys = [(m_index, m_gen, 1), (p_index, p_gen, 1)]
+    m_left, p_left = await wait_departed(env, keys)
+    for index, gen, _ in keys:
+        env.answer(20, index, gen, 1)
+        env.answer(400, index, gen, 0)
+    await env.run_until(lambda: (2, 1) in env.msg_done_at and env.chan_done, drain + 500)
+    assert env.msg_done == [(2, 1, ST_OK)], env.msg_done
+    assert env.msg_done_at[(2, 1)] >= m_left + drain, "message done inside the drain"
+    code, entry = chan_result(env, 0, 0)
+    assert code == ST_OK and entry.done_time >= p_left + drain
+    await env.run(100)
+    env.check_counters()
+
+
+@cocotb.test()
+async def proto_mbx_no_drain(dut):
+    """A mailbox packet sent once and stopped at its retry stop waits DRAIN after its only copy,
+    and a slow ACK of that copy during the wait turns the TIMEOUT into OK."""
+    env = directed_env(dut, 32)
+    await env.start()
+    drain = env.cfg["drain"]
+    tags = await take_tags(env, 2, "pkt")
+    for chan, (index, gen) in enumerate(tags):
+        env.launch(index, gen, OWN_PKT, 0, chan, 1)
+    await env.run_until(lambda: len(env.resends) == 2, 1000)
+    for item in env.resends:
+        send_copy(env, item, 5, expired=1)
+    stopped = await wait_departed(env, [(index, gen, 1) for index, gen in tags])
+    env.answer(50, *tags[1], 0)
+    await env.run_until(lambda: len(env.chan_done) == 2, drain + 500)
+    for chan, ((index, gen), want) in enumerate(zip(tags, (ST_TIMEOUT, ST_OK))):
+        left = env.depart_time[(index, gen, 0)][0]
+        code, entry = chan_result(env, 0, chan)
+        assert stopped[chan] < left + drain, "the retry stop came after the drain"
+        assert code == want, f"channel {chan} status {code}"
+        assert entry.done_time >= left + drain, f"channel {chan} done inside the drain"
+    env.check_counters()
+
+
+@cocotb.test()
+async def proto_mbx_short_drain(dut):
+    """Mailbox packets failing at the retry stop at staggered times: each completion lands at
+    or after DRAIN from its copy, never a cycle early, and within RESEND_BOUND of it."""
+    env = directed_env(dut, 33, cfg={"drain": 1013})
+    await env.start()
+    drain = env.cfg["drain"]
+    tags = []
+    for k in range(8):
+        (index, gen), = await take_tags(env, 1, "pkt")
+        env.launch(index, gen, OWN_PKT, k // 4, k % 4, 1)
+        tags.append((index, gen))
+        await env.run(7)
+    env.resend_hook = lambda item: send_copy(env, item, 3, expired=1)
+    await env.run_until(lambda: len(env.chan_done) == 8, drain + 1000)
+    lags = []
+    for k, (index, gen) in enumerate(tags):
+        code, entry = chan_result(env, k // 4, k % 4)
+        assert code == ST_TIMEOUT
+        lags.append(entry.done_time - env.depart_time[(index, gen, 0)][0] - drain)
+    dut._log.info("completion past the drain end: %s cycles", lags)
+    assert all(0 <= lag <= RESEND_BOUND for lag in lags), lags
+    env.check_counters()
+
+
+# RULE 3: RESEND HOLD
+@cocotb.test()
+async def proto_write_no_resend_hold(dut):
+    """An ACK of the first copy while the resend waits for credits: no completion until the copy
+    leaves (then DRAIN) or is cancelled (then at once)."""
+    env = directed_env(dut, 34)
+    await env.start()
+    drain = env.cfg["drain"]
+    (p_index, p_gen), = await take_tags(env, 1, "pkt")
+    env.launch(p_index, p_gen, OWN_PKT, 0, 0, 0)
+    (m_index, m_gen), = await take_tags(env, 1, "tx")
+    env.launch(m_index, m_gen, OWN_MSG, 1, 1, 0, (3, 1))
+    env.push(env.final_q, 2, {"slot": 3, "gen": 1, "count": 1})
+    await env.run_until(lambda: len(env.resends) == 2, 1000)
+    by_index = {item[1][0]: item for item in env.resends}
+    env.answer(10, p_index, p_gen, 0)
+    env.answer(12, m_index, m_gen, 0)
+    await env.run(300)
+    assert not env.chan_done and not env.msg_done, "completion while a resend was pending"
+
+    send_copy(env, by_index[p_index], 1)
+    cancel_copy(env, by_index[m_index], 1)
+    await env.run_until(lambda: env.msg_done, 100)
+    cancelled_at = env.now()
+    p_left, = await wait_departed(env, [(p_index, p_gen, 1)])
+    await env.run_until(lambda: env.chan_done, drain + 200)
+    assert env.msg_done == [(3, 1, ST_OK)], env.msg_done
+    assert env.msg_done_at[(3, 1)] <= cancelled_at
+    code, entry = chan_result(env, 0, 0)
+    assert code == ST_OK and entry.done_time >= p_left + drain
+    env.check_counters()
+
+
+# RULE 8: RETRY STOP AT DEPARTURE
+@cocotb.test()
+async def proto_mbx_no_stop_at_depart(dut):
+    """A mailbox resend waits past the retry stop and is stopped as it departs: TIMEOUT, no
+    further copy, and DRAIN after the first copy, whose ACK was lost."""
+    env = directed_env(dut, 35)
+    await env.start()
+    drain = env.cfg["drain"]
+    (index, gen), = await take_tags(env, 1, "pkt")
+    env.launch(index, gen, OWN_PKT, 2, 0, 1)
+    await env.run_until(lambda: env.resends, 1000)
+    send_copy(env, env.resends[0], 400, expired=1)
+    await env.run_until(lambda: env.chan_done, drain + 1000)
+    await env.run(1500)
+    code, entry = chan_result(env, 2, 0)
+    assert code == ST_TIMEOUT
+    assert entry.done_time >= env.depart_time[(index, gen, 0)][0] + drain
+    assert len(env.resends) == 1 and env.ctr.get(CTR_RETRANSMIT, 0) == 1, "copy after the stop"
+    env.check_counters()
+
+
+# RULE 9: INCARNATION ECHO
+@cocotb.test()
+async def proto_mbx_no_inc_echo(dut):
+    """After a sender reset the same index and generation are reused: the old ACK, carrying the
+    old incarnation, is dropped and the new packet completes only on its own ACK."""
+    env = directed_env(dut, 36)
+    await env.start()
+    old, = await take_tags(env, 1, "pkt")
+    env.launch(*old, OWN_PKT, 0, 0, 1)
+    await wait_departed(env, [(*old, 0)])
+    env = await restart(env, 37, inc=INC ^ 0x0101)
+    new, = await take_tags(env, 1, "pkt")
+    assert new == old, f"tag {new} after reset, {old} before"
+    env.launch(*new, OWN_PKT, 0, 0, 1)
+    await wait_departed(env, [(*new, 0)])
+    env.answer(5, *old, 0, inc=INC)
+    await env.run(150)
+    assert not env.chan_done, "the old incarnation's ACK completed the new packet"
+    assert env.ctr.get(CTR_STALE_INCARNATION, 0) == 1
+    env.answer(5, *new, 0)
+    await env.run_until(lambda: env.chan_done, 100)
+    code, _ = chan_result(env, 0, 0)
+    assert code == ST_OK
+    await env.run(10)
+    env.check_counters()
+
+
+# RULE 14: MAILBOX NACK AFTER A RESEND
+@cocotb.test()
+async def proto_mbx_no_nack_unknown(dut):
+    """Mailbox packets sent twice that fail on NACK FAULT at the retry limit report TIMEOUT after
+    DRAIN, or OK when the first copy's ACK comes in the drain. A WRITE keeps FAULT, and a
+    mailbox packet NACKed PROT on its only copy fails at once."""
+    env = directed_env(dut, 38, cfg={"retry_limit": 2})
+    await env.start()
+    drain = env.cfg["drain"]
+    tags = await take_tags(env, 4, "pkt")
+    kinds = [1, 1, 1, 0]  # mailbox A, B, C, then a WRITE
+    for chan, ((index, gen), mbx) in enumerate(zip(tags, kinds)):
+        env.launch(index, gen, OWN_PKT, 4, chan, mbx)
+    c_left, = await wait_departed(env, [(*tags[2], 0)])
+    env.answer(30, *tags[2], 0, 1, NACK_PROT)
+    await env.run_until(lambda: len(env.resends) == 3, 1000)
+    for item in env.resends:
+        send_copy(env, item, 5)
+    twice = (tags[0], tags[1], tags[3])
+    resent = await wait_departed(env, [(index, gen, 1) for index, gen in twice])
+    for index, gen in twice:
+        env.answer(20, index, gen, 1, 1, NACK_FAULT)
+    env.answer(220, *tags[1], 0)
+    await env.run_until(lambda: len(env.chan_done) == 4, drain + 500)
+    code, entry = chan_result(env, 4, 2)
+    assert code == ST_PROT and entry.done_time <= c_left + 30 + 20, "PROT on one copy waited"
+    for chan, left, want in zip((0, 1, 3), resent, (ST_TIMEOUT, ST_OK, ST_FAULT)):
+        code, entry = chan_result(env, 4, chan)
+        assert code == want, f"channel {chan} status {code}, expected {want}"
+        assert entry.done_time >= left + drain, f"channel {chan} done inside the drain"
+    env.check_counters()
+
+
+# RULE 15: MESSAGE KEY
+@cocotb.test()
+async def pipe_no_msg_key(dut):
+    """The ACK of a message's first packet and its final count on nearby cycles, in both orders:
+    the message completes once with both packets counted."""
+    env = directed_env(dut, 39)
+    await env.start()
+    offsets = range(-3, 4)
+    for step, offset in enumerate(offsets):
+        slot = 2 + step
+        tags = await take_tags(env, 2, "tx")
+        for number, (index, gen) in enumerate(tags):
+            env.launch(index, gen, OWN_MSG, 1, number + 1, 0, (slot, 1))
+        await wait_departed(env, [(index, gen, 0) for index, gen in tags])
+        env.answer(5, *tags[1], 0)
+        await env.run(20)
+        env.answer(10, *tags[0], 0)
+        env.push(env.final_q, 10 + offset, {"slot": slot, "gen": 1, "count": 2})
+        await env.run_until(lambda slot=slot: (slot, 1) in env.msg_done_at, 300)
+    await env.run(50)
+    await env.collect_all_tags()
+    for step in range(len(offsets)):
+        slot = 2 + step
+        dones = [done for done in env.msg_done if done[:2] == (slot, 1)]
+        assert dones == [(slot, 1, ST_OK)], dones
+        assert env.model.messages[(slot, 1)]["statuses"] == [ST_OK, ST_OK]
+    env.check_counters()
+
+
+# RULE 16: LINK NO FURTHER THAN THE SHORTEST WAIT
+@cocotb.test()
+async def pipe_no_link_min(dut):
+    """Packets linked at a long timeout and then NACKed BUSY with a shorter backoff are resent
+    within RESEND_BOUND of the backoff deadline, at eight phases of the wheel."""
+    env = directed_env(dut, 40, cfg={"timeout": 3000, "backoff_base": 300, "backoff_max": 0,
+                                     "drain": 700})
+    await env.start()
+    env.resend_hook = lambda item: send_copy(env, item, 2)
+    env.on_depart = lambda index, gen, attempt: attempt and env.answer(10, index, gen, attempt)
+    tags = await take_tags(env, 8, "pkt")
+    for k, (index, gen) in enumerate(tags):
+        env.launch(index, gen, OWN_PKT, 5 + k // 4, k % 4, 0)
+    await wait_departed(env, [(index, gen, 0) for index, gen in tags])
+    for k, (index, gen) in enumerate(tags):
+        env.answer(13 + 37 * k, index, gen, 0, 1, NACK_BUSY)
+    await env.run_until(lambda: len(env.chan_done) == 8, 2500)
+    assert len(env.resends) == 8
+    assert all(code == ST_OK for _, code, _ in env.chan_done)
+    dut._log.info("largest resend delay after a short backoff: %d cycles", env.model.max_late)
+    env.check_counters()
+
+
+# RULE 17: FREE POP AND ALLOCATION IN ONE CYCLE
+async def drop_first_trial(env, alloc_at):
+    """Free entry X while its timer link is still on the wheel and take X from the free list
+    again. Without alloc_at, return the cycle in which the wheel drops the old link. Otherwise
+    allocate X in cycle alloc_at, lose the new packet's first copy and check that it is resent.
+    Returns the drop cycle (None if X was live by then) and whether the drop met the allocation."""
+    dut = env.dut
+    env.resend_hook = lambda item: send_copy(env, item, 2)
+    env.on_depart = lambda index, gen, attempt: attempt and env.answer(10, index, gen, attempt)
+    (index, gen), = await take_tags(env, 1, "pkt")
+    env.launch(index, gen, OWN_PKT, 0, 0, 0)
+    await wait_departed(env, [(index, gen, 0)])
+    env.answer(10, index, gen, 0)
+    await env.run_until(lambda: env.chan_done, 100)
+
+    # Indices never used are offered first, so take them all until X comes back
+    taken = []
+    while (index, gen + 1) not in taken:
+        for port in ("pkt", "tx"):
+            if not env.tag_want[port]:
+                env.tag_want[port].append(lambda i, g: taken.append((i, g)))
+        assert len(taken) <= 200, "X never offered again"
+        await env.step()
+    env.tag_want["pkt"].clear()
+    env.tag_want["tx"].clear()
+
+    if alloc_at is not None:
+        assert alloc_at > env.cycle, "X came back too late for this trial"
+        env.launch(index, gen + 1, OWN_PKT, 0, 1, 0, delay=alloc_at - env.cycle)
+    drop_at, met = None, False
+    limit = env.cycle + 1000
+    while alloc_at is None and drop_at is None or alloc_at is not None and env.cycle <= alloc_at:
+        assert env.cycle < limit, "watchdog: the wheel never dropped X"
+        await env.step()
+        # Both probes belong to the clock edge that takes the inputs driven in this step
+        if int(dut.u_pipe.pop_drop.value) and int(dut.u_pipe.i_pop_index.value) == index:
+            drop_at = env.cycle - 1
+            met = bool(int(dut.u_pipe.alloc.value))
+    if alloc_at is None:
+        return drop_at, met
+
+    await env.run_until(lambda: len(env.chan_done) == 2, 3000)
+    code, _ = chan_result(env, 0, 1)
+    assert code == ST_OK
+    assert [item[1] for item in env.resends] == [(index, gen + 1, 1)], "new packet not resent"
+    env.check_counters()
+    return drop_at, met
+
+
+@cocotb.test()
+async def pipe_no_drop_first(dut):
+    """The wheel drops a freed entry in the cycle the entry is allocated again, swept over the
+    cycles around the drop: the new packet is still linked, times out and is resent."""
+    cfg = {"drain": 700}
+    env = directed_env(dut, 41, cfg)
+    await env.start()
+    drop_at, _ = await drop_first_trial(env, None)
+    assert drop_at is not None
+    for offset in range(-3, 4):
+        env = await restart(env, 41, cfg, rewind=True)
+        seen, met = await drop_first_trial(env, drop_at + offset)
+        dut._log.info("allocation %+d cycles from the drop: drop at %s, same cycle %s", offset,
+                      seen, met)
+        if offset >= 0:
+            assert seen == drop_at, "the trial did not repeat the calibration"
+        assert met == (offset == 0), "allocation and drop did not meet as planned"
+
+
+# RULE 18: FINAL COUNT AFTER THE STOP
+@cocotb.test()
+async def pipe_final_after_stop(dut):
+    """A PROT NACK for one packet of a message while kh_tx takes the tag of a further packet on
+    nearby cycles: the final count includes it, and the message completes once, with PROT,
+    only after that packet is ACKed or has timed out and drained."""
+    env = directed_env(dut, 42, cfg={"drain": 700})
+    await env.start()
+    drain = env.cfg["drain"]
+    stops = {}
+    counts = {}
+    env.on_stop = lambda slot, gen: stops.setdefault((slot, gen), env.cycle)
+    for step, delay in enumerate(range(0, 8)):
+        slot = 2 + step
+        msg = (slot, 1)
+        tags = await take_tags(env, 3, "tx")
+        for number, (index, gen) in enumerate(tags):
+            env.launch(index, gen, OWN_MSG, 1, number + 1, 0, msg)
+        await wait_departed(env, [(index, gen, 0) for index, gen in tags])
+        env.answer(10, *tags[0], 0, 1, NACK_PROT)
+        nack_cycle = env.cycle + 10
+        env.answer(12, *tags[1], 0)
+        env.answer(14, *tags[2], 0)
+        await env.run_until(lambda: env.cycle >= nack_cycle + delay, 50)
+
+        # kh_tx takes a fourth tag unless it has already seen the stop
+        fourth = []
+        if msg not in stops:
+            env.tag_want["tx"].append(lambda i, g: fourth.append((i, g)))
+            await env.step()
+            assert fourth, "tag not taken"
+            env.launch(*fourth[0], OWN_MSG, 1, 4, 0, msg)
+        await env.run_until(lambda: msg in stops, 100)
+        env.push(env.final_q, 1, {"slot": slot, "gen": 1, "count": 3 + len(fourth)})
+        last = None
+        if fourth:
+            index, gen = fourth[0]
+            left, = await wait_departed(env, [(index, gen, 0)])
+            if step % 2:
+                env.answer(30, index, gen, 0)
+                last = left + 30
+            else:
+                last = left + drain
+        await env.run_until(lambda: msg in env.msg_done_at, 2 * drain)
+        dones = [done for done in env.msg_done if done[:2] == msg]
+        assert dones == [(slot, 1, ST_PROT)], dones
+        assert last is None or env.msg_done_at[msg] >= last, "message done before its packet"
+        counts[msg] = 3 + len(fourth)
+        dut._log.info("tag taken %d cycles after the NACK: in the final count %s", delay,
+                      bool(fourth))
+    await env.run(100)
+    await env.collect_all_tags()
+    for msg, count in counts.items():
+        statuses = env.model.messages[msg]["statuses"]
+        assert len(statuses) == count and ST_PROT in statuses, (msg, statuses)
+    assert len(counts) > sum(count == 3 for count in counts.values()) > 0, counts
+    env.check_counters()
