@@ -601,8 +601,13 @@ bytes to memory at ``{node, VI, VA}`` or to the mailbox of ``{node, VI}``.
   are refused (reason 5), so the payload is held until the final state.
 - A launch with size 0 or above 64, destination VI at or above ``NUM_VI``, or
   destination node ``0xFFFF`` sends nothing. The state becomes NACKED with
-  code ``BAD_DESC`` in the same way as a real completion (counter
-  ``PKT_BAD_CMD``).
+  code ``BAD_DESC`` in the same way as a real completion. The launch count
+  still advances, and the launch counts in ``PKT_BAD_CMD``, not in
+  ``PKT_LAUNCH``.
+- A privileged write to the payload or command line of an ONGOING channel is
+  not refused. It changes the stored line, but a launch on an ONGOING
+  channel sends nothing. Privileged software must not change the payload of
+  an ONGOING channel, because a retransmission reads it.
 
 Channel states and codes:
 
@@ -723,7 +728,9 @@ the sending VI's PDID.
   packet but the first and the last carries exactly 1 KiB.
 - A READ is sent as READ_REQ chunks cut at 64 KiB boundaries of the local VA.
   The owner answers each with READ_RESP packets cut at the initiator's 1 KiB
-  boundaries.
+  boundaries. When a READ_REQ fails (NACK PROT, or a retry limit), its chunk
+  closes with that status as soon as its accepted writes have drained, and
+  the READ completes with the first error once every chunk has closed.
 - An opcode other than 1 or 2, a remote VI at or above ``NUM_VI`` or a remote
   node ``0xFFFF`` completes with ``BAD_DESC`` and sends nothing. A length of
   zero completes at once with ``OK``.
@@ -745,7 +752,8 @@ Record ``i`` is at ``CTX_CQ_BASE + (i mod 2^CQ_LOG2) * 32``.
    * - 0..7
      - cookie
    * - 8..11
-     - descriptor index (the ``DB_HEAD`` count at its fetch)
+     - descriptor index (the ``DB_HEAD`` count before its fetch, so the first
+       descriptor after enabling is 0)
    * - 12
      - opcode
    * - 13
@@ -755,7 +763,7 @@ Record ``i`` is at ``CTX_CQ_BASE + (i mod 2^CQ_LOG2) * 32``.
    * - 16..19
      - length
 
-A record is written only after all of the operation's data is visible: every
+Bytes 15 and 20 to 31 are zero. A record is written only after all of the operation's data is visible: every
 packet ACKed for a WRITE, every local write's B response for a READ. Records
 are written in completion order, so operations of one VI can complete out of
 order. ``CQ_TAIL`` advances over a contiguous run of records whose writes

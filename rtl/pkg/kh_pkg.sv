@@ -599,4 +599,12 @@ package kh_pkg;
     logic [LEN_W-1:0] len;
   } kh_cq_rec_t;
 
+  // RDMA: close a local read chunk whose READ_REQ failed (kh_rel to kh_rx)
+  typedef struct packed {
+    logic [RTAG_INDEX_W-1:0] index;
+    logic [7:0]              msg_slot;
+    logic [15:0]             msg_gen;
+    kh_status_e              status;
+  } kh_chunk_abort_t;
+
 endpackage
