@@ -65,7 +65,7 @@ quiet period is checked against ``LIFETIME``.
 
 Each test ends by waiting until the model expects no packet and no answer and
 the fabric is empty, then checks every channel state, the memory written by
-each WRITE, every mailbox ring and ``MBX_TAIL``, all 40 counters of both
+each WRITE, every mailbox ring and ``MBX_TAIL``, every event counter of both
 instances, and the protocol checkers of the fabric, memory and host models.
 Every test has a cycle watchdog.
 
@@ -89,7 +89,8 @@ Tests
      - 377 packetizer writes, one at a time: every alignment 0 to 63 with
        sizes 1, 64, the flit edges and a random size, and every size 1 to 64
      - Head fields and payload placement of every packet, memory, TX
-       latency of every launch at most 12 cycles
+       latency at most 12 cycles on every launch that found the port idle
+       (no other flit from 12 cycles before the store to the head flit)
      - TX latency target, payload placement
    * - ``test_page_straddle_fault``
      - A 64-byte write from 20 bytes before a page end whose second page
@@ -138,6 +139,10 @@ Tests
      - SLVERR, zero read data, ``HOST_SLVERR`` and a log record with the
        reason and VI
      - access rules
+   * - ``test_slverr_doorbell_range``
+     - ``DB_TAIL`` written two ahead of the head of a one-descriptor ring
+     - SLVERR reason 9
+     - access rules (doorbell)
    * - ``test_bad_launch``
      - Launches with size 0 and 65, destination VI 40, destination node
        ``0xFFFF``
@@ -203,7 +208,8 @@ Not covered
 -----------
 
 - RDMA (descriptor rings, READ_REQ and READ_RESP, completion queues) and
-  goodput, because the model has no RDMA part yet.
+  goodput. These have their own groups (``test_rdma.py``,
+  ``test_goodput.py``) and are not described here.
 - Framing errors on the link, because the fabric model only delivers framed
   packets.
 - Path failure, teardown under traffic and ECC.
