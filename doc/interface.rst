@@ -1049,6 +1049,10 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   enqueued.
 - No tracked packet leaves the NIC within ``D`` cycles after reset, so a copy
   sent before the reset cannot land after a newer write has completed.
+  Counting the first cycle after reset as cycle 0, a tracked packet offered
+  then leaves in cycle ``D``. ``DRAIN`` is read as it stands, so writing a
+  smaller value ends the wait sooner. Answers and untracked packets are not
+  held.
 - A packet whose retransmission has been requested but whose copy has not yet
   left is not finished by an ACK that arrives meanwhile. It finishes when that
   copy leaves or is cancelled, so a payload or source buffer is never read

@@ -17,6 +17,18 @@ another check. Credits start at 64 per VC.
 Answers go first, but only when VC1 is not inside a data packet. Otherwise
 VC0 and VC1 data flits alternate when both are ready.
 
+After reset no tracked packet (``side.tracked``) leaves for ``DRAIN``
+cycles. Counting the first cycle after reset as cycle 0, a tracked head is held
+at the arbiter while its departure would fall before cycle ``DRAIN``, so a
+tracked packet offered in cycle 0 leaves in cycle ``DRAIN`` (in cycle 2 when
+``DRAIN`` is below 2). The count is compared with ``i_cfg.drain`` as it stands
+each cycle, so lowering the register shortens the quiet time. Once the quiet
+time has ended, raising ``DRAIN`` does not start it again. Answers and
+untracked packets are not held, but an untracked packet queued behind a held
+tracked one in the same stream waits with it. An expired mailbox copy is still
+dropped while held, because it never reaches the port, and a held copy is
+judged on its age at its real departure.
+
 For a tracked mailbox copy that is not the first, the deadline
 ``first_time + L - W - H`` is computed as the head enters its FIFO. A head
 picked at cycle a leaves at a+1, so the copy is dropped when a is at or past
@@ -69,9 +81,18 @@ Verification
 ------------
 
 ``dv/tests/unit/net`` runs at ``NUM_PATH`` 4 and 16 against a fabric partner
-model with a 24-cycle credit round trip and credit holds. All six tests pass:
+model with a 24-cycle credit round trip and credit holds. All seven tests pass
+(about 60 s for both builds, Verilator builds included):
 random traffic on the three streams with reset in mid-traffic (framing,
 contiguity, credits, order, departures, counters), answer priority and
 alternation, TX latency, the mailbox stop at ages ``L-W-H-1``, ``L-W-H`` and
 ``L-W-H+1`` and behind held credits, path spray and health against a Python
 model, and the RX buffers with random ready, latency and credit return.
+
+``tx_quiet_after_reset`` resets in mid-traffic and offers packets in the first
+cycle after reset. It checks that a tracked VC0 head leaves in exactly cycle
+``DRAIN`` (300 and 17), a tracked VC1 head no earlier, and an answer and an
+untracked VC1 packet at once. It also covers ``DRAIN`` from 0 to 4, ``DRAIN``
+lowered from 5000 to 90 during the quiet time, and a held mailbox copy whose
+age at cycle ``DRAIN`` is ``L-W-H-1``, ``L-W-H`` (both sent) and ``L-W-H+1``
+(dropped as expired). The other tests run with ``DRAIN`` 0.

@@ -76,6 +76,13 @@ launched or the entry has stopped (``i_msg_stop``, a source fault or a
 teardown). A READ counts one launch per chunk opened on ``o_open``, and the
 READ_REQ leaves in the same cycle as the open.
 
+A stop taken in cycle t halts the entry from cycle t + 1. A packet that takes
+its tag in cycle t is launched and counted, and packets of the entry that reach
+the queue head later are dropped without a tag. The count is loaded only after
+the launch events of every packet of the entry have been applied, so
+``o_final`` is valid no earlier than cycle t + 2 and counts every tag assigned
+before it.
+
 ``i_msg_done`` writes the CQ record of a message with the status from
 ``kh_rel``, or ``SRC_FAULT`` when a source fault came before any stop, and
 frees the entry. For a served job a status other than OK sends one READ_ERR
@@ -98,10 +105,17 @@ Teardown
 --------
 
 The teardown pulse clears the VI's enable, marks its entries and stops new
-launches. Entries are freed once nothing of them is left inside the unit,
-without a final count or a CQ record, and records already queued for the VI
-are dropped at the output. ``o_td_busy`` stays high until no entry, fetch or
-queued record of the VI remains.
+launches from the next cycle. Entries are freed once nothing of them is left
+inside the unit, without a final count or a CQ record, and records already
+queued for the VI are dropped at the output. ``o_td_busy`` stays high until no
+entry, fetch or queued record of the VI remains.
+
+Packets already launched can still sit in the descriptor and cancel queues or
+be streaming their payload after their entry has been freed. These queues do
+not keep the VI, so ``kh_tx_src`` counts the descriptors, cancels and payload
+packets that were in them at the teardown pulse, and ``o_td_busy`` also stays
+high until all of those have left. Other VIs' packets among them make the wait
+a little longer than needed, but it is bounded by the queue depths.
 
 Deviations and open points
 --------------------------
@@ -111,6 +125,12 @@ Deviations and open points
   read tag.
 - ``o_rsv_valid`` and ``o_rec_valid`` can fall without a transfer (a dropped
   pick, a record of a torn-down VI).
+- Every valid and ready output is low in reset. ``o_msg_stop_ready``,
+  ``o_resend_ready`` and ``o_msg_done_ready`` are gated with ``i_rst_n`` for
+  this, like the ``kh_fifo`` input ready.
+- Plans already in the scheduler stages or the plan queue still issue their
+  source reads after a stop or a teardown. They are dropped at the queue head
+  once they land, and ``o_td_busy`` covers them.
 - The table RAM has no SECDED yet, and the per-VI ring pointers and context
   copy are flops.
 - ``kh_tx_msg`` is about 790 lines with declarations.
@@ -118,11 +138,17 @@ Deviations and open points
 Verification
 ------------
 
-``python3 -m pytest dv/tests/unit/tx`` runs eight cocotb tests on the small
-build (about 45 s). The bench models ``kh_rel`` (tag offers, final counts
-checked against the packets sent, done events), ``kh_cq`` (reservations with
-one VI full), ``kh_rx`` (chunk offers, jobs), the ``kh_fmt`` sink with
-random backpressure and a memory read model with per-page faults.
+``python3 -m pytest dv/tests/unit/tx`` runs eleven cocotb tests on the small
+build (about 50 s with the Verilator build, 16 s of it simulation). The bench
+models ``kh_rel`` (tag offers, final counts checked against the packets sent,
+done events), ``kh_cq`` (reservations with one VI full), ``kh_rx`` (chunk
+offers, jobs), the ``kh_fmt`` sink with random backpressure and a memory read
+model with per-page faults.
+
+``stop_around_tag`` passed on the stop and final-count logic without a change.
+``teardown_after_launch`` failed before the output queue count was added
+(busy fell with two packets of the VI still queued), and ``reset_mid_traffic``
+failed on ``o_msg_stop_ready`` before the reset gating.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +172,21 @@ random backpressure and a memory read model with per-page faults.
    * - ``goodput``
      - 64 KiB WRITE at 200-cycle latency, source offset 0x10
    * - ``reset_mid_traffic``
-     - reset during a 30,000-byte WRITE, then a new ring
+     - reset during a 30,000-byte WRITE with every input handshake offered
+       in reset and every valid and ready output checked low, then a new ring
+   * - ``stop_around_tag``
+     - a stop in each cycle from 3 before to 7 after the first tag given out
+       to a backlog of WRITE packets and of READ chunks: the final count is
+       valid after the stop, equals the tags taken and no tag follows the stop
+   * - ``teardown_in_flight``
+     - teardown of a VI with WRITEs in flight, descriptor reads outstanding and
+       a served job, against a second VI with WRITEs, a READ and a job: no CQ
+       record of the VI after the pulse, busy until its reads and packets are
+       gone, nothing of it after busy, the other VI complete and correct, the
+       VI enabled again and working
+   * - ``teardown_after_launch``
+     - teardown right after a packet took its tag, with the payload port slow:
+       busy until the last launched packet has left
 
 Measured goodput: 1,024 payload beats in 1,087 cycles (94.2% of the data
 channel, which is 16 beats per 17 cycles).

@@ -7,7 +7,7 @@ module kh_net
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the path and retry stop fields of the configuration are used here
+    // Only the path, retry stop and drain fields of the configuration are used here
     input  kh_cfg_t                   i_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic         [TIME_W-1:0] i_time,
@@ -69,6 +69,7 @@ module kh_net
   localparam int unsigned PATH_IDX_W = NUM_PATH > 1 ? $clog2(NUM_PATH) : 1;
   localparam int unsigned HOLD_W = 24;
   localparam int unsigned FAIL_CNT_W = 8;
+  localparam int unsigned DRAIN_W = $bits(i_cfg.drain);
 
   // Stream entry held in front of the arbiter
   typedef struct packed {
@@ -106,6 +107,22 @@ module kh_net
 
   always_ff @(posedge i_clk) begin
     limit_r <= i_cfg.lifetime - TIME_W'(i_cfg.fabric_lat) - TIME_W'(i_cfg.rx_hold);
+  end
+
+  // QUIET TIME AFTER RESET
+  // quiet_r is high in cycle c after reset (c = 0 first) while c + 1 < DRAIN, because a head
+  // picked in cycle c leaves in c + 1. The count starts at 2 so the compare stays on flops.
+  logic [DRAIN_W-1:0] quiet_count_r;
+  logic               quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r       <= 1'b1;
+      quiet_count_r <= DRAIN_W'(2);
+    end else if (quiet_r) begin
+      quiet_r       <= quiet_count_r < i_cfg.drain;
+      quiet_count_r <= quiet_count_r + 1'b1;
+    end
   end
 
   assign in_valid = {i_vc1_valid, i_vc0_valid, i_ans_valid};
@@ -151,6 +168,8 @@ module kh_net
   logic vc0_ok;
   logic vc1_ok;
   logic vc0_expired;
+  logic vc0_held;
+  logic vc1_held;
   logic vc0_drop;
   logic pick_ans;
   logic pick_vc0;
@@ -169,11 +188,16 @@ module kh_net
       i_time - st_entry[S_VC0].deadline
   ) >= 0;
 
+  // Tracked heads wait out the quiet time. An expired mailbox copy is still dropped, since it
+  // never reaches the port.
+  assign vc0_held = quiet_r && st_entry[S_VC0].side.tracked;
+  assign vc1_held = quiet_r && st_entry[S_VC1].side.tracked;
+
   assign ans_ok = st_valid[S_ANS] && !busy_r[1] && credit_r[1] != '0;
   assign vc0_ok = st_valid[S_VC0] && !drop_r && (busy_r[0] || (st_entry[S_VC0].flit.head &&
-      (vc0_expired || credit_r[0] >= CREDIT_W'(st_entry[S_VC0].side.nflits))));
+      (vc0_expired || (!vc0_held && credit_r[0] >= CREDIT_W'(st_entry[S_VC0].side.nflits)))));
   assign vc1_ok = st_valid[S_VC1] && (busy_r[1] || (st_entry[S_VC1].flit.head && !ans_ok &&
-      credit_r[1] >= CREDIT_W'(st_entry[S_VC1].side.nflits)));
+      !vc1_held && credit_r[1] >= CREDIT_W'(st_entry[S_VC1].side.nflits)));
 
   // Answers first, then data flits alternate between the two VCs
   assign pick_ans = ans_ok;
@@ -564,6 +588,9 @@ module kh_net
   a_data_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_vc1 |-> st_entry[S_VC1].flit.head == !busy_r[1]);
+  a_quiet_no_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r && send && send_flit.head && !pick_ans |-> !send_side.tracked);
   a_path_usable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_path_req && enabled != '0 |-> enabled[path_pick]);

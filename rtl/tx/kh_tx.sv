@@ -90,6 +90,7 @@ module kh_tx
   logic [VI_W-1:0] td_vi_r;
   logic            db_td_busy;
   logic            msg_td_busy;
+  logic            src_td_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,7 +99,7 @@ module kh_tx
     end else if (i_teardown.valid) begin
       td_active_r <= 1'b1;
       td_vi_r     <= i_teardown.vi;
-    end else if (!db_td_busy && !msg_td_busy) begin
+    end else if (!db_td_busy && !msg_td_busy && !src_td_busy) begin
       td_active_r <= 1'b0;
     end
   end
@@ -204,6 +205,8 @@ module kh_tx
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
       .i_time        (i_time),
+      .i_td_start    (i_teardown.valid),
+      .o_td_busy     (src_td_busy),
       .i_plan_valid  (plan_valid),
       .o_plan_ready  (plan_ready),
       .i_plan        (plan),

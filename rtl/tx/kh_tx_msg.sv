@@ -308,7 +308,8 @@ module kh_tx_msg
   logic                             s3_valid_r;
 
   assign stages_busy = 5'(s1_valid_r) + 5'(s2_valid_r) + 5'(s3_valid_r);
-  assign credit_ok = 32'(plan_count) + 32'(stages_busy) < PLAN_DEPTH &&
+  // Held low in reset, so no done or resend is taken then
+  assign credit_ok = i_rst_n && 32'(plan_count) + 32'(stages_busy) < PLAN_DEPTH &&
       32'(rec_count) + 32'(stages_busy) < REC_DEPTH;
 
   logic      [ENT_W-1:0] done_ent;
@@ -430,7 +431,7 @@ module kh_tx_msg
 
   assign o_final_valid = final_valid_r;
   assign o_final = final_r;
-  assign o_msg_stop_ready = 1'b1;
+  assign o_msg_stop_ready = i_rst_n;
 
   // ENTRY UPDATES
   logic ev_new;

@@ -5,12 +5,14 @@ module kh_tx_src
 #(
     parameter int NUM_ENT = LARGE_NUM_MSG + LARGE_NUM_SERVED
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input kh_cfg_t              i_cfg,    // only the retry fields are used
+    input  kh_cfg_t              i_cfg,       // only the retry fields are used
     // verilator lint_on UNUSEDSIGNAL
-    input logic    [TIME_W-1:0] i_time,
+    input  logic    [TIME_W-1:0] i_time,
+    input  logic                 i_td_start,
+    output logic                 o_td_busy,
 
     input  logic                       i_plan_valid,
     output logic                       o_plan_ready,
@@ -433,10 +435,10 @@ module kh_tx_src
 
   // Output and side queues
   kh_cancel_t cancel_in;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [1:0] desc_count;  // room comes from o_ready
+  logic [1:0] desc_count;
   logic [1:0] cancel_count;
-  logic [2:0] retry_count;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2:0] retry_count;  // room comes from o_ready
   logic [1:0] job_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -613,6 +615,49 @@ module kh_tx_src
       .o_count(beat_count)
   );
 
+  // TEARDOWN DRAIN
+  // Launched packets carry no VI here, so a teardown waits for every packet that was already
+  // in the output queues when it started. Packets of the VI stop launching one cycle later.
+  localparam int PEND_W = 4;  // payload packets between launch and their last beat
+
+  logic              desc_pop;
+  logic              cancel_pop;
+  logic              payload_push;
+  logic              last_pop;
+  logic [PEND_W-1:0] pending_payload_r;
+  logic [PEND_W-1:0] pending_payload_nxt;
+  logic [       1:0] td_desc_left_r;
+  logic [       1:0] td_cancel_left_r;
+  logic [PEND_W-1:0] td_payload_left_r;
+
+  assign desc_pop = o_desc_valid && i_desc_ready;
+  assign cancel_pop = o_cancel_valid && i_cancel_ready;
+  assign payload_push = desc_push && job_push && job_in.nout != '0;
+  assign last_pop = o_data_valid && i_data_ready && o_data.last;
+  assign pending_payload_nxt = pending_payload_r + PEND_W'(payload_push) - PEND_W'(last_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_payload_r <= '0;
+      td_desc_left_r    <= '0;
+      td_cancel_left_r  <= '0;
+      td_payload_left_r <= '0;
+    end else begin
+      pending_payload_r <= pending_payload_nxt;
+      if (i_td_start) begin
+        td_desc_left_r    <= desc_count + 2'(desc_push) - 2'(desc_pop);
+        td_cancel_left_r  <= cancel_count + 2'(cancel_push) - 2'(cancel_pop);
+        td_payload_left_r <= pending_payload_nxt;
+      end else begin
+        if (desc_pop && td_desc_left_r != '0) td_desc_left_r <= td_desc_left_r - 1'b1;
+        if (cancel_pop && td_cancel_left_r != '0) td_cancel_left_r <= td_cancel_left_r - 1'b1;
+        if (last_pop && td_payload_left_r != '0) td_payload_left_r <= td_payload_left_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_td_busy = td_desc_left_r != '0 || td_cancel_left_r != '0 || td_payload_left_r != '0;
+
   // ASSERTIONS
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> q_in_ready);
@@ -620,6 +665,8 @@ module kh_tx_src
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> beat_in_ready);
   a_landing_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) <= LB_DEPTH);
+  a_payload_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_pop |-> pending_payload_r != '0);
   a_land_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sr_r_valid |-> q_landed_r[land_slot] < q_expect_r[land_slot]);

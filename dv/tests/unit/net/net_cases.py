@@ -341,3 +341,116 @@ async def rx_buffers(dut):
         for _ in range(3):
             await tb.step()
         assert tb.rx_credit == [CREDITS, CREDITS]
+
+
+async def release_and_offer(tb, packets):
+    """Reset, then offer the packets from the first cycle after reset. Returns that cycle."""
+    for stream in tb.streams.values():
+        stream.queue.clear()
+        stream.accepted.clear()
+    await tb.reset()
+    release = tb.cycle
+    tb.tx_packets.clear()
+    tb.tx_flits.clear()
+    tb.departs.clear()
+    for packet in packets:
+        tb.streams[packet.stream].queue.append(packet)
+    # o_ready follows i_rst_n, so let the release settle before the drivers look at it
+    await Timer(1, unit="ns")
+    for stream in tb.streams.values():
+        stream.drive(tb.cycle)
+    for name in {packet.stream for packet in packets}:
+        assert tb.streams[name].accepted, f"{name}: no transfer in the first cycle after reset"
+    return release
+
+
+def head_cycle(tb, packet):
+    for start, vc, flits in tb.tx_packets:
+        if vc == packet.vc and flits == packet.flits:
+            return start
+    return None
+
+
+@cocotb.test()
+async def tx_quiet_after_reset(dut):
+    """Tracked packets wait DRAIN cycles after reset, answers and untracked packets do not."""
+    random.seed(16)
+    cfg = default_cfg(lifetime=5000, fabric_lat=1200, rx_hold=800, drain=300)
+    tb = Tb(dut, NUM_PATH, cfg)
+    await tb.start()
+    limit = tb.limit
+
+    async def background(cycles):
+        # Traffic of every kind in flight when the next reset comes
+        for _ in range(10):
+            for name in ("ans", "vc0", "vc1"):
+                tb.streams[name].queue.append(random_packet(name, 0))
+        for _ in range(cycles):
+            await tb.step()
+
+    # Answer, untracked and tracked packets offered in the first cycle after reset
+    for drain in (300, 17):
+        await background(60)
+        tb.set_cfg(dict(cfg, drain=drain))
+        ack = Packet("ans", 1, 1, tracked=False)
+        write = Packet("vc0", 2, 2, tracked=True)
+        read_err = Packet("vc1", 1, 3, tracked=False)
+        read_resp = Packet("vc1", 3, 4, tracked=True)
+        release = await release_and_offer(tb, [ack, write, read_err, read_resp])
+        assert all(stream.accepted for stream in tb.streams.values())
+        await tb.run_until(tb.tx_idle, drain + 100, "quiet release")
+        for _ in range(3):
+            await tb.step()
+        assert head_cycle(tb, ack) - release == 2, "answer held"
+        assert head_cycle(tb, read_err) - release <= 3, "untracked packet held"
+        assert head_cycle(tb, write) - release == drain, f"tracked VC0 head at {head_cycle(tb, write) - release}"
+        assert drain <= head_cycle(tb, read_resp) - release <= drain + 2
+        departs = {d["tag"]: d for d in tb.departs}
+        assert departs[2]["time"] == release + drain and departs[2]["expired"] == 0
+        assert departs[4]["time"] == head_cycle(tb, read_resp)
+        assert set(departs) == {2, 4}
+        assert tb.ctr_totals.get(CTR_MBX_EXPIRED, 0) == 0
+
+    # Short quiet times, down to none
+    for drain in (0, 1, 2, 3, 4):
+        await background(30)
+        tb.set_cfg(dict(cfg, drain=drain))
+        write = Packet("vc0", 1, 5, tracked=True)
+        release = await release_and_offer(tb, [write])
+        await tb.run_until(tb.tx_idle, 100, "short quiet")
+        assert head_cycle(tb, write) - release == max(drain, 2), f"DRAIN {drain}"
+
+    # DRAIN is used as it stands: lowered part way through the quiet time
+    await background(30)
+    tb.set_cfg(dict(cfg, drain=5000))
+    write = Packet("vc0", 4, 6, tracked=True)
+    release = await release_and_offer(tb, [write])
+    for _ in range(40):
+        await tb.step()
+    assert not tb.tx_packets
+    tb.set_cfg(dict(cfg, drain=90))
+    await tb.run_until(tb.tx_idle, 200, "lowered drain")
+    assert head_cycle(tb, write) - release == 90
+
+    # A held mailbox copy is judged on its age when it would really leave
+    drain = 200
+    for extra_age, expired in ((0, 0), (1, 1), (-1, 0)):
+        await background(30)
+        tb.set_cfg(dict(cfg, drain=drain))
+        ctr_before = tb.ctr_totals.get(CTR_MBX_EXPIRED, 0)
+        # tb.cycle after the reset is the release cycle, so the copy can leave at that plus DRAIN
+        first_time = (tb.cycle + 3 + drain - limit - extra_age) & TIME_MASK
+        copy = Packet("vc0", 2, 7, tracked=True, mbx=True, first_time=first_time)
+        release = await release_and_offer(tb, [copy])
+        assert (release + drain - first_time) & TIME_MASK == limit + extra_age
+        await tb.run_until(tb.tx_idle, drain + 100, "held copy")
+        for _ in range(3):
+            await tb.step()
+        report = [d for d in tb.departs if d["tag"] == 7]
+        assert len(report) == 1 and report[0]["expired"] == expired, (extra_age, report)
+        if expired:
+            assert not tb.tx_packets
+            assert tb.ctr_totals.get(CTR_MBX_EXPIRED, 0) == ctr_before + 1
+        else:
+            assert head_cycle(tb, copy) - release == drain
+            assert report[0]["time"] == release + drain

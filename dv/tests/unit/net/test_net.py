@@ -20,7 +20,7 @@ def test_net(num_path, monkeypatch):
         sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + [RTL / "net" / "kh_net.sv"],
         module="net_cases",
         test_dir=HERE,
-        build_name=f"pktnet/net_{num_path}",
+        build_name=f"nettx/net_{num_path}",
         parameters={"NUM_PATH": num_path},
         seed=4242,
     )

@@ -19,7 +19,7 @@ def test_tx():
         sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("tx.f"),
         module="tx_cases",
         test_dir=HERE,
-        build_name="tx/tx_small",
+        build_name="nettx/tx_small",
         parameters=SMALL,
         seed=23,
     )

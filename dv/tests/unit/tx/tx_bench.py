@@ -25,6 +25,8 @@ class Bench:
         self.rsv_p = 1.0
         self.tag_p = 1.0
         self.chunk_p = 1.0
+        self.open_p = 0.8
+        self.tag_gate = None  # cycle -> whether a tag may be offered
         self.auto_done = True
         # state
         self.rb_queue = deque()
@@ -37,6 +39,7 @@ class Bench:
         self.job_queue = deque()
         self.resend_queue = deque()
         self.stop_queue = deque()
+        self.stop_at = {}  # cycle -> stop driven in exactly that cycle
         self.done_queue = deque()
         self.td_pending = None
         self.packets = []
@@ -52,6 +55,12 @@ class Bench:
         self.data_cycles = []
         self.waiting_finals = []
         self.done_status = {}
+        self.tag_cycles = {}  # (index, gen) -> cycle the tag was taken
+        self.final_seen = {}  # (slot, gen) -> first cycle o_final_valid showed it
+        self.hooks = []  # called once per cycle after sampling
+        self.reset_left = 0
+        self.reset_probe = False
+        self.reset_checks = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
@@ -80,14 +89,27 @@ class Bench:
             getattr(d, name).value = 0
 
     async def reset(self, cycles=3):
-        self.dut.i_rst_n.value = 0
-        for _ in range(cycles):
-            await FallingEdge(self.dut.i_clk)
-        self.mem.pending.clear()
-        self.mem.busy = None
-        self.cur = None
-        self.rb_sent.clear()
-        self.dut.i_rst_n.value = 1
+        """Reset from the cycle loop, which drives the first cycle after it like any other."""
+        self.reset_left = cycles
+        while self.reset_left:
+            await RisingEdge(self.dut.i_clk)
+        await FallingEdge(self.dut.i_clk)
+
+    def probe_reset(self, first):
+        """Offer every input handshake in reset, then check that nothing is valid or ready."""
+        d = self.dut
+        for name in ("i_tag_valid", "i_resend_valid", "i_msg_stop_valid", "i_msg_done_valid", "i_job_valid",
+                     "i_chunk_valid", "i_desc_ready", "i_data_ready", "i_cancel_ready", "i_final_ready",
+                     "i_rsv_ready", "i_rec_ready", "i_open_ready", "i_dr_ready", "i_sr_ready", "i_log_ready"):
+            getattr(d, name).value = 1
+        d.i_job.value = self.rng.getrandbits(m.JOB.width)
+        d.i_resend.value = self.rng.getrandbits(m.RESEND.width)
+        return not first
+
+    RESET_LOW = ("o_tag_ready", "o_desc_valid", "o_data_valid", "o_resend_ready", "o_cancel_valid",
+                 "o_final_valid", "o_msg_stop_ready", "o_msg_done_ready", "o_rsv_valid", "o_rec_valid",
+                 "o_job_ready", "o_chunk_ready", "o_open_valid", "o_dr_valid", "o_sr_valid", "o_log_valid",
+                 "o_log_lost", "o_td_busy", "o_ctr")
 
     # REGISTER BUS
     def context(self, vi, pdid, asid, base, log2):
@@ -124,21 +146,39 @@ class Bench:
             self.mem.cycle = self.cycle
             assert self.cycle < self.limit, "cycle watchdog"
             d.i_time.value = self.cycle & 0xFFFFFFFF
-            if not d.i_rst_n.value:
+            if self.reset_left:
+                first = int(d.i_rst_n.value) == 1
+                d.i_rst_n.value = 0
                 self.idle_inputs()
+                self.reset_left -= 1
+                # Flopped outputs fall at the first edge in reset, so the check starts one cycle later
+                check = self.probe_reset(first) if self.reset_probe else False
+                await ReadOnly()
+                if check:
+                    for name in self.RESET_LOW:
+                        assert int(getattr(d, name).value) == 0, f"{name} high in reset"
+                    self.reset_checks += 1
+                if not self.reset_left:
+                    self.mem.pending.clear()
+                    self.mem.busy = None
+                    self.cur = None
+                    self.rb_sent.clear()
                 continue
+            d.i_rst_n.value = 1
             rng = self.rng
             # drive
             rb = self.rb_queue.popleft() if self.rb_queue else 0
             d.i_rb_req.value = rb
             self.rb_sent.append(rb)
             tag_valid = rng.random() < self.tag_p
+            if self.tag_gate is not None:
+                tag_valid = tag_valid and self.tag_gate(self.cycle)
             d.i_tag_valid.value = int(tag_valid)
             d.i_tag.value = m.TAG_OFFER.pack(index=self.tag_index, gen=self.tag_gen)
             chunk_valid = rng.random() < self.chunk_p
             d.i_chunk_valid.value = int(chunk_valid)
             d.i_chunk.value = m.CHUNK_OFFER.pack(index=self.chunk_index, gen=self.chunk_gen)
-            d.i_open_ready.value = int(rng.random() < 0.8)
+            d.i_open_ready.value = int(rng.random() < self.open_p)
             # kh_fmt takes a descriptor only once the previous payload is in
             free = self.cur is None or len(self.cur.beats) == self.cur.need
             d.i_desc_ready.value = int(free and rng.random() < self.desc_ready_p)
@@ -155,8 +195,12 @@ class Bench:
             d.i_job.value = self.job_queue[0] if self.job_queue else 0
             d.i_resend_valid.value = int(bool(self.resend_queue))
             d.i_resend.value = self.resend_queue[0] if self.resend_queue else 0
-            d.i_msg_stop_valid.value = int(bool(self.stop_queue))
-            d.i_msg_stop.value = self.stop_queue[0] if self.stop_queue else 0
+            stop = self.stop_at.pop(self.cycle, None)
+            stop_from_queue = stop is None and bool(self.stop_queue)
+            if stop_from_queue:
+                stop = self.stop_queue[0]
+            d.i_msg_stop_valid.value = int(stop is not None)
+            d.i_msg_stop.value = stop or 0
             done_valid = bool(self.done_queue) and self.done_queue[0][0] <= self.cycle
             d.i_msg_done_valid.value = int(done_valid)
             d.i_msg_done.value = self.done_queue[0][1] if done_valid else 0
@@ -167,9 +211,11 @@ class Bench:
             d.i_sr_r_valid.value = int(beat is not None and beat[0] == "sr")
             d.i_r.value = beat[1] if beat else 0
             await ReadOnly()
-            self.sample(tag_valid, chunk_valid, done_valid)
+            self.sample(tag_valid, chunk_valid, done_valid, stop_from_queue)
+            for hook in self.hooks:
+                hook()
 
-    def sample(self, tag_valid, chunk_valid, done_valid):
+    def sample(self, tag_valid, chunk_valid, done_valid, stop_from_queue):
         d = self.dut
         v = lambda name: int(getattr(d, name).value)
         if len(self.rb_sent) == 3:
@@ -186,6 +232,7 @@ class Bench:
         if v("o_sr_valid") and v("i_sr_ready"):
             self.mem.request("sr", m.MEM_REQ.unpack(v("o_sr")))
         if tag_valid and v("o_tag_ready"):
+            self.tag_cycles[(self.tag_index, self.tag_gen)] = self.cycle
             self.tag_index = (self.tag_index + 1) % 128
             self.tag_gen = (self.tag_gen + 1) & 0xFFFF
         if chunk_valid and v("o_chunk_ready"):
@@ -210,6 +257,9 @@ class Bench:
             self.data_cycles.append(self.cycle)
         if v("o_cancel_valid") and v("i_cancel_ready"):
             self.cancels.append(m.TAG.unpack(v("o_cancel")))
+        if v("o_final_valid"):
+            fin = m.FINAL.unpack(v("o_final"))
+            self.final_seen.setdefault((fin["slot"], fin["gen"]), self.cycle)
         if v("o_final_valid") and v("i_final_ready"):
             fin = m.FINAL.unpack(v("o_final"))
             self.finals.append(fin)
@@ -232,7 +282,7 @@ class Bench:
             self.jobs_taken.append(m.JOB.unpack(self.job_queue.popleft()))
         if self.resend_queue and v("o_resend_ready"):
             self.resend_queue.popleft()
-        if self.stop_queue and v("o_msg_stop_ready"):
+        if stop_from_queue and v("o_msg_stop_ready"):
             self.stop_queue.popleft()
         if done_valid and v("o_msg_done_ready"):
             self.done_queue.popleft()
@@ -243,9 +293,9 @@ class Bench:
             key = (pkt.owner["slot"], pkt.desc["msg_gen"])
             self.tagged[key] = self.tagged.get(key, 0) + 1
 
-    async def wait(self, cond, cycles=20000):
+    async def wait(self, cond, cycles=20000, what="condition"):
         for _ in range(cycles):
             await RisingEdge(self.dut.i_clk)
             if cond():
                 return
-        raise AssertionError("cycle watchdog")
+        raise AssertionError(f"cycle watchdog: {what} not reached in {cycles} cycles")

@@ -1,5 +1,7 @@
 """kh_tx unit tests: segmentation, payload placement, reads, served jobs, resends, faults, goodput."""
 
+from types import SimpleNamespace
+
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
@@ -299,13 +301,15 @@ async def goodput(dut):
 
 @cocotb.test()
 async def reset_mid_traffic(dut):
-    """Reset while a long WRITE streams, then a new ring works from the first cycle."""
+    """Reset while a long WRITE streams, nothing valid or ready in reset, then a new ring works."""
     bench = await setup(dut, seed=18)
     bench.data_ready_p = 0.9
     ring = Ring(bench, 0)
     ring.post(1, 30000, 0x20_0000, 0x80_0000)
     await bench.wait(lambda: len(bench.packets) >= 5, 20000)
-    await bench.reset()
+    bench.reset_probe = True
+    await bench.reset(cycles=5)
+    assert bench.reset_checks == 4
     bench.packets.clear()
     bench.recs.clear()
     bench.tagged.clear()
@@ -316,3 +320,224 @@ async def reset_mid_traffic(dut):
     await bench.wait(lambda: len(bench.recs) == 1, 20000)
     check_write_packets(bench, ring.posted)
     check_records(bench, ring.posted)
+
+
+def only_vi(bench, vi, after=0):
+    """A view of the bench with only the packets of one VI sent from a given cycle."""
+    packets = [p for p in bench.packets if p.desc["src_vi"] == vi and p.cycle >= after]
+    return SimpleNamespace(packets=packets, mem=bench.mem)
+
+
+def message_packets(bench, key):
+    return [p for p in bench.packets if (p.owner["slot"], p.desc["msg_gen"]) == key and not p.desc["retransmit"]]
+
+
+@cocotb.test()
+async def stop_around_tag(dut):
+    """A stop in each cycle around a tag assignment: the final count follows the stop and counts every tag."""
+    bench = await setup(dut, seed=19)
+    bench.open_p = 1.0
+    bench.chunk_p = 1.0
+    gate = {"open": True, "first": None, "from": None}
+
+    def tag_gate(cycle):
+        if gate["from"] is not None:
+            return cycle >= gate["from"]
+        return gate["open"]
+
+    def close_after_first():
+        # One tag for the first packet shows the message's slot and generation, then tags are held back
+        if gate["first"] is None and gate["from"] is None and bench.tag_cycles:
+            gate["first"] = max(bench.tag_cycles.values())
+            gate["open"] = False
+
+    bench.tag_gate = tag_gate
+    bench.hooks.append(close_after_first)
+    ring = Ring(bench, 0)
+    outcomes = []
+    for opcode, length in ((1, 8192), (2, 16 * 65536)):
+        for offset in range(-3, 8):
+            bench.tag_cycles.clear()
+            gate.update(open=True, first=None)
+            gate["from"] = None
+            number = len(ring.posted)
+            ring.post(opcode, length, 0x100_0000 + number * 0x20_0000, 0x4000_0000 + number * 0x20_0000)
+            await bench.wait(lambda: gate["first"] is not None, 5000)
+            await bench.wait(lambda: any(p.cycle > gate["first"] for p in bench.packets[-1:]), 200)
+            key = (bench.packets[-1].owner["slot"], bench.packets[-1].desc["msg_gen"])
+            # The rest of the message lands and waits at the queue head for a tag
+            await bench.wait(lambda: bench.cycle > gate["first"] + 400, 1000)
+            release = bench.cycle + 6
+            stop = release + offset
+            gate["from"] = release
+            bench.stop_at[stop] = m.MSG_REF.pack(slot=key[0], gen=key[1])
+            await bench.wait(lambda: len(bench.recs) == len(ring.posted), 20000)
+            pkts = message_packets(bench, key)
+            fin = [f for f in bench.finals if (f["slot"], f["gen"]) == key]
+            assert len(fin) == 1, f"finals {fin}"
+            tag_cycles = sorted(bench.tag_cycles[(p.tag["index"], p.tag["gen"])] for p in pkts)
+            assert len(tag_cycles) == len(bench.tag_cycles), "a tag was taken without a packet"
+            assert fin[0]["count"] == len(pkts), f"stop at {offset}: count {fin[0]['count']}, tags {len(pkts)}"
+            assert bench.final_seen[key] >= stop + 1, f"stop at {offset}: final in the cycle of the stop or before"
+            assert all(cycle <= stop for cycle in tag_cycles), f"stop at {offset}: tag after the stop"
+            if offset >= 0:
+                assert release in tag_cycles, f"stop at {offset}: no tag at the release, the case was missed"
+            assert bench.recs[-1]["status"] == m.ST_OK
+            outcomes.append((opcode, offset, [c - release for c in tag_cycles if c >= release]))
+    dut._log.info("tags taken from the release, by stop offset: %s", outcomes)
+    assert not bench.stop_at
+
+
+@cocotb.test()
+async def teardown_in_flight(dut):
+    """Teardown with messages in flight, fetches pending and a served job; other VIs carry on."""
+    bench = await setup(dut, seed=20)
+    bench.desc_ready_p = 0.7
+    bench.data_ready_p = 0.7
+    bench.tag_p = 0.9
+    victim_vi, other_vi = 1, 0
+    victim = Ring(bench, victim_vi)
+    other = Ring(bench, other_vi)
+    victim_src = (0x100_0000, 0x200_0000)
+    ring_lines = (victim.base, victim.base + 0x1000)
+
+    def victim_addr(addr):
+        return victim_src[0] <= addr < victim_src[1] or ring_lines[0] <= addr < ring_lines[1]
+
+    def victim_reads():
+        pending = list(bench.mem.pending) + ([bench.mem.busy] if bench.mem.busy else [])
+        return [entry for entry in pending if victim_addr(entry[3])]
+
+    for i in range(4):
+        victim.post(1, 20000, 0x100_0000 + i * 0x10_0000 + 0x10, 0x800_0000 + i * 0x10_0000)
+    for i in range(3):
+        other.post(1, 9000, 0x300_0000 + i * 0x10_0000, 0x900_0000 + i * 0x10_0000 + 0x40)
+    other.post(2, 3 * 65536, 0x400_0000, 0xA00_0000)
+    jobs = [dict(src_va=0x180_0000 + 0x30, dst_va=0xB00_0000, len=30000, peer_node=44, peer_vi=6, vi=victim_vi,
+                 pdid=PDID[victim_vi], peer_inc=0x99, read_tag=0x101, path=1),
+            dict(src_va=0x500_0000, dst_va=0xC00_0000 + 0x200, len=5000, peer_node=44, peer_vi=6, vi=other_vi,
+                 pdid=PDID[other_vi], peer_inc=0x99, read_tag=0x202, path=1)]
+    # Jobs only come for enabled VIs
+    await bench.wait(lambda: not bench.rb_queue, 100, "context writes")
+    for job in jobs:
+        bench.job_queue.append(m.JOB.pack(**job))
+
+    def victim_sent(opcode):
+        return [p for p in bench.packets if p.desc["src_vi"] == victim_vi and p.desc["opcode"] == opcode]
+
+    await bench.wait(lambda: len(victim_sent(m.OP_WRITE)) >= 6 and len(victim_sent(m.OP_READ_RESP)) >= 2, 20000,
+                     "traffic of the VI")
+    # More descriptors, so that their fetches are in flight at the teardown
+    for i in range(6):
+        victim.post(1, 3000, 0x1A0_0000 + i * 0x1_0000, 0x880_0000 + i * 0x1_0000, ring=False)
+    bench.tail(victim_vi, victim.tail)
+    state = {"td": None, "busy_end": None}
+
+    def arm():
+        if state["td"] is None and bench.td_pending is None and any(e[1] == "dr" for e in victim_reads()):
+            bench.td_pending = victim_vi
+            state["td"] = bench.cycle + 1
+
+    def watch():
+        d = dut
+        cycle = bench.cycle
+        td = state["td"]
+        if td is None or cycle <= td:
+            return
+        busy = int(d.o_td_busy.value)
+        if state["busy_end"] is None:
+            if busy:
+                return
+            state["busy_end"] = cycle
+            # Nothing of the VI is left when busy falls
+            assert not victim_reads(), f"source or descriptor reads of the VI outstanding: {victim_reads()}"
+            waiting = int(d.o_desc_valid.value) and m.DESC.unpack(int(d.o_desc.value))["src_vi"] == victim_vi
+            streaming = bench.cur is not None and bench.cur.desc["src_vi"] == victim_vi and \
+                len(bench.cur.beats) < bench.cur.need
+            assert not waiting and not streaming, "a packet of the VI is still inside kh_tx"
+        else:
+            assert not busy, "o_td_busy rose again"
+
+    def after_teardown():
+        if state.get("done"):
+            return
+        if state["td"] is not None and bench.cycle > state["td"]:
+            if int(dut.o_rec_valid.value) and int(dut.i_rec_ready.value):
+                assert m.CQ_REC.unpack(int(dut.o_rec.value))["vi"] != victim_vi, "CQ record of the VI after teardown"
+        watch()
+
+    bench.hooks += [arm, after_teardown]
+    await bench.wait(lambda: state["td"] is not None, 2000, "descriptor fetch of the VI")
+    td = state["td"]
+    await bench.wait(lambda: bench.cycle > td + 1, 10)
+    assert int(dut.o_td_busy.value) == 1
+    # The messages and the served job of the VI were part way out
+    assert len(victim_sent(m.OP_WRITE)) < 4 * len(m.split(0x800_0000, 20000, 1024))
+    assert len(victim_sent(m.OP_READ_RESP)) < len(m.split(jobs[0]["dst_va"], jobs[0]["len"], 1024))
+    await bench.wait(lambda: state["busy_end"] is not None, 20000, "teardown end")
+    dut._log.info("teardown at %d, busy until %d", td, state["busy_end"])
+    records_before = [r for r in bench.recs if r["vi"] == victim_vi]
+
+    # Other VI: every operation completes with the right packets and records
+    await bench.wait(lambda: len([r for r in bench.recs if r["vi"] == other_vi]) == len(other.posted), 30000,
+                     "records of the other VI")
+    pieces = m.split(jobs[1]["dst_va"], jobs[1]["len"], 1024)
+
+    def served():
+        return sorted((p for p in bench.packets if p.desc["read_tag"] == 0x202 and p.desc["opcode"] == m.OP_READ_RESP
+                       and p.done), key=lambda p: p.owner["number"])
+
+    await bench.wait(lambda: len(served()) == len(pieces), 5000)
+    check_write_packets(only_vi(bench, other_vi), [d for d in other.posted if d["opcode"] == 1])
+    check_records(bench, other.posted)
+    resp = served()
+    for number, (pkt, (offset, size)) in enumerate(zip(resp, pieces)):
+        check_packet(bench, pkt, number, jobs[1]["dst_va"] + offset, size, jobs[1]["src_va"] + offset)
+
+    # Nothing more of the torn-down VI leaves after busy fell
+    end = state["busy_end"]
+    assert not [p for p in bench.packets if p.desc["src_vi"] == victim_vi and p.cycle >= end]
+    assert not [p for p in bench.packets if p.desc["read_tag"] == 0x101 and p.desc["opcode"] == m.OP_READ_ERR]
+    assert [r for r in bench.recs if r["vi"] == victim_vi] == records_before
+    assert len(records_before) < len(victim.posted)
+
+    # The VI comes back after it is enabled again
+    state["done"] = True
+    again = Ring(bench, victim_vi)
+    again.post(1, 2500, 0x1F0_0030, 0x8F0_0000)
+    await bench.wait(lambda: len([r for r in bench.recs if r["vi"] == victim_vi]) == len(records_before) + 1, 20000)
+    check_write_packets(only_vi(bench, victim_vi, after=end), again.posted)
+    assert bench.recs[-1]["vi"] == victim_vi and bench.recs[-1]["status"] == m.ST_OK
+
+
+@cocotb.test()
+async def teardown_after_launch(dut):
+    """Teardown just after a packet of the VI took its tag: busy holds until its payload has left."""
+    bench = await setup(dut, seed=21)
+    bench.data_ready_p = 0.2
+    ring = Ring(bench, 2)
+    ring.post(1, 16384, 0x60_0000, 0xD0_0000)
+    state = {"td": None, "end": None}
+
+    def arm():
+        if state["td"] is None and len(bench.tag_cycles) == 15:
+            bench.td_pending = 2
+            state["td"] = bench.cycle + 1
+
+    def watch():
+        if state["td"] is None or bench.cycle <= state["td"] or state["end"] is not None:
+            return
+        if not int(dut.o_td_busy.value):
+            state["end"] = bench.cycle
+            waiting = int(dut.o_desc_valid.value)
+            streaming = bench.cur is not None and len(bench.cur.beats) < bench.cur.need
+            state["left"] = (waiting, streaming)
+
+    bench.hooks += [arm, watch]
+    await bench.wait(lambda: state["end"] is not None, 20000, "teardown end")
+    await bench.wait(lambda: bench.cycle > state["end"] + 300, 400, "quiet time")
+    dut._log.info("teardown at %d, busy until %d, packets %s", state["td"], state["end"],
+                  [(p.cycle, len(p.beats), p.need) for p in bench.packets])
+    assert state["left"] == (0, 0), f"packet of the VI still inside when busy fell: {state['left']}"
+    assert all(p.cycle < state["end"] for p in bench.packets)
+    assert not bench.recs and not bench.finals
