@@ -29,7 +29,7 @@ Parameters
      - 16
      - assertion on the path returned by ``kh_net``
 
-``kh_fmt_tx`` also has ``VC0_FLITS`` (35), ``VC1_FLITS`` (17) and
+``kh_fmt_tx`` also has ``VC0_FLITS`` (35), ``VC1_FLITS`` (35) and
 ``ANS_DEPTH`` (4), which are left at their defaults by ``kh_fmt``.
 
 Ports
@@ -108,9 +108,8 @@ and fewer than four packets are waiting for their head to leave.
 - VC0 holds 35 flits: two 17-flit packets plus one flit to cover the lag of
   the registered occupancy count. This is what lets back-to-back 1 KiB packets
   leave with no bubble.
-- VC1 holds one 17-flit packet of its own, so VC0 traffic can never block
-  READ_RESP or READ_ERR. A 17-flit READ_RESP stream runs at about half line
-  rate with this depth.
+- VC1 has its own 35 flits, so VC0 traffic can never block READ_RESP or
+  READ_ERR, and served reads stream back to back like writes.
 - Answers have their own path. An answer is stored compact and rebuilt into
   its head at the output.
 

@@ -4,7 +4,7 @@ module kh_fmt_tx
 #(
     parameter int NUM_PATH = LARGE_NUM_PATH,
     parameter int VC0_FLITS = 35,  // two whole packets and the count register lag
-    parameter int VC1_FLITS = 17,
+    parameter int VC1_FLITS = 35,  // served reads stream at line rate too
     parameter int ANS_DEPTH = 4
 ) (
     input  logic                     i_clk,
