@@ -199,7 +199,11 @@ index, so a resend can rebuild its read tag.
 ``kh_rx`` owns the read table. It offers free entries to ``kh_tx``
 (``kh_chunk_offer_t``), ``kh_tx`` opens one per chunk (``kh_chunk_open_t``),
 and ``kh_rx`` reports each closed chunk to ``kh_rel`` as one finished unit of
-its message (``kh_msg_done_t``). Served read jobs go from ``kh_rx`` to
+its message (``kh_msg_done_t``). When a READ_REQ entry fails, ``kh_rel``
+sends ``kh_rx`` a chunk abort (``kh_chunk_abort_t``, valid/ready) with the
+read-table index, message slot, generation and status. ``kh_rx`` closes the
+entry like a READ_ERR if it is open for that message and generation, and
+ignores the abort otherwise. Served read jobs go from ``kh_rx`` to
 ``kh_tx`` as ``kh_served_job_t``. ``kh_tx`` holds ``o_job_ready`` high only
 while it has a free job slot, independent of ``o_job_valid``, and ``kh_rx``
 refuses a READ_REQ with NACK BUSY while it is low.

@@ -233,6 +233,24 @@ DRAIN reaches its message only when the drain ends, with the status it holds
 then, because an ACK during the drain can still turn it into OK. The message
 is therefore not stopped by that packet before then.
 
+An ``OWN_CHUNK`` entry that finishes with an error also posts a chunk abort
+(``o_chunk_abort``, ``kh_chunk_abort_t``) so that ``kh_rx`` closes the chunk
+without waiting for its read timeout. The abort carries ``owner.number`` as
+the read-table index, the entry's message slot and generation, and the
+failure status. It is posted when the failure is decided, which for a READ_REQ
+that waits in DRAIN is the end of the drain. No abort is posted for OK, for
+NACK STALE (which finishes OK) or for a fenced entry.
+
+Aborts leave through a queue of 8, and every event carries a second room bit
+for it, set when the queue can take four more. A failed READ_REQ that finds no
+room keeps its entry instead: it is written back in DRAIN with the failure
+status, the ``abort_owed`` bit and a deadline one wheel slot (32 cycles)
+ahead, and the pop at that deadline tries again. The message takes the error
+at the first attempt, so the stop is not held back, and the log record is
+written once. Any answer to an entry that owes an abort is stale. This keeps
+answers flowing however long ``kh_rx`` holds ``i_chunk_abort_ready`` low, at
+the cost of one pipeline slot per owed abort each slot time.
+
 An event whose message generation is older than the record's, or equal to a
 record that is done, is ignored and counted in ``STALE_ANSWER``. A newer
 generation starts the record afresh, so ``kh_tx`` must advance a slot's
@@ -288,6 +306,28 @@ Counters and log
 
 A failed packet logs ``PKT_FAILED`` with its VI, tag and status.
 
+Ports added
+-----------
+
+The chunk abort is a valid/ready port beside the message outputs, and
+``kh_nic`` connects it to ``kh_rx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+   * - ``o_chunk_abort_valid``
+     - output
+     - ``logic``
+   * - ``i_chunk_abort_ready``
+     - input
+     - ``logic``
+   * - ``o_chunk_abort``
+     - output
+     - ``kh_chunk_abort_t``
+
 Verification
 ------------
 
@@ -296,8 +336,14 @@ model written from the rules above. The model follows every entry and
 message, checks each resend (attempt, path to avoid, not before its deadline),
 each completion (status, exactly once, not before DRAIN) and every counter,
 and at the end takes every tag to check that all ``NUM_TRACK`` indices come
-back with the right generation. Offers, resends and message outputs see
-random backpressure.
+back with the right generation. Every failed READ_REQ must give exactly one
+chunk abort with its index, message and status, and no other entry may give
+one. Offers, resends, message outputs and aborts see random backpressure.
+
+The model judges whether a timer failure counts in ``RETRY_EXHAUSTED`` by the
+message's stop as it stood at the entry's deadline, because it sees the
+completion only when the freed tag is offered again, by which time a sibling
+or the chunk close may have stopped the message.
 
 .. list-table::
    :header-rows: 1
@@ -331,6 +377,12 @@ random backpressure.
        whose READ_REQ entries are ACKed or NACKed PROT and whose chunks close
        later with OK, FAULT or PROT, and served jobs on records
        ``NUM_MSG + job``
+   * - ``chunk_abort``
+     - 40 reads of one to four chunks whose READ_REQs are ACKed, NACKed
+       PROT, NACKed FAULT to the retry limit or never answered, with the
+       testbench closing each chunk on its abort as ``kh_rx`` does. Then the
+       abort port is held low for 1,500 cycles while 20 more reads fail PROT
+       beside packetizer traffic
    * - ``message_hold``
      - messages and packetizer traffic while ``kh_tx`` holds stop and done
        ready low for 2,500 and 2,000 cycles, more than 8 notices owed
@@ -412,8 +464,8 @@ plus dropped answers equal the answers sent, and that the burst lost between
 100 - 32 - 26 and 100 - 32 ACKs. Every other test treats any drop as an
 error.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the two modules (13 and 11
-tests) on one build, and all pass in about 75 seconds with the build. We
+``python3 -m pytest -q dv/tests/unit/rel`` runs the two modules (14 and 11
+tests) on one build, and all pass in about 50 seconds once it is built. We
 checked the directed tests against two broken copies of the RTL. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 With the drain limited to resent packets and no mailbox TIMEOUT rule, five

@@ -175,7 +175,7 @@ READ_RESP writes outstanding and the open time.
      - ``i_open`` (open, or closing FLUSHED if the VI is disabled)
    * - open
      - takes READ_RESP
-     - complete, READ_ERR, timeout or teardown
+     - complete, READ_ERR, chunk abort, timeout or teardown
    * - closing
      - status fixed, new READ_RESPs are STALE
      - no write outstanding and the done register free
@@ -186,6 +186,24 @@ ACKed READ_RESP sets the bits of its first and last block. A duplicate that
 arrives while the chunk is open is written and ACKed again. A duplicate
 accepted in the cycle the chunk would close keeps it open until its own
 answer.
+
+When a READ_REQ fails at the initiator (NACK PROT or its retry limit),
+``kh_rel`` sends a chunk abort (``kh_chunk_abort_t``) with the read-table
+index, the message slot and generation, and the failure status. An abort
+whose entry is open and belongs to the same message slot and generation
+closes it with that status, exactly as a READ_ERR does, so the done record
+waits for the chunk's accepted writes. Any other abort is ignored, such as
+one for a chunk that has closed already, or for an entry that has been
+reopened for another message. ``o_chunk_abort_ready`` is high whenever the
+unit is out of reset, because the abort is applied in the cycle it arrives.
+When a teardown, a READ_ERR, an abort, the timeout and completion meet on
+one entry in the same cycle, the first in that order sets the status.
+
+A READ_RESP decided after the abort gets NACK STALE. One accepted before it
+is written and ACKed, and the chunk then closes with the abort status once
+that write drains. An abort that arrives after the chunk has closed OK
+changes nothing, and the message still ends with the READ_REQ's error
+because ``kh_rel`` records it there as well.
 
 A closing entry is loaded into the ``o_chunk_done`` register with
 ``{msg slot, msg gen, status}``. In that cycle the entry advances its
@@ -213,8 +231,8 @@ Ports added
 
 ``o_aw_full`` (output, 1 bit) is added beside the write client, for the
 WriteLineUnique choice in ``kh_axi_m``. The read path adds ``o_job``,
-``o_chunk``, ``i_open`` and ``o_chunk_done`` with their handshakes, and the
-parameter ``NUM_RCHUNK``. ``o_open_ready`` is high whenever the unit is out
+``o_chunk``, ``i_open``, ``o_chunk_done`` and ``i_chunk_abort`` with their
+handshakes, and the parameter ``NUM_RCHUNK``. ``o_open_ready`` is high whenever the unit is out
 of reset.
 
 Verification
@@ -285,6 +303,23 @@ large one.
      - chunks of a torn-down VI close FLUSHED after their writes drain,
        busy until then, READ_REQ gets PROT, an open for the disabled VI
        closes at once
+   * - ``chunk_abort``
+     - an abort closes an idle chunk at once and a later piece is STALE, an
+       abort with writes outstanding closes only after they drain, aborts for
+       another slot, generation or index are ignored, as are aborts after
+       the close and after the entry is reopened for another message
+   * - ``abort_races_last_resp``
+     - 23 chunks whose abort lands 2 cycles before to 86 cycles after the
+       verdict of the last READ_RESP. A STALE piece gives the abort status,
+       OK needs every piece ACKed, and the data of an ACKed piece is in
+       memory when the chunk closes
    * - ``read_reset``
      - reset with reads in flight, a VC1 head taken in the first cycle after
        reset, answers of the old incarnation dropped
+
+In ``abort_races_last_resp`` the testbench cannot tell in advance whether the
+abort or the last READ_RESP reaches the table first, so that piece may be
+answered ACK or STALE. Every other check stays exact. With the fixed seed the
+piece is refused STALE at offset -2, the chunk closes with the abort status
+after an ACKed piece at offsets 2 to 34 except 26, and it closes OK at 26
+and from 38 on, where the random B latency let it complete first.

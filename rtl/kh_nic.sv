@@ -2,112 +2,112 @@
 module kh_nic
   import kh_pkg::*;
 #(
-  parameter int unsigned NUM_VI = LARGE_NUM_VI,
-  parameter int unsigned NUM_TRACK = LARGE_NUM_TRACK,
-  parameter int unsigned NUM_PATH = LARGE_NUM_PATH,
-  parameter int unsigned NUM_DEDUP = LARGE_NUM_DEDUP,
-  parameter int unsigned NUM_MSG = LARGE_NUM_MSG,
-  parameter int unsigned NUM_RCHUNK = LARGE_NUM_RCHUNK,
-  parameter int unsigned NUM_SERVED = LARGE_NUM_SERVED
+    parameter int unsigned NUM_VI = LARGE_NUM_VI,
+    parameter int unsigned NUM_TRACK = LARGE_NUM_TRACK,
+    parameter int unsigned NUM_PATH = LARGE_NUM_PATH,
+    parameter int unsigned NUM_DEDUP = LARGE_NUM_DEDUP,
+    parameter int unsigned NUM_MSG = LARGE_NUM_MSG,
+    parameter int unsigned NUM_RCHUNK = LARGE_NUM_RCHUNK,
+    parameter int unsigned NUM_SERVED = LARGE_NUM_SERVED
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // HOST AXI4 SLAVE
-  input  logic                   i_s_awvalid,
-  output logic                   o_s_awready,
-  input  logic [HOST_ID_W-1:0]   i_s_awid,
-  input  logic [HOST_ADDR_W-1:0] i_s_awaddr,
-  input  logic [7:0]             i_s_awlen,
-  input  logic [2:0]             i_s_awsize,
-  input  logic [1:0]             i_s_awburst,
-  input  logic [2:0]             i_s_awprot,
-  input  logic                   i_s_wvalid,
-  output logic                   o_s_wready,
-  input  logic [DATA_W-1:0]      i_s_wdata,
-  input  logic [STRB_W-1:0]      i_s_wstrb,
-  input  logic                   i_s_wlast,
-  output logic                   o_s_bvalid,
-  input  logic                   i_s_bready,
-  output logic [HOST_ID_W-1:0]   o_s_bid,
-  output logic [1:0]             o_s_bresp,
-  input  logic                   i_s_arvalid,
-  output logic                   o_s_arready,
-  input  logic [HOST_ID_W-1:0]   i_s_arid,
-  input  logic [HOST_ADDR_W-1:0] i_s_araddr,
-  input  logic [7:0]             i_s_arlen,
-  input  logic [2:0]             i_s_arsize,
-  input  logic [1:0]             i_s_arburst,
-  input  logic [2:0]             i_s_arprot,
-  output logic                   o_s_rvalid,
-  input  logic                   i_s_rready,
-  output logic [HOST_ID_W-1:0]   o_s_rid,
-  output logic [DATA_W-1:0]      o_s_rdata,
-  output logic [1:0]             o_s_rresp,
-  output logic                   o_s_rlast,
+    // HOST AXI4 SLAVE
+    input  logic                   i_s_awvalid,
+    output logic                   o_s_awready,
+    input  logic [  HOST_ID_W-1:0] i_s_awid,
+    input  logic [HOST_ADDR_W-1:0] i_s_awaddr,
+    input  logic [            7:0] i_s_awlen,
+    input  logic [            2:0] i_s_awsize,
+    input  logic [            1:0] i_s_awburst,
+    input  logic [            2:0] i_s_awprot,
+    input  logic                   i_s_wvalid,
+    output logic                   o_s_wready,
+    input  logic [     DATA_W-1:0] i_s_wdata,
+    input  logic [     STRB_W-1:0] i_s_wstrb,
+    input  logic                   i_s_wlast,
+    output logic                   o_s_bvalid,
+    input  logic                   i_s_bready,
+    output logic [  HOST_ID_W-1:0] o_s_bid,
+    output logic [            1:0] o_s_bresp,
+    input  logic                   i_s_arvalid,
+    output logic                   o_s_arready,
+    input  logic [  HOST_ID_W-1:0] i_s_arid,
+    input  logic [HOST_ADDR_W-1:0] i_s_araddr,
+    input  logic [            7:0] i_s_arlen,
+    input  logic [            2:0] i_s_arsize,
+    input  logic [            1:0] i_s_arburst,
+    input  logic [            2:0] i_s_arprot,
+    output logic                   o_s_rvalid,
+    input  logic                   i_s_rready,
+    output logic [  HOST_ID_W-1:0] o_s_rid,
+    output logic [     DATA_W-1:0] o_s_rdata,
+    output logic [            1:0] o_s_rresp,
+    output logic                   o_s_rlast,
 
-  // MEMORY AXI4 MASTER WITH ACE-LITE SIGNALS
-  output logic                   o_m_awvalid,
-  input  logic                   i_m_awready,
-  output logic [MEM_ID_W-1:0]    o_m_awid,
-  output logic [MEM_ADDR_W-1:0]  o_m_awaddr,
-  output logic [7:0]             o_m_awlen,
-  output logic [2:0]             o_m_awsize,
-  output logic [1:0]             o_m_awburst,
-  output logic                   o_m_awlock,
-  output logic [3:0]             o_m_awcache,
-  output logic [2:0]             o_m_awprot,
-  output logic [3:0]             o_m_awqos,
-  output logic [1:0]             o_m_awdomain,
-  output logic [2:0]             o_m_awsnoop,
-  output logic [1:0]             o_m_awbar,
-  output logic [ASID_W-1:0]      o_m_awuser,
-  output logic                   o_m_wvalid,
-  input  logic                   i_m_wready,
-  output logic [DATA_W-1:0]      o_m_wdata,
-  output logic [STRB_W-1:0]      o_m_wstrb,
-  output logic                   o_m_wlast,
-  input  logic                   i_m_bvalid,
-  output logic                   o_m_bready,
-  input  logic [MEM_ID_W-1:0]    i_m_bid,
-  input  logic [1:0]             i_m_bresp,
-  input  logic [1:0]             i_m_buser,
-  output logic                   o_m_arvalid,
-  input  logic                   i_m_arready,
-  output logic [MEM_ID_W-1:0]    o_m_arid,
-  output logic [MEM_ADDR_W-1:0]  o_m_araddr,
-  output logic [7:0]             o_m_arlen,
-  output logic [2:0]             o_m_arsize,
-  output logic [1:0]             o_m_arburst,
-  output logic                   o_m_arlock,
-  output logic [3:0]             o_m_arcache,
-  output logic [2:0]             o_m_arprot,
-  output logic [3:0]             o_m_arqos,
-  output logic [1:0]             o_m_ardomain,
-  output logic [3:0]             o_m_arsnoop,
-  output logic [1:0]             o_m_arbar,
-  output logic [ASID_W-1:0]      o_m_aruser,
-  input  logic                   i_m_rvalid,
-  output logic                   o_m_rready,
-  input  logic [MEM_ID_W-1:0]    i_m_rid,
-  input  logic [DATA_W-1:0]      i_m_rdata,
-  input  logic [1:0]             i_m_rresp,
-  input  logic                   i_m_rlast,
-  input  logic [1:0]             i_m_ruser,
+    // MEMORY AXI4 MASTER WITH ACE-LITE SIGNALS
+    output logic                  o_m_awvalid,
+    input  logic                  i_m_awready,
+    output logic [  MEM_ID_W-1:0] o_m_awid,
+    output logic [MEM_ADDR_W-1:0] o_m_awaddr,
+    output logic [           7:0] o_m_awlen,
+    output logic [           2:0] o_m_awsize,
+    output logic [           1:0] o_m_awburst,
+    output logic                  o_m_awlock,
+    output logic [           3:0] o_m_awcache,
+    output logic [           2:0] o_m_awprot,
+    output logic [           3:0] o_m_awqos,
+    output logic [           1:0] o_m_awdomain,
+    output logic [           2:0] o_m_awsnoop,
+    output logic [           1:0] o_m_awbar,
+    output logic [    ASID_W-1:0] o_m_awuser,
+    output logic                  o_m_wvalid,
+    input  logic                  i_m_wready,
+    output logic [    DATA_W-1:0] o_m_wdata,
+    output logic [    STRB_W-1:0] o_m_wstrb,
+    output logic                  o_m_wlast,
+    input  logic                  i_m_bvalid,
+    output logic                  o_m_bready,
+    input  logic [  MEM_ID_W-1:0] i_m_bid,
+    input  logic [           1:0] i_m_bresp,
+    input  logic [           1:0] i_m_buser,
+    output logic                  o_m_arvalid,
+    input  logic                  i_m_arready,
+    output logic [  MEM_ID_W-1:0] o_m_arid,
+    output logic [MEM_ADDR_W-1:0] o_m_araddr,
+    output logic [           7:0] o_m_arlen,
+    output logic [           2:0] o_m_arsize,
+    output logic [           1:0] o_m_arburst,
+    output logic                  o_m_arlock,
+    output logic [           3:0] o_m_arcache,
+    output logic [           2:0] o_m_arprot,
+    output logic [           3:0] o_m_arqos,
+    output logic [           1:0] o_m_ardomain,
+    output logic [           3:0] o_m_arsnoop,
+    output logic [           1:0] o_m_arbar,
+    output logic [    ASID_W-1:0] o_m_aruser,
+    input  logic                  i_m_rvalid,
+    output logic                  o_m_rready,
+    input  logic [  MEM_ID_W-1:0] i_m_rid,
+    input  logic [    DATA_W-1:0] i_m_rdata,
+    input  logic [           1:0] i_m_rresp,
+    input  logic                  i_m_rlast,
+    input  logic [           1:0] i_m_ruser,
 
-  // FABRIC PORT
-  output logic                   o_tx_valid,
-  output logic                   o_tx_vc,
-  output logic                   o_tx_head,
-  output logic                   o_tx_tail,
-  output logic [DATA_W-1:0]      o_tx_data,
-  input  logic [NUM_VC-1:0]      i_tx_credit,
-  input  logic                   i_rx_valid,
-  input  logic                   i_rx_vc,
-  input  logic                   i_rx_head,
-  input  logic                   i_rx_tail,
-  input  logic [DATA_W-1:0]      i_rx_data,
-  output logic [NUM_VC-1:0]      o_rx_credit
+    // FABRIC PORT
+    output logic              o_tx_valid,
+    output logic              o_tx_vc,
+    output logic              o_tx_head,
+    output logic              o_tx_tail,
+    output logic [DATA_W-1:0] o_tx_data,
+    input  logic [NUM_VC-1:0] i_tx_credit,
+    input  logic              i_rx_valid,
+    input  logic              i_rx_vc,
+    input  logic              i_rx_head,
+    input  logic              i_rx_tail,
+    input  logic [DATA_W-1:0] i_rx_data,
+    output logic [NUM_VC-1:0] o_rx_credit
 );
 
   localparam int unsigned NUM_LOG_SRC = 9;
@@ -129,9 +129,20 @@ module kh_nic
 
   // kh_host_if adds its own answer for contexts and globals
   assign rb_rsp = '{
-      err: rsp_pkt.err | rsp_mbx.err | rsp_rx.err | rsp_cq.err | rsp_tx.err | rsp_err.err,
-      rdata: rsp_pkt.rdata | rsp_mbx.rdata | rsp_rx.rdata | rsp_cq.rdata | rsp_tx.rdata | rsp_err.rdata
-  };
+          err: rsp_pkt.err | rsp_mbx.err | rsp_rx.err | rsp_cq.err | rsp_tx.err | rsp_err.err,
+          rdata:
+          rsp_pkt.rdata
+          |
+          rsp_mbx.rdata
+          |
+          rsp_rx.rdata
+          |
+          rsp_cq.rdata
+          |
+          rsp_tx.rdata
+          |
+          rsp_err.rdata
+      };
 
 
   // TX path
@@ -199,16 +210,18 @@ module kh_nic
   kh_cq_rec_t cq_rec;
   logic chunk_done_valid, chunk_done_ready;
   kh_msg_done_t chunk_done;
+  logic chunk_abort_valid, chunk_abort_ready;
+  kh_chunk_abort_t chunk_abort;
   kh_answer_t ans_rx, ans_mbx;
   logic mbx_quiet;
 
   // Memory clients: reads 0 descriptor, 1 source; writes 0 mailbox, 1 CQ, 2 receive
   logic [1:0] rd_valid, rd_ready, r_valid;
-  kh_mem_req_t rd_req[2];
+  kh_mem_req_t   rd_req [2];
   kh_mem_rbeat_t r_beat;
   logic [2:0] aw_valid, aw_ready, aw_full, w_valid, w_ready, b_valid;
-  kh_mem_req_t aw_req[3];
-  kh_mem_wbeat_t w_beat[3];
+  kh_mem_req_t   aw_req [3];
+  kh_mem_wbeat_t w_beat [3];
   kh_mem_bresp_t b_resp;
 
 
@@ -275,19 +288,19 @@ module kh_nic
       .NUM_LOG_SRC(NUM_LOG_SRC),
       .NUM_TD_SRC (NUM_TD_SRC)
   ) u_err (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rb_req         (rb_req),
-      .o_rb_rsp         (rsp_err),
-      .i_ctr            (ctr_host | ctr_pkt | ctr_fmt | ctr_net | ctr_rel | ctr_rx | ctr_mbx | ctr_cq | ctr_tx),
-      .i_log_valid      (log_valid),
-      .o_log_ready      (log_ready),
-      .i_log            (log_rec),
-      .i_log_lost       (log_lost),
-      .i_td_busy        (td_busy),
-      .o_teardown       (teardown),
-      .o_td_state       (td_state),
-      .i_ecc_corrected  (8'd0),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rb_req(rb_req),
+      .o_rb_rsp(rsp_err),
+      .i_ctr(ctr_host | ctr_pkt | ctr_fmt | ctr_net | ctr_rel | ctr_rx | ctr_mbx | ctr_cq | ctr_tx),
+      .i_log_valid(log_valid),
+      .o_log_ready(log_ready),
+      .i_log(log_rec),
+      .i_log_lost(log_lost),
+      .i_td_busy(td_busy),
+      .o_teardown(teardown),
+      .o_td_state(td_state),
+      .i_ecc_corrected(8'd0),
       .i_ecc_uncorrected(8'd0)
   );
 
@@ -462,57 +475,60 @@ module kh_nic
       .NUM_MSG   (NUM_MSG),
       .NUM_SERVED(NUM_SERVED)
   ) u_rel (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (cfg),
-      .i_time            (now),
-      .i_teardown        (teardown),
-      .o_td_busy         (td_busy[1]),
-      .o_ctr             (ctr_rel),
-      .o_log_valid       (log_valid[4]),
-      .i_log_ready       (log_ready[4]),
-      .o_log             (log_rec[4]),
-      .o_log_lost        (log_lost[4]),
-      .o_pkt_tag_valid   (tag_pkt_valid),
-      .i_pkt_tag_ready   (tag_pkt_ready),
-      .o_pkt_tag         (tag_pkt),
-      .o_tx_tag_valid    (tag_tx_valid),
-      .i_tx_tag_ready    (tag_tx_ready),
-      .o_tx_tag          (tag_tx),
-      .i_launch_valid    (launch_valid),
-      .i_launch          (launch),
-      .i_depart_valid    (depart_valid),
-      .i_depart          (depart),
-      .i_ans_valid       (rel_ans_valid),
-      .i_ans             (rel_ans),
-      .o_pkt_resend_valid(pkt_resend_valid),
-      .i_pkt_resend_ready(pkt_resend_ready),
-      .o_pkt_resend      (pkt_resend),
-      .o_tx_resend_valid (tx_resend_valid),
-      .i_tx_resend_ready (tx_resend_ready),
-      .o_tx_resend       (tx_resend),
-      .i_pkt_cancel_valid(pkt_cancel_valid),
-      .o_pkt_cancel_ready(pkt_cancel_ready),
-      .i_pkt_cancel      (pkt_cancel),
-      .i_tx_cancel_valid (tx_cancel_valid),
-      .o_tx_cancel_ready (tx_cancel_ready),
-      .i_tx_cancel       (tx_cancel),
-      .o_chan_done_valid (chan_done_valid),
-      .o_chan_done       (chan_done),
-      .o_path_rpt_valid  (path_rpt_valid),
-      .o_path_rpt        (path_rpt),
-      .i_final_valid     (final_valid),
-      .o_final_ready     (final_ready),
-      .i_final           (final_count),
-      .o_msg_stop_valid  (msg_stop_valid),
-      .i_msg_stop_ready  (msg_stop_ready),
-      .o_msg_stop        (msg_stop),
-      .o_msg_done_valid  (msg_done_valid),
-      .i_msg_done_ready  (msg_done_ready),
-      .o_msg_done        (msg_done),
-      .i_chunk_done_valid(chunk_done_valid),
-      .o_chunk_done_ready(chunk_done_ready),
-      .i_chunk_done      (chunk_done)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (cfg),
+      .i_time             (now),
+      .i_teardown         (teardown),
+      .o_td_busy          (td_busy[1]),
+      .o_ctr              (ctr_rel),
+      .o_log_valid        (log_valid[4]),
+      .i_log_ready        (log_ready[4]),
+      .o_log              (log_rec[4]),
+      .o_log_lost         (log_lost[4]),
+      .o_pkt_tag_valid    (tag_pkt_valid),
+      .i_pkt_tag_ready    (tag_pkt_ready),
+      .o_pkt_tag          (tag_pkt),
+      .o_tx_tag_valid     (tag_tx_valid),
+      .i_tx_tag_ready     (tag_tx_ready),
+      .o_tx_tag           (tag_tx),
+      .i_launch_valid     (launch_valid),
+      .i_launch           (launch),
+      .i_depart_valid     (depart_valid),
+      .i_depart           (depart),
+      .i_ans_valid        (rel_ans_valid),
+      .i_ans              (rel_ans),
+      .o_pkt_resend_valid (pkt_resend_valid),
+      .i_pkt_resend_ready (pkt_resend_ready),
+      .o_pkt_resend       (pkt_resend),
+      .o_tx_resend_valid  (tx_resend_valid),
+      .i_tx_resend_ready  (tx_resend_ready),
+      .o_tx_resend        (tx_resend),
+      .i_pkt_cancel_valid (pkt_cancel_valid),
+      .o_pkt_cancel_ready (pkt_cancel_ready),
+      .i_pkt_cancel       (pkt_cancel),
+      .i_tx_cancel_valid  (tx_cancel_valid),
+      .o_tx_cancel_ready  (tx_cancel_ready),
+      .i_tx_cancel        (tx_cancel),
+      .o_chan_done_valid  (chan_done_valid),
+      .o_chan_done        (chan_done),
+      .o_path_rpt_valid   (path_rpt_valid),
+      .o_path_rpt         (path_rpt),
+      .i_final_valid      (final_valid),
+      .o_final_ready      (final_ready),
+      .i_final            (final_count),
+      .o_msg_stop_valid   (msg_stop_valid),
+      .i_msg_stop_ready   (msg_stop_ready),
+      .o_msg_stop         (msg_stop),
+      .o_msg_done_valid   (msg_done_valid),
+      .i_msg_done_ready   (msg_done_ready),
+      .o_msg_done         (msg_done),
+      .i_chunk_done_valid (chunk_done_valid),
+      .o_chunk_done_ready (chunk_done_ready),
+      .i_chunk_done       (chunk_done),
+      .o_chunk_abort_valid(chunk_abort_valid),
+      .i_chunk_abort_ready(chunk_abort_ready),
+      .o_chunk_abort      (chunk_abort)
   );
 
   // RECEIVE ENGINE
@@ -568,7 +584,10 @@ module kh_nic
       .i_open             (chunk_open),
       .o_chunk_done_valid (chunk_done_valid),
       .i_chunk_done_ready (chunk_done_ready),
-      .o_chunk_done       (chunk_done)
+      .o_chunk_done       (chunk_done),
+      .i_chunk_abort_valid(chunk_abort_valid),
+      .o_chunk_abort_ready(chunk_abort_ready),
+      .i_chunk_abort      (chunk_abort)
   );
 
   // MAILBOX

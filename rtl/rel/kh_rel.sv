@@ -68,12 +68,18 @@ module kh_rel
     output kh_msg_done_t o_msg_done,
     input  logic         i_chunk_done_valid,
     output logic         o_chunk_done_ready,
-    input  kh_msg_done_t i_chunk_done
+    input  kh_msg_done_t i_chunk_done,
+
+    // Failed READ_REQs close their chunks in kh_rx
+    output logic            o_chunk_abort_valid,
+    input  logic            i_chunk_abort_ready,
+    output kh_chunk_abort_t o_chunk_abort
 );
 
   localparam int IDX_W = $clog2(NUM_TRACK);
   localparam int RESEND_DEPTH = 6;
   localparam int MSG_DEPTH = 8;
+  localparam int ABORT_DEPTH = 8;
   localparam int LOG_DEPTH = 4;
   localparam int IN_FLIGHT = 4;  // pushes the pipeline can still make after an issue
 
@@ -155,23 +161,26 @@ module kh_rel
   );
 
   // PIPELINE
-  logic         ans_dropped;
-  logic         msg_room;
-  logic         resend_room;
-  logic         resend_valid;
-  kh_resend_t   resend;
-  logic         stop_valid;
-  kh_msg_ref_t  stop;
-  logic         done_valid;
-  kh_msg_done_t done;
-  logic         log_valid;
-  kh_log_rec_t  log_rec;
-  logic         ctr_ack;
-  logic         ctr_nack;
-  logic         ctr_stale;
-  logic         ctr_retransmit;
-  logic         ctr_timeout;
-  logic         ctr_exhausted;
+  logic            ans_dropped;
+  logic            msg_room;
+  logic            resend_room;
+  logic            resend_valid;
+  kh_resend_t      resend;
+  logic            stop_valid;
+  kh_msg_ref_t     stop;
+  logic            done_valid;
+  kh_msg_done_t    done;
+  logic            abort_room;
+  logic            abort_valid;
+  kh_chunk_abort_t abort;
+  logic            log_valid;
+  kh_log_rec_t     log_rec;
+  logic            ctr_ack;
+  logic            ctr_nack;
+  logic            ctr_stale;
+  logic            ctr_retransmit;
+  logic            ctr_timeout;
+  logic            ctr_exhausted;
 
   kh_rel_pipe #(
       .NUM_VI    (NUM_VI),
@@ -206,6 +215,7 @@ module kh_rel
       .i_chunk_done         (i_chunk_done),
       .i_msg_room           (msg_room),
       .i_resend_room        (resend_room),
+      .i_abort_room         (abort_room),
       .o_alloc_link_valid   (alloc_link_valid),
       .o_alloc_link_index   (alloc_link_index),
       .o_alloc_link_deadline(alloc_link_deadline),
@@ -227,6 +237,8 @@ module kh_rel
       .o_msg_stop           (stop),
       .o_msg_done_valid     (done_valid),
       .o_msg_done           (done),
+      .o_chunk_abort_valid  (abort_valid),
+      .o_chunk_abort        (abort),
       .o_log_valid          (log_valid),
       .o_log                (log_rec),
       .o_ctr_ack            (ctr_ack),
@@ -240,6 +252,7 @@ module kh_rel
   // OUTPUT QUEUES
   localparam int RESEND_CNT_W = $clog2(RESEND_DEPTH + 1);
   localparam int MSG_CNT_W = $clog2(MSG_DEPTH + 1);
+  localparam int ABORT_CNT_W = $clog2(ABORT_DEPTH + 1);
 
   logic                           pkt_resend_push;
   logic                           tx_resend_push;
@@ -251,6 +264,8 @@ module kh_rel
   logic                           done_in_ready;
   logic [          MSG_CNT_W-1:0] stop_count;
   logic [          MSG_CNT_W-1:0] done_count;
+  logic                           abort_in_ready;
+  logic [        ABORT_CNT_W-1:0] abort_count;
   logic                           log_in_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(LOG_DEPTH+1)-1:0] log_count;  // records drop when full, so the count is not needed
@@ -262,6 +277,7 @@ module kh_rel
       tx_resend_count <= RESEND_CNT_W'(RESEND_DEPTH - IN_FLIGHT);
   assign msg_room = stop_count <= MSG_CNT_W'(MSG_DEPTH - IN_FLIGHT) &&
       done_count <= MSG_CNT_W'(MSG_DEPTH - IN_FLIGHT);
+  assign abort_room = abort_count <= ABORT_CNT_W'(ABORT_DEPTH - IN_FLIGHT);
 
   kh_fifo #(
       .WIDTH($bits(kh_resend_t)),
@@ -323,6 +339,21 @@ module kh_rel
       .o_count(done_count)
   );
 
+  kh_fifo #(
+      .WIDTH($bits(kh_chunk_abort_t)),
+      .DEPTH(ABORT_DEPTH)
+  ) u_abort_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(abort_valid),
+      .o_ready(abort_in_ready),
+      .i_data (abort),
+      .o_valid(o_chunk_abort_valid),
+      .i_ready(i_chunk_abort_ready),
+      .o_data (o_chunk_abort),
+      .o_count(abort_count)
+  );
+
   // ERROR LOG
   kh_fifo #(
       .WIDTH($bits(kh_log_rec_t)),
@@ -367,6 +398,8 @@ module kh_rel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_valid |-> stop_in_ready);
   a_done_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> done_in_ready);
+  a_abort_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_valid |-> abort_in_ready);
   a_ans_drop_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ans_dropped |=> o_ctr[CTR_ANSWER_DROPPED]);
@@ -379,6 +412,11 @@ module kh_rel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pkt_resend_valid && !i_pkt_resend_ready |=> o_pkt_resend_valid && $stable(
       o_pkt_resend
+  ));
+  a_abort_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chunk_abort_valid && !i_chunk_abort_ready |=> o_chunk_abort_valid && $stable(
+      o_chunk_abort
   ));
   a_msg_done_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

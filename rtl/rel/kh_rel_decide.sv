@@ -55,24 +55,26 @@ module kh_rel_decide
     output logic                        o_s3_drop_stop, // a done replaces an owed stop
 
     // Results
-    output logic          o_resend_valid,
-    output kh_resend_t    o_resend,
-    output logic          o_chan_done_valid,
-    output kh_chan_done_t o_chan_done,
-    output logic          o_path_rpt_valid,
-    output kh_path_rpt_t  o_path_rpt,
-    output logic          o_msg_stop_valid,
-    output kh_msg_ref_t   o_msg_stop,
-    output logic          o_msg_done_valid,
-    output kh_msg_done_t  o_msg_done,
-    output logic          o_log_valid,
-    output kh_log_rec_t   o_log,
-    output logic          o_ctr_ack,
-    output logic          o_ctr_nack,
-    output logic          o_ctr_stale,
-    output logic          o_ctr_retransmit,
-    output logic          o_ctr_timeout,
-    output logic          o_ctr_exhausted
+    output logic            o_resend_valid,
+    output kh_resend_t      o_resend,
+    output logic            o_chan_done_valid,
+    output kh_chan_done_t   o_chan_done,
+    output logic            o_path_rpt_valid,
+    output kh_path_rpt_t    o_path_rpt,
+    output logic            o_msg_stop_valid,
+    output kh_msg_ref_t     o_msg_stop,
+    output logic            o_msg_done_valid,
+    output kh_msg_done_t    o_msg_done,
+    output logic            o_chunk_abort_valid,
+    output kh_chunk_abort_t o_chunk_abort,
+    output logic            o_log_valid,
+    output kh_log_rec_t     o_log,
+    output logic            o_ctr_ack,
+    output logic            o_ctr_nack,
+    output logic            o_ctr_stale,
+    output logic            o_ctr_retransmit,
+    output logic            o_ctr_timeout,
+    output logic            o_ctr_exhausted
 );
 
   localparam int VIX_W = $clog2(NUM_VI);
@@ -83,6 +85,7 @@ module kh_rel_decide
       ack_seen: 1'b0,
       resent: 1'b0,
       answered: 1'b0,
+      abort_owed: 1'b0,
       nacks: '0,
       status: ST_OK,
       last_depart: '0,
@@ -191,6 +194,7 @@ module kh_rel_decide
   logic           [TIME_W-1:0] s2_wait_deadline;
   logic           [TIME_W-1:0] s2_drain_deadline;
   logic           [TIME_W-1:0] s2_backoff_deadline;
+  logic           [TIME_W-1:0] s2_retry_deadline;
   logic                        s2_msg_same;
   logic                        s2_msg_newer;
   kh_rel_msg_t                 s2_base;
@@ -215,6 +219,7 @@ module kh_rel_decide
     s2_backoff_deadline <= now_r + backoff_delay(
         i_cfg.backoff_base, i_cfg.backoff_max, s1_dyn.nacks
     );
+    s2_retry_deadline <= now_r + TIME_W'(1 << GRAN_W);
     s2_msg_same <= s1_rec_valid && s1_rec.gen == s1_gen;
     s2_msg_newer <= !s1_rec_valid || (s1_gen_diff != '0 && !s1_gen_diff[15]);
     s2_base <= s1_base;
@@ -266,6 +271,7 @@ module kh_rel_decide
   logic                       d_owe_stop;
   logic                       d_owe_done;
   logic                       d_drop_stop;
+  logic                       d_abort;
   kh_status_e                 d_status;
 
   always_comb begin
@@ -308,6 +314,7 @@ module kh_rel_decide
     d_owe_stop = 1'b0;
     d_owe_done = 1'b0;
     d_drop_stop = 1'b0;
+    d_abort = 1'b0;
     d_status = ST_OK;
 
     fin = 1'b0;
@@ -334,7 +341,7 @@ module kh_rel_decide
           fence_free = 1'b1;
         end else if (s2_dyn.state == ES_DRAIN) begin
           // An ACK of any copy during the drain turns a pending failure into OK
-          if (!s2_ev.nack && s2_dyn.status != ST_OK) begin
+          if (!s2_ev.nack && s2_dyn.status != ST_OK && !s2_dyn.abort_owed) begin
             d_ack = 1'b1;
             d_rpt_valid = 1'b1;
             d_rpt = '{timeout: 1'b0, path: s2_ev.path};
@@ -509,11 +516,25 @@ module kh_rel_decide
       d_dyn_we = 1'b1;
       d_hold = 1'b1;
       d_deadline = s2_drain_deadline;
+    end else if ((fin || fin_now) && s2_sta.owner.kind == OWN_CHUNK && fin_status != ST_OK &&
+                 !s2_ev.abort_room) begin
+      // A failed READ_REQ with no room for its chunk abort keeps its entry, and the timer tries
+      // again a slot later. The message takes the error now, so its stop is not held back.
+      d_dyn.state = ES_DRAIN;
+      d_dyn.status = fin_status;
+      d_dyn.deadline = s2_retry_deadline;
+      d_dyn.abort_owed = 1'b1;
+      d_dyn_we = 1'b1;
+      d_hold = 1'b1;
+      d_deadline = s2_retry_deadline;
+      d_status = fin_status;
+      d_log_valid = !s2_dyn.abort_owed;
+      msg_err = s2_dyn.abort_owed ? ST_OK : fin_status;
     end else if (fin || fin_now) begin
       d_free = 1'b1;
       d_finish = 1'b1;
       d_status = fin_status;
-      d_log_valid = fin_status != ST_OK;
+      d_log_valid = fin_status != ST_OK && !s2_dyn.abort_owed;
       case (s2_sta.owner.kind)
         OWN_PKT: begin
           d_chan_valid = 1'b1;
@@ -523,7 +544,10 @@ module kh_rel_decide
           d_chan.state = (fin_status == ST_OK) ? CH_ACKED :
               (fin_status == ST_TIMEOUT) ? CH_TIMEOUT : CH_NACKED;
         end
-        OWN_CHUNK: msg_err = fin_status;
+        OWN_CHUNK: begin
+          msg_err = s2_dyn.abort_owed ? ST_OK : fin_status;
+          d_abort = fin_status != ST_OK;
+        end
         default: begin
           msg_count = 1'b1;
           msg_err   = fin_status;
@@ -536,6 +560,7 @@ module kh_rel_decide
       d_finish = 1'b0;
       d_dyn_we = 1'b0;
       d_hold   = 1'b0;
+      d_abort  = 1'b0;
     end
 
     // MESSAGE RECORD
@@ -580,49 +605,51 @@ module kh_rel_decide
   // STAGE 3: WRITE BACK
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_s3_valid        <= 1'b0;
-      o_s3_dyn_we       <= 1'b0;
-      o_s3_msg_we       <= 1'b0;
-      o_s3_free         <= 1'b0;
-      o_s3_hold         <= 1'b0;
-      o_s3_pop          <= 1'b0;
-      o_s3_owe_stop     <= 1'b0;
-      o_s3_owe_done     <= 1'b0;
-      o_s3_drop_stop    <= 1'b0;
-      o_resend_valid    <= 1'b0;
-      o_chan_done_valid <= 1'b0;
-      o_path_rpt_valid  <= 1'b0;
-      o_msg_stop_valid  <= 1'b0;
-      o_msg_done_valid  <= 1'b0;
-      o_log_valid       <= 1'b0;
-      o_ctr_ack         <= 1'b0;
-      o_ctr_nack        <= 1'b0;
-      o_ctr_stale       <= 1'b0;
-      o_ctr_retransmit  <= 1'b0;
-      o_ctr_timeout     <= 1'b0;
-      o_ctr_exhausted   <= 1'b0;
+      o_s3_valid          <= 1'b0;
+      o_s3_dyn_we         <= 1'b0;
+      o_s3_msg_we         <= 1'b0;
+      o_s3_free           <= 1'b0;
+      o_s3_hold           <= 1'b0;
+      o_s3_pop            <= 1'b0;
+      o_s3_owe_stop       <= 1'b0;
+      o_s3_owe_done       <= 1'b0;
+      o_s3_drop_stop      <= 1'b0;
+      o_resend_valid      <= 1'b0;
+      o_chan_done_valid   <= 1'b0;
+      o_path_rpt_valid    <= 1'b0;
+      o_msg_stop_valid    <= 1'b0;
+      o_msg_done_valid    <= 1'b0;
+      o_chunk_abort_valid <= 1'b0;
+      o_log_valid         <= 1'b0;
+      o_ctr_ack           <= 1'b0;
+      o_ctr_nack          <= 1'b0;
+      o_ctr_stale         <= 1'b0;
+      o_ctr_retransmit    <= 1'b0;
+      o_ctr_timeout       <= 1'b0;
+      o_ctr_exhausted     <= 1'b0;
     end else begin
-      o_s3_valid        <= s2_valid;
-      o_s3_dyn_we       <= s2_valid && s2_entry && d_dyn_we && !d_free;
-      o_s3_msg_we       <= s2_valid && d_msg_we;
-      o_s3_free         <= s2_valid && s2_entry && d_free;
-      o_s3_hold         <= s2_valid && s2_entry && d_hold && !d_free;
-      o_s3_pop          <= s2_valid && s2_ev.kind == EV_POP;
-      o_s3_owe_stop     <= s2_valid && d_owe_stop;
-      o_s3_owe_done     <= s2_valid && d_owe_done;
-      o_s3_drop_stop    <= s2_valid && d_drop_stop;
-      o_resend_valid    <= s2_valid && d_resend;
-      o_chan_done_valid <= s2_valid && d_chan_valid;
-      o_path_rpt_valid  <= s2_valid && d_rpt_valid;
-      o_msg_stop_valid  <= s2_valid && d_stop;
-      o_msg_done_valid  <= s2_valid && d_done;
-      o_log_valid       <= s2_valid && d_log_valid;
-      o_ctr_ack         <= s2_valid && d_ack;
-      o_ctr_nack        <= s2_valid && d_nack;
-      o_ctr_stale       <= s2_valid && d_stale;
-      o_ctr_retransmit  <= s2_valid && d_retransmit;
-      o_ctr_timeout     <= s2_valid && d_timeout;
-      o_ctr_exhausted   <= s2_valid && d_exhausted;
+      o_s3_valid          <= s2_valid;
+      o_s3_dyn_we         <= s2_valid && s2_entry && d_dyn_we && !d_free;
+      o_s3_msg_we         <= s2_valid && d_msg_we;
+      o_s3_free           <= s2_valid && s2_entry && d_free;
+      o_s3_hold           <= s2_valid && s2_entry && d_hold && !d_free;
+      o_s3_pop            <= s2_valid && s2_ev.kind == EV_POP;
+      o_s3_owe_stop       <= s2_valid && d_owe_stop;
+      o_s3_owe_done       <= s2_valid && d_owe_done;
+      o_s3_drop_stop      <= s2_valid && d_drop_stop;
+      o_resend_valid      <= s2_valid && d_resend;
+      o_chan_done_valid   <= s2_valid && d_chan_valid;
+      o_path_rpt_valid    <= s2_valid && d_rpt_valid;
+      o_msg_stop_valid    <= s2_valid && d_stop;
+      o_msg_done_valid    <= s2_valid && d_done;
+      o_chunk_abort_valid <= s2_valid && s2_entry && d_abort;
+      o_log_valid         <= s2_valid && d_log_valid;
+      o_ctr_ack           <= s2_valid && d_ack;
+      o_ctr_nack          <= s2_valid && d_nack;
+      o_ctr_stale         <= s2_valid && d_stale;
+      o_ctr_retransmit    <= s2_valid && d_retransmit;
+      o_ctr_timeout       <= s2_valid && d_timeout;
+      o_ctr_exhausted     <= s2_valid && d_exhausted;
     end
   end
 
@@ -643,6 +670,12 @@ module kh_rel_decide
     o_path_rpt <= d_rpt;
     o_msg_stop <= '{slot: 8'(s2_msg), gen: s2_base.gen};
     o_msg_done <= '{slot: 8'(s2_msg), gen: s2_base.gen, status: d_rec.first_err};
+    o_chunk_abort <= '{
+        index: s2_sta.owner.number[RTAG_INDEX_W-1:0],
+        msg_slot: s2_sta.owner.slot,
+        msg_gen: s2_sta.msg_gen,
+        status: d_status
+    };
     o_log <= '{
         kind: LOG_PKT_FAILED,
         vi: s2_sta.vi,
@@ -660,6 +693,12 @@ module kh_rel_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid && d_finish && s2_sta.mbx && d_dyn.resent
       |-> d_status == ST_OK || d_status == ST_TIMEOUT);
+  a_abort_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid && s2_entry && d_abort |-> s2_ev.abort_room && d_free);
+  a_abort_owed_chunk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid && s2_entry && d_dyn_we && d_dyn.abort_owed |-> s2_sta.owner.kind == OWN_CHUNK);
   a_msg_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid && d_drop_stop |-> d_msg_we || s2_ev.kind == EV_NOTE);

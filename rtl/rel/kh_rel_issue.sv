@@ -44,6 +44,7 @@ module kh_rel_issue
     input logic [REC_W-1:0] i_msg_rec[NUM_TRACK],
     input logic i_msg_room,  // stop and done queues can take four more
     input logic i_resend_room,  // both resend queues can take four more
+    input logic i_abort_room,  // the chunk abort queue can take four more
     input logic i_resend_valid,  // a resend leaves the pipeline
 
     // Issued event
@@ -312,6 +313,7 @@ module kh_rel_issue
   always_comb begin
     o_ev = cand_ev[sel];
     o_ev.room = i_msg_room;
+    o_ev.abort_room = i_abort_room;
   end
 
   assign ans_take = issue && sel == SRC_ANS;

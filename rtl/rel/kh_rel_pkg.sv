@@ -33,6 +33,7 @@ package kh_rel_pkg;
     logic                     ack_seen;
     logic                     resent;
     logic                     answered;     // the copy that left last was NACKed
+    logic                     abort_owed;   // failed READ_REQ waiting for room to post its abort
     logic [3:0]               nacks;
     kh_status_e               status;
     logic [TIME_W-1:0]        last_depart;
@@ -74,6 +75,7 @@ package kh_rel_pkg;
     logic [23:0]       count;
     kh_status_e        status;
     logic              room;        // stop and done queues had room at issue
+    logic              abort_room;  // the chunk abort queue had room at issue
   } kh_rel_event_t;
 
 endpackage

@@ -51,6 +51,10 @@ module kh_rx
     output logic                         o_chunk_done_valid,
     input  logic                         i_chunk_done_ready,
     output kh_msg_done_t                 o_chunk_done,
+    // Chunks of failed READ_REQs from kh_rel
+    input  logic                         i_chunk_abort_valid,
+    output logic                         o_chunk_abort_ready,
+    input  kh_chunk_abort_t              i_chunk_abort,
     // Answers to kh_fmt
     output logic                         o_ans_valid,
     input  logic                         i_ans_ready,
@@ -480,6 +484,9 @@ module kh_rx
       .o_log              (vc1_log)
   );
 
+  // An abort is applied in the cycle it arrives, so it never waits
+  assign o_chunk_abort_ready = i_rst_n;
+
   kh_rx_rtab #(
       .NUM_RCHUNK(NUM_RCHUNK)
   ) u_rtab (
@@ -511,6 +518,8 @@ module kh_rx
       .i_wdone_valid     (done_valid && done_vc1),
       .i_wdone_ok        (!done_ans.nack),
       .i_wdone_cover     (done_cover),
+      .i_abort_valid     (i_chunk_abort_valid && o_chunk_abort_ready),
+      .i_abort           (i_chunk_abort),
       .o_chunk_done_valid(o_chunk_done_valid),
       .i_chunk_done_ready(i_chunk_done_ready),
       .o_chunk_done      (o_chunk_done)

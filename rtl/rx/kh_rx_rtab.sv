@@ -38,6 +38,9 @@ module kh_rx_rtab
     input  logic                           i_wdone_valid,
     input  logic                           i_wdone_ok,
     input  kh_rx_cover_t                   i_wdone_cover,
+    // Failed READ_REQ from kh_rel, taken every cycle
+    input  logic                           i_abort_valid,
+    input  kh_chunk_abort_t                i_abort,
     // Closed chunks to kh_rel
     output logic                           o_chunk_done_valid,
     input  logic                           i_chunk_done_ready,
@@ -245,9 +248,19 @@ module kh_rx_rtab
   // ====================================================================
   logic             open_fire;
   logic [IDX_W-1:0] wdone_index;
+  logic [IDX_W-1:0] abort_index;
+  logic             abort_hit;
 
-  assign open_fire   = i_open_valid && o_open_ready;
+  assign open_fire = i_open_valid && o_open_ready;
   assign wdone_index = IDX_W'(i_wdone_cover.index);
+
+  // An abort names the entry by index and its message, so one for an entry that has since
+  // closed and reopened for another message is ignored
+  assign abort_index = IDX_W'(i_abort.index);
+  assign abort_hit = i_abort_valid && tag_in_table(
+      i_abort.index
+  ) && state_r[abort_index] == RT_OPEN && msg_slot_r[abort_index] == i_abort.msg_slot &&
+      msg_gen_r[abort_index] == i_abort.msg_gen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -290,6 +303,9 @@ module kh_rx_rtab
             end else if (i_err_valid && dec_index == IDX_W'(entry)) begin
               state_r[entry]  <= RT_CLOSING;
               status_r[entry] <= i_err_status;
+            end else if (abort_hit && abort_index == IDX_W'(entry)) begin
+              state_r[entry]  <= RT_CLOSING;
+              status_r[entry] <= i_abort.status;
             end else if (timeout_hit && scan_index_r == IDX_W'(entry)) begin
               state_r[entry]  <= RT_CLOSING;
               status_r[entry] <= ST_TIMEOUT;
@@ -346,6 +362,8 @@ module kh_rx_rtab
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> o_dec_open);
   a_err_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> o_dec_open);
+  a_abort_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_valid |-> i_abort.status != ST_OK);
   a_wdone_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wdone_valid |-> left_r[wdone_index] != '0);

@@ -2,20 +2,20 @@
 module kh_tb_top
   import kh_pkg::*;
 #(
-  parameter int unsigned NUM_NICS = 2,
-  parameter int unsigned NUM_VI = SMALL_NUM_VI,
-  parameter int unsigned NUM_TRACK = SMALL_NUM_TRACK,
-  parameter int unsigned NUM_PATH = SMALL_NUM_PATH,
-  parameter int unsigned NUM_DEDUP = SMALL_NUM_DEDUP,
-  parameter int unsigned NUM_MSG = SMALL_NUM_MSG,
-  parameter int unsigned NUM_RCHUNK = SMALL_NUM_RCHUNK,
-  parameter int unsigned NUM_SERVED = SMALL_NUM_SERVED
+    parameter int unsigned NUM_NICS = 2,
+    parameter int unsigned NUM_VI = SMALL_NUM_VI,
+    parameter int unsigned NUM_TRACK = SMALL_NUM_TRACK,
+    parameter int unsigned NUM_PATH = SMALL_NUM_PATH,
+    parameter int unsigned NUM_DEDUP = SMALL_NUM_DEDUP,
+    parameter int unsigned NUM_MSG = SMALL_NUM_MSG,
+    parameter int unsigned NUM_RCHUNK = SMALL_NUM_RCHUNK,
+    parameter int unsigned NUM_SERVED = SMALL_NUM_SERVED
 ) (
-  input logic i_clk
+    input logic i_clk
 );
 
   // Every port of NIC k is the signal n<k>_<port>, driven and read by cocotb.
-`define KH_TB_NIC(p, k) \
+  `define KH_TB_NIC(p, k) \
   logic p``_i_rst_n; \
   logic p``_i_s_awvalid; \
   logic p``_o_s_awready; \
@@ -216,6 +216,6 @@ module kh_tb_top
   `KH_TB_NIC(n1, 1)
   `KH_TB_NIC(n2, 2)
 
-`undef KH_TB_NIC
+  `undef KH_TB_NIC
 
 endmodule

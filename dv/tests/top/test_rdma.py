@@ -14,9 +14,6 @@ HERE = Path(__file__).resolve().parent
 BUILD_DIR = BUILD / "rdmav" / "top"
 TOPLEVEL = "kh_tb_top"
 
-# A NACK PROT on a READ_REQ should end the READ at once, and the design waits for READ_TIMEOUT
-READ_PROT_LATE = pytest.mark.xfail(strict=True, reason="READ refused with NACK PROT completes only at READ_TIMEOUT")
-
 TESTS = [
     "test_write_sizes",
     "test_read_sizes",
@@ -27,8 +24,8 @@ TESTS = [
     "test_cq_wrap",
     "test_remote_fault_transient",
     "test_remote_fault_permanent",
-    pytest.param("test_pdid_mismatch", marks=READ_PROT_LATE),
-    pytest.param("test_read_owner_disabled", marks=READ_PROT_LATE),
+    "test_pdid_mismatch",
+    "test_read_owner_disabled",
 ]
 
 

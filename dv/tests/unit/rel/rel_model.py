@@ -45,6 +45,7 @@ PATH_RPT = [("timeout", 1), ("path", 4)]
 FINAL = [("slot", 8), ("gen", 16), ("count", 24)]
 MSG_REF = [("slot", 8), ("gen", 16)]
 MSG_DONE = [("slot", 8), ("gen", 16), ("status", 8)]
+CHUNK_ABORT = [("index", 8), ("msg_slot", 8), ("msg_gen", 16), ("status", 8)]
 TEARDOWN = [("valid", 1), ("vi", 8)]
 LOG = [("kind", 8), ("vi", 8), ("node", 16), ("tag", 32), ("code", 8)]
 CFG = [("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24),
@@ -100,6 +101,7 @@ class RelModel:
         self.errors = []
         self.messages = {}  # (slot, gen) -> dict
         self.max_late = 0
+        self.aborts = []  # (index, msg slot, msg gen, status) owed by failed READ_REQs
 
     def check(self, cond, text):
         if not cond:
@@ -109,11 +111,14 @@ class RelModel:
         limit = self.cfg["retry_limit"] or 1
         return entry.attempt + 1 >= limit
 
-    def stopped(self, entry):
+    def stopped(self, entry, at=None):
+        """The entry's message has its first error, or had it by time at."""
         if entry.msg is None:
             return False
         rec = self.messages.get(entry.msg)
-        return rec is not None and rec["first_err"] is not None
+        if rec is None or rec["first_err"] is None:
+            return False
+        return at is None or rec.get("stop_at", at) <= at
 
     # Inputs
     def offer(self, index, gen):
@@ -257,7 +262,7 @@ class RelModel:
             rec = self.messages[entry.msg]
             if rec["first_err"] is None:
                 rec["first_err"] = status
-                rec["stop_time"] = time
+                rec["stop_time"] = rec["stop_at"] = time
 
     # Outputs
     def resend(self, index, gen, attempt, avoid_path, time, slack):
@@ -297,6 +302,7 @@ class RelModel:
         self.check(entry is not None, f"completion for free index {index}")
         if entry is None:
             return None
+        decided = time  # when the tracker settled the outcome, as near as the rules tell
         if entry.fenced:
             # Fenced entries are freed at their next answer or pop, with no completion
             self.check(status is None, f"completion output for fenced entry {index}")
@@ -309,6 +315,7 @@ class RelModel:
                            f"index {index} finished {status}, expected {want}")
                 self.check(time >= earliest, f"index {index} finished at {time} before {earliest}")
                 status = want
+                decided = earliest
         else:
             # Timer-driven failure
             if entry.state == "WAIT":
@@ -317,7 +324,9 @@ class RelModel:
                            f"timeout of {index} at {time} before {deadline}")
                 self.check(self.last_try(entry) or self.stopped(entry),
                            f"index {index} failed with retries left")
-                if not self.stopped(entry):
+                # The tracker judges the stop when the timer fires, and this completion is seen
+                # later, after other events of the message may have stopped it
+                if not self.stopped(entry, deadline):
                     self.ctr[CTR_RETRY_EXHAUSTED] += 1
                 self.ctr[CTR_TIMEOUT] += 1
                 want = ST_TIMEOUT
@@ -325,6 +334,7 @@ class RelModel:
                     # The last copy is unanswered, so the failure waits out DRAIN after it
                     deadline = max(deadline, entry.last_depart + self.cfg["drain"])
                     self.check(time >= deadline, f"failure of {index} at {time} before DRAIN")
+                    decided = min(time, deadline)
                 if deadline is not None and slack is not None:
                     self.check(time <= deadline + slack, f"timeout of {index} late")
                 self.check(status is None or status == want, f"index {index} status {status}")
@@ -336,6 +346,7 @@ class RelModel:
                 end = self.drain_end(entry, want, False)
                 self.check(end is None or time >= end, f"failure of {index} at {time} before DRAIN")
                 status = want
+                decided = min(time, max(entry.backoff_deadline, end or 0))
             else:
                 self.check(False, f"unexpected completion of {index} in {entry.state}")
         del self.live[index]
@@ -345,6 +356,8 @@ class RelModel:
         entry.status = status
         if not entry.fenced:
             self.completions.append(entry)
+            if entry.kind == OWN_CHUNK and status != ST_OK:
+                self.aborts.append((entry.chan & 0xFF, entry.msg[0], entry.msg[1], status))
             if entry.msg is not None:
                 rec = self.messages[entry.msg]
                 if entry.kind in (OWN_MSG, OWN_SERVED):
@@ -352,6 +365,7 @@ class RelModel:
                 if status != ST_OK and rec["first_err"] is None:
                     rec["first_err"] = status
                     rec["stop_time"] = time
+                    rec["stop_at"] = decided
         return entry
 
 

@@ -8,7 +8,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from rel_model import (ANSWER, CFG, CHAN_DONE, CTR_ANSWER_DROPPED, DEPART, FINAL, LAUNCH, MSG_DONE,
+from rel_model import (ANSWER, CFG, CHAN_DONE, CHUNK_ABORT, CTR_ANSWER_DROPPED, DEPART, FINAL,
+                       LAUNCH, MSG_DONE,
                        MSG_REF, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE,
                        NUM_COUNTERS, OFFER, OWN_CHUNK, OWN_MSG,
                        OWN_PKT, OWN_SERVED, OWNER, PATH_RPT, RESEND, ST_FAULT, ST_OK, ST_PROT,
@@ -85,6 +86,11 @@ class Env:
         self.pending_answer = None
         self.answers_sent = 0
         self.dropped = []  # (cycle, answer) lost at the full queue
+        # Chunk aborts get their own ready stream, so the other ports see the same stimulus
+        self.abort_rng = random.Random(seed + 1000)
+        self.hold_abort = False
+        self.aborts = []  # (cycle, index, msg slot, msg gen, status)
+        self.on_abort = None
 
     def live_summary(self):
         return [(e.index, e.gen, e.state, e.attempt, e.expect, e.departed, e.fenced)
@@ -104,7 +110,8 @@ class Env:
         for name in ("i_launch_valid", "i_depart_valid", "i_ans_valid", "i_pkt_cancel_valid",
                      "i_tx_cancel_valid", "i_final_valid", "i_chunk_done_valid",
                      "i_pkt_tag_ready", "i_tx_tag_ready", "i_pkt_resend_ready",
-                     "i_tx_resend_ready", "i_msg_stop_ready", "i_msg_done_ready", "i_log_ready"):
+                     "i_tx_resend_ready", "i_msg_stop_ready", "i_msg_done_ready", "i_log_ready",
+                     "i_chunk_abort_ready"):
             getattr(dut, name).value = 0
         dut.i_teardown.value = 0
 
@@ -136,7 +143,8 @@ class Env:
         for name in ("o_pkt_tag_valid", "o_tx_tag_valid", "o_pkt_resend_valid",
                      "o_tx_resend_valid", "o_chan_done_valid", "o_path_rpt_valid",
                      "o_msg_stop_valid", "o_msg_done_valid", "o_log_valid", "o_pkt_cancel_ready",
-                     "o_tx_cancel_ready", "o_final_ready", "o_chunk_done_ready"):
+                     "o_tx_cancel_ready", "o_final_ready", "o_chunk_done_ready",
+                     "o_chunk_abort_valid"):
             assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
 
     # CYCLE
@@ -230,6 +238,11 @@ class Env:
             self.msg_done.append((done["slot"], done["gen"], done["status"]))
             self.msg_done_at.setdefault((done["slot"], done["gen"]), t)
 
+        ready = int(self.abort_rng.random() > self.backpressure and not self.hold_abort)
+        dut.i_chunk_abort_ready.value = ready
+        if int(dut.o_chunk_abort_valid.value) and ready:
+            self.observe_abort(unpack(CHUNK_ABORT, int(dut.o_chunk_abort.value)))
+
         ready = int(self.rng.random() > 0.5)
         dut.i_log_ready.value = ready
         if int(dut.o_log_valid.value) and ready:
@@ -253,6 +266,18 @@ class Env:
             if freed is not None and self.on_free:
                 self.on_free(freed)
         model.offer(index, gen)
+
+    def observe_abort(self, abort):
+        """An abort names a READ_REQ entry of its message that has failed or is failing."""
+        model = self.model
+        key = (abort["index"], abort["msg_slot"], abort["msg_gen"])
+        candidates = [e for e in list(model.live.values()) + model.completions
+                      if e.kind == OWN_CHUNK and (e.chan & 0xFF, *e.msg) == key]
+        model.check(candidates, f"chunk abort {abort} names no READ_REQ entry")
+        model.check(abort["status"] != ST_OK, f"chunk abort with OK: {abort}")
+        self.aborts.append((self.cycle, *key, abort["status"]))
+        if self.on_abort:
+            self.on_abort(abort)
 
     def drive_inputs(self):
         dut, model, t = self.dut, self.model, self.now()
@@ -338,6 +363,7 @@ class Env:
         rec["launched"] += 1
         if fields["status"] != ST_OK and rec["first_err"] is None:
             rec["first_err"] = fields["status"]
+            rec["stop_at"] = self.now()
 
     # LAUNCHER, NETWORK AND RESPONDER
     def launch(self, index, gen, kind, vi, chan, mbx=0, msg=None, delay=1):
@@ -427,6 +453,8 @@ class Env:
             model.check(got == want, f"counter {bit}: {got}, model {want}")
         model.check(self.path_rpt[0] == model.ctr[12], "ACK path reports")
         model.check(self.path_rpt[1] == model.ctr[16], "timeout path reports")
+        got = sorted(item[1:] for item in self.aborts)
+        model.check(got == sorted(model.aborts), f"chunk aborts {got}, model {sorted(model.aborts)}")
         assert not model.errors, "\n".join(model.errors[:20])
 
     async def collect_all_tags(self):
@@ -865,6 +893,133 @@ async def served_and_reads(dut):
     served = [d for d in env.msg_done if d[0] >= NUM_MSG]
     assert len(served) >= 5, "too few served jobs completed"
     assert any(d[2] != ST_OK for d in env.msg_done), "no failed message"
+
+
+class AbortReads(Messages):
+    """Reads whose READ_REQs fail in every way, with kh_rx closing each chunk on its abort.
+    A read that fails on FAULT or on its timer has one chunk, because the model judges a stop
+    that races a sibling's retry limit only to within the pop delay."""
+
+    PLANS = [("mixed", 6), ("fault", 2), ("drop", 2)]
+    ABORT_BOUND = 40  # cycles from a NACK PROT to its abort, with the abort port free
+
+    def __init__(self, env):
+        super().__init__(env)
+        self.plans = self.PLANS
+        self.prot_share = 0.5
+        self.fate = {}  # (index, gen) -> fate of every copy of that READ_REQ
+        self.prot_sent = {}  # (number, slot, gen) -> cycle of the NACK PROT
+        self.closed = set()
+        self.late = []
+        env.on_abort = self.abort
+
+    def chunk_answer(self, entry, attempt):
+        env, rng = self.env, self.env.rng
+        plan = self.msgs[entry.msg]["plan"]
+        if plan == "mixed":
+            plan = "prot" if rng.random() < self.prot_share else "ack"
+        fate = self.fate.setdefault((entry.index, entry.gen), plan)
+        delay = rng.randint(4, 40)
+        key = (entry.chan & 0xFF, *entry.msg)
+        if fate == "ack":
+            env.answer(delay, entry.index, entry.gen, attempt)
+            self.close(key, ST_OK, delay + rng.randint(12, 60))
+        elif fate == "prot":
+            env.answer(delay, entry.index, entry.gen, attempt, 1, NACK_PROT)
+            self.prot_sent[key] = env.cycle + delay
+        elif fate == "fault":
+            env.answer(delay, entry.index, entry.gen, attempt, 1, NACK_FAULT)
+
+    def start_read(self, slot):
+        plan = weighted(self.env.rng, self.plans)
+        self.start(slot, "read", 1 if plan in ("fault", "drop") else self.env.rng.randint(1, 4))
+        self.active[-1]["plan"] = plan
+
+    def close(self, key, status, delay):
+        assert key not in self.closed, f"chunk {key} closed twice"
+        self.closed.add(key)
+        self.env.push(self.env.chunk_q, delay, {"slot": key[1], "gen": key[2], "status": status})
+
+    def abort(self, abort):
+        env = self.env
+        key = (abort["index"], abort["msg_slot"], abort["msg_gen"])
+        sent = self.prot_sent.pop(key, None)
+        if sent is not None and not env.hold_abort:
+            self.late.append(env.cycle - sent)
+        self.close(key, abort["status"], env.rng.randint(1, 8))
+
+
+async def abort_run(env, runner, count):
+    while len(runner.msgs) < count or runner.active:
+        start_reads(runner, count, 0.05)
+        runner.pump()
+        assert env.cycle < 80_000, "watchdog: reads did not finish"
+        await env.step()
+
+
+@cocotb.test()
+async def chunk_abort(dut):
+    """Each failed READ_REQ posts one abort with its chunk index, message and status, a NACK PROT
+    within ABORT_BOUND cycles, and a held abort port stops neither answers nor the message stop."""
+    env = Env(dut, seed=26, cfg={"drain": 400})
+    await env.start()
+    runner = AbortReads(env)
+    await abort_run(env, runner, 40)
+    await drain_all(env)
+    statuses = {item[4] for item in env.aborts}
+    assert {ST_PROT, ST_FAULT, ST_TIMEOUT} <= statuses, f"abort statuses {statuses}"
+    assert runner.late and max(runner.late) <= AbortReads.ABORT_BOUND, runner.late
+    dut._log.info("aborts %d, NACK PROT to abort at most %d cycles", len(env.aborts),
+                  max(runner.late))
+
+    # Twenty PROT failures with the abort port held for 1,500 cycles, packetizer traffic beside
+    runner.plans = [("mixed", 1)]
+    runner.prot_share = 1.0
+    state, idle, pump_pkts = start_packets(env, 10_000, 0.3, vis=range(16, 20))
+    seen = 0
+    env.hold_abort = True
+    held_from = env.cycle
+    aborts_before = len(env.aborts)
+    chan_before = len(env.chan_done)
+    stops_before = len(env.msg_stop)
+    target = len(runner.msgs) + 20
+    while env.cycle < held_from + 1500:
+        start_reads(runner, target, 0.1)
+        runner.pump()
+        while seen < len(env.chan_done):
+            idle.append(env.chan_done[seen][0])
+            seen += 1
+        pump_pkts()
+        await env.step()
+    assert len(env.aborts) == aborts_before, "an abort left while held"
+    assert len(env.chan_done) > chan_before + 50, "answers stalled behind the held aborts"
+    owed = [key for key, sent in runner.prot_sent.items() if sent < env.cycle - 100]
+    assert len(owed) > 12, f"only {len(owed)} aborts owed at the end of the hold"
+    # The message takes the error when the READ_REQ fails, not when its abort leaves
+    missing = [key for key in owed if (key[1], key[2]) not in env.msg_stop[stops_before:]]
+    assert not missing, f"no stop for {missing}"
+    state["launched"] = 10_000
+    env.hold_abort = False
+    while runner.active:
+        runner.pump()
+        assert env.cycle < 80_000, "watchdog: held reads did not finish"
+        await env.step()
+    await drain_all(env)
+    await env.collect_all_tags()
+    env.check_counters()
+    runner.check()
+    assert len(env.aborts) - aborts_before >= 20
+
+
+def start_reads(runner, limit, rate):
+    """Now and then start a read of one to four chunks on any idle message slot."""
+    rng = runner.env.rng
+    if len(runner.msgs) >= limit or rng.random() > rate:
+        return
+    busy = {m["slot"] for m in runner.active}
+    slots = [slot for slot in range(NUM_MSG) if slot not in busy]
+    if slots:
+        runner.start_read(rng.choice(slots))
 
 
 @cocotb.test()

@@ -18,7 +18,7 @@ def run_module(module):
         sources=SOURCES,
         module=module,
         test_dir=HERE,
-        build_name="rel4/rel",
+        build_name="relrx/rel",
         parameters=SMALL,
         seed=2024,
     )

@@ -43,6 +43,7 @@ OFFER_FIELDS = (("index", 8), ("gen", 24))
 OPEN_FIELDS = (("index", 8), ("gen", 24), ("va", 48), ("len", 32), ("vi", 8), ("asid", 16), ("msg_slot", 8),
                ("msg_gen", 16))
 DONE_FIELDS = (("slot", 8), ("gen", 16), ("status", 8))
+ABORT_FIELDS = (("index", 8), ("msg_slot", 8), ("msg_gen", 16), ("status", 8))
 CHUNK_BYTES = 0x10000
 BLOCK_BYTES = 0x400
 
@@ -183,6 +184,8 @@ class Bench:
         self.all_chunks = []
         self.jobs = []
         self.chunk_dones = []
+        self.aborts = []  # [cycle, fields, model]: kh_rel closing the chunk of a failed READ_REQ
+        self.abort_cycles = []  # cycles an abort was driven
 
     # SETUP
 
@@ -196,7 +199,8 @@ class Bench:
         d = self.dut
         for name in ("i_rx0_valid", "i_rx0_flit", "i_rx0_arrival", "i_rx0_verdict_valid", "i_rx0_verdict_ok",
                      "i_rx1_valid", "i_rx1_flit", "i_rx1_arrival", "i_rx1_verdict_valid", "i_rx1_verdict_ok",
-                     "i_rb_req", "i_teardown", "i_open_valid", "i_open"):
+                     "i_rb_req", "i_teardown", "i_open_valid", "i_open", "i_chunk_abort_valid",
+                     "i_chunk_abort"):
             getattr(d, name).value = 0
         d.i_job_ready.value = 0
         d.i_chunk_ready.value = 0
@@ -325,6 +329,21 @@ class Bench:
         self.packets.append(packet)
         return packet
 
+    def abort(self, chunk, status, delay=0, model=True, **override):
+        """kh_rel reports the chunk's READ_REQ as failed; fields can be overridden to miss."""
+        fields = {"index": chunk.index, "msg_slot": chunk.slot, "msg_gen": chunk.msg_gen, "status": int(status)}
+        fields.update(override)
+        self.aborts.append([self.cycle + delay, fields, model])
+        self.aborts.sort(key=lambda item: item[0])
+
+    def apply_abort(self, fields):
+        """An abort closes the open chunk it names, exactly as a READ_ERR does."""
+        chunk = self.chunks.get(fields["index"])
+        if chunk is not None and chunk.state == "open" and chunk.slot == fields["msg_slot"] \
+                and chunk.msg_gen == fields["msg_gen"]:
+            chunk.state, chunk.status = "closing", fields["status"]
+            chunk.settle()
+
     def chunk_pieces(self, chunk):
         """READ_RESP pieces of a chunk, cut at local 1 KiB boundaries."""
         pieces = []
@@ -403,6 +422,9 @@ class Bench:
         d.i_cfg.value = pack(CFG_FIELDS, self.cfg)
         if self.in_reset:
             self._idle()
+            await ReadOnly()
+            if int(d.o_chunk_abort_ready.value):
+                self.error("chunk abort ready during reset")
             return
 
         # Register bus and teardown
@@ -470,6 +492,16 @@ class Bench:
                 chunk.settle()
             self.chunks[chunk.index] = chunk
             self.all_chunks.append(chunk)
+        # Chunk aborts from kh_rel, taken in the cycle they are driven
+        d.i_chunk_abort_valid.value = 0
+        if self.aborts and self.aborts[0][0] <= self.cycle:
+            _, fields, model = self.aborts.pop(0)
+            d.i_chunk_abort_valid.value = 1
+            d.i_chunk_abort.value = pack(ABORT_FIELDS, fields)
+            self.abort_cycles.append(self.cycle)
+            if model:
+                self.apply_abort(fields)
+
         job_ready = int(self.rng.random() < self.job_ready_p)
         chunk_ready = int(self.rng.random() < self.chunk_ready_p)
         done_ready = int(self.rng.random() < self.done_ready_p)
@@ -518,6 +550,8 @@ class Bench:
 
     def _sample_read(self, packet1, job_ready, chunk_ready, done_ready):
         d = self.dut
+        if int(d.i_chunk_abort_valid.value) and not int(d.o_chunk_abort_ready.value):
+            self.error("chunk abort not taken")
         if packet1 is not None:
             if not int(d.o_rx1_ready.value):
                 self.rx1_ready_low += 1
@@ -528,6 +562,11 @@ class Bench:
                 last = self.verdicts1[-1][0] if self.verdicts1 else 0
                 when = max(self.cycle + VERDICT_DELAY + self.rng.choice((0, 0, 0, 1, 4)), last + 1)
                 self.verdicts1.append((when, packet1))
+                race = getattr(packet1, "abort_race", None)
+                if race is not None:
+                    # Abort due a fixed number of cycles from this packet's verdict
+                    offset, status = race
+                    self.abort(packet1.chunk, status, delay=when - self.cycle + offset, model=False)
             else:
                 self.flit1 += 1
         if int(d.o_job_valid.value):
@@ -557,6 +596,10 @@ class Bench:
                 if chunk.reported > 1:
                     self.error(f"chunk {chunk.index}/{chunk.gen} reported twice")
                 for packet in self.packets:
+                    if getattr(packet, "race", False) and not packet.answered:
+                        # Its answer decides whether it had to land, so keep what memory holds now
+                        packet.at_done = self.memory.read(chunk.asid, packet.va, packet.length)
+                        continue
                     if packet.chunk is chunk and packet.opcode == Opcode.READ_RESP and packet.expect == (0, 0) \
                             and not packet.fenced and not packet.lost \
                             and self.memory.read(chunk.asid, packet.va, packet.length) != packet.payload:
@@ -587,6 +630,12 @@ class Bench:
             self.error(f"answer for unknown tag {ans['tag']:#x}")
             return
         packet = next((p for p in copies if not p.answered and p.expect not in (None, "drop")), copies[0])
+        if getattr(packet, "race", False) and (ans["nack"], ans["code"]) == (1, Nack.STALE) \
+                and packet.expect == (0, Nack.NONE):
+            # The abort beat this READ_RESP to the decision, so the chunk was no longer open
+            packet.chunk.pending -= 1
+            packet.expect = (1, Nack.STALE)
+            packet.stale = True
         packet.answered += 1
         packet.answer_cycle = self.cycle
         packet.answer = (ans["nack"], ans["code"])

@@ -300,3 +300,112 @@ async def read_reset(dut):
     await bench.drain(3000)
     await wait_for(bench, lambda: fresh.reported, 500, "fresh chunk not reported")
     bench.finish()
+
+
+@cocotb.test()
+async def chunk_abort(dut):
+    """An abort from kh_rel closes its open chunk with the status once accepted writes drain, and an
+    abort for another message, an entry out of range or a chunk already closed changes nothing."""
+    bench = await bring_up(dut, b_latency=(120, 160))
+    bench.limit = 30000
+    bench.done_ready_p = 0.7
+    await wait_for(bench, lambda: len(bench.offers) >= 4, 100, "no offers")
+
+    # Nothing outstanding: the chunk closes at once and later pieces are STALE
+    idle = bench.open_chunk(1, chunk_va(bench, 1, 20, 0x200), 0xC00)
+    await bench.run(2)
+    pieces = bench.chunk_pieces(idle)
+    first = bench.read_resp(idle, *pieces[0])
+    await bench.drain(2000)
+    bench.abort(idle, Status.PROT)
+    await wait_for(bench, lambda: idle.reported, 40, "idle chunk not closed by its abort")
+    late = bench.read_resp(idle, *pieces[1])
+    await bench.drain(2000)
+    assert first.answer == (0, 0) and late.answer == (1, Nack.STALE)
+
+    # Writes outstanding: the close waits for their B responses
+    busy = bench.open_chunk(2, chunk_va(bench, 2, 20, 0x30), 0x1000)
+    await bench.run(2)
+    sent = await send_chunk(bench, busy)
+    await wait_for(bench, lambda: all(p.expect is not None for p in sent), 400, "no verdicts")
+    await bench.run(10)
+    assert bench.memory.outstanding()[1] > 0, "writes already drained"
+    bench.abort(busy, Status.TIMEOUT)
+    aborted = bench.cycle
+    await bench.drain(3000)
+    await wait_for(bench, lambda: busy.reported, 200, "busy chunk not reported")
+    assert busy.done_cycle > aborted + 60, "closed before its accepted writes drained"
+    assert all(p.answer == (0, 0) for p in sent)
+
+    # Aborts that miss: other message, other generation, index out of range
+    kept = bench.open_chunk(3, chunk_va(bench, 3, 20, 0x10), 0x800)
+    await bench.run(2)
+    bench.abort(kept, Status.PROT, msg_slot=(kept.slot + 1) % 256)
+    bench.abort(kept, Status.PROT, delay=1, msg_gen=(kept.msg_gen + 1) % 0x10000)
+    bench.abort(kept, Status.PROT, delay=2, index=200)
+    bench.abort(kept, Status.PROT, delay=3, index=(kept.index + 1) % int(dut.NUM_RCHUNK.value))
+    await bench.run(10)
+    await send_chunk(bench, kept)
+    await bench.drain(3000)
+    await wait_for(bench, lambda: kept.reported, 200, "kept chunk not reported")
+
+    # A chunk already closed, then the same entry reopened for another message
+    await wait_for(bench, lambda: bench.offers, 200, "no offers")
+    done = bench.open_chunk(1, chunk_va(bench, 1, 21, 0x0), 0x400)
+    await bench.run(2)
+    await send_chunk(bench, done)
+    await bench.drain(2000)
+    await wait_for(bench, lambda: done.reported, 200, "chunk not reported")
+    bench.abort(done, Status.PROT)
+    await bench.run(20)
+    await wait_for(bench, lambda: any(i == done.index for i, _ in bench.offers), 2000, "entry not offered again")
+    while bench.offers[0][0] != done.index:
+        bench.offers.rotate(-1)
+    again = bench.open_chunk(1, chunk_va(bench, 1, 22, 0x40), 0x800)
+    await bench.run(2)
+    bench.abort(done, Status.PROT)
+    await send_chunk(bench, again)
+    await bench.drain(3000)
+    await wait_for(bench, lambda: again.reported, 200, "reopened chunk not reported")
+    bench.finish()
+    assert idle.reported_status == Status.PROT and busy.reported_status == Status.TIMEOUT
+    assert kept.reported_status == Status.OK and done.reported == 1 and done.reported_status == Status.OK
+    assert again.index == done.index and again.reported_status == Status.OK
+
+
+@cocotb.test()
+async def abort_races_last_resp(dut):
+    """An abort lands from before to after the verdict of a chunk's last READ_RESP. The chunk
+    closes once, with OK only when every piece was ACKed, and with the abort status whenever
+    the last piece was refused STALE."""
+    bench = await bring_up(dut, b_latency=(4, 30))
+    bench.limit = 40000
+    bench.done_ready_p = 0.8
+    outcomes = []
+    for trial, offset in enumerate(range(-2, 90, 4)):
+        await wait_for(bench, lambda: bench.offers, 2000, "no offers")
+        chunk = bench.open_chunk(1 + trial % 3, chunk_va(bench, 1 + trial % 3, trial, 0x3C0), 0x600)
+        await bench.run(2)
+        pieces = bench.chunk_pieces(chunk)
+        head = [bench.read_resp(chunk, offset_, length) for offset_, length in pieces[:-1]]
+        await bench.drain(2000)
+        last = bench.read_resp(chunk, *pieces[-1])
+        last.race = True
+        last.abort_race = (offset, Status.FAULT)
+        await bench.drain(2000)
+        await wait_for(bench, lambda: chunk.reported, 500, "raced chunk not reported")
+        await bench.run(5)
+        assert chunk.reported == 1
+        if last.answer == (1, Nack.STALE):
+            assert chunk.reported_status == Status.FAULT, f"offset {offset}: STALE piece but {chunk.reported_status}"
+        else:
+            assert last.answer == (0, 0) and all(p.answer == (0, 0) for p in head)
+            assert chunk.reported_status in (Status.OK, Status.FAULT)
+            assert getattr(last, "at_done", last.payload) == last.payload, f"offset {offset}: closed before the write"
+        outcomes.append((offset, last.answer, chunk.reported_status))
+        # The reference follows what was seen, which the checks above have bounded
+        chunk.state, chunk.status = "closed", chunk.reported_status
+    dut._log.info("abort race outcomes (offset, last answer, status): %s", outcomes)
+    kinds = {(answer == (1, Nack.STALE), status) for _, answer, status in outcomes}
+    assert {(True, Status.FAULT), (False, Status.FAULT), (False, Status.OK)} <= kinds, kinds
+    bench.finish()

@@ -42,7 +42,7 @@ def test_rx(build, module, testcase):
         sources=SOURCES,
         module=module,
         test_dir=HERE,
-        build_name=f"rxread/rx_{build}",
+        build_name=f"relrx/rx_{build}",
         parameters=BUILDS[build],
         seed=57,
         testcase=testcase,
