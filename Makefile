@@ -11,7 +11,10 @@ lint:
 	scripts/lint.sh
 
 test:
+	rm -f build/results/figures.txt
 	$(PYTEST) -n $(JOBS) dv/tests
+	@echo "== measured figures"
+	@sort build/results/figures.txt
 
 elab:
 	scripts/elab.sh

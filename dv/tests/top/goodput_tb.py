@@ -1,4 +1,5 @@
 import cocotb
+from env.report import figure as record_figure
 from rdma_tb import MBX_BASE, MBX_LOG2, NODES, PDID, RING_STRIDE, RdmaBench, asid_of, data_va
 
 from khmodel import packet as pk
@@ -51,12 +52,10 @@ async def test_goodput_one_way(dut):
     await bench.finish()
     beats, cycles = goodput(bench, 0)
     figure = beats / cycles
-    bench.log.info(
-        "GOODPUT one way, %d x 64 KiB WRITE nic0 to nic1: %.1f%% (%d payload beats in %d cycles)",
-        WRITES_PER_NODE,
-        100 * figure,
-        beats,
-        cycles,
+    record_figure(
+        bench.log,
+        "GOODPUT one way, %d x 64 KiB WRITE nic0 to nic1: %.1f%% (%d payload beats in %d cycles)"
+        % (WRITES_PER_NODE, 100 * figure, beats, cycles),
     )
     assert figure >= GOODPUT_MIN, f"goodput {100 * figure:.1f}% below {100 * GOODPUT_MIN:.0f}%"
 
@@ -71,14 +70,10 @@ async def test_goodput_both_ways(dut):
     await bench.finish()
     for k in range(2):
         beats, cycles = goodput(bench, k)
-        bench.log.info(
-            "GOODPUT both ways, %d x 64 KiB WRITE each way, nic%d to nic%d: %.1f%% (%d payload beats in %d cycles)",
-            WRITES_PER_NODE,
-            k,
-            1 - k,
-            100 * beats / cycles,
-            beats,
-            cycles,
+        record_figure(
+            bench.log,
+            "GOODPUT both ways, %d x 64 KiB WRITE each way, nic%d to nic%d: %.1f%% (%d payload beats in %d cycles)"
+            % (WRITES_PER_NODE, k, 1 - k, 100 * beats / cycles, beats, cycles),
         )
 
 
@@ -171,11 +166,9 @@ async def test_rx_latency(dut):
     check_slots(bench, 4, real)
 
     worst = max(latencies + own)
-    bench.log.info(
-        "RXLAT mailbox packet behind a 1 KiB WRITE: worst %d cycles (target %d), injected %s, node 0 %s",
-        worst,
-        RX_LATENCY_MAX,
-        latencies,
-        own,
+    record_figure(
+        bench.log,
+        "RXLAT mailbox packet behind a 1 KiB WRITE: worst %d cycles (target %d), injected %s, node 0 %s"
+        % (worst, RX_LATENCY_MAX, latencies, own),
     )
     assert worst <= RX_LATENCY_MAX, f"RX latency {worst} cycles"

@@ -8,6 +8,7 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+from env.report import figure
 from env.harness import Harness, Watchdog  # noqa: E402
 from khmodel import SMALL, NicModel, Scoreboard  # noqa: E402
 from khmodel import packet as pk  # noqa: E402
@@ -330,19 +331,21 @@ class Bench:
     def report_latency(self):
         tx = self.tx_latency()
         idle = [cycles for _, cycles, quiet in tx if quiet]
+        test = os.environ.get("COCOTB_TEST_FILTER", "")
         if tx:
-            self.log.info(
-                "TX latency: %d launches with an idle port, worst %s cycles (target %d); worst of all %d launches %d",
-                len(idle),
-                max(idle) if idle else "-",
-                TX_LATENCY_MAX,
-                len(tx),
-                max(cycles for _, cycles, _ in tx),
+            figure(
+                self.log,
+                f"TXLAT {test}: {len(idle)} launches with an idle port, worst "
+                f"{max(idle) if idle else '-'} cycles (target {TX_LATENCY_MAX}); worst of all "
+                f"{len(tx)} launches {max(cycles for _, cycles, _ in tx)}",
             )
         rx = self.sb.rx_latency
         if rx:
             worst = max(cycles for _, _, cycles in rx)
-            self.log.info("RX latency over %d mailbox packets: worst %d cycles, target %d", len(rx), worst, RX_LATENCY_MAX)
+            figure(
+                self.log,
+                f"RXLAT {test}: {len(rx)} mailbox packets, worst {worst} cycles (target {RX_LATENCY_MAX})",
+            )
         self._save_latency(tx, rx)
         return tx, rx
 
