@@ -355,95 +355,116 @@ one is printed by running its variant (for example
    * - Rule
      - Stimulus
      - Expected outcome
+     - Unit test
    * - 1
      - An RDMA WRITE of value 1 whose first copy is held in the fabric; the
        timeout resends it, the resend is ACKed. A second WRITE of value 2 to
        the same address completes. The held first copy is then delivered.
      - The first WRITE's completion is posted only after the drain, and the
        address holds 2 at the end.
+     - kh_rel ``proto_write_no_drain``
    * - 1
      - A mailbox message sent once whose ACK is slow; the retry stop fails it
        with TIMEOUT while its slot write is still in flight.
      - The TIMEOUT completion is posted after the slot write is visible,
        never before.
+     - kh_rel ``proto_mbx_no_drain`` and ``proto_mbx_short_drain``
    * - 2
      - A WRITE copy held in the receive buffer longer than ``H`` before its
        accept decision, while a resent copy is ACKed.
      - The held copy is dropped without an answer and never reaches memory.
+     - kh_rx ``hold_bound``, kh_mbx ``hold_bound``
    * - 3
      - A WRITE that times out; while its resend waits for credits, the ACK of
        the first copy arrives.
      - No completion until the resend has left or been cancelled, and no
        source read after the completion.
+     - kh_rel ``proto_write_no_resend_hold`` and ``drain_and_resend_pending``
    * - 4
      - A foreign message pending and the set's other way delivered, then a new
        message to the same set.
      - The new message gets NACK BUSY, and every delivery finds a free way.
+     - kh_mbx ``set_full_with_pending``
    * - 5
      - A delivered entry of age ``L - 1`` at a duplicate's head arrival, and a
        foreign message delivered into the same set while the duplicate is
        held.
      - The foreign write does not take the way, the duplicate is ACKed again
        and the message is enqueued once.
+     - kh_mbx ``proto_dedup_no_way_margin`` and ``way_free_after_margin``
    * - 6
      - A duplicate whose dedup RAM read misses just before the original's
        delivery write, then its decision after the write.
      - The duplicate is ACKed without a second enqueue. (The shortest trace
        of the variant in ``proto_mbx`` ends at the delivery write instead,
        which finds no free way.)
+     - kh_mbx ``retry_races_delivery``
    * - 7
      - A duplicate arrives when the entry is ``L - 1`` old and waits ``H``
        before its RAM read, while the sweep runs.
      - The entry is still there, the duplicate is ACKed, one enqueue.
+     - kh_mbx ``proto_mbx_no_sweep_margin``
    * - 8
      - A mailbox resend requested just before ``L - W - H`` waits for credits
        past it, with the first copy delivered and its ACK lost.
      - The resend never leaves, the message reports TIMEOUT and is enqueued
        once.
+     - kh_net ``mbx_retry_stop``, kh_rel ``proto_mbx_no_stop_at_depart``
    * - 9
      - A sender reset with a mailbox message ACKed in the fabric, then a new
        message that gets the same index and generation.
      - The old ACK is dropped as stale, and the new message completes only on
        its own ACK.
+     - kh_rel and kh_mbx ``proto_mbx_no_inc_echo``
    * - 10
      - A READ_RESP in flight, then a reset of the initiator and a new read
        that reuses the chunk and its generation.
      - The old READ_RESP gets NACK STALE and nothing is written for it.
+     - kh_rx ``read_reset`` (answers from before a reset stay dead)
    * - 11
      - Two copies of one READ_RESP both accepted; the first fills the bitmap.
      - The chunk stays open until the second copy's write has its B
        response.
+     - kh_rx ``duplicates_and_stale`` (the chunk closes once, but the wait
+       for the second copy's B response is not timed by the test)
    * - 12
      - A mailbox message delivered and its ACK lost, a receiver reset, then
        its resend.
      - The resend is dropped during the quiet period and the message is
        enqueued once.
+     - kh_mbx ``proto_mbx_no_rx_quiet`` and ``quiet_period``
    * - 13
      - A sender reset with a WRITE copy held in the fabric, then a new WRITE
        to the same address that completes.
      - No launch for ``D`` after the reset, and the address holds the new
        value at the end.
+     - kh_net ``tx_quiet_after_reset``
    * - 14
      - A mailbox message sent twice; the second copy's slot write faults
        (NACK FAULT at the retry limit) while the first copy is accepted
        after the rollback, and its ACK is lost.
      - The message reports TIMEOUT, not FAULT, and is enqueued once.
+     - kh_rel and kh_mbx ``proto_mbx_no_nack_unknown``
    * - 15
      - An ACK of a message's first packet and the final-count event of the
        same message on consecutive cycles.
      - The final count waits for the ACK's write-back, and the message
        completes once with both packets counted.
+     - kh_rel ``pipe_no_msg_key``
    * - 16
      - A packet linked at its timeout, then a NACK BUSY with a backoff
        shorter than the timeout.
      - The entry is popped and sent again no later than its backoff
        deadline.
+     - kh_rel ``pipe_no_link_min``
    * - 17
      - An entry ACKed and left linked, dropped by the wheel in the cycle it
        is allocated again, and its new packet lost.
      - The new packet still times out and is resent.
+     - kh_rel ``pipe_no_drop_first``
    * - 18
      - A PROT NACK for one packet of a message while kh_tx assigns the tag of
        the next packet in the same cycle.
      - The final count includes that packet, and the message completes once,
        after that packet is answered or popped.
+     - kh_rel ``pipe_final_after_stop``, kh_tx ``stop_around_tag``

@@ -3,8 +3,8 @@
 Khabarovsk-NIC is a user-level, virtualized network interface for a 128-core
 RISC-V HPC chiplet. Processes drive it from user space through protected
 virtual interfaces (VIs), and it moves their data over a 512-bit credit-based
-fabric port with hardware reliability. It is written in SystemVerilog for one
-400 MHz clock on ASAP7.
+fabric port with reliability in hardware. It is written in SystemVerilog for
+one 400 MHz clock on ASAP7.
 
 ```
  host AXI4 slave (512)                                   memory AXI4 master (512, ACE-Lite)
@@ -32,18 +32,24 @@ fabric port with hardware reliability. It is written in SystemVerilog for one
 - 256 VIs (32 in the small build), each with a user page of four packetizer
   channels, an RDMA doorbell, a mailbox ring and a completion queue, and a
   privileged context line that stamps the PDID and ASID.
-- Packetizer writes and 64-byte mailbox messages launched by one store.
+- Packetizer writes and 64-byte mailbox messages launched by one store, with
+  the channel state readable as ongoing, acknowledged, negatively
+  acknowledged or timed out.
+- RDMA write and read with descriptor rings, unaligned source and
+  destination, 1 KiB packets, reads served at the data's owner as writes, and
+  per-VI completion queues written only after their data is visible.
 - Mailbox delivery with a 4-way dedup table, ordered tail publication and
-  fault rollback, so a message is enqueued once or reported failed.
+  slot-fault rollback, so a message is enqueued once or reported failed.
 - Reliability in hardware: tags with generation and attempt, selective
-  retransmission, exponential backoff on NACK, retry limit, multipath spray
-  with path failure and probes, and incarnation checks across resets.
-- CRC-32 over every packet, receive checks with drop counters, and an error
-  log.
+  retransmission, exponential backoff on NACK, retry limit, a drain wait after
+  resent packets, multipath spray with path failure and probes, and
+  incarnation checks across resets.
+- CRC-32 over every packet, receive checks with drop counters, 41 event
+  counters, an error log and VI teardown.
 
-The full feature list, registers and packet format are in the interface
-specification (doc/interface.rst). The inter-unit design is in the
-microarchitecture notes.
+The registers, packet format and every rule seen at the ports are in the
+interface specification (doc/interface.rst). The inter-unit design is in the
+microarchitecture notes, and each unit has its own note.
 
 ## Builds
 
@@ -53,27 +59,71 @@ microarchitecture notes.
 | tracked packets | 1,024 | 128 |
 | fabric paths | 16 | 4 |
 | dedup entries | 4,096 | 512 |
+| active RDMA messages | 128 | 32 |
 
 `rtl/kh_nic_large.f` and `rtl/kh_nic_small.f` list the sources of each build.
+Arrays over 4,096 bits sit behind RAM wrappers that map them to the ASAP7
+fakeram and fakeregfile macros under `SYNTHESIS`.
 
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, cocotb 2.1 and
-cocotbext-axi 0.1.28. `.ci/run` installs the Python and Debian packages.
+cocotbext-axi 0.1.28, rumur for the protocol models, and the OpenROAD flow for
+synthesis. `.ci/run` installs the Python and Debian packages and runs lint,
+test, elab and mutants.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
-| `make test` | unit and top-level cocotb tests (`python3 -m pytest -n 8 dv/tests`) |
-| `make elab` | Yosys elaboration of both builds, failing on a latch, loop, undriven or multiply driven net, or an initial value |
+| `make test` | every unit and top-level cocotb test: `python3 -m pytest -q -p no:cacheprovider -n $(nproc) dv/tests` |
+| `make elab` | Yosys elaboration of both builds, failing on a latch, a loop, an undriven or multiply driven net, or an initial value |
+| `make mutants` | the 30 one-line RTL mutants against their unit tests |
 | `make model` | the two Murphi models under rumur (outside CI) |
-| `make mutants` | one-line RTL mutants against their unit tests |
+| `make synth` | OpenROAD synthesis and timing of the large build (outside CI) |
 
 ## Measured results
 
-Results are filled in by the tests that measure them and are listed with the
-make target that ran them.
+| Target | Requirement | Measured | Make target and test |
+|---|---|---|---|
+| TX latency, launching store to head flit | at most 12 cycles | 12 cycles worst over 354 launches on an idle port | `make test`, `test_sizes_alignments` |
+| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 7 cycles worst, also directly behind a 1 KiB write | `make test`, `test_rx_latency` |
+| Goodput, 64 KiB RDMA writes one way, 200-cycle memory, 24-cycle credit round trip | at least 85% | 94.1% | `make test`, `test_goodput_one_way` |
+| Goodput, both directions at once | reported | 88.9% each way | `make test`, `test_goodput_both_ways` |
 
 ## Known issues
 
-See the list below. Each line has its reason.
+- The recovery target (1% drops, 0.1% corruption, a lost path and 0.5%
+  receive page faults, goodput at least 60% of clean) has no measured figure
+  yet.
+- Timing at 400 MHz has not been closed. See the synthesis notes.
+- SECDED on the context and tracking RAMs, and ECC reporting into the error
+  log, are not built. `kh_err` has the counters and its ECC inputs are tied
+  off.
+- kh_pkt leaves the data channel idle for about 6 cycles when launches come
+  one per cycle and each packet needs two payload beats (cocotb test
+  `back_to_back_stream_two_beats`, expected to fail). Alternating payload and
+  command stores stream with no bubble.
+- A burst of more than about 32 answers to one RDMA message overflows the
+  kh_rel answer queue. The extra answers are dropped and counted in
+  `ANSWER_DROPPED`, and the sender's timer recovers each one with a resend.
+- A packet failure that is still waiting out its drain stops its message only
+  when the drain ends, so kh_tx may launch packets of a failing message for up
+  to `DRAIN` cycles.
+- A retransmission leaves up to 38 cycles after its deadline at light load,
+  and several hundred cycles late when many entries expire together.
+- Several files pass the 600-line split point: `kh_rx.sv`, `kh_tx_msg.sv`,
+  `kh_mbx.sv` and `kh_rel_decide.sv`.
+- Per-VI context copies and ring pointers sit in flops in kh_cq, kh_tx and
+  kh_rx (tens of thousands of flops in the large build).
+- A failed CQ record write leaves the old record in its slot, so software that
+  polls the phase bit stops there and must read the error log.
+- The protocol model leaves out two own mailbox messages at once, a fabric
+  that duplicates packets, teardown, paths and the served-read table (see the
+  protocol check notes).
+- Not provoked by any top-level test: framing errors, the receive hold bound
+  H, and an RDMA READ across a reset of the owner (second review case S5).
+- Two mutants survive and are waived with reasons, without an equivalence
+  proof (see the mutation notes).
+- CI takes about 30 minutes, over its 10-minute aim, mostly in the top-level
+  tests and the mutant runs.
+- Formal proofs and line and branch coverage are not set up yet.
