@@ -1127,7 +1127,11 @@ A write of ``TD_START`` disables the VI at once. Its user accesses are refused,
 incoming packets for it get NACK PROT, nothing new is launched for it, its
 tracking entries are fenced (no retransmission, answers ignored, freed at
 their next answer or timer pop), its served read jobs end, and its memory
-accesses drain. ``TD_STATUS`` shows busy until nothing of the VI remains, then
+accesses drain. A READ_RESP for the VI gets NACK PROT like any other
+packet, even when its read chunk was closed by the teardown. A served read
+job of the VI ends with a READ_ERR of status ``PROT`` to its initiator, so
+the initiator's READ ends with ``PROT`` without waiting for its read timeout.
+``TD_STATUS`` shows busy until nothing of the VI remains, then
 done. No channel state changes and no CQ record is accepted for the VI after
 ``TD_START``. Records that the CQ had already accepted are still written.
 

@@ -1,0 +1,168 @@
+import random
+
+import cocotb
+from cocotb.triggers import Lock
+from recovery_tb import KIB64, SLVERR, TRACKED, RecoveryBench
+
+from env.harness import Watchdog
+from khmodel import packet as pk
+from khmodel import regs as R
+from khmodel.rdma import DESC_READ, DESC_WRITE
+from rdma_tb import NODES, PRIV, asid_of
+
+VICTIM = 3
+OTHERS = (1, 2, 4)
+MAILBOX_VI = 5
+CQ_LOG2 = 6
+# Packets already staged in the sender when TD_START lands may still leave
+STAGED_CYCLES = 200
+# READ_TIMEOUT stays above the owner's worst retry time of RETRY_LIMIT timeouts and a drain
+TEARDOWN_GLOBALS = {"RETRY_LIMIT": 4, "READ_TIMEOUT": 12000}
+
+
+async def status_word(bench, k, addr):
+    value, resp = await bench.host(k).read64(addr, PRIV)
+    assert resp == 0, f"nic{k} privileged read {addr:#x} refused"
+    return value
+
+
+async def channel_states(bench, k, vi):
+    return [await status_word(bench, k, R.chan_addr(vi, chan, R.CH_STATUS)) for chan in range(4)]
+
+
+@cocotb.test()
+async def test_teardown_under_traffic(dut):
+    bench = RecoveryBench(dut, seed=801, watchdog=200000)
+    rng = random.Random(801)
+    await bench.setup(vis=OTHERS + (VICTIM, MAILBOX_VI), globals_=TEARDOWN_GLOBALS)
+    boxes = bench.mailboxes
+    boxes.start_consumers(OTHERS + (VICTIM, MAILBOX_VI))
+
+    # Work at both ends of the victim, and on other VIs
+    victim_ops, other_ops, toward_victim = [], [], []
+    for k in range(2):
+        for vi in OTHERS:
+            other_ops.append(bench.post_pair(k, vi, vi, DESC_WRITE if (vi + k) % 2 else DESC_READ, KIB64, rng))
+        for opcode in (DESC_WRITE, DESC_READ):
+            op = bench.post_pair(k, VICTIM, VICTIM, opcode, KIB64, rng)
+            (victim_ops if k == 0 else toward_victim).append(op)
+    for op in toward_victim:
+        bench.model.expect_status(op, None)
+    await bench.ring_all()
+    early = [await boxes.send(0, VICTIM, chan, VICTIM) for chan in range(4)]
+    incoming = cocotb.start_soon(boxes.sender(1, VICTIM, VICTIM, 12, rng, gap=(20, 120)))
+    others = [cocotb.start_soon(boxes.sender(k, MAILBOX_VI, MAILBOX_VI, 12, rng)) for k in range(2)]
+    for message in early:
+        await boxes.settle(message)
+
+    # Wait until the victim's WRITE and the data of its READ are streaming
+    def streaming():
+        writes = bench.fabric.sent(src=0, opcode=pk.WRITE, pred=lambda p: p.head["src_vi"] == VICTIM)
+        responses = bench.fabric.sent(src=1, opcode=pk.READ_RESP, pred=lambda p: p.head["dst_vi"] == VICTIM)
+        return len(writes) >= 8 and len(responses) >= 4
+
+    await bench.h.wait_for(streaming, 20000, "victim traffic")
+
+    # Teardown right behind four more launches of the victim, with its software stopped first
+    victim_messages = early + [await boxes.send(0, VICTIM, chan, VICTIM) for chan in range(4)]
+    boxes.frozen.add((0, VICTIM))
+    async with boxes.locks.setdefault((0, VICTIM), Lock()):
+        result = await bench.host(0).launch(R.TD_START, bytes([VICTIM]) + bytes(7), PRIV)
+    assert result.resp == 0, "TD_START refused"
+    td_cycle = result.w_cycle
+    assert all(op.sent and op.record is None for op in victim_ops), "victim RDMA not in flight at TD_START"
+    assert any(op.record is None for op in toward_victim), "RDMA toward the victim not in flight at TD_START"
+    frozen = await channel_states(bench, 0, VICTIM)
+    bench.log.info("TD_START accepted at cycle %d, channels %s", td_cycle, [hex(v) for v in frozen])
+
+    # Host writes of the victim are refused
+    refused = [
+        (R.user_addr(VICTIM, R.DB_TAIL), (5).to_bytes(8, "little")),
+        (R.user_addr(VICTIM, R.MBX_HEAD), (0).to_bytes(8, "little")),
+        (R.user_addr(VICTIM, R.CQ_HEAD), (0).to_bytes(8, "little")),
+        (R.chan_addr(VICTIM, 1, R.CH_PAYLOAD), bytes(64) + bytes(8) + (1 << 24 | NODES[1]).to_bytes(4, "little")),
+    ]
+    for addr, data in refused:
+        resp = await bench.host(0).write(addr, data)
+        assert resp == SLVERR, f"user write {addr:#x} to the torn-down VI got {resp}"
+
+    # TD_STATUS reaches done for the victim
+    deadline = bench.cycle + 40000
+    while True:
+        td = await status_word(bench, 0, R.TD_STATUS)
+        if not td & 1:
+            break
+        if bench.cycle > deadline:
+            raise Watchdog(f"teardown still busy at cycle {bench.cycle}")
+        await bench.h.cycles(64)
+    assert td & 2 and (td >> 8) & 0xFF == VICTIM, f"TD_STATUS {td:#x}"
+    status = await status_word(bench, 0, R.global_addr("STATUS"))
+    assert not status & 2, f"STATUS {status:#x} still shows a teardown"
+    td_done = bench.cycle
+    bench.log.info("teardown done by cycle %d", td_done)
+
+    # Everything else completes
+    await bench.wait_ops(other_ops + toward_victim, 60000)
+    await incoming
+    for task in others:
+        await task
+    rest = [m for m in boxes.messages if m not in victim_messages[4:]]
+    await boxes.finish(rest)
+    await bench.h.cycles(2000)
+
+    # No channel change and no new CQ record for the victim after TD_START
+    assert await channel_states(bench, 0, VICTIM) == frozen, "victim channel state changed after TD_START"
+    for op in victim_ops:
+        if op.record is not None:
+            assert op.data_done < td_cycle, f"{op}: CQ record at {op.record_aw} after TD_START"
+    late = [
+        p
+        for p in bench.fabric.sent(src=0, after=td_cycle + STAGED_CYCLES)
+        if p.opcode in TRACKED and p.head["src_vi"] == VICTIM
+    ]
+    assert not late, f"{len(late)} packets of the victim left after TD_START, first {late[0]}"
+
+    # Nothing of the victim reaches memory once TD_STATUS shows done
+    asid = asid_of(0, VICTIM)
+    after_done = [r for r in bench.memory(0).requests if r.asid == asid and r.accept_cycle > td_done]
+    assert not after_done, f"{len(after_done)} victim memory accesses after teardown done, first {after_done[0].addr:#x}"
+
+    # Incoming packets for the victim after TD_START get NACK PROT
+    arrivals = [
+        p
+        for p in bench.fabric.delivered(dst=0)
+        if p.opcode in TRACKED and p.head["dst_vi"] == VICTIM and p.delivered_head_cycle > td_cycle
+    ]
+    assert arrivals, "no packet reached the victim after TD_START"
+    answers = {}
+    for p in bench.fabric.sent(src=0):
+        if p.opcode in (pk.ACK, pk.NACK) and p.head["dst_node"] == NODES[1]:
+            answers.setdefault(p.head["tag"], []).append(p)
+    wrong = []
+    for p in arrivals:
+        replies = [a for a in answers.get(p.head["tag"], []) if a.head_cycle > p.delivered_head_cycle]
+        assert replies, f"{p} got no answer"
+        wrong += [(p, a) for a in replies if a.opcode != pk.NACK or a.head["nack"] != pk.N_PROT]
+    # Reported last, so every other rule of the teardown is still checked when this one fails
+    stale = [(p, a) for p, a in wrong if p.opcode == pk.READ_RESP and a.opcode == pk.NACK and a.head["nack"] == pk.N_STALE]
+    assert len(stale) == len(wrong), f"{wrong[0][0]} answered {wrong[0][1]}"
+    bench.log.info("%d packets for the victim after TD_START, %d not answered NACK PROT", len(arrivals), len(wrong))
+
+    # The victim's own ops have no completion. Its buffers hold old or new bytes, checked by the model
+    bench.model.ops = [op for op in bench.model.ops if op not in victim_ops]
+    bench.model.vis[(0, VICTIM)].enabled = False
+    for op in toward_victim:
+        bench.log.info("%s: status %d", op, op.record["status"])
+        assert op.record["status"] in (R.ST_OK, R.ST_PROT, R.ST_TIMEOUT, R.ST_FAULT), f"{op}: status {op.record}"
+    await bench.finish(timeout=20000)
+
+    # Victim channels keep the state they had, so each message is in its ring at most once
+    boxes.check(rest, allowed=((R.ACKED, R.ST_OK), (R.NACKED, R.ST_PROT), (R.TIMEOUT, R.ST_TIMEOUT)))
+    assert any(word & 7 == R.ONGOING for word in frozen), "no victim channel was ONGOING at TD_START"
+    for message in victim_messages[4:]:
+        times = boxes.deliveries(message)
+        state = frozen[message.chan] & 7
+        assert times <= 1 and (times == 1 or state != R.ACKED), f"{message}: state {state}, in its ring {times} times"
+    other_rest = [m for m in rest if m.vi == MAILBOX_VI]
+    assert all(m.state == R.ACKED for m in other_rest), "a message between other VIs failed"
+    assert not stale, f"READ_RESP for the torn-down VI answered NACK STALE, not NACK PROT ({len(stale)}, first {stale[0][0]})"

@@ -1,0 +1,89 @@
+import fcntl
+import os
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from env.sim import BUILD, BUILD_ARGS, ROOT, RTL, filelist  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+BUILD_DIR = BUILD / "recov" / "top"
+TOPLEVEL = "kh_tb_top"
+
+TESTS = [
+    "test_recovery",
+    "test_late_ack_duplicate",
+    "test_fault_mid_packet",
+    "test_prot_with_siblings",
+    "test_path_fails_loaded",
+    "test_mailbox_retry_stop",
+]
+
+
+def build():
+    """Build the two-NIC top once per pytest run. Workers wait on the lock, then reuse it."""
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    run_id = os.environ.get("PYTEST_XDIST_TESTRUNUID", f"pid{os.getpid()}")
+    stamp = BUILD_DIR / "run.stamp"
+    with open(BUILD_DIR.parent / "top.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and stamp.read_text() == run_id and (BUILD_DIR / TOPLEVEL).exists():
+            runner._build_command = lambda: []
+        runner.build(
+            sources=[str(s) for s in filelist("kh_nic_small.f") + [HERE / "kh_tb_top.sv"]],
+            includes=[str(RTL / "pkg")],
+            hdl_toplevel=TOPLEVEL,
+            build_args=BUILD_ARGS,
+            build_dir=BUILD_DIR,
+            timescale=("1ns", "1ps"),
+        )
+        stamp.write_text(run_id)
+    return runner
+
+
+class KnownFailure(AssertionError):
+    """A test failed with exactly the message of a design failure already reported."""
+
+
+def failure_text(path):
+    messages = []
+    for failure in ET.parse(path).getroot().iter("failure"):
+        messages.append((failure.get("message") or "") + (failure.text or ""))
+    return "\n".join(messages)
+
+
+def run_case(module, testcase, seed, known=None):
+    """Run one cocotb test. A failure whose text contains known raises KnownFailure, any other fails."""
+    runner = build()
+    results = BUILD_DIR / f"{module}_{testcase}_results.xml"
+    results.unlink(missing_ok=True)
+    try:
+        runner.test(
+            hdl_toplevel=TOPLEVEL,
+            test_module=module,
+            test_dir=HERE,
+            build_dir=BUILD_DIR,
+            seed=seed,
+            testcase=testcase,
+            results_xml=str(results),
+            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(HERE), os.environ.get("PYTHONPATH", "")])},
+        )
+    except SystemExit:
+        # The runner exits on a failed test; the results file tells which failure it was
+        pass
+    total, failed = get_results(results)
+    assert total > 0, f"{module}: no test ran"
+    if failed and known is not None and known in failure_text(results):
+        raise KnownFailure(f"{module}: {testcase} failed with: {known}")
+    assert failed == 0, f"{module}: {testcase} failed"
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_recovery(testcase):
+    run_case("recovery_tb", testcase, seed=700)
