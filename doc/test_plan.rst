@@ -204,14 +204,58 @@ not reached.
    * - mailbox packets dropped in the quiet period after a reset
      - ``test_reset_receiver_in_traffic``
 
+Recovery, corner cases and teardown
+-----------------------------------
+
+These tests share the RDMA bench and add mailbox senders with exactly-once
+checks. The timers are set for the small build (``TIMEOUT`` 1024,
+``BACKOFF_BASE`` 512, ``RETRY_LIMIT`` 8, ``FABRIC_LAT`` 400, ``RX_HOLD`` 512,
+``DRAIN`` 1536, ``LIFETIME`` 16384).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``test_recovery``
+     - 64 KiB RDMA writes and reads and mailbox messages on both nodes, once
+       on a clean fabric and once with 1% of packets and ACKs dropped, 0.1%
+       corrupted, one path killed mid-run and 0.5% of receive pages faulting
+     - every operation ends with correct data or the right error, no
+       duplicate mailbox entry, and the lossy goodput is at least 60% of the
+       clean one (printed as ``RECOVERY``)
+   * - ``test_late_ack_duplicate``
+     - the first ACK delayed past ``TIMEOUT``, then duplicated
+     - the operation completes once
+   * - ``test_fault_mid_packet``
+     - a fault on the middle burst of a WRITE packet whose earlier beats
+       landed
+     - NACK FAULT, the retry lands, final data correct
+   * - ``test_prot_with_siblings``
+     - a protection fault on one packet of a message with siblings in flight
+     - the message ends PROT once, its record after the siblings finish
+   * - ``test_path_fails_loaded``
+     - a path killed with packets on it
+     - every operation completes, ``PATH_STATUS`` shows it, later packets
+       avoid it
+   * - ``test_mailbox_retry_stop``
+     - ACKs dropped and credits held so a message reaches ``L - W - H``
+     - TIMEOUT, and the message is in its ring at most once
+   * - ``test_teardown``
+     - ``TD_START`` on a VI with channels, mailbox and RDMA traffic at both
+       ends
+     - host writes refused, incoming packets NACK PROT, no CQ record or
+       channel change after ``TD_START``, ``TD_STATUS`` done, other VIs
+       unaffected
+
 Not covered
 -----------
 
-- RDMA (descriptor rings, READ_REQ and READ_RESP, completion queues) and
-  goodput. These have their own groups (``test_rdma.py``,
-  ``test_goodput.py``) and are not described here.
 - Framing errors on the link, because the fabric model only delivers framed
   packets.
-- Path failure, teardown under traffic and ECC.
-- The receive hold bound ``H`` and the mailbox retry stop at ``L - W - H``,
-  which the model checks when they occur but no test provokes.
+- ECC, which is not built.
+- The receive hold bound ``H`` at the top level (the unit tests of kh_rx and
+  kh_mbx cover it).
+- An RDMA READ across a reset of the owner.
