@@ -3,6 +3,7 @@ from dataclasses import dataclass
 from types import SimpleNamespace
 
 import cocotb
+from env.report import figure as record_figure
 from cocotb.triggers import Lock
 from rdma_tb import (
     DATA_BASE,
@@ -444,7 +445,7 @@ async def test_recovery(dut):
         f" {faults} write faults, {len(bench.mailboxes.messages) - len(clean_messages)} messages,"
         f" counters {stats}, path failed at {seen}"
     )
-    print(line)
+    record_figure(bench.log, line)
 
     # Every corrupted packet that reached a node failed its CRC there
     for k in range(2):
