@@ -1,0 +1,64 @@
+# OpenROAD flow configuration for kh_nic on ASAP7
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+# BUILD AND TOP
+# KH_BUILD selects rtl/kh_nic_large.f or rtl/kh_nic_small.f. KH_UNIT names one
+# unit (kh_<unit>) as the top for layout unit by unit, with the build's
+# parameters wherever the unit has them.
+KH_BUILD ?= large
+KH_UNIT  ?=
+
+export PLATFORM = asap7
+ifeq ($(KH_UNIT),)
+export DESIGN_NAME = kh_nic
+else
+export DESIGN_NAME = kh_$(KH_UNIT)
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(KH_BUILD)
+
+# SOURCES
+# The flow makes every entry of VERILOG_FILES a prerequisite, so it holds the
+# package alone and the file list goes to slang, which reads the repeated
+# package file once.
+export SYNTH_HDL_FRONTEND   = slang
+export VERILOG_FILES        = $(RTL_DIR)/pkg/kh_pkg.sv
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/pkg
+export SYNTH_SLANG_ARGS     = -F $(RTL_DIR)/kh_nic_$(KH_BUILD).f
+export SDC_FILE             = $(SYN_DIR)/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_ARGS     = -noabc
+export ADDER_MAP_FILE =
+export NUM_CORES     := $(shell nproc)
+
+# Some flop arrays are inferred as memories over the flow's 4,096-bit limit:
+# the per-VI ring pointers of kh_cq and kh_mbx (up to 256 x 43 in the large
+# build) and two FIFOs (u_host_if.u_r_fifo 8 x 523, u_pkt.u_data 4 x 1,025).
+# Every RAM over 4,096 bits already sits on macros through the wrappers, so
+# the limit is raised to let these map to flops as written.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+# The sizes that the RAM wrappers pick in either build. Both builds use only
+# fakeregfile tiles (330 in the large build, 119 in the small one).
+KH_MACROS = \
+  fakeregfile_128x64 \
+  fakeregfile_32x46 \
+  fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(KH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(KH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,145 @@
+# Timing at the WC and BC corners and size of the synthesized kh_nic netlist.
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set out_dir $::env(KH_REPORT_DIR)
+set path_limit 20
+set endpoint_limit 200000
+
+# UNIT OF AN INSTANCE OR PIN
+# The netlist is flat, so the unit is the first instance name in the path.
+# A pin without an instance is a block port.
+proc unit_of { name { is_pin 1 } } {
+  if { [regexp {^(u_[A-Za-z0-9_]+)[./]} $name match unit] } {
+    return $unit
+  }
+  if { $is_pin && [string first "/" $name] < 0 } {
+    return "port"
+  }
+  return "top"
+}
+
+proc pin_name { pin } {
+  return [get_full_name $pin]
+}
+
+# CELL COUNT AND AREA
+set block [ord::get_db_block]
+set cells_total 0
+set macros_total 0
+set area_total 0.0
+set flops_total 0
+set latches_total 0
+array set unit_cells {}
+array set unit_area {}
+array set macro_count {}
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set master_name [$master getName]
+  set area [expr { double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+  set unit [unit_of [$inst getName] 0]
+  incr cells_total
+  set area_total [expr { $area_total + $area }]
+  if { ![info exists unit_cells($unit)] } {
+    set unit_cells($unit) 0
+    set unit_area($unit) 0.0
+  }
+  incr unit_cells($unit)
+  set unit_area($unit) [expr { $unit_area($unit) + $area }]
+  if { [$master isBlock] } {
+    incr macros_total
+    if { ![info exists macro_count($master_name)] } {
+      set macro_count($master_name) 0
+    }
+    incr macro_count($master_name)
+  } elseif { [string match "DFF*" $master_name] } {
+    incr flops_total
+  } elseif { [string match "DHL*" $master_name] || [string match "DLL*" $master_name] } {
+    incr latches_total
+  }
+}
+
+# ENDPOINT SLACKS
+set paths [find_timing_paths -path_delay max -sort_by_slack \
+  -group_path_count $endpoint_limit -endpoint_path_count 1 -slack_max 0]
+set failing 0
+set tns 0.0
+array set unit_tns {}
+array set unit_failing {}
+array set unit_worst {}
+foreach path $paths {
+  set slack [get_property $path slack]
+  set start [pin_name [get_property $path startpoint]]
+  set end [pin_name [get_property $path endpoint]]
+  set unit [unit_of $end]
+  incr failing
+  set tns [expr { $tns + $slack }]
+  if { ![info exists unit_failing($unit)] } {
+    set unit_failing($unit) 0
+    set unit_tns($unit) 0.0
+    set unit_worst($unit) [list $slack $start $end]
+  }
+  incr unit_failing($unit)
+  set unit_tns($unit) [expr { $unit_tns($unit) + $slack }]
+}
+
+# SUMMARY
+set summary [open $out_dir/synth_timing.txt w]
+set wns [sta::worst_slack -max]
+set hold_wns [sta::worst_slack -min]
+puts $summary "design            $::env(DESIGN_NAME) ($::env(DESIGN_NICKNAME))"
+puts $summary "clock period      [format %.0f [get_property [lindex [all_clocks] 0] period]] ps"
+puts $summary "setup WNS         [format %.1f $wns] ps"
+puts $summary "setup TNS         [format %.1f $tns] ps"
+puts $summary "failing endpoints $failing"
+puts $summary "hold WNS          [format %.1f $hold_wns] ps"
+puts $summary "cells             $cells_total"
+puts $summary "flops             $flops_total"
+puts $summary "latches           $latches_total"
+puts $summary "macros            $macros_total"
+puts $summary "area              [format %.1f $area_total] um2"
+puts $summary ""
+
+puts $summary "macro                count"
+foreach name [lsort [array names macro_count]] {
+  puts $summary [format "%-20s %5d" $name $macro_count($name)]
+}
+puts $summary ""
+
+puts $summary "unit       cells      area_um2  failing   tns_ps  worst_ps  worst_start -> worst_end"
+foreach unit [lsort -unique [concat [array names unit_cells] [array names unit_failing]]] {
+  if { ![info exists unit_cells($unit)] } {
+    set unit_cells($unit) 0
+    set unit_area($unit) 0.0
+  }
+  set line [format "%-10s %6d %12.1f" $unit $unit_cells($unit) $unit_area($unit)]
+  if { [info exists unit_failing($unit)] } {
+    lassign $unit_worst($unit) slack start end
+    append line [format " %8d %9.0f %9.1f  %s -> %s" $unit_failing($unit) \
+      $unit_tns($unit) $slack $start $end]
+  } else {
+    append line [format " %8d %9.0f" 0 0]
+  }
+  puts $summary $line
+}
+puts $summary ""
+
+# WORST PATHS
+puts $summary "worst $path_limit setup paths (one per endpoint)"
+puts $summary "slack_ps  start -> end"
+set worst [find_timing_paths -path_delay max -sort_by_slack \
+  -group_path_count $path_limit -endpoint_path_count 1]
+foreach path $worst {
+  puts $summary [format "%8.1f  %s -> %s" [get_property $path slack] \
+    [pin_name [get_property $path startpoint]] [pin_name [get_property $path endpoint]]]
+}
+close $summary
+
+# FULL PATH DETAIL
+report_checks -path_delay max -group_path_count $path_limit \
+  -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
+  > $out_dir/synth_paths.txt
+report_checks -path_delay min -group_path_count 5 \
+  -endpoint_path_count 1 -digits 1 > $out_dir/synth_hold.txt
