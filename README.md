@@ -92,10 +92,13 @@ test, elab and mutants.
 
 ## Known issues
 
-- The recovery target (1% drops, 0.1% corruption, a lost path and 0.5%
-  receive page faults, goodput at least 60% of clean) has no measured figure
-  yet.
-- Timing at 400 MHz has not been closed. See the synthesis notes.
+- Timing at 400 MHz has not been closed. Five units synthesized alone at the
+  large sizes meet 2,500 ps before placement (`make synth` with `KH_UNIT`),
+  but full-chip synthesis of either build did not finish here (the small
+  build maps to about 500,000 gates), so there are no chip-level figures.
+  Layout has to go unit by unit. `make pnr` has not been run.
+- The synthesis netlist check fails on kh_host_if, where one read-data bit of
+  the register-bus response is a flop tied to a constant.
 - SECDED on the context and tracking RAMs, and ECC reporting into the error
   log, are not built. `kh_err` has the counters and its ECC inputs are tied
   off.
