@@ -204,7 +204,10 @@ sends ``kh_rx`` a chunk abort (``kh_chunk_abort_t``, valid/ready) with the
 read-table index, message slot, generation and status. ``kh_rx`` closes the
 entry like a READ_ERR if it is open for that message and generation, and
 ignores the abort otherwise. Served read jobs go from ``kh_rx`` to
-``kh_tx`` as ``kh_served_job_t``. ``kh_tx`` holds ``o_job_ready`` high only
+``kh_tx`` as ``kh_served_job_t``. A failed job sends one untracked READ_ERR,
+whose descriptor has ``va``, ``len``, ``tag`` and ``owner.number`` zero,
+``owner`` kind ``OWN_SERVED`` with the job's record index, and the status in
+``err_code``. ``kh_tx`` holds ``o_job_ready`` high only
 while it has a free job slot, independent of ``o_job_valid``, and ``kh_rx``
 refuses a READ_REQ with NACK BUSY while it is low.
 
