@@ -132,8 +132,11 @@ range inside the chunk). The decision then checks the entry again.
    * - READ_RESP whose ``peer_inc`` is not ``INCARNATION``
      - dropped
      - ``READ_STALE``
-   * - READ_RESP for a chunk that is not open, another generation, a VA range
-       outside the chunk, or a chunk whose VI is torn down this cycle
+   * - READ_RESP whose ``dst_vi`` is disabled or torn down this cycle
+     - NACK PROT, ``NACK_SENT`` log record, nothing written
+     - ``NACK_PROT_TX``
+   * - READ_RESP for a chunk that is not open, another generation, or a VA
+       range outside the chunk
      - NACK STALE, nothing written
      - ``READ_STALE``
    * - READ_RESP
@@ -223,8 +226,9 @@ a fenced entry remains. It rises in the cycle after the pulse.
 
 Open chunks of the VI close with ``FLUSHED`` once their writes drain, and
 ``o_td_busy`` stays high until their done records have been taken by
-``kh_rel``. READ_REQ for the VI gets NACK PROT. A READ_RESP for a flushed
-chunk gets NACK STALE, because the chunk is no longer open.
+``kh_rel``. READ_REQ and READ_RESP for the VI get NACK PROT. The VC1 decision
+reads the enable bit from the same context copy as VC0 and checks it before the
+chunk, so a READ_RESP for a chunk closed by the teardown is not answered STALE.
 
 Ports added
 -----------
@@ -301,8 +305,13 @@ large one.
        slot are dropped and counted, their resends complete the chunks
    * - ``read_teardown``
      - chunks of a torn-down VI close FLUSHED after their writes drain,
-       busy until then, READ_REQ gets PROT, an open for the disabled VI
-       closes at once
+       busy until then, READ_REQ and READ_RESP get PROT, an open for the
+       disabled VI closes at once
+   * - ``read_resp_disabled_vi``
+     - teardown in the middle of a READ_RESP stream: every later READ_RESP
+       of the VI gets PROT, also with a wrong tag or a VA outside the chunk,
+       one of another incarnation is still dropped, and another VI's stale
+       READ_RESP still gets STALE
    * - ``chunk_abort``
      - an abort closes an idle chunk at once and a later piece is STALE, an
        abort with writes outstanding closes only after they drain, aborts for

@@ -110,6 +110,13 @@ inside the unit, without a final count or a CQ record, and records already
 queued for the VI are dropped at the output. ``o_td_busy`` stays high until no
 entry, fetch or queued record of the VI remains.
 
+A served job of the VI that is still in the table when its launch pipeline
+drains sends one READ_ERR with status ``PROT`` to its initiator as it is freed,
+so the initiator's READ does not wait for its read timeout. A zero-length job
+sends nothing. These READ_ERRs leave after the pulse, so ``kh_tx`` counts every
+READ_ERR from the table to ``o_desc`` and holds ``o_td_busy`` until that count
+is zero.
+
 Packets already launched can still sit in the descriptor and cancel queues or
 be streaming their payload after their entry has been freed. These queues do
 not keep the VI, so ``kh_tx_src`` counts the descriptors, cancels and payload
@@ -182,8 +189,9 @@ failed on ``o_msg_stop_ready`` before the reset gating.
      - teardown of a VI with WRITEs in flight, descriptor reads outstanding and
        a served job, against a second VI with WRITEs, a READ and a job: no CQ
        record of the VI after the pulse, busy until its reads and packets are
-       gone, nothing of it after busy, the other VI complete and correct, the
-       VI enabled again and working
+       gone, one READ_ERR PROT for the VI's served job before busy falls,
+       nothing else of it after busy, the other VI complete and correct,
+       the VI enabled again and working
    * - ``teardown_after_launch``
      - teardown right after a packet took its tag, with the payload port slow:
        busy until the last launched packet has left

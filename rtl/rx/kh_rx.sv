@@ -98,6 +98,8 @@ module kh_rx
   logic       [ASID_W-1:0] head_asid;
   logic                    dec_enable;
   logic                    open_enable;
+  logic       [  VI_W-1:0] vc1_dec_vi;
+  logic                    vc1_dec_enable;
   // Arrival is judged per slot, and only some head fields are kept
   /* verilator lint_off UNUSEDSIGNAL */
   kh_rx_pkt_t              dec_pkt;
@@ -118,6 +120,8 @@ module kh_rx
       .o_head_asid   (head_asid),
       .i_dec_vi      (dec_pkt.dst_vi),
       .o_dec_enable  (dec_enable),
+      .i_vc1_vi      (vc1_dec_vi),
+      .o_vc1_enable  (vc1_dec_enable),
       .i_open_vi     (i_open.vi),
       .o_open_enable (open_enable),
       .o_wr_valid    (ctx_wr_valid),
@@ -464,6 +468,8 @@ module kh_rx
       .i_look_cover       (look_cover),
       .o_dec_tag          (vc1_dec_tag),
       .i_dec_open         (vc1_dec_open),
+      .o_dec_vi           (vc1_dec_vi),
+      .i_dec_enable       (vc1_dec_enable),
       .o_err_valid        (vc1_err_valid),
       .o_err_status       (vc1_err_status),
       .o_busy             (vc1_busy),

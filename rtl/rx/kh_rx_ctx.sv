@@ -18,6 +18,9 @@ module kh_rx_ctx
     // Decision read, cleared by a teardown pulse of this cycle
     input  logic         [  VI_W-1:0] i_dec_vi,
     output logic                      o_dec_enable,
+    // VC1 decision read, cleared by a teardown pulse of this cycle
+    input  logic         [  VI_W-1:0] i_vc1_vi,
+    output logic                      o_vc1_enable,
     // Read chunk open, cleared by a teardown pulse of this cycle
     input  logic         [  VI_W-1:0] i_open_vi,
     output logic                      o_open_enable,
@@ -104,6 +107,9 @@ module kh_rx_ctx
 
   assign o_dec_enable = enable_r[dec_index] && 32'(i_dec_vi) < NUM_VI
       && !(i_teardown.valid && i_teardown.vi == i_dec_vi);
+
+  assign o_vc1_enable = enable_r[VI_IDX_W'(i_vc1_vi)] && 32'(i_vc1_vi) < NUM_VI
+      && !(i_teardown.valid && i_teardown.vi == i_vc1_vi);
 
   assign o_open_enable = enable_r[VI_IDX_W'(i_open_vi)] && 32'(i_open_vi) < NUM_VI
       && !(i_teardown.valid && i_teardown.vi == i_open_vi);

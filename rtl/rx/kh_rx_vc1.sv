@@ -30,6 +30,8 @@ module kh_rx_vc1
     // Decision against the read table
     output logic [31:0] o_dec_tag,
     input logic i_dec_open,
+    output logic [VI_W-1:0] o_dec_vi,
+    input logic i_dec_enable,  // destination VI enabled, cleared by a teardown of this cycle
     output logic o_err_valid,
     output kh_status_e o_err_status,
     output logic o_busy,  // answer, job, log or shared count now
@@ -61,6 +63,7 @@ module kh_rx_vc1
     V1_HOLD,
     V1_NO_SLOT,
     V1_WRONG_INC,
+    V1_PROT,
     V1_STALE,
     V1_ACCEPT,
     V1_CLOSE
@@ -244,6 +247,7 @@ module kh_rx_vc1
   assign dec_valid = decide_q_valid && slot_verdict_r[dec_slot];
   assign dec_resv  = slot_resv_r[dec_slot];
   assign o_dec_tag = dec_pkt.read_tag;
+  assign o_dec_vi  = dec_pkt.dst_vi;
 
   always_comb begin
     if (!slot_ok_r[dec_slot]) begin
@@ -255,6 +259,8 @@ module kh_rx_vc1
         outcome = V1_NO_SLOT;
       end else if (dec_pkt.peer_inc != i_incarnation) begin
         outcome = V1_WRONG_INC;
+      end else if (!i_dec_enable) begin
+        outcome = V1_PROT;
       end else if (!(slot_match_r[dec_slot] && i_dec_open)) begin
         outcome = V1_STALE;
       end else begin
@@ -269,7 +275,7 @@ module kh_rx_vc1
 
   // Only an accepted READ_RESP waits, for a write engine entry
   assign dec_fire = dec_valid && (outcome != V1_ACCEPT || i_job_ready);
-  assign o_busy = dec_fire && outcome inside {V1_HOLD, V1_NO_SLOT, V1_STALE, V1_ACCEPT};
+  assign o_busy = dec_fire && outcome inside {V1_HOLD, V1_NO_SLOT, V1_PROT, V1_STALE, V1_ACCEPT};
   assign o_err_valid = dec_fire && outcome == V1_CLOSE;
   assign o_err_status = kh_status_e'(dec_pkt.nack);
 
@@ -278,7 +284,8 @@ module kh_rx_vc1
   always_comb begin
     dec_ans = '0;
     dec_ans.nack = outcome != V1_ACCEPT;
-    dec_ans.code = (outcome == V1_ACCEPT) ? NACK_NONE : NACK_STALE;
+    dec_ans.code = (outcome == V1_ACCEPT) ? NACK_NONE
+        : ((outcome == V1_PROT) ? NACK_PROT : NACK_STALE);
     dec_ans.dst_node = dec_pkt.src_node;
     dec_ans.dst_vi = dec_pkt.src_vi;
     dec_ans.src_vi = (outcome == V1_ACCEPT) ? slot_vi_r[dec_slot] : dec_pkt.dst_vi;
@@ -348,8 +355,11 @@ module kh_rx_vc1
   logic release_slot;
   kh_answer_t ans_in;
 
-  assign ans_push = (dec_fire && outcome == V1_STALE) || i_done_valid;
-  assign ans_in = (dec_fire && outcome == V1_STALE) ? dec_ans : i_done_ans;
+  logic dec_push;
+
+  assign dec_push = dec_fire && outcome inside {V1_PROT, V1_STALE};
+  assign ans_push = dec_push || i_done_valid;
+  assign ans_in = dec_push ? dec_ans : i_done_ans;
   assign ans_pop = o_ans_valid && i_ans_ready;
   assign release_slot = dec_fire && dec_resv && outcome inside {V1_DISCARD, V1_HOLD, V1_WRONG_INC};
 
@@ -385,17 +395,22 @@ module kh_rx_vc1
       o_ctr[CTR_RX_HOLD_DROP] = outcome == V1_HOLD;
       o_ctr[CTR_RESP_NO_ACK_SLOT] = outcome == V1_NO_SLOT;
       o_ctr[CTR_READ_STALE] = outcome inside {V1_WRONG_INC, V1_STALE};
+      o_ctr[CTR_NACK_PROT_TX] = outcome == V1_PROT;
     end
   end
 
   always_comb begin
-    o_log_valid = dec_fire && outcome inside {V1_HOLD, V1_NO_SLOT};
+    o_log_valid = dec_fire && outcome inside {V1_HOLD, V1_NO_SLOT, V1_PROT};
     o_log = '0;
-    o_log.kind = LOG_RX_DROP;
+    o_log.kind = (outcome == V1_PROT) ? LOG_NACK_SENT : LOG_RX_DROP;
     o_log.vi = dec_pkt.dst_vi;
     o_log.node = dec_pkt.src_node;
     o_log.tag = dec_pkt.tag;
-    o_log.code = (outcome == V1_HOLD) ? 8'(CTR_RX_HOLD_DROP) : 8'(CTR_RESP_NO_ACK_SLOT);
+    case (outcome)
+      V1_HOLD: o_log.code = 8'(CTR_RX_HOLD_DROP);
+      V1_NO_SLOT: o_log.code = 8'(CTR_RESP_NO_ACK_SLOT);
+      default: o_log.code = 8'(NACK_PROT);
+    endcase
   end
 
   // ====================================================================
@@ -413,8 +428,7 @@ module kh_rx_vc1
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_valid |-> !(check_r && check_slot_r == dec_slot));
   a_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(dec_fire && outcome == V1_STALE && i_done_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_push && i_done_valid));
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_push |-> ans_push_ready);
   a_resv_bound :

@@ -84,13 +84,29 @@ module kh_tx
 );
 
   localparam int NUM_ENT = NUM_MSG + NUM_SERVED;
+  localparam int ERR_W = 8;  // covers the plan FIFO, the source queue and the descriptor FIFO
 
   // TEARDOWN TRACKING
-  logic            td_active_r;
-  logic [VI_W-1:0] td_vi_r;
-  logic            db_td_busy;
-  logic            msg_td_busy;
-  logic            src_td_busy;
+  logic             td_active_r;
+  logic [ VI_W-1:0] td_vi_r;
+  logic             db_td_busy;
+  logic             msg_td_busy;
+  logic             src_td_busy;
+  logic             err_issue;
+  logic             err_out;
+  logic [ERR_W-1:0] err_left_r;  // READ_ERRs between the job table and kh_fmt
+
+  // A torn-down served job sends its READ_ERR after the teardown started, so
+  // busy also waits for every READ_ERR still inside kh_tx.
+  assign err_out = o_desc_valid && i_desc_ready && o_desc.opcode == OP_READ_ERR;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_left_r <= '0;
+    end else begin
+      err_left_r <= err_left_r + ERR_W'(err_issue) - ERR_W'(err_out);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -99,7 +115,7 @@ module kh_tx
     end else if (i_teardown.valid) begin
       td_active_r <= 1'b1;
       td_vi_r     <= i_teardown.vi;
-    end else if (!db_td_busy && !msg_td_busy && !src_td_busy) begin
+    end else if (!db_td_busy && !msg_td_busy && !src_td_busy && err_left_r == '0) begin
       td_active_r <= 1'b0;
     end
   end
@@ -161,6 +177,7 @@ module kh_tx
       .i_teardown      (i_teardown),
       .i_td_vi         (td_vi_r),
       .o_td_busy       (msg_td_busy),
+      .o_err_issue     (err_issue),
       .i_enable        (enable),
       .i_asid          (asid),
       .o_free_count    (free_count),
@@ -254,6 +271,8 @@ module kh_tx
       o_cancel_valid && !i_cancel_ready |=> o_cancel_valid && $stable(
       o_cancel
   ));
+  a_err_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_out |-> err_left_r != '0);
   a_tag_needs_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_ready |-> i_tag_valid);
 

@@ -14,6 +14,7 @@ module kh_tx_msg
     input  kh_teardown_t                                     i_teardown,
     input  logic         [             VI_W-1:0]             i_td_vi,
     output logic                                             o_td_busy,
+    output logic                                             o_err_issue,
     input  logic         [           NUM_VI-1:0]             i_enable,
     input  logic         [           NUM_VI-1:0][ASID_W-1:0] i_asid,
     output logic         [$clog2(NUM_MSG+1)-1:0]             o_free_count,
@@ -319,6 +320,7 @@ module kh_tx_msg
   logic                  rs_alive;
   logic      [ RC_W-1:0] rs_chunk;
   logic                  house_ok;
+  logic                  td_err;  // a torn-down served job tells its initiator
   logic                  final_free;
   logic                  free_en;
   logic      [ENT_W-1:0] free_ent;
@@ -335,8 +337,9 @@ module kh_tx_msg
       !halted[rs_ent];
   assign rs_chunk = RC_W'(i_resend.owner.number);
   assign final_free = !final_valid_r || i_final_ready;
+  assign td_err = kind_r[house_pick] == EK_SERVED && !imm_r[house_pick];
   assign house_ok = house_valid && house_req[house_pick] &&
-      (td_free_need[house_pick] || (imm_need[house_pick] && credit_ok) ||
+      ((td_free_need[house_pick] && (!td_err || credit_ok)) || (imm_need[house_pick] && credit_ok) ||
        (final_need[house_pick] && final_free));
 
   always_comb begin
@@ -386,8 +389,11 @@ module kh_tx_msg
       s0.ekind = kind_r[house_pick];
       s0.status = imm_status_r[house_pick];
       if (td_free_need[house_pick]) begin
-        free_en  = 1'b1;
-        free_ent = house_pick;
+        free_en   = 1'b1;
+        free_ent  = house_pick;
+        s0_valid  = td_err;
+        s0.kind   = IT_ERR;
+        s0.status = 8'(ST_PROT);
       end else if (imm_need[house_pick]) begin
         free_en  = 1'b1;
         free_ent = house_pick;
@@ -407,6 +413,7 @@ module kh_tx_msg
     end
   end
 
+  assign o_err_issue   = s0_valid && s0.kind == IT_ERR;
   assign table_rd_en   = s0_valid;
   assign table_rd_addr = s0.entry;
 

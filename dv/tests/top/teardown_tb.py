@@ -143,10 +143,8 @@ async def test_teardown_under_traffic(dut):
         replies = [a for a in answers.get(p.head["tag"], []) if a.head_cycle > p.delivered_head_cycle]
         assert replies, f"{p} got no answer"
         wrong += [(p, a) for a in replies if a.opcode != pk.NACK or a.head["nack"] != pk.N_PROT]
-    # Reported last, so every other rule of the teardown is still checked when this one fails
-    stale = [(p, a) for p, a in wrong if p.opcode == pk.READ_RESP and a.opcode == pk.NACK and a.head["nack"] == pk.N_STALE]
-    assert len(stale) == len(wrong), f"{wrong[0][0]} answered {wrong[0][1]}"
     bench.log.info("%d packets for the victim after TD_START, %d not answered NACK PROT", len(arrivals), len(wrong))
+    assert not wrong, f"{len(wrong)} not answered NACK PROT, first {wrong[0][0]} answered {wrong[0][1]}"
 
     # The victim's own ops have no completion. Its buffers hold old or new bytes, checked by the model
     bench.model.ops = [op for op in bench.model.ops if op not in victim_ops]
@@ -165,4 +163,3 @@ async def test_teardown_under_traffic(dut):
         assert times <= 1 and (times == 1 or state != R.ACKED), f"{message}: state {state}, in its ring {times} times"
     other_rest = [m for m in rest if m.vi == MAILBOX_VI]
     assert all(m.state == R.ACKED for m in other_rest), "a message between other VIs failed"
-    assert not stale, f"READ_RESP for the torn-down VI answered NACK STALE, not NACK PROT ({len(stale)}, first {stale[0][0]})"

@@ -382,11 +382,16 @@ class Bench:
 
     def _read_resp_outcome(self, packet):
         chunk = packet.chunk
+        packet.refused = False
         if packet.arrival_age > self.cfg["rx_hold"] + 64:
             return "drop"
         if packet.fields["peer_inc"] != self.cfg["incarnation"]:
             packet.stale = True
             return "drop"
+        ctx = self.vis.get(packet.vi)
+        if ctx is None or not ctx.enabled:
+            packet.refused = True
+            return (1, Nack.PROT)
         if chunk.state != "open" or packet.fields["read_tag"] != chunk.read_tag \
                 or not chunk.covers(packet.va, packet.length):
             packet.stale = True
@@ -659,7 +664,8 @@ class Bench:
         if packet.answer == (0, 0):
             if self.memory.read(asid, packet.va, packet.length) != packet.payload:
                 self.error(f"tag {packet.tag:#x} ACKed before its data is in memory")
-        if packet.opcode == Opcode.READ_RESP and packet.expect not in (None, "drop") and packet.expect[1] != Nack.STALE:
+        if packet.opcode == Opcode.READ_RESP and packet.expect not in (None, "drop") \
+                and packet.expect[1] != Nack.STALE and not getattr(packet, "refused", False):
             chunk = packet.chunk
             chunk.pending -= 1
             if packet.answer == (0, 0):
@@ -766,7 +772,8 @@ class Bench:
         """Each closed chunk reported exactly once with its status, open ones not at all."""
         for packet in self.packets:
             if packet.may_drop and not packet.answered and not packet.lost and packet.expect not in (None, "drop"):
-                if not getattr(packet, "undone", False) and packet.expect[1] != Nack.STALE:
+                if not getattr(packet, "undone", False) and packet.expect[1] != Nack.STALE \
+                        and not getattr(packet, "refused", False):
                     packet.undone = True
                     packet.chunk.pending -= 1
         for chunk in self.all_chunks:

@@ -237,7 +237,7 @@ async def answer_slot_exhaustion(dut):
 
 @cocotb.test()
 async def read_teardown(dut):
-    """Teardown closes the VI's chunks FLUSHED after their writes drain; its READ_REQ gets PROT."""
+    """Teardown closes the VI's chunks FLUSHED after their writes drain; its READ_REQ and READ_RESP get PROT."""
     bench = await bring_up(dut, b_latency=(150, 250))
     bench.limit = 20000
     await wait_for(bench, lambda: len(bench.offers) >= 4, 100, "no offers")
@@ -258,7 +258,7 @@ async def read_teardown(dut):
     await wait_for(bench, lambda: all(c.reported for c in victim + [keep]), 500, "chunks not reported")
     await bench.run(5)
     assert bench.td_busy[-1] == 0
-    assert late.answer == (1, Nack.STALE) and req.answer == (1, Nack.PROT)
+    assert late.answer == (1, Nack.PROT) and req.answer == (1, Nack.PROT)
     # An entry opened for the disabled VI closes at once
     await wait_for(bench, lambda: bench.offers, 100, "no offers")
     dead = bench.open_chunk(1, chunk_va(bench, 1, 9, 0), 0x400)
@@ -266,6 +266,45 @@ async def read_teardown(dut):
     bench.finish()
     assert all(c.reported_status == Status.FLUSHED for c in victim + [dead])
     assert keep.reported_status == Status.OK
+
+
+@cocotb.test()
+async def read_resp_disabled_vi(dut):
+    """A READ_RESP for a torn-down VI gets PROT before any chunk check, after the incarnation check."""
+    bench = await bring_up(dut, b_latency=(4, 40))
+    bench.limit = 20000
+    await wait_for(bench, lambda: len(bench.offers) >= 2, 100, "no offers")
+    victim = bench.open_chunk(2, chunk_va(bench, 2, 3, 0x30), 0x1800)
+    keep = bench.open_chunk(1, chunk_va(bench, 1, 3, 0x0), 0x800)
+    await bench.run(2)
+    pieces = bench.chunk_pieces(victim)
+    for offset, length in pieces[:2]:
+        bench.read_resp(victim, offset, length)
+    await bench.drain(2000)
+
+    # Teardown in the middle of the stream
+    streamed = await send_chunk(bench, victim)
+    await bench.run(6)
+    bench.teardown_vi(2)
+    await bench.drain(4000)
+    assert any(p.answer == (1, Nack.PROT) for p in streamed)
+
+    # Every later READ_RESP of the VI: PROT whether it matches a chunk or not
+    late = [bench.read_resp(victim, offset, length) for offset, length in pieces]
+    wrong_tag = bench.read_resp(victim, 0, 0x10, read_tag=victim.read_tag + (1 << 8))
+    outside = bench.read_resp(victim, 0, 0x10, va=victim.va - 0x10)
+    ghost = bench.read_resp(victim, *pieces[0], inc=bench.cfg["incarnation"] ^ 0x40)
+    other_stale = bench.read_resp(keep, 0, 0x10, read_tag=keep.read_tag + (1 << 8))
+    await bench.drain(4000)
+    assert all(p.answer == (1, Nack.PROT) for p in late + [wrong_tag, outside])
+    assert not ghost.answered
+    assert other_stale.answer == (1, Nack.STALE)
+    await send_chunk(bench, keep)
+    await bench.drain(3000)
+    await wait_for(bench, lambda: victim.reported and keep.reported, 500, "chunks not reported")
+    bench.finish()
+    assert victim.reported_status == Status.FLUSHED and keep.reported_status == Status.OK
+    assert bench.counters["NACK_PROT_TX"] >= len(late) + 2
 
 
 @cocotb.test()

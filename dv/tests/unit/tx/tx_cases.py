@@ -390,7 +390,7 @@ async def stop_around_tag(dut):
 
 @cocotb.test()
 async def teardown_in_flight(dut):
-    """Teardown with messages in flight, fetches pending and a served job; other VIs carry on."""
+    """Teardown with messages in flight, fetches pending and a served job, which ends with READ_ERR PROT."""
     bench = await setup(dut, seed=20)
     bench.desc_ready_p = 0.7
     bench.data_ready_p = 0.7
@@ -497,7 +497,12 @@ async def teardown_in_flight(dut):
     # Nothing more of the torn-down VI leaves after busy fell
     end = state["busy_end"]
     assert not [p for p in bench.packets if p.desc["src_vi"] == victim_vi and p.cycle >= end]
-    assert not [p for p in bench.packets if p.desc["read_tag"] == 0x101 and p.desc["opcode"] == m.OP_READ_ERR]
+    # The served job of the VI ends with one READ_ERR PROT to its initiator, before busy fell
+    errs = [p for p in bench.packets if p.desc["read_tag"] == 0x101 and p.desc["opcode"] == m.OP_READ_ERR]
+    assert len(errs) == 1 and errs[0].desc["err_code"] == m.ST_PROT and errs[0].cycle < end
+    assert errs[0].desc["dst_node"] == 44 and errs[0].desc["dst_vi"] == 6 and errs[0].desc["peer_inc"] == 0x99
+    assert errs[0].owner["kind"] == m.OWN_SERVED and errs[0].cycle > td
+    assert not [p for p in bench.packets if p.desc["read_tag"] == 0x202 and p.desc["opcode"] == m.OP_READ_ERR]
     assert [r for r in bench.recs if r["vi"] == victim_vi] == records_before
     assert len(records_before) < len(victim.posted)
 
