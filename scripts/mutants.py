@@ -230,8 +230,8 @@ def run_one(row):
     return row, "killed", ""
 
 
-def run(jobs):
-    rows = [row for row in read_table() if row["in_ci"] == "yes"]
+def run(jobs, ids=None):
+    rows = [row for row in read_table() if row["in_ci"] == "yes" and (not ids or row["id"] in ids)]
     if not rows:
         print("no mutant is enabled")
         return 1
@@ -257,11 +257,12 @@ def main():
     draw_parser.add_argument("units", nargs="+", help="UNIT:CONTROL:DATA, the lines to draw of each kind")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.units)
         return 0
-    return run(args.jobs)
+    return run(args.jobs, args.ids)
 
 
 if __name__ == "__main__":

@@ -564,6 +564,7 @@ async def resend_teardown_reset(dut):
             random_launch(tb, vi, c)
     await tb.idle(12)
     await tb.reset()
+    assert not int(dut.o_td_busy.value), "teardown busy after reset with nothing held"
     tb.packets.clear()
     tb.checked = 0
     tb.cur_desc.clear()

@@ -194,6 +194,10 @@ async def served_jobs(dut):
         assert final[0]["count"] == len(pieces)
     errs = [p for p in bench.packets if p.desc["opcode"] == m.OP_READ_ERR]
     assert len(errs) == 1 and errs[0].desc["err_code"] == m.ST_PROT
+    # An untracked READ_ERR carries no address, length, tag or packet number
+    err = errs[0].desc
+    assert err["va"] == 0 and err["len"] == 0 and err["tag"] == 0, err
+    assert err["owner"] & 0xFFFFFF == 0 and err["owner"] >> 32 == m.OWN_SERVED, err
     assert errs[0].desc["read_tag"] == jobs[1]["read_tag"] and errs[0].desc["peer_inc"] == 0x99
     assert errs[0].desc["dst_node"] == 44 and errs[0].owner["kind"] == m.OWN_SERVED
     assert not bench.recs
