@@ -167,23 +167,7 @@ module kh_rx
     end
   end
 
-  always_comb begin
-    new_pkt.opcode = rx_head.opcode;
-    new_pkt.nack = 8'(rx_head.nack);
-    new_pkt.src_node = rx_head.src_node;
-    new_pkt.dst_vi = rx_head.dst_vi;
-    new_pkt.src_vi = rx_head.src_vi;
-    new_pkt.pdid = rx_head.pdid;
-    new_pkt.path = rx_head.path[PATH_W-1:0];
-    new_pkt.tag = rx_head.tag;
-    new_pkt.va = rx_head.va[VA_W-1:0];
-    new_pkt.aux_va = rx_head.aux_va[VA_W-1:0];
-    new_pkt.len = rx_head.len[RX_LEN_W-1:0];
-    new_pkt.inc = rx_head.inc;
-    new_pkt.peer_inc = rx_head.peer_inc;
-    new_pkt.read_tag = rx_head.read_tag;
-    new_pkt.arrival = i_rx0_arrival;
-  end
+  assign new_pkt = rx_pkt(rx_head, i_rx0_arrival);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

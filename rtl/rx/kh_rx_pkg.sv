@@ -34,6 +34,29 @@ package kh_rx_pkg;
     logic [TIME_W-1:0]   arrival;
   } kh_rx_pkt_t;
 
+  // The CRC, flags and reserved bytes of the head are not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic kh_rx_pkt_t rx_pkt(input kh_head_t head, input logic [TIME_W-1:0] arrival);
+    /* verilator lint_on UNUSEDSIGNAL */
+    kh_rx_pkt_t pkt;
+    pkt.opcode = head.opcode;
+    pkt.nack = 8'(head.nack);
+    pkt.src_node = head.src_node;
+    pkt.dst_vi = head.dst_vi;
+    pkt.src_vi = head.src_vi;
+    pkt.pdid = head.pdid;
+    pkt.path = head.path[PATH_W-1:0];
+    pkt.tag = head.tag;
+    pkt.va = head.va[VA_W-1:0];
+    pkt.aux_va = head.aux_va[VA_W-1:0];
+    pkt.len = head.len[RX_LEN_W-1:0];
+    pkt.inc = head.inc;
+    pkt.peer_inc = head.peer_inc;
+    pkt.read_tag = head.read_tag;
+    pkt.arrival = arrival;
+    return pkt;
+  endfunction
+
   // Accepted packet handed to the write engine
   typedef struct packed {
     logic                  vc1;       // buffer of VC1 (READ_RESP)
