@@ -157,9 +157,10 @@ def lints(unit, row):
         return result.returncode == 0
 
 
-def draw(specs):
+def draw(specs, more=False):
     rows = read_table()
-    done = {row["unit"] for row in rows}
+    done = set() if more else {row["unit"] for row in rows}
+    taken_lines = {(row["file"], row["old"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for spec in specs:
         unit, control, data = spec.split(":")
@@ -176,6 +177,8 @@ def draw(specs):
             for path, number, text, ops in shuf(pools[kind], len(pools[kind]), unit + kind):
                 if taken == want[kind]:
                     break
+                if (str(path.relative_to(ROOT / "rtl")), text) in taken_lines:
+                    continue
                 name, pattern, replacement = ops[(number * 7) % len(ops)]
                 new = re.sub(pattern, replacement, text, count=1)
                 row = {
@@ -255,12 +258,13 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("units", nargs="+", help="UNIT:CONTROL:DATA, the lines to draw of each kind")
+    draw_parser.add_argument("--more", action="store_true", help="add rows to a unit that has some, to replace a row whose line is gone")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.units)
+        draw(args.units, args.more)
         return 0
     return run(args.jobs, args.ids)
 
