@@ -40,8 +40,12 @@ README with the date of the tree it ran on.
 Survivors
 ---------
 
-Two rows survived their tests. Both are waived, with the reason below. No
-equivalence proof (eqy or mcy) was run for them.
+Three rows survive their tests, one more than the two that may be waived.
+Rows 1 and 19 are waived with the reasons below. Row 31 is a known issue. A
+SymbiYosys miter of row 31 against the original module (abc pdr) was tried
+and failed at its first step on datapath registers without reset, which take
+different values in the two copies, so it proves nothing either way. No eqy
+or mcy run was made.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +53,7 @@ equivalence proof (eqy or mcy) was run for them.
    * - Row
      - Unit
      - Change
-     - Reason
+     - Reason it is not seen at the ports
    * - 1
      - kh_host_if
      - ``enable_r[ctx_vi[$clog2(NUM_VI)-1:0]]`` becomes
@@ -62,3 +66,13 @@ equivalence proof (eqy or mcy) was run for them.
      - the reset value of ``slot_accept_r`` becomes all ones
      - Every buffer slot clears its accept bit when a head flit is written
        into it, before the bit is read, so the reset value is never observed.
+   * - 31
+     - kh_rx
+     - ``slot_match_r`` is set instead of cleared when a head flit takes a
+       VC1 buffer slot
+     - The chunk lookup overwrites the bit in the next cycle, and the bit is
+       read only at the decision, which waits for the CRC verdict at least
+       two cycles after the head.
+
+Row 20 left the table because its line in ``kh_rx_vc1.sv`` was rewritten,
+and row 31 was drawn for kh_rx in its place.

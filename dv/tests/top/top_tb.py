@@ -1,6 +1,7 @@
 import bisect
 import logging
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -331,7 +332,8 @@ class Bench:
     def report_latency(self):
         tx = self.tx_latency()
         idle = [cycles for _, cycles, quiet in tx if quiet]
-        test = os.environ.get("COCOTB_TEST_FILTER", "")
+        # The runner passes the test name as a regular expression
+        test = (re.findall(r"\w+", os.environ.get("COCOTB_TEST_FILTER", "")) or [""])[-1]
         if tx:
             figure(
                 self.log,

@@ -83,12 +83,21 @@ test, elab and mutants.
 
 ## Measured results
 
-| Target | Requirement | Measured | Make target and test |
+Figures from `make test` (printed at its end under "measured figures"), on
+the small build with a 200-cycle memory read latency and a 24-cycle credit
+round trip.
+
+| Target | Requirement | Measured | Test |
 |---|---|---|---|
-| TX latency, launching store to head flit | at most 12 cycles | 12 cycles worst over 354 launches on an idle port | `make test`, `test_sizes_alignments` |
-| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 7 cycles worst, also directly behind a 1 KiB write | `make test`, `test_rx_latency` |
-| Goodput, 64 KiB RDMA writes one way, 200-cycle memory, 24-cycle credit round trip | at least 85% | 94.1% | `make test`, `test_goodput_one_way` |
-| Goodput, both directions at once | reported | 88.9% each way | `make test`, `test_goodput_both_ways` |
+| TX latency, launching store to head flit | at most 12 cycles | 12 cycles worst over 354 launches on an idle port | `test_sizes_alignments` |
+| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 7 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
+| Goodput, 64 KiB RDMA writes one way | at least 85% | 94.1% | `test_goodput_one_way` |
+| Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
+| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 72% (57.2% against 79.1% clean, same workload) | `test_recovery` |
+
+`make mutants` kills 27 of the 30 mutants. The three survivors are explained
+in the mutation notes. `make model` passes both protocol models
+(run times and state counts are in the protocol check notes).
 
 ## Known issues
 
@@ -125,8 +134,9 @@ test, elab and mutants.
   protocol check notes).
 - Not provoked by any top-level test: framing errors, the receive hold bound
   H, and an RDMA READ across a reset of the owner (second review case S5).
-- Two mutants survive and are waived with reasons, without an equivalence
-  proof (see the mutation notes).
-- CI takes about 30 minutes, over its 10-minute aim, mostly in the top-level
-  tests and the mutant runs.
+- Three mutants survive, one more than the two that may be waived: rows 1,
+  19 and 31. Each has a reason it cannot be seen at the ports, but no
+  equivalence proof (a SymbiYosys miter of row 31 was inconclusive).
+- CI takes about 17 minutes on 8 cores, over its 10-minute aim, mostly in
+  the top-level tests and the mutant runs.
 - Formal proofs and line and branch coverage are not set up yet.
