@@ -1,5 +1,6 @@
 """Build and run one cocotb test module on Verilator."""
 
+import fcntl
 import os
 from pathlib import Path
 
@@ -57,16 +58,21 @@ def run(
     """Compile sources with Verilator into build/<build_name>, run a cocotb module, check results."""
     build_dir = BUILD / build_name
     runner = get_runner("verilator")
-    runner.build(
-        sources=[str(s) for s in sources],
-        includes=[str(RTL / "pkg")],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_args=BUILD_ARGS + list(extra_args),
-        build_dir=build_dir,
-        waves=waves,
-        timescale=("1ns", "1ps"),
-    )
+    # Tests that share a build folder run in parallel under xdist, so one
+    # builds while the others wait, then find it up to date
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[str(s) for s in sources],
+            includes=[str(RTL / "pkg")],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            build_args=BUILD_ARGS + list(extra_args),
+            build_dir=build_dir,
+            waves=waves,
+            timescale=("1ns", "1ps"),
+        )
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=module,
