@@ -122,8 +122,9 @@ These were measured on an 8-core machine with ``make model`` (that is,
 ``dv/murphi/run.sh``), rumur 2025.02.02 and gcc 12 at ``-O2 -mcx16``. The
 time is the model run alone, taken while other jobs loaded the machine. The
 whole ``make model`` took 9 minutes 21 seconds, most of it compiling the 24
-generated verifiers at once. The script has since been limited to one
-compile per core, and that version has not been timed.
+generated verifiers at once. With the script limited to one compile per core,
+a later ``make model`` passed every check in 4 minutes 55 seconds, with the
+same state counts (the largest run, ``pipe``, took 100 seconds).
 
 .. list-table::
    :header-rows: 1
