@@ -137,6 +137,6 @@ in the mutation notes. `make model` passes both protocol models
 - Three mutants survive, one more than the two that may be waived: rows 1,
   19 and 31. Each has a reason it cannot be seen at the ports, but no
   equivalence proof (a SymbiYosys miter of row 31 was inconclusive).
-- CI takes about 17 minutes on 8 cores, over its 10-minute aim, mostly in
+- CI takes about 16 minutes on 8 cores, over its 10-minute aim, mostly in
   the top-level tests and the mutant runs.
 - Formal proofs and line and branch coverage are not set up yet.
