@@ -30,16 +30,18 @@ clean:
 
 # SYNTHESIS AND LAYOUT
 # OpenROAD flow on ASAP7, run in build/syn/<build>
-FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD ?= large
 PNR_BUILD ?= small
 PNR_UNITS ?= host_if err pkt fmt net rel rx mbx cq tx axi_m
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: synth pnr
+.PHONY: synth pnr flow_home
 
-synth:
+flow_home:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set: point it at the OpenROAD flow"; exit 1; }
+
+synth: flow_home
 	$(SYN_FLOW) WORK_HOME=$(CURDIR)/build/syn/$(SYN_BUILD) KH_BUILD=$(SYN_BUILD) clean_synth
 	$(SYN_FLOW) WORK_HOME=$(CURDIR)/build/syn/$(SYN_BUILD) KH_BUILD=$(SYN_BUILD) synth
 	KH_REPORT_DIR=$(CURDIR)/build/syn/$(SYN_BUILD) $(SYN_FLOW) \
@@ -51,7 +53,7 @@ synth:
 		WORK_HOME=$(CURDIR)/build/syn/$(SYN_BUILD) KH_BUILD=$(SYN_BUILD) \
 		run RUN_SCRIPT=$(CURDIR)/syn/scripts/check_netlist.tcl RUN_LOG_NAME_STEM=check_netlist
 
-pnr:
+pnr: flow_home
 	for unit in $(PNR_UNITS); do \
 		$(SYN_FLOW) WORK_HOME=$(CURDIR)/build/syn/pnr/$$unit KH_BUILD=$(PNR_BUILD) \
 			KH_UNIT=$$unit finish || exit 1; \

@@ -46,7 +46,8 @@ parameters of the same name, and its own defaults (the large sizes) otherwise.
 The two scripts of ``make synth`` run on it through the flow's ``run`` target
 with ``KH_REPORT_DIR`` set.
 
-The flow itself needs ``FLOW_HOME`` (``/opt/orfs/flow`` by default) and sets
+The flow itself needs ``FLOW_HOME`` from the environment, and the targets stop
+when it is not set. They set
 ``TMPDIR=/tmp`` because ABC hangs on a long temporary path.
 
 Settings
