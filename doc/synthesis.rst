@@ -229,5 +229,5 @@ Not run
 - The full-chip netlist of either build, and so the chip-level WNS, TNS and
   20 worst paths. ``make synth`` produces them when the run completes.
 - The units kh_pkt, kh_rel, kh_rx, kh_mbx, kh_cq and kh_tx, whose synthesis
-  was still in progress at the end of the session.
+  did not finish in the time available.
 - ``make pnr``.
