@@ -228,7 +228,8 @@ def run_one(row):
     (work / "pytest.log").write_text(log)
     if result.returncode == 0:
         return row, "survived", ""
-    if "Error" in log and "%Error" in log and "failed" not in log.split("%Error")[-1]:
+    # The exception line, not the source listing of sim.run that a failing test prints
+    if re.search(r"BuildError: \S+: build failed", log):
         return row, "build-error", "does not build"
     return row, "killed", ""
 

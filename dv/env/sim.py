@@ -27,6 +27,10 @@ BUILD_ARGS = [
 ]
 
 
+class BuildError(RuntimeError):
+    """The design did not compile, which is never a test result."""
+
+
 def filelist(name):
     """Return the sources named by a .f file under rtl/, nested lists expanded."""
     out = []
@@ -63,16 +67,19 @@ def run(
     build_dir.mkdir(parents=True, exist_ok=True)
     with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=[str(s) for s in sources],
-            includes=[str(RTL / "pkg")],
-            hdl_toplevel=toplevel,
-            parameters=parameters or {},
-            build_args=BUILD_ARGS + list(extra_args),
-            build_dir=build_dir,
-            waves=waves,
-            timescale=("1ns", "1ps"),
-        )
+        try:
+            runner.build(
+                sources=[str(s) for s in sources],
+                includes=[str(RTL / "pkg")],
+                hdl_toplevel=toplevel,
+                parameters=parameters or {},
+                build_args=BUILD_ARGS + list(extra_args),
+                build_dir=build_dir,
+                waves=waves,
+                timescale=("1ns", "1ps"),
+            )
+        except Exception as error:
+            raise BuildError(f"{build_name}: build failed") from error
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=module,
