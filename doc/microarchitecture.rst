@@ -217,3 +217,160 @@ counts every tag assigned up to then. A timer pop that drops a free entry in
 the cycle that entry is allocated must leave the new allocation linked, so
 the allocation sees the linked bit already cleared. A read chunk closes only
 when no accepted write into it is waiting for its B response.
+
+Per-VI state in RAM
+-------------------
+
+Every per-VI field wider than one bit sits in a 1R1W RAM behind
+``kh_ram_ecc_1r1w``, one word per VI. Only bit vectors that a unit must see
+for every VI at once stay in flops: ``ENABLE``, doorbell pending, the
+written-since-reset bits below and the packetizer channel states. In the
+large build these come to at most 8,192 flops across the block. ``make
+synth`` counts them, and the synthesis notes list them by unit.
+
+Storage and reset
+~~~~~~~~~~~~~~~~~
+
+- Fields are grouped into RAM words by writer. A field written by a context
+  line, a field written by a user register (``MBX_HEAD``, ``CQ_HEAD``,
+  ``DB_TAIL``) and a field advanced by the datapath go into separate words
+  wherever two of those writers could write in the same cycle. The register
+  bus carries one beat per cycle, so a context write and a user register
+  write never meet.
+- RAM arrays are not reset. Each RAM that is read by index for a VI that may
+  never have been written since reset has a written-since-reset flop vector,
+  cleared by reset and set by the first whole-word write. A read of an
+  unwritten word returns zero and its ECC verdict is ignored. A context line
+  write to an unwritten word merges its bytes into zero, not into the RAM
+  contents. ``ENABLE`` rising writes the VI's ring pointers as zero, so
+  pointer words are whole before the VI can use them.
+- A RAM whose words are read only after they were written (tracking entries
+  that the free bits show allocated, message records of an open message)
+  needs no written bits, and its unit note says why.
+
+Read-modify-write
+~~~~~~~~~~~~~~~~~
+
+Each unit owns one read-modify-write path per RAM. The read is issued one
+stage ahead of the use, the decoded word is merged with the update in the
+next stage, and the write goes out in the same stage. ``kh_ram_ecc_1r1w``
+with ``OUT_REG`` 0 returns corrected data in the cycle after the read, and
+with ``OUT_REG`` 1 a cycle later.
+
+- A following read of the same VI issued while an update of it is still
+  between its read and its write must see the update. The unit either
+  forwards the written word into the merge stage (the default, and required
+  wherever the datapath takes an event per cycle) or stalls the second
+  update until the write has happened. A RAM read in the cycle of the write
+  returns the old word, so the forward covers that cycle too.
+- A register write never waits, because the register bus has no ready.
+  Where a register write and a datapath update need the same RAM write port
+  in one cycle, the datapath update yields for a cycle, or the fields sit in
+  separate RAMs. A register read answers from the RAM with the forward
+  applied, so it sees every update committed before its own read stage.
+- A user register write and a datapath update of the same VI in the same
+  cycle keep the outcome that the specification gives. The datapath decision
+  that reads the register field (the mailbox full check against
+  ``MBX_HEAD``, the CQ room check against ``CQ_HEAD``) uses the value as it
+  stands in its read stage, with the forward applied.
+- A teardown clears the VI's ``ENABLE`` flop in its pulse cycle. An update of
+  the VI already past its read stage completes its write, and every later
+  event of the VI sees ``ENABLE`` low. Pointer words of a disabled VI are
+  never trusted again until ``ENABLE`` rises and rewrites them.
+
+Doorbells
+~~~~~~~~~
+
+A ``DB_TAIL`` write stores the tail in the RAM and sets the VI's pending bit.
+``kh_tx`` picks among pending VIs, reads the VI's head and tail word, and
+fetches a descriptor when they differ. When a fetch finds head equal to tail
+it clears the pending bit. A ``DB_TAIL`` write in the same cycle sets it
+again, because the set wins over the clear. The 256-way head and tail
+compare is gone.
+
+SECDED
+------
+
+Every RAM that holds control state is protected by ``kh_ram_ecc_1r1w``:
+the privileged context lines, every unit's context copy and ring pointers,
+the ``kh_rel`` tracking words, departure times, free list, timer next
+pointers, message records and per-VI live counts, the read chunk table, the
+message and served job tables and the dedup ways. Payload and data buffers
+(packetizer payload, staging, landing and ingress buffers, RX packet
+buffers) are covered end to end by the packet CRC and have no ECC.
+
+Reports
+~~~~~~~
+
+Each unit drives one ``kh_ecc_rpt_t`` per cycle into ``kh_err``. It carries
+the number of corrected and of uncorrectable reads of the cycle across all
+the unit's RAMs, and the RAM code (``ECC_RAM_*``) and word index of one
+uncorrectable read. Only reads whose data is used count, so a read of an
+unwritten word or a speculative read that is thrown away reports nothing.
+``kh_err`` adds the counts to ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` and
+logs each reported uncorrectable error as a ``LOG_ECC_UNCORR`` record with
+the RAM code and index in the tag field. If a unit reports two uncorrectable
+errors in one cycle, only one is logged and the other is counted in
+``LOG_OVERFLOW``.
+
+A report with ``disable_vi`` set asks ``kh_err`` to tear the VI down. The
+reporting unit clears its own ``ENABLE`` bit for the VI in the cycle it finds
+the error, so it never acts on the bad word. ``kh_err`` queues the request
+and issues a teardown pulse with ``ecc`` set when no other teardown is busy.
+The teardown runs as one started by ``TD_START``, and ``TD_STATUS`` shows it.
+
+Actions
+~~~~~~~
+
+The action for each RAM is chosen so that no uncorrectable error hangs an
+operation, enqueues a mailbox message twice, loses one silently, or lets
+data reach another VI or a wrong address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Action on an uncorrectable read
+   * - context lines in ``kh_host_if``
+     - the access gets SLVERR with zero data, the VI is torn down with
+       ``ecc`` set
+   * - context copies and ring pointers in ``kh_pkt``, ``kh_tx``, ``kh_rx``,
+       ``kh_mbx``, ``kh_cq``
+     - the VI is torn down with ``ecc`` set. The event that read the word is
+       treated as one for a disabled VI: an incoming packet gets NACK PROT, a
+       launch ends its channel NACKED with ``ECC``, a descriptor fetch is not
+       issued, a CQ record of the VI is dropped as after a teardown
+   * - ``kh_rel`` tracking words
+     - the packet fails with ``ECC``, and its message or channel ends with
+       ``ECC``. The fields that name the owner are held in two separately
+       protected words, so one bad word still names the owner
+   * - ``kh_rel`` departure times
+     - the departure time is taken as the current time, which can only delay
+       the end of the drain
+   * - ``kh_rel`` free list
+     - the word is discarded and the entry leaks until reset (counted and
+       logged), because handing out an index that may be live is worse
+   * - ``kh_rel`` timer next pointers
+     - the rest of the slot list is cut off. A background sweep visits every
+       live entry at least once per ``NUM_TRACK`` spare slots and treats an
+       entry whose deadline has passed as popped, so a cut-off entry still
+       ends within its retry bound plus one sweep
+   * - ``kh_rel`` message records
+     - the message fails with ``ECC`` once its packets have drained, and its
+       slot is reused only after that
+   * - ``kh_rel`` per-VI live counts
+     - the VI is torn down with ``ecc`` set, and its teardown busy bit stays
+       up until every entry of the VI is free, found from the entries' own
+       words
+   * - ``kh_rx`` read chunk table
+     - the chunk closes with ``ECC`` and its message ends with ``ECC``.
+       Later READ_RESP for it get NACK STALE
+   * - ``kh_tx`` message table
+     - the message is stopped and ends with ``ECC`` once its launched
+       packets have finished
+   * - ``kh_tx`` served job table
+     - the job ends with a READ_ERR of status ``ECC`` to its initiator
+   * - ``kh_mbx`` dedup ways
+     - the set is poisoned: every message that maps to it gets NACK BUSY
+       until one lifetime ``L + H`` has passed, then the bad way is cleared.
+       A set that cannot be read never takes a message as new

@@ -123,6 +123,9 @@ module kh_nic
   kh_td_state_t td_state;
   logic [NUM_TD_SRC-1:0] td_busy;
 
+  kh_ecc_rpt_t [NUM_ECC_SRC-1:0] ecc;
+  logic vc1_hold;
+
   kh_ctr_vec_t ctr_host, ctr_pkt, ctr_fmt, ctr_net, ctr_rel, ctr_rx, ctr_mbx, ctr_cq, ctr_tx;
   logic [NUM_LOG_SRC-1:0] log_valid, log_ready, log_lost;
   kh_log_rec_t log_rec[NUM_LOG_SRC];
@@ -280,7 +283,8 @@ module kh_nic
       .o_log_valid  (log_valid[0]),
       .i_log_ready  (log_ready[0]),
       .o_log        (log_rec[0]),
-      .o_log_lost   (log_lost[0])
+      .o_log_lost   (log_lost[0]),
+      .o_ecc(ecc[ECC_SRC_HOST])
   );
 
   // ERRORS, COUNTERS AND TEARDOWN
@@ -300,8 +304,7 @@ module kh_nic
       .i_td_busy(td_busy),
       .o_teardown(teardown),
       .o_td_state(td_state),
-      .i_ecc_corrected(8'd0),
-      .i_ecc_uncorrected(8'd0)
+      .i_ecc(ecc)
   );
 
   // PACKETIZER
@@ -337,7 +340,8 @@ module kh_nic
       .i_cancel_ready(pkt_cancel_ready),
       .o_cancel      (pkt_cancel),
       .i_done_valid  (chan_done_valid),
-      .i_done        (chan_done)
+      .i_done        (chan_done),
+      .o_ecc(ecc[ECC_SRC_PKT])
   );
 
   // PACKET FORMAT
@@ -465,7 +469,8 @@ module kh_nic
       .o_rx_valid        (net_rx_valid),
       .i_rx_ready        (net_rx_ready),
       .o_rx_flit         (net_rx_flit),
-      .o_rx_arrival      (net_rx_arrival)
+      .o_rx_arrival      (net_rx_arrival),
+      .i_vc1_hold(vc1_hold)
   );
 
   // RELIABILITY
@@ -528,7 +533,9 @@ module kh_nic
       .i_chunk_done       (chunk_done),
       .o_chunk_abort_valid(chunk_abort_valid),
       .i_chunk_abort_ready(chunk_abort_ready),
-      .o_chunk_abort      (chunk_abort)
+      .o_chunk_abort      (chunk_abort),
+      .o_vc1_hold(vc1_hold),
+      .o_ecc(ecc[ECC_SRC_REL])
   );
 
   // RECEIVE ENGINE
@@ -587,7 +594,8 @@ module kh_nic
       .o_chunk_done       (chunk_done),
       .i_chunk_abort_valid(chunk_abort_valid),
       .o_chunk_abort_ready(chunk_abort_ready),
-      .i_chunk_abort      (chunk_abort)
+      .i_chunk_abort      (chunk_abort),
+      .o_ecc(ecc[ECC_SRC_RX])
   );
 
   // MAILBOX
@@ -625,7 +633,8 @@ module kh_nic
       .i_w_ready      (w_ready[0]),
       .o_w            (w_beat[0]),
       .i_b_valid      (b_valid[0]),
-      .i_b            (b_resp)
+      .i_b            (b_resp),
+      .o_ecc(ecc[ECC_SRC_MBX])
   );
 
   // RDMA TRANSMIT
@@ -695,7 +704,8 @@ module kh_nic
       .o_sr_valid      (rd_valid[1]),
       .i_sr_ready      (rd_ready[1]),
       .o_sr            (rd_req[1]),
-      .i_sr_r_valid    (r_valid[1])
+      .i_sr_r_valid    (r_valid[1]),
+      .o_ecc(ecc[ECC_SRC_TX])
   );
 
   // COMPLETION QUEUES
@@ -729,7 +739,8 @@ module kh_nic
       .i_w_ready  (w_ready[1]),
       .o_w        (w_beat[1]),
       .i_b_valid  (b_valid[1]),
-      .i_b        (b_resp)
+      .i_b        (b_resp),
+      .o_ecc(ecc[ECC_SRC_CQ])
   );
 
   // MEMORY PORT

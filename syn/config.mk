@@ -33,6 +33,11 @@ export SYNTH_ARGS     = -noabc
 export ADDER_MAP_FILE =
 export NUM_CORES     := $(shell nproc)
 
+# Flat synthesis of the whole block does not finish, because ABC takes the
+# full netlist at once. Modules above the keep size are mapped one at a time.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
 # Some flop arrays are inferred as memories over the flow's 4,096-bit limit:
 # the per-VI ring pointers of kh_cq and kh_mbx (up to 256 x 43 in the large
 # build) and two FIFOs (u_host_if.u_r_fifo 8 x 523, u_pkt.u_data 4 x 1,025).

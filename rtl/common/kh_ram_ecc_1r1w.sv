@@ -1,7 +1,8 @@
 // One-read one-write RAM protected by SECDED, with a registered decode stage.
 module kh_ram_ecc_1r1w #(
-    parameter int DEPTH  = 64,
-    parameter int DATA_W = 64
+    parameter int DEPTH   = 64,
+    parameter int DATA_W  = 64,
+    parameter bit OUT_REG = 1'b1  // 0: decode in the cycle after the read, unregistered
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -57,37 +58,51 @@ module kh_ram_ecc_1r1w #(
       .o_uncorrectable(dec_uncorrectable)
   );
 
-  // OUTPUT REGISTER
-  logic              ram_valid_r;
-  logic              rd_valid_r;
-  logic              corrected_r;
-  logic              uncorrectable_r;
-  logic [DATA_W-1:0] rd_data_r;
+  // OUTPUT
+  logic ram_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ram_valid_r     <= 1'b0;
-      rd_valid_r      <= 1'b0;
-      corrected_r     <= 1'b0;
-      uncorrectable_r <= 1'b0;
+      ram_valid_r <= 1'b0;
     end else begin
-      ram_valid_r     <= i_rd_en;
-      rd_valid_r      <= ram_valid_r;
-      corrected_r     <= ram_valid_r && dec_corrected;
-      uncorrectable_r <= ram_valid_r && dec_uncorrectable;
+      ram_valid_r <= i_rd_en;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ram_valid_r) begin
-      rd_data_r <= dec_data;
-    end
-  end
+  if (OUT_REG) begin : g_out_reg
+    logic              rd_valid_r;
+    logic              corrected_r;
+    logic              uncorrectable_r;
+    logic [DATA_W-1:0] rd_data_r;
 
-  assign o_rd_valid = rd_valid_r;
-  assign o_rd_data = rd_data_r;
-  assign o_err_corrected = corrected_r;
-  assign o_err_uncorrectable = uncorrectable_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_valid_r      <= 1'b0;
+        corrected_r     <= 1'b0;
+        uncorrectable_r <= 1'b0;
+      end else begin
+        rd_valid_r      <= ram_valid_r;
+        corrected_r     <= ram_valid_r && dec_corrected;
+        uncorrectable_r <= ram_valid_r && dec_uncorrectable;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ram_valid_r) begin
+        rd_data_r <= dec_data;
+      end
+    end
+
+    assign o_rd_valid = rd_valid_r;
+    assign o_rd_data = rd_data_r;
+    assign o_err_corrected = corrected_r;
+    assign o_err_uncorrectable = uncorrectable_r;
+  end else begin : g_out_comb
+    assign o_rd_valid = ram_valid_r;
+    assign o_rd_data = dec_data;
+    assign o_err_corrected = ram_valid_r && dec_corrected;
+    assign o_err_uncorrectable = ram_valid_r && dec_uncorrectable;
+  end
 
   // ASSERTIONS
   a_errors_with_valid :

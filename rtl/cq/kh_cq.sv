@@ -38,7 +38,10 @@ module kh_cq
     input  logic                       i_w_ready,
     output kh_mem_wbeat_t              o_w,
     input  logic                       i_b_valid,
-    input  kh_mem_bresp_t              i_b
+    input  kh_mem_bresp_t              i_b,
+
+    // ECC REPORT
+    output kh_ecc_rpt_t o_ecc
 );
 
   localparam int unsigned NUM_ENTRY = CQ_NUM_ENTRY;
@@ -451,6 +454,9 @@ module kh_cq
       .i_publish_valid(publish_valid),
       .i_publish_vi   (publish_vi)
   );
+
+  // ECC (not yet built)
+  assign o_ecc = '0;
 
   // ASSERTIONS
   a_rec_ready_low_in_reset :

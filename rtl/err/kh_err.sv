@@ -13,9 +13,8 @@ module kh_err
     output kh_rb_rsp_t o_rb_rsp,
 
     // EVENTS
-    input kh_ctr_vec_t       i_ctr,
-    input logic        [7:0] i_ecc_corrected,
-    input logic        [7:0] i_ecc_uncorrected,
+    input kh_ctr_vec_t                   i_ctr,
+    input kh_ecc_rpt_t [NUM_ECC_SRC-1:0] i_ecc,
 
     // LOG SOURCES
     input  logic        [NUM_LOG_SRC-1:0] i_log_valid,
@@ -32,7 +31,7 @@ module kh_err
   localparam int unsigned LOG_DEPTH = 32;
   localparam int unsigned LOG_SRC_W = NUM_LOG_SRC > 1 ? $clog2(NUM_LOG_SRC) : 1;
   localparam int unsigned WORDS_PER_LINE = 8;
-  localparam int unsigned ECC_CNT_W = 4;
+  localparam int unsigned STEP_W = 6;  // per-cycle counter increment
   localparam int unsigned LOST_CNT_W = $clog2(NUM_LOG_SRC + 2);
   localparam int unsigned QUIET_CYCLES = 4;  // all busy bits low this long after the pulse
   localparam logic [COUNTER_W-1:0] SATURATED = '1;
@@ -64,17 +63,26 @@ module kh_err
 
   // COUNTERS
   kh_ctr_vec_t                                   events_r;
-  logic        [   ECC_CNT_W-1:0]                ecc_corrected_r;
-  logic        [   ECC_CNT_W-1:0]                ecc_uncorrected_r;
+  logic        [STEP_W-1:0]                ecc_corrected_r;
+  logic        [STEP_W-1:0]                ecc_uncorrected_r;
   logic        [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_r;
   logic        [NUM_COUNTERS-1:0]                counter_clear;
-  logic        [NUM_COUNTERS-1:0][ECC_CNT_W-1:0] increment;
+  logic        [NUM_COUNTERS-1:0][STEP_W-1:0] increment;
 
-  function automatic logic [ECC_CNT_W-1:0] ones(input logic [7:0] bits);
-    logic [ECC_CNT_W-1:0] total;
+  function automatic logic [STEP_W-1:0] corrected_sum(input kh_ecc_rpt_t [NUM_ECC_SRC-1:0] rpt);
+    logic [STEP_W-1:0] total;
     total = '0;
-    for (int index = 0; index < 8; index++) begin
-      total = total + ECC_CNT_W'(bits[index]);
+    for (int index = 0; index < NUM_ECC_SRC; index++) begin
+      total = total + STEP_W'(rpt[index].corrected);
+    end
+    return total;
+  endfunction
+
+  function automatic logic [STEP_W-1:0] uncorrected_sum(input kh_ecc_rpt_t [NUM_ECC_SRC-1:0] rpt);
+    logic [STEP_W-1:0] total;
+    total = '0;
+    for (int index = 0; index < NUM_ECC_SRC; index++) begin
+      total = total + STEP_W'(rpt[index].uncorrected);
     end
     return total;
   endfunction
@@ -86,14 +94,14 @@ module kh_err
       ecc_uncorrected_r <= '0;
     end else begin
       events_r          <= i_ctr;
-      ecc_corrected_r   <= ones(i_ecc_corrected);
-      ecc_uncorrected_r <= ones(i_ecc_uncorrected);
+      ecc_corrected_r   <= corrected_sum(i_ecc);
+      ecc_uncorrected_r <= uncorrected_sum(i_ecc);
     end
   end
 
   always_comb begin
     for (int index = 0; index < NUM_COUNTERS; index++) begin
-      increment[index] = ECC_CNT_W'(events_r[index]);
+      increment[index] = STEP_W'(events_r[index]);
       counter_clear[index] = req_r.valid && req_r.write && req_r.region == RB_COUNTER
           && int'(req_r.line) == index / WORDS_PER_LINE
           && |req_r.wstrb[(index%WORDS_PER_LINE)*8+:8];
@@ -223,7 +231,7 @@ module kh_err
     end
   end
 
-  assign o_teardown = '{valid: td_pulse_r, vi: td_vi_r};
+  assign o_teardown = '{ecc: 1'b0, valid: td_pulse_r, vi: td_vi_r};
   assign o_td_state = '{busy: td_busy_r, vi: td_vi_r};
 
   // ANSWER

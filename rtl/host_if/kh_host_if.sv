@@ -60,7 +60,10 @@ module kh_host_if
     output logic        o_log_valid,
     input  logic        i_log_ready,
     output kh_log_rec_t o_log,
-    output logic        o_log_lost
+    output logic        o_log_lost,
+
+    // ECC REPORT
+    output kh_ecc_rpt_t o_ecc
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;  // address requests waiting per direction
@@ -645,6 +648,9 @@ module kh_host_if
 
   assign o_log_valid = log_valid && i_rst_n;
   assign o_log_lost  = log_lost_r;
+
+  // ECC (not yet built)
+  assign o_ecc = '0;
 
   // ASSERTIONS
   a_r_room :

@@ -42,7 +42,10 @@ module kh_mbx
     input  logic                       i_w_ready,
     output kh_mem_wbeat_t              o_w,
     input  logic                       i_b_valid,
-    input  kh_mem_bresp_t              i_b
+    input  kh_mem_bresp_t              i_b,
+
+    // ECC REPORT
+    output kh_ecc_rpt_t o_ecc
 );
 
   localparam int unsigned NUM_SETS = NUM_DEDUP / DEDUP_WAYS;
@@ -714,6 +717,9 @@ module kh_mbx
       .i_busy_vi(teardown_vi_r),
       .o_vi_busy(vi_busy)
   );
+
+  // ECC (not yet built)
+  assign o_ecc = '0;
 
   // ASSERTIONS
   a_rx_ready_low_in_reset :

@@ -55,7 +55,10 @@ module kh_net
     output logic         [NUM_VC-1:0] o_rx_valid,
     input  logic         [NUM_VC-1:0] i_rx_ready,
     output kh_rx_flit_t               o_rx_flit         [NUM_VC],
-    output logic         [TIME_W-1:0] o_rx_arrival      [NUM_VC]
+    output logic         [TIME_W-1:0] o_rx_arrival      [NUM_VC],
+
+    // kh_rel answer queue near full: stop taking VC1 flits
+    input logic i_vc1_hold
 );
 
   localparam int unsigned STREAMS = 3;

@@ -354,10 +354,57 @@ package kh_pkg;
   } kh_cfg_t;
 
   // TEARDOWN
+  // ecc marks a teardown started by an uncorrectable error in a context word
+  // of the VI, whose operations then end with ST_ECC where they report.
   typedef struct packed {
+    logic            ecc;
     logic            valid;
     logic [VI_W-1:0] vi;
   } kh_teardown_t;
+
+  // ECC REPORTS (every unit with protected RAMs to kh_err)
+  localparam int unsigned ECC_CNT_W = 3;
+  localparam int unsigned ECC_INDEX_W = 16;
+
+  // One report per unit and cycle. Counts cover every protected read of the
+  // cycle, and ram and index name one uncorrectable read among them.
+  typedef struct packed {
+    logic [ECC_CNT_W-1:0]   corrected;    // single-bit errors corrected
+    logic [ECC_CNT_W-1:0]   uncorrected;  // double-bit errors detected
+    logic [7:0]             ram;          // ECC_RAM_* of the logged error
+    logic [ECC_INDEX_W-1:0] index;        // its word index
+    logic                   disable_vi;   // index is a VI whose context word was hit
+  } kh_ecc_rpt_t;
+
+  // Report sources, in the order of kh_err's i_ecc
+  localparam int unsigned ECC_SRC_HOST = 0;
+  localparam int unsigned ECC_SRC_PKT = 1;
+  localparam int unsigned ECC_SRC_REL = 2;
+  localparam int unsigned ECC_SRC_RX = 3;
+  localparam int unsigned ECC_SRC_TX = 4;
+  localparam int unsigned ECC_SRC_MBX = 5;
+  localparam int unsigned ECC_SRC_CQ = 6;
+  localparam int unsigned NUM_ECC_SRC = 7;
+
+  // RAM identifiers in the error log, eight per unit. A unit may give the
+  // unused codes of its own range to further RAMs in its unit package.
+  localparam logic [7:0] ECC_RAM_HOST_CTX = 8'h01;  // privileged context lines
+  localparam logic [7:0] ECC_RAM_PKT_CTX = 8'h08;  // PDID copy
+  localparam logic [7:0] ECC_RAM_REL_TRACK = 8'h10;  // tracking table
+  localparam logic [7:0] ECC_RAM_REL_DEPART = 8'h11;  // departure times
+  localparam logic [7:0] ECC_RAM_REL_FREE = 8'h12;  // free list with generations
+  localparam logic [7:0] ECC_RAM_REL_NEXT = 8'h13;  // timer next pointers
+  localparam logic [7:0] ECC_RAM_REL_MSG = 8'h14;  // message records
+  localparam logic [7:0] ECC_RAM_REL_VI = 8'h15;  // per-VI live counts
+  localparam logic [7:0] ECC_RAM_RX_CTX = 8'h18;  // PDID and ASID copy
+  localparam logic [7:0] ECC_RAM_RX_RTAB = 8'h19;  // read chunk table
+  localparam logic [7:0] ECC_RAM_TX_CTX = 8'h20;  // descriptor ring context and pointers
+  localparam logic [7:0] ECC_RAM_TX_MSG = 8'h21;  // message table
+  localparam logic [7:0] ECC_RAM_TX_JOB = 8'h22;  // served read jobs
+  localparam logic [7:0] ECC_RAM_MBX_CTX = 8'h28;  // mailbox context copy
+  localparam logic [7:0] ECC_RAM_MBX_PTR = 8'h29;  // mailbox ring pointers
+  localparam logic [7:0] ECC_RAM_MBX_WAY0 = 8'h2A;  // dedup ways 0 to 3 follow
+  localparam logic [7:0] ECC_RAM_CQ_CTX = 8'h30;  // CQ context and ring pointers
 
   // TRACKING ENTRY OWNER
   typedef enum logic [1:0] {

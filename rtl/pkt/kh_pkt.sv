@@ -36,7 +36,10 @@ module kh_pkt
     input  logic                       i_cancel_ready,
     output kh_cancel_t                 o_cancel,
     input  logic                       i_done_valid,
-    input  kh_chan_done_t              i_done
+    input  kh_chan_done_t              i_done,
+
+    // ECC REPORT
+    output kh_ecc_rpt_t o_ecc
 );
 
   localparam int unsigned VI_IDX_W = $clog2(NUM_VI);
@@ -662,6 +665,9 @@ module kh_pkt
   assign o_log_lost = 1'b0;
 
   // ---------------------------------------------------------------------------
+  // ECC (not yet built)
+  assign o_ecc = '0;
+
   // ASSERTIONS
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(b_read && s0_read));

@@ -73,7 +73,13 @@ module kh_rel
     // Failed READ_REQs close their chunks in kh_rx
     output logic            o_chunk_abort_valid,
     input  logic            i_chunk_abort_ready,
-    output kh_chunk_abort_t o_chunk_abort
+    output kh_chunk_abort_t o_chunk_abort,
+
+    // ANSWER QUEUE ROOM
+    output logic o_vc1_hold,
+
+    // ECC REPORT
+    output kh_ecc_rpt_t o_ecc
 );
 
   localparam int IDX_W = $clog2(NUM_TRACK);
@@ -388,6 +394,10 @@ module kh_rel
       o_log_lost                   <= log_valid && !log_in_ready;
     end
   end
+
+  assign o_vc1_hold = 1'b0;
+  // ECC (not yet built)
+  assign o_ecc = '0;
 
   // ASSERTIONS
   a_pkt_resend_room :

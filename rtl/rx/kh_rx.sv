@@ -68,7 +68,10 @@ module kh_rx
     input  logic                         i_w_ready,
     output kh_mem_wbeat_t                o_w,
     input  logic                         i_b_valid,
-    input  kh_mem_bresp_t                i_b
+    input  kh_mem_bresp_t                i_b,
+
+    // ECC REPORT
+    output kh_ecc_rpt_t o_ecc
 );
 
   localparam int unsigned ANS_DEPTH = 4;
@@ -700,6 +703,9 @@ module kh_rx
   end
 
   // ====================================================================
+  // ECC (not yet built)
+  assign o_ecc = '0;
+
   // ASSERTIONS
   // ====================================================================
   a_body_in_packet :

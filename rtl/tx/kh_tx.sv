@@ -80,7 +80,10 @@ module kh_tx
     output logic          o_sr_valid,
     input  logic          i_sr_ready,
     output kh_mem_req_t   o_sr,
-    input  logic          i_sr_r_valid
+    input  logic          i_sr_r_valid,
+
+    // ECC REPORT
+    output kh_ecc_rpt_t o_ecc
 );
 
   localparam int NUM_ENT = NUM_MSG + NUM_SERVED;
@@ -254,6 +257,9 @@ module kh_tx
       .i_sr_r_valid  (i_sr_r_valid),
       .i_r           (i_r)
   );
+
+  // ECC (not yet built)
+  assign o_ecc = '0;
 
   // ASSERTIONS
   a_desc_stable :

@@ -89,7 +89,7 @@ module tb_host_if
   assign cfg = cfg_struct;
   assign log_rec = log_struct;
   assign td_state = '{busy: td_busy, vi: td_busy_vi};
-  assign teardown = '{valid: td_valid, vi: td_vi};
+  assign teardown = '{ecc: 1'b0, valid: td_valid, vi: td_vi};
 
   kh_host_if #(
       .NUM_VI   (NUM_VI),
