@@ -12,30 +12,58 @@ every burst of the packet has its B response. A served READ_REQ becomes a job
 for ``kh_tx``. The read table tracks the chunks of locally initiated reads and
 reports each closed chunk to ``kh_rel``.
 
-The unit has five parts:
+The unit has six parts:
 
-- ``kh_rx`` holds the intake, the per-slot head fields, the verdict and
-  decision order, the answer FIFO, the counters and the log FIFO.
-- ``kh_rx_ctx`` keeps the receive copy of ``ENABLE``, ``PDID`` and ``ASID``
-  per VI in flops, written by snooping ``RB_CONTEXT`` writes byte by byte.
+- ``kh_rx`` holds the VC0 decision, the answer FIFO, the counters, the log
+  FIFO and the ECC report.
+- ``kh_rx_intake`` is the packet intake of one VC, used once for VC0 and
+  once for VC1. It holds the buffer slots, the head fields per slot, the
+  verdict and decision order and the hold bound.
+- ``kh_rx_ctx`` keeps the receive copy of ``ENABLE`` per VI in flops and of
+  ``PDID`` and ``ASID`` in a SECDED RAM, written by snooping ``RB_CONTEXT``
+  writes, and the copy of the context that each VC0 slot decides with.
 - ``kh_rx_wr`` holds the two packet buffer RAMs (one per VC), the burst
   split, the AW and W queues and the table of packets waiting for B
   responses.
-- ``kh_rx_vc1`` holds the VC1 intake, the answer slot reservation, the VC1
-  decision and the VC1 answer FIFO.
-- ``kh_rx_rtab`` holds the read table in flops, with the offer, open, close
-  and timeout logic.
+- ``kh_rx_vc1`` holds the VC1 answer slot reservation, the VC1 decision and
+  the VC1 answer FIFO.
+- ``kh_rx_rtab`` holds the read table, with the offer, open, close and
+  timeout logic.
 
 Packet buffer
 -------------
 
 Each VC has one ``kh_ram_1r1w`` of 64 beats, four slots of 16 payload
 flits. A head is taken only when a slot is free, and ``o_rx0_ready`` then
-stays high to the packet's tail. Head fields go to flops beside the slot, with
-the VI's PDID and ASID as they stand at the head. A context write to that VI
-while the packet waits updates the slot's copy, so the decision sees the
-context of its own cycle. A slot is freed when its last beat has been read
-for W, or at the decision when nothing is written.
+stays high to the packet's tail. Head fields go to flops beside the slot. A
+slot is freed when its last beat has been read for W, or at the decision when
+nothing is written.
+
+Context copy
+------------
+
+``PDID`` and ``ASID`` of every VI sit in one 32-bit word of a
+``kh_ram_ecc_1r1w`` (``OUT_REG`` 0), and ``ENABLE`` stays in flops. The RAM
+is read at every VC0 head of a VI below ``NUM_VI``. In the next cycle the
+word is copied into flops beside the slot, and from then on every context
+write to the VI updates that copy byte by byte. A decision therefore sees
+every context write made before its own cycle, wherever the write fell
+against the head.
+
+A context write with ``PDID`` or ``ASID`` bytes is registered, reads the
+word in the next cycle and writes the merged word in the cycle after. In
+the read cycle ``o_rx0_ready`` is held low outside a packet, so a head never
+competes for the read port. Context writes reach the bus only while the VI
+is disabled, so this costs a head one cycle in rare cases and never costs
+payload rate. The word written in the previous cycle is kept in a register
+and replaces the RAM data for the same VI, for both the merge and the head
+copy. The head copy also merges the write waiting for its read and the
+write of its own cycle.
+
+A written-since-reset bit per VI is cleared by reset and set by the first
+merge. A word that has not been written reads as zero, so a write merges
+into zero and its ECC verdict is ignored. Together with ``ENABLE`` this is
+512 flops in the large build.
 
 Decision
 --------
@@ -159,10 +187,30 @@ into one output register, alternating when both have an answer.
 Read table
 ----------
 
-The table has ``NUM_RCHUNK`` entries in flops. Each entry holds its state,
-a 24-bit generation, the chunk's VI, ASID, VA and length, the message slot
-and generation, a 64-bit bitmap indexed by VA bits 15:10, the count of
-READ_RESP writes outstanding and the open time.
+The table has ``NUM_RCHUNK`` entries. Each entry holds its state, a 24-bit
+generation, the chunk's VI, ASID, VA and length, the message slot and
+generation, a 64-bit bitmap indexed by VA bits 15:10, the count of READ_RESP
+writes outstanding and the open time.
+
+The ASID, the VA bits above the 64 KiB block, the start offset and the end
+offset (81 bits) are read only by the READ_RESP head check, so they sit in a
+``kh_ram_ecc_1r1w`` (``OUT_REG`` 0) written at the open. The RAM is read at
+the VC1 head and checked in the next cycle, as the flops were before. An
+open of the same entry in the head cycle is forwarded from a register. The
+other fields stay in flops:
+
+- the state, the outstanding count and the bitmap, because the offer, the
+  report and the completion test look at every entry at once,
+- the VI, because a teardown compares it in every entry in its pulse cycle,
+- the generation, because the offer, the head check, the decision and the
+  timeout scan read it in one cycle,
+- the message slot and generation, because the report and an abort read
+  them for two entries in one cycle,
+- the status, because a teardown writes it in many entries at once,
+- the open time, read by the scan.
+
+The RAM needs no written bits, because a word is looked at only while its
+entry is open, and the open wrote it.
 
 .. list-table::
    :header-rows: 1
@@ -224,11 +272,39 @@ answer NACK PROT. Entries of the VI that are already writing are fenced. Their
 writes drain and then they are answered NACK PROT. ``o_td_busy`` is high while
 a fenced entry remains. It rises in the cycle after the pulse.
 
-Open chunks of the VI close with ``FLUSHED`` once their writes drain, and
+Open chunks of the VI close with ``FLUSHED``, or with ``ECC`` when the
+teardown has ``ecc`` set, once their writes drain, and
 ``o_td_busy`` stays high until their done records have been taken by
 ``kh_rel``. READ_REQ and READ_RESP for the VI get NACK PROT. The VC1 decision
 reads the enable bit from the same context copy as VC0 and checks it before the
 chunk, so a READ_RESP for a chunk closed by the teardown is not answered STALE.
+
+ECC
+---
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Read
+     - Action on an uncorrectable read
+   * - ``ECC_RAM_RX_CTX``, index is the VI
+     - VC0 head of an enabled VI, and the merge of a partial context write
+     - the VI's ``ENABLE`` is cleared in the cycle of the read, the slot is
+       marked so that the packet gets NACK PROT, and ``disable_vi`` is set
+       if the VI was enabled. A merge uses zeros for the bad word, so
+       software must write ``PDID`` and ``ASID`` again before it enables the
+       VI
+   * - ``ECC_RAM_RX_RTAB``, index is the entry
+     - READ_RESP head for an open entry
+     - the READ_RESP gets NACK STALE and the chunk closes with ``ECC`` once
+       its accepted writes have their B responses, so its message ends with
+       ``ECC``. Later READ_RESP for it get NACK STALE
+
+Only reads whose data is used are counted. A head read of a disabled VI
+reports nothing, so a VI already disabled by an error is reported once.
+``o_ecc`` is registered. When both RAMs fail in one cycle, the context error
+is named in ``ram`` and ``index`` and both are counted.
 
 Ports added
 -----------
@@ -254,7 +330,13 @@ table: each chunk's expected status, exactly one done record per closed chunk,
 the data of every ACKed READ_RESP in memory when its chunk's done record is
 taken, and the offered generations. The read tests run in
 ``rx_read_cases.py`` on the small build, and ``read_placement`` also on the
-large one.
+large one. The context and ECC tests run in ``rx_ctx_cases.py`` on the small
+build. They schedule context writes and teardowns at fixed cycles, and the
+reference applies a write in its own cycle and a teardown one cycle early,
+because a decision sees a teardown of its own cycle. Errors are injected by
+inverting bits of a stored code word in the behavioural array of the RAM
+model, and every test compares the ECC counts and reports with the
+reference.
 
 .. list-table::
    :header-rows: 1
@@ -322,6 +404,24 @@ large one.
        verdict of the last READ_RESP. A STALE piece gives the abort status,
        OK needs every piece ACKed, and the data of an ACKed piece is in
        memory when the chunk closes
+   * - ``context_meets_heads``
+     - a READ_REQ and a WRITE head of one disabled VI back to back, its
+       enabling context write from 3 cycles before to 3 cycles after the
+       first head, as one write or as a ``PDID`` write and an ``ASID`` and
+       ``ENABLE`` write, each time over a stale ``PDID`` and an unmapped
+       ``ASID``
+   * - ``teardown_meets_heads``
+     - two READ_REQ heads of one VI back to back, a teardown from 2 cycles
+       before to 6 cycles after the first head
+   * - ``context_ecc``
+     - a single-bit error in a context word is corrected and counted at
+       every head, and packets are accepted. A double-bit error gives NACK
+       PROT, one report with RAM code, VI and ``disable_vi``, and PROT for
+       the VI's later packets
+   * - ``read_table_ecc``
+     - a single-bit error in a chunk word is counted at every piece and the
+       chunk closes OK. A double-bit error gives STALE for every piece, one
+       report with RAM code and entry, and a close with ``ECC``
    * - ``read_reset``
      - reset with reads in flight, a VC1 head taken in the first cycle after
        reset, answers of the old incarnation dropped

@@ -89,190 +89,102 @@ module kh_rx
   assign o_rb_rsp = '0;
 
   // ====================================================================
+  // PACKET INTAKE
+  // ====================================================================
+  logic                           ctx_hold;
+  logic                           head_take;
+  logic       [    RX_SLOT_W-1:0] head_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rx_pkt_t                     head_pkt;  // only some head fields are used here
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           buf_wr;
+  logic       [RX_BUF_ADDR_W-1:0] buf_addr;
+  logic       [       DATA_W-1:0] buf_data;
+  logic                           dec_valid;
+  logic       [    RX_SLOT_W-1:0] dec_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rx_pkt_t                     dec_pkt;  // the arrival is judged in the intake
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           dec_ok;
+  logic                           dec_late;
+  logic                           dec_fire;
+  logic                           dec_release;
+  logic                           slot_done;
+  logic                           slot_done_vc1;
+  logic       [    RX_SLOT_W-1:0] slot_done_index;
+
+  kh_rx_intake u_intake (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_time           (i_time),
+      .i_rx_hold        (i_cfg.rx_hold),
+      .i_hold           (ctx_hold),
+      .i_valid          (i_rx0_valid),
+      .o_ready          (o_rx0_ready),
+      .i_flit           (i_rx0_flit),
+      .i_arrival        (i_rx0_arrival),
+      .i_verdict_valid  (i_rx0_verdict_valid),
+      .i_verdict_ok     (i_rx0_verdict_ok),
+      .o_head_take      (head_take),
+      .o_head_slot      (head_slot),
+      .o_head_pkt       (head_pkt),
+      .o_buf_wr         (buf_wr),
+      .o_buf_addr       (buf_addr),
+      .o_buf_data       (buf_data),
+      .o_dec_valid      (dec_valid),
+      .o_dec_slot       (dec_slot),
+      .o_dec_pkt        (dec_pkt),
+      .o_dec_ok         (dec_ok),
+      .o_dec_late       (dec_late),
+      .i_dec_fire       (dec_fire),
+      .i_dec_release    (dec_release),
+      .i_slot_done      (slot_done && !slot_done_vc1),
+      .i_slot_done_index(slot_done_index)
+  );
+
+  // ====================================================================
   // CONTEXT COPY
   // ====================================================================
-  logic                    ctx_wr_valid;
-  logic       [  VI_W-1:0] ctx_wr_vi;
-  logic       [PDID_W-1:0] ctx_wr_pdid;
-  logic       [       1:0] ctx_wr_pdid_strb;
-  logic       [ASID_W-1:0] ctx_wr_asid;
-  logic       [       1:0] ctx_wr_asid_strb;
-  logic       [PDID_W-1:0] head_pdid;
-  logic       [ASID_W-1:0] head_asid;
-  logic                    dec_enable;
-  logic                    open_enable;
-  logic       [  VI_W-1:0] vc1_dec_vi;
-  logic                    vc1_dec_enable;
-  // Arrival is judged per slot, and only some head fields are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  kh_rx_pkt_t              dec_pkt;
-  kh_head_t                rx_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rx_head = kh_head_t'(i_rx0_flit.data);
+  logic              dec_enable;
+  logic [PDID_W-1:0] dec_pdid;
+  logic [ASID_W-1:0] dec_asid;
+  logic              open_enable;
+  logic [  VI_W-1:0] vc1_dec_vi;
+  logic              vc1_dec_enable;
+  logic              ctx_corrected;
+  logic              ctx_uncorrectable;
+  logic [  VI_W-1:0] ctx_ecc_vi;
+  logic              ctx_ecc_disable;
 
   kh_rx_ctx #(
       .NUM_VI(NUM_VI)
   ) u_ctx (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_rb_req      (i_rb_req),
-      .i_teardown    (i_teardown),
-      .i_head_vi     (rx_head.dst_vi),
-      .o_head_pdid   (head_pdid),
-      .o_head_asid   (head_asid),
-      .i_dec_vi      (dec_pkt.dst_vi),
-      .o_dec_enable  (dec_enable),
-      .i_vc1_vi      (vc1_dec_vi),
-      .o_vc1_enable  (vc1_dec_enable),
-      .i_open_vi     (i_open.vi),
-      .o_open_enable (open_enable),
-      .o_wr_valid    (ctx_wr_valid),
-      .o_wr_vi       (ctx_wr_vi),
-      .o_wr_pdid     (ctx_wr_pdid),
-      .o_wr_pdid_strb(ctx_wr_pdid_strb),
-      .o_wr_asid     (ctx_wr_asid),
-      .o_wr_asid_strb(ctx_wr_asid_strb)
-  );
-
-  // ====================================================================
-  // PACKET INTAKE
-  // ====================================================================
-  kh_rx_pkt_t slot_pkt_r[RX_NUM_SLOT];
-  logic [PDID_W-1:0] slot_ctx_pdid_r[RX_NUM_SLOT];  // VI context as it stands now
-  logic [ASID_W-1:0] slot_ctx_asid_r[RX_NUM_SLOT];
-  logic [RX_NUM_SLOT-1:0] slot_free_r;
-  logic [RX_NUM_SLOT-1:0] slot_verdict_r;
-  logic [RX_NUM_SLOT-1:0] slot_ok_r;
-  logic [RX_NUM_SLOT-1:0] slot_late_r;
-  logic in_packet_r;
-  logic [RX_SLOT_W-1:0] fill_slot_r;
-  logic [RX_BEAT_W-1:0] fill_beat_r;
-  logic fill_over_r;  // payload past 16 flits, not stored
-
-  logic rx_take;
-  logic head_take;
-  logic body_take;
-  logic [RX_SLOT_W-1:0] new_slot;
-  kh_rx_pkt_t new_pkt;
-
-  assign o_rx0_ready = i_rst_n && (in_packet_r || slot_free_r != '0);
-  assign rx_take = i_rx0_valid && o_rx0_ready;
-  assign head_take = rx_take && i_rx0_flit.head;
-  assign body_take = rx_take && !i_rx0_flit.head;
-
-  always_comb begin
-    new_slot = '0;
-    for (int slot = RX_NUM_SLOT - 1; slot >= 0; slot--) begin
-      if (slot_free_r[slot]) begin
-        new_slot = RX_SLOT_W'(slot);
-      end
-    end
-  end
-
-  assign new_pkt = rx_pkt(rx_head, i_rx0_arrival);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_packet_r <= 1'b0;
-      fill_slot_r <= '0;
-      fill_beat_r <= '0;
-      fill_over_r <= 1'b0;
-    end else if (head_take) begin
-      in_packet_r <= !i_rx0_flit.tail;
-      fill_slot_r <= new_slot;
-      fill_beat_r <= '0;
-      fill_over_r <= 1'b0;
-    end else if (body_take) begin
-      in_packet_r <= !i_rx0_flit.tail;
-      fill_beat_r <= fill_beat_r + 1'b1;
-      fill_over_r <= fill_over_r || fill_beat_r == '1;
-    end
-  end
-
-  // Head fields, and the context copy kept current by later context writes
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
-      if (head_take && new_slot == RX_SLOT_W'(slot)) begin
-        slot_pkt_r[slot] <= new_pkt;
-        slot_ctx_pdid_r[slot] <= head_pdid;
-        slot_ctx_asid_r[slot] <= head_asid;
-      end else if (ctx_wr_valid && slot_pkt_r[slot].dst_vi == ctx_wr_vi) begin
-        for (int byte_index = 0; byte_index < 2; byte_index++) begin
-          if (ctx_wr_pdid_strb[byte_index]) begin
-            slot_ctx_pdid_r[slot][byte_index*8+:8] <= ctx_wr_pdid[byte_index*8+:8];
-          end
-          if (ctx_wr_asid_strb[byte_index]) begin
-            slot_ctx_asid_r[slot][byte_index*8+:8] <= ctx_wr_asid[byte_index*8+:8];
-          end
-        end
-      end
-    end
-  end
-
-  // Hold bound judged one cycle ahead, so the flag is a flop at the decision
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_late_r <= '0;
-    end else begin
-      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
-        slot_late_r[slot] <= (i_time - slot_pkt_r[slot].arrival) >= TIME_W'(i_cfg.rx_hold);
-      end
-    end
-  end
-
-  // ====================================================================
-  // VERDICT AND DECISION ORDER
-  // ====================================================================
-  // Queue depth equals the slot count, so a free slot means room in both
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           verdict_q_ready;
-  logic                           decide_q_ready;
-  logic [            RX_SLOT_W:0] verdict_q_count;
-  logic [            RX_SLOT_W:0] decide_q_count;
-  logic [$clog2(ANS_DEPTH+1)-1:0] ans_count;
-  logic [$clog2(LOG_DEPTH+1)-1:0] log_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                           verdict_q_valid;
-  logic [          RX_SLOT_W-1:0] verdict_slot;
-  logic                           decide_q_valid;
-  logic [          RX_SLOT_W-1:0] dec_slot;
-  logic                           dec_fire;
-
-  kh_fifo #(
-      .WIDTH(RX_SLOT_W),
-      .DEPTH(RX_NUM_SLOT)
-  ) u_verdict_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(head_take),
-      .o_ready(verdict_q_ready),
-      .i_data (new_slot),
-      .o_valid(verdict_q_valid),
-      .i_ready(i_rx0_verdict_valid),
-      .o_data (verdict_slot),
-      .o_count(verdict_q_count)
-  );
-
-  kh_fifo #(
-      .WIDTH(RX_SLOT_W),
-      .DEPTH(RX_NUM_SLOT)
-  ) u_decide_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(head_take),
-      .o_ready(decide_q_ready),
-      .i_data (new_slot),
-      .o_valid(decide_q_valid),
-      .i_ready(dec_fire),
-      .o_data (dec_slot),
-      .o_count(decide_q_count)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rb_req           (i_rb_req),
+      .i_teardown         (i_teardown),
+      .o_head_hold        (ctx_hold),
+      .i_head_take        (head_take),
+      .i_head_vi          (head_pkt.dst_vi),
+      .i_head_slot        (head_slot),
+      .i_dec_slot         (dec_slot),
+      .i_dec_vi           (dec_pkt.dst_vi),
+      .o_dec_enable       (dec_enable),
+      .o_dec_pdid         (dec_pdid),
+      .o_dec_asid         (dec_asid),
+      .i_vc1_vi           (vc1_dec_vi),
+      .o_vc1_enable       (vc1_dec_enable),
+      .i_open_vi          (i_open.vi),
+      .o_open_enable      (open_enable),
+      .o_ecc_corrected    (ctx_corrected),
+      .o_ecc_uncorrectable(ctx_uncorrectable),
+      .o_ecc_vi           (ctx_ecc_vi),
+      .o_ecc_disable      (ctx_ecc_disable)
   );
 
   // ====================================================================
   // ACCEPT DECISION
   // ====================================================================
-  logic       dec_valid;
   logic       dec_prot;
   outcome_e   outcome;
   logic       done_valid;
@@ -285,15 +197,13 @@ module kh_rx
   kh_rx_job_t dec_job;
   logic       vc1_busy;
 
-  assign dec_pkt   = slot_pkt_r[dec_slot];
-  assign dec_valid = decide_q_valid && slot_verdict_r[dec_slot];
-  assign dec_prot  = !dec_enable || dec_pkt.pdid != slot_ctx_pdid_r[dec_slot];
+  assign dec_prot = !dec_enable || dec_pkt.pdid != dec_pdid;
 
   always_comb begin
-    if (!slot_ok_r[dec_slot]) begin
+    if (!dec_ok) begin
       outcome = OUT_DISCARD;
     end else if (dec_pkt.opcode == OP_WRITE) begin
-      if (slot_late_r[dec_slot]) begin
+      if (dec_late) begin
         outcome = OUT_HOLD;
       end else if (dec_prot) begin
         outcome = OUT_PROT;
@@ -323,6 +233,7 @@ module kh_rx
   end
 
   assign dec_fire = dec_valid && dec_can;
+  assign dec_release = dec_fire && outcome != OUT_ACCEPT;
 
   always_comb begin
     dec_ans = '0;
@@ -362,40 +273,7 @@ module kh_rx
     dec_job.va = dec_pkt.va;
     dec_job.beats = payload_flits(dec_pkt.va[5:0], LEN_W'(dec_pkt.len));
     dec_job.end_lane = dec_pkt.va[5:0] + dec_pkt.len[5:0] - 6'd1;
-    dec_job.asid = slot_ctx_asid_r[dec_slot];
-  end
-
-  // ====================================================================
-  // SLOT STATE
-  // ====================================================================
-  logic                 slot_done;
-  logic                 slot_done_vc1;
-  logic [RX_SLOT_W-1:0] slot_done_index;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_free_r    <= '1;
-      slot_verdict_r <= '0;
-      slot_ok_r      <= '0;
-    end else begin
-      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
-        if (head_take && new_slot == RX_SLOT_W'(slot)) begin
-          slot_free_r[slot] <= 1'b0;
-          slot_verdict_r[slot] <= 1'b0;
-        end else begin
-          if (dec_fire && outcome != OUT_ACCEPT && dec_slot == RX_SLOT_W'(slot)) begin
-            slot_free_r[slot] <= 1'b1;
-          end
-          if (slot_done && !slot_done_vc1 && slot_done_index == RX_SLOT_W'(slot)) begin
-            slot_free_r[slot] <= 1'b1;
-          end
-          if (i_rx0_verdict_valid && verdict_slot == RX_SLOT_W'(slot)) begin
-            slot_verdict_r[slot] <= 1'b1;
-            slot_ok_r[slot] <= i_rx0_verdict_ok;
-          end
-        end
-      end
-    end
+    dec_job.asid = dec_asid;
   end
 
   // ====================================================================
@@ -404,6 +282,7 @@ module kh_rx
   logic                             buf1_wr;
   logic         [RX_BUF_ADDR_W-1:0] buf1_addr;
   logic         [       DATA_W-1:0] buf1_data;
+  logic                             look_valid;
   logic         [             31:0] look_tag;
   logic         [         VA_W-1:0] look_va;
   logic         [     RX_LEN_W-1:0] look_len;
@@ -446,6 +325,7 @@ module kh_rx
       .o_buf_wr           (buf1_wr),
       .o_buf_addr         (buf1_addr),
       .o_buf_data         (buf1_data),
+      .o_look_valid       (look_valid),
       .o_look_tag         (look_tag),
       .o_look_va          (look_va),
       .o_look_len         (look_len),
@@ -477,45 +357,53 @@ module kh_rx
       .o_log              (vc1_log)
   );
 
+  logic                          rtab_corrected;
+  logic                          rtab_uncorrectable;
+  logic [$clog2(NUM_RCHUNK)-1:0] rtab_ecc_index;
+
   // An abort is applied in the cycle it arrives, so it never waits
   assign o_chunk_abort_ready = i_rst_n;
 
   kh_rx_rtab #(
       .NUM_RCHUNK(NUM_RCHUNK)
   ) u_rtab (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_time            (i_time),
-      .i_read_timeout    (i_cfg.read_timeout),
-      .i_teardown        (i_teardown),
-      .o_td_busy         (rtab_td_busy),
-      .o_chunk_valid     (o_chunk_valid),
-      .i_chunk_ready     (i_chunk_ready),
-      .o_chunk           (o_chunk),
-      .i_open_valid      (i_open_valid),
-      .o_open_ready      (o_open_ready),
-      .i_open            (i_open),
-      .i_open_enable     (open_enable),
-      .i_look_tag        (look_tag),
-      .i_look_va         (look_va),
-      .i_look_len        (look_len),
-      .o_look_match      (look_match),
-      .o_look_vi         (look_vi),
-      .o_look_asid       (look_asid),
-      .o_look_cover      (look_cover),
-      .i_dec_tag         (vc1_dec_tag),
-      .o_dec_open        (vc1_dec_open),
-      .i_accept          (vc1_job_valid),
-      .i_err_valid       (vc1_err_valid),
-      .i_err_status      (vc1_err_status),
-      .i_wdone_valid     (done_valid && done_vc1),
-      .i_wdone_ok        (!done_ans.nack),
-      .i_wdone_cover     (done_cover),
-      .i_abort_valid     (i_chunk_abort_valid && o_chunk_abort_ready),
-      .i_abort           (i_chunk_abort),
-      .o_chunk_done_valid(o_chunk_done_valid),
-      .i_chunk_done_ready(i_chunk_done_ready),
-      .o_chunk_done      (o_chunk_done)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_time             (i_time),
+      .i_read_timeout     (i_cfg.read_timeout),
+      .i_teardown         (i_teardown),
+      .o_td_busy          (rtab_td_busy),
+      .o_chunk_valid      (o_chunk_valid),
+      .i_chunk_ready      (i_chunk_ready),
+      .o_chunk            (o_chunk),
+      .i_open_valid       (i_open_valid),
+      .o_open_ready       (o_open_ready),
+      .i_open             (i_open),
+      .i_open_enable      (open_enable),
+      .i_look_valid       (look_valid),
+      .i_look_tag         (look_tag),
+      .i_look_va          (look_va),
+      .i_look_len         (look_len),
+      .o_look_match       (look_match),
+      .o_look_vi          (look_vi),
+      .o_look_asid        (look_asid),
+      .o_look_cover       (look_cover),
+      .i_dec_tag          (vc1_dec_tag),
+      .o_dec_open         (vc1_dec_open),
+      .i_accept           (vc1_job_valid),
+      .i_err_valid        (vc1_err_valid),
+      .i_err_status       (vc1_err_status),
+      .i_wdone_valid      (done_valid && done_vc1),
+      .i_wdone_ok         (!done_ans.nack),
+      .i_wdone_cover      (done_cover),
+      .i_abort_valid      (i_chunk_abort_valid && o_chunk_abort_ready),
+      .i_abort            (i_chunk_abort),
+      .o_chunk_done_valid (o_chunk_done_valid),
+      .i_chunk_done_ready (i_chunk_done_ready),
+      .o_chunk_done       (o_chunk_done),
+      .o_ecc_corrected    (rtab_corrected),
+      .o_ecc_uncorrectable(rtab_uncorrectable),
+      .o_ecc_index        (rtab_ecc_index)
   );
 
   // ====================================================================
@@ -535,9 +423,9 @@ module kh_rx
   kh_rx_wr u_wr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_buf_wr         (body_take && !fill_over_r),
-      .i_buf_addr       ({fill_slot_r, fill_beat_r}),
-      .i_buf_data       (i_rx0_flit.data),
+      .i_buf_wr         (buf_wr),
+      .i_buf_addr       (buf_addr),
+      .i_buf_data       (buf_data),
       .i_buf1_wr        (buf1_wr),
       .i_buf1_addr      (buf1_addr),
       .i_buf1_data      (buf1_data),
@@ -575,14 +463,17 @@ module kh_rx
   // ====================================================================
   // ANSWERS
   // ====================================================================
-  logic       ans_push;
-  kh_answer_t ans_in;
-  logic       ans0_valid;
-  logic       ans0_pop;
-  kh_answer_t ans0;
-  logic       ans_load;
-  logic       pick1;
-  logic       last1_r;
+  logic                                 ans_push;
+  kh_answer_t                           ans_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [$clog2(ANS_DEPTH+1)-1:0] ans_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 ans0_valid;
+  logic                                 ans0_pop;
+  kh_answer_t                           ans0;
+  logic                                 ans_load;
+  logic                                 pick1;
+  logic                                 last1_r;
 
   assign ans_push = done_fire || (dec_fire && outcome inside {OUT_PROT, OUT_BUSY, OUT_SERVE});
   assign ans_in   = done_fire ? done_ans : dec_ans;
@@ -629,10 +520,13 @@ module kh_rx
   // ====================================================================
   // COUNTERS AND LOG
   // ====================================================================
-  kh_ctr_vec_t ctr_nxt;
-  logic        log_push;
-  logic        log_ready;
-  kh_log_rec_t log_in;
+  kh_ctr_vec_t                           ctr_nxt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(LOG_DEPTH+1)-1:0] log_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  log_push;
+  logic                                  log_ready;
+  kh_log_rec_t                           log_in;
 
   // Sources never count the same event in one cycle: completions wait for a
   // busy VC1 decision, and VC0 decisions wait for both.
@@ -703,31 +597,38 @@ module kh_rx
   end
 
   // ====================================================================
-  // ECC (not yet built)
-  assign o_ecc = '0;
+  // ECC REPORT
+  // ====================================================================
+  // A context error names the VI and asks for its teardown, so it is the one
+  // logged when both RAMs fail in one cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc <= '0;
+    end else begin
+      o_ecc.corrected   <= ECC_CNT_W'(ctx_corrected) + ECC_CNT_W'(rtab_corrected);
+      o_ecc.uncorrected <= ECC_CNT_W'(ctx_uncorrectable) + ECC_CNT_W'(rtab_uncorrectable);
+      o_ecc.disable_vi  <= ctx_uncorrectable && ctx_ecc_disable;
+      if (ctx_uncorrectable) begin
+        o_ecc.ram   <= ECC_RAM_RX_CTX;
+        o_ecc.index <= ECC_INDEX_W'(ctx_ecc_vi);
+      end else begin
+        o_ecc.ram   <= rtab_uncorrectable ? ECC_RAM_RX_RTAB : 8'd0;
+        o_ecc.index <= ECC_INDEX_W'(rtab_uncorrectable ? rtab_ecc_index : '0);
+      end
+    end
+  end
 
+  // ====================================================================
   // ASSERTIONS
   // ====================================================================
-  a_body_in_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) body_take |-> in_packet_r);
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_take |-> verdict_q_ready && decide_q_ready);
-  a_head_has_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_take |-> slot_free_r != '0);
-  a_verdict_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx0_verdict_valid |-> verdict_q_valid && !slot_verdict_r[verdict_slot]);
-  a_verdict_after_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx0_verdict_valid |-> !(in_packet_r && fill_slot_r == verdict_slot));
-  a_decide_busy_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide_q_valid |-> !slot_free_r[dec_slot]);
+  a_copy_before_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_valid |-> !($past(
+      head_take
+  ) && $past(
+      head_slot
+  ) == dec_slot));
   a_ans_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_push |-> ans_push_ready);
-  a_ready_through_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_packet_r |-> o_rx0_ready);
   a_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(vc1_job_valid && dec_fire && outcome == OUT_ACCEPT));

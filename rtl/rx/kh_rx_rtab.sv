@@ -3,7 +3,8 @@ module kh_rx_rtab
   import kh_pkg::*;
   import kh_rx_pkg::*;
 #(
-    parameter int unsigned NUM_RCHUNK = LARGE_NUM_RCHUNK
+    parameter int unsigned NUM_RCHUNK = LARGE_NUM_RCHUNK,
+    localparam int unsigned IDX_W = $clog2(NUM_RCHUNK)
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -19,8 +20,9 @@ module kh_rx_rtab
     input  logic                           i_open_valid,
     output logic                           o_open_ready,
     input  kh_chunk_open_t                 i_open,
-    input  logic                           i_open_enable,       // VI enabled and not torn down now
-    // READ_RESP head check, one cycle after the head
+    input  logic                           i_open_enable,        // VI enabled and not torn down now
+    // READ_RESP head check, asked at the head and answered one cycle later
+    input  logic                           i_look_valid,
     input  logic            [        31:0] i_look_tag,
     input  logic            [    VA_W-1:0] i_look_va,
     input  logic            [RX_LEN_W-1:0] i_look_len,
@@ -31,8 +33,8 @@ module kh_rx_rtab
     // Decision of a READ_RESP or READ_ERR
     input  logic            [        31:0] i_dec_tag,
     output logic                           o_dec_open,
-    input  logic                           i_accept,            // READ_RESP taken for writing
-    input  logic                           i_err_valid,         // READ_ERR for an open chunk
+    input  logic                           i_accept,             // READ_RESP taken for writing
+    input  logic                           i_err_valid,          // READ_ERR for an open chunk
     input  kh_status_e                     i_err_status,
     // READ_RESP with every B response in
     input  logic                           i_wdone_valid,
@@ -44,13 +46,24 @@ module kh_rx_rtab
     // Closed chunks to kh_rel
     output logic                           o_chunk_done_valid,
     input  logic                           i_chunk_done_ready,
-    output kh_msg_done_t                   o_chunk_done
+    output kh_msg_done_t                   o_chunk_done,
+    // ECC report of the chunk RAM
+    output logic                           o_ecc_corrected,
+    output logic                           o_ecc_uncorrectable,
+    output logic            [   IDX_W-1:0] o_ecc_index
 );
 
-  localparam int unsigned IDX_W = $clog2(NUM_RCHUNK);
   localparam int unsigned LEFT_W = $clog2(RX_NUM_ENTRY + 1);
   localparam int unsigned NUM_BLOCK = 1 << BLOCK_W;
   localparam int unsigned HI_W = VA_W - CHUNK_OFS_W;
+
+  // Chunk fields read only by the head check
+  typedef struct packed {
+    logic [ASID_W-1:0]      asid;
+    logic [HI_W-1:0]        va_hi;
+    logic [CHUNK_OFS_W-1:0] start;
+    logic [CHUNK_OFS_W:0]   stop;   // start plus length
+  } chunk_word_t;
 
   typedef enum logic [1:0] {
     RT_FREE,
@@ -87,24 +100,20 @@ module kh_rx_rtab
   // ====================================================================
   // TABLE
   // ====================================================================
-  rt_state_e                    state_r     [NUM_RCHUNK];
-  logic       [ RTAG_GEN_W-1:0] gen_r       [NUM_RCHUNK];
-  logic       [       VI_W-1:0] vi_r        [NUM_RCHUNK];
-  logic       [     ASID_W-1:0] asid_r      [NUM_RCHUNK];
-  logic       [       HI_W-1:0] va_hi_r     [NUM_RCHUNK];
-  logic       [CHUNK_OFS_W-1:0] start_r     [NUM_RCHUNK];
-  logic       [  CHUNK_OFS_W:0] end_r       [NUM_RCHUNK];  // start plus length
-  logic       [  NUM_BLOCK-1:0] bitmap_r    [NUM_RCHUNK];
-  logic       [     LEFT_W-1:0] left_r      [NUM_RCHUNK];  // writes outstanding
-  logic       [     TIME_W-1:0] open_time_r [NUM_RCHUNK];
-  kh_status_e                   status_r    [NUM_RCHUNK];
-  logic       [            7:0] msg_slot_r  [NUM_RCHUNK];
-  logic       [           15:0] msg_gen_r   [NUM_RCHUNK];
-  logic       [ NUM_RCHUNK-1:0] fenced_r;
+  rt_state_e                   state_r     [NUM_RCHUNK];
+  logic       [RTAG_GEN_W-1:0] gen_r       [NUM_RCHUNK];
+  logic       [      VI_W-1:0] vi_r        [NUM_RCHUNK];
+  logic       [ NUM_BLOCK-1:0] bitmap_r    [NUM_RCHUNK];
+  logic       [    LEFT_W-1:0] left_r      [NUM_RCHUNK];  // writes outstanding
+  logic       [    TIME_W-1:0] open_time_r [NUM_RCHUNK];
+  kh_status_e                  status_r    [NUM_RCHUNK];
+  logic       [           7:0] msg_slot_r  [NUM_RCHUNK];
+  logic       [          15:0] msg_gen_r   [NUM_RCHUNK];
+  logic       [NUM_RCHUNK-1:0] fenced_r;
 
-  logic       [ NUM_RCHUNK-1:0] free_mask;
-  logic       [ NUM_RCHUNK-1:0] report_mask;
-  logic       [ NUM_RCHUNK-1:0] complete;
+  logic       [NUM_RCHUNK-1:0] free_mask;
+  logic       [NUM_RCHUNK-1:0] report_mask;
+  logic       [NUM_RCHUNK-1:0] complete;
 
   always_comb begin
     for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
@@ -195,46 +204,26 @@ module kh_rx_rtab
       && state_r[scan_index_r] == RT_OPEN && gen_r[scan_index_r] == scan_gen_r;
 
   // ====================================================================
-  // LOOKUPS
-  // ====================================================================
-  logic [      IDX_W-1:0] look_index;
-  logic [CHUNK_OFS_W-1:0] look_start;
-  logic [  CHUNK_OFS_W:0] look_end;
-  logic [      IDX_W-1:0] dec_index;
-
-  assign look_index = IDX_W'(i_look_tag[RTAG_INDEX_W-1:0]);
-  assign look_start = i_look_va[CHUNK_OFS_W-1:0];
-  assign look_end = (CHUNK_OFS_W + 1)'(look_start) + (CHUNK_OFS_W + 1)'(i_look_len);
-
-  assign o_look_match = tag_in_table(
-      i_look_tag[RTAG_INDEX_W-1:0]
-  ) && state_r[look_index] == RT_OPEN && gen_r[look_index] == i_look_tag[31:RTAG_INDEX_W] &&
-      va_hi_r[look_index] == i_look_va[VA_W-1:CHUNK_OFS_W] && look_start >= start_r[look_index] &&
-      look_end <= end_r[look_index] && i_look_len != '0;
-  assign o_look_vi = vi_r[look_index];
-  assign o_look_asid = asid_r[look_index];
-  assign o_look_cover.index = i_look_tag[RTAG_INDEX_W-1:0];
-  assign o_look_cover.first = look_start[CHUNK_OFS_W-1-:BLOCK_W];
-  assign o_look_cover.last = last_block(look_start, i_look_len);
-
-  assign dec_index = IDX_W'(i_dec_tag[RTAG_INDEX_W-1:0]);
-  assign o_dec_open = tag_in_table(
-      i_dec_tag[RTAG_INDEX_W-1:0]
-  ) && state_r[dec_index] == RT_OPEN && gen_r[dec_index] == i_dec_tag[31:RTAG_INDEX_W] &&
-      !(i_teardown.valid && i_teardown.vi == vi_r[dec_index]);
-
-  // ====================================================================
   // OPEN
   // ====================================================================
-  logic [      IDX_W-1:0] open_index;
-  logic [CHUNK_OFS_W-1:0] open_start;
-  logic [  CHUNK_OFS_W:0] open_end;
-  logic [  NUM_BLOCK-1:0] open_bitmap;  // blocks outside the chunk count as done
+  logic        [      IDX_W-1:0] open_index;
+  logic        [CHUNK_OFS_W-1:0] open_start;
+  logic        [  CHUNK_OFS_W:0] open_end;
+  logic        [  NUM_BLOCK-1:0] open_bitmap;  // blocks outside the chunk count as done
+  logic                          open_fire;
+  logic                          open_write;
+  chunk_word_t                   open_word;
 
   assign o_open_ready = i_rst_n;
+  assign open_fire = i_open_valid && o_open_ready;
   assign open_index = IDX_W'(i_open.index);
   assign open_start = i_open.va[CHUNK_OFS_W-1:0];
   assign open_end = (CHUNK_OFS_W + 1)'(open_start) + (CHUNK_OFS_W + 1)'(i_open.len);
+  assign open_write = open_fire && state_r[open_index] == RT_OFFERED;
+  assign open_word.asid = i_open.asid;
+  assign open_word.va_hi = i_open.va[VA_W-1:CHUNK_OFS_W];
+  assign open_word.start = open_start;
+  assign open_word.stop = open_end;
 
   always_comb begin
     for (int block = 0; block < NUM_BLOCK; block++) begin
@@ -244,14 +233,110 @@ module kh_rx_rtab
   end
 
   // ====================================================================
+  // LOOKUPS
+  // ====================================================================
+  // The chunk RAM is read at the head. An open of the same entry in that
+  // cycle is not yet in the read, so its word is forwarded.
+  logic                          look_valid_r;
+  logic        [           31:0] look_tag_r;
+  logic        [       VA_W-1:0] look_va_r;
+  logic        [   RX_LEN_W-1:0] look_len_r;
+  logic                          open_fwd_r;
+  logic        [      IDX_W-1:0] open_fwd_index_r;
+  chunk_word_t                   open_fwd_word_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          ram_rd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  chunk_word_t                   ram_rd_data;
+  logic                          ram_corrected;
+  logic                          ram_uncorrectable;
+  logic        [      IDX_W-1:0] look_index;
+  logic                          look_open;
+  logic                          look_from_ram;
+  chunk_word_t                   look_word;
+  logic        [CHUNK_OFS_W-1:0] look_start;
+  logic        [  CHUNK_OFS_W:0] look_end;
+  logic                          ecc_close;
+  logic        [      IDX_W-1:0] dec_index;
+
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_RCHUNK),
+      .DATA_W ($bits(chunk_word_t)),
+      .OUT_REG(1'b0)
+  ) u_ram (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (open_write),
+      .i_wr_addr          (open_index),
+      .i_wr_data          (open_word),
+      .i_rd_en            (i_look_valid && tag_in_table(i_look_tag[RTAG_INDEX_W-1:0])),
+      .i_rd_addr          (IDX_W'(i_look_tag[RTAG_INDEX_W-1:0])),
+      .o_rd_valid         (ram_rd_valid),
+      .o_rd_data          (ram_rd_data),
+      .o_err_corrected    (ram_corrected),
+      .o_err_uncorrectable(ram_uncorrectable)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_valid_r <= 1'b0;
+      open_fwd_r   <= 1'b0;
+    end else begin
+      look_valid_r <= i_look_valid;
+      open_fwd_r   <= open_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_look_valid) begin
+      look_tag_r <= i_look_tag;
+      look_va_r  <= i_look_va;
+      look_len_r <= i_look_len;
+    end
+    if (open_write) begin
+      open_fwd_index_r <= open_index;
+      open_fwd_word_r  <= open_word;
+    end
+  end
+
+  assign look_index = IDX_W'(look_tag_r[RTAG_INDEX_W-1:0]);
+  assign look_open = look_valid_r && tag_in_table(
+      look_tag_r[RTAG_INDEX_W-1:0]
+  ) && state_r[look_index] == RT_OPEN;
+  assign look_from_ram = !(open_fwd_r && open_fwd_index_r == look_index);
+  assign look_word = look_from_ram ? ram_rd_data : open_fwd_word_r;
+  assign look_start = look_va_r[CHUNK_OFS_W-1:0];
+  assign look_end = (CHUNK_OFS_W + 1)'(look_start) + (CHUNK_OFS_W + 1)'(look_len_r);
+
+  // Only a word written by the current opening is checked
+  assign ecc_close = look_open && look_from_ram && ram_uncorrectable;
+  assign o_ecc_corrected = look_open && look_from_ram && ram_corrected;
+  assign o_ecc_uncorrectable = ecc_close;
+  assign o_ecc_index = look_index;
+
+  assign o_look_match = look_open && !ecc_close
+      && gen_r[look_index] == look_tag_r[31:RTAG_INDEX_W]
+      && look_word.va_hi == look_va_r[VA_W-1:CHUNK_OFS_W] && look_start >= look_word.start
+      && look_end <= look_word.stop && look_len_r != '0;
+  assign o_look_vi = vi_r[look_index];
+  assign o_look_asid = look_word.asid;
+  assign o_look_cover.index = look_tag_r[RTAG_INDEX_W-1:0];
+  assign o_look_cover.first = look_start[CHUNK_OFS_W-1-:BLOCK_W];
+  assign o_look_cover.last = last_block(look_start, look_len_r);
+
+  assign dec_index = IDX_W'(i_dec_tag[RTAG_INDEX_W-1:0]);
+  assign o_dec_open = tag_in_table(
+      i_dec_tag[RTAG_INDEX_W-1:0]
+  ) && state_r[dec_index] == RT_OPEN && gen_r[dec_index] == i_dec_tag[31:RTAG_INDEX_W] &&
+      !(i_teardown.valid && i_teardown.vi == vi_r[dec_index]);
+
+  // ====================================================================
   // ENTRY UPDATE
   // ====================================================================
-  logic             open_fire;
   logic [IDX_W-1:0] wdone_index;
   logic [IDX_W-1:0] abort_index;
   logic             abort_hit;
 
-  assign open_fire = i_open_valid && o_open_ready;
   assign wdone_index = IDX_W'(i_wdone_cover.index);
 
   // An abort names the entry by index and its message, so one for an entry that has since
@@ -298,8 +383,11 @@ module kh_rx_rtab
           RT_OPEN: begin
             if (i_teardown.valid && i_teardown.vi == vi_r[entry]) begin
               state_r[entry]  <= RT_CLOSING;
-              status_r[entry] <= ST_FLUSHED;
+              status_r[entry] <= i_teardown.ecc ? ST_ECC : ST_FLUSHED;
               fenced_r[entry] <= 1'b1;
+            end else if (ecc_close && look_index == IDX_W'(entry)) begin
+              state_r[entry]  <= RT_CLOSING;
+              status_r[entry] <= ST_ECC;
             end else if (i_err_valid && dec_index == IDX_W'(entry)) begin
               state_r[entry]  <= RT_CLOSING;
               status_r[entry] <= i_err_status;
@@ -333,10 +421,6 @@ module kh_rx_rtab
     for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
       if (open_fire && open_index == IDX_W'(entry) && state_r[entry] == RT_OFFERED) begin
         vi_r[entry]        <= i_open.vi;
-        asid_r[entry]      <= i_open.asid;
-        va_hi_r[entry]     <= i_open.va[VA_W-1:CHUNK_OFS_W];
-        start_r[entry]     <= open_start;
-        end_r[entry]       <= open_end;
         bitmap_r[entry]    <= open_bitmap;
         open_time_r[entry] <= i_time;
         msg_slot_r[entry]  <= i_open.msg_slot;

@@ -19,7 +19,8 @@ module kh_rx_vc1
     output logic o_buf_wr,
     output logic [RX_BUF_ADDR_W-1:0] o_buf_addr,
     output logic [DATA_W-1:0] o_buf_data,
-    // Read table check one cycle after the head
+    // Read table check, asked at the head and answered one cycle later
+    output logic o_look_valid,
     output logic [31:0] o_look_tag,
     output logic [VA_W-1:0] o_look_va,
     output logic [RX_LEN_W-1:0] o_look_len,
@@ -72,86 +73,81 @@ module kh_rx_vc1
   // ====================================================================
   // PACKET INTAKE
   // ====================================================================
-  kh_rx_pkt_t slot_pkt_r[RX_NUM_SLOT];
-  logic [VI_W-1:0] slot_vi_r[RX_NUM_SLOT];  // chunk fields from the head check
+  logic                       head_take;
+  logic       [RX_SLOT_W-1:0] head_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rx_pkt_t                 head_pkt;  // only some head fields are used here
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       dec_valid;
+  logic       [RX_SLOT_W-1:0] dec_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rx_pkt_t                 dec_pkt;  // READ_REQ fields and the arrival are not needed here
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       dec_ok;
+  logic                       dec_late;
+  logic                       dec_fire;
+  logic                       dec_release;
+
+  kh_rx_intake u_intake (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_time           (i_time),
+      .i_rx_hold        (i_rx_hold),
+      .i_hold           (1'b0),
+      .i_valid          (i_rx1_valid),
+      .o_ready          (o_rx1_ready),
+      .i_flit           (i_rx1_flit),
+      .i_arrival        (i_rx1_arrival),
+      .i_verdict_valid  (i_rx1_verdict_valid),
+      .i_verdict_ok     (i_rx1_verdict_ok),
+      .o_head_take      (head_take),
+      .o_head_slot      (head_slot),
+      .o_head_pkt       (head_pkt),
+      .o_buf_wr         (o_buf_wr),
+      .o_buf_addr       (o_buf_addr),
+      .o_buf_data       (o_buf_data),
+      .o_dec_valid      (dec_valid),
+      .o_dec_slot       (dec_slot),
+      .o_dec_pkt        (dec_pkt),
+      .o_dec_ok         (dec_ok),
+      .o_dec_late       (dec_late),
+      .i_dec_fire       (dec_fire),
+      .i_dec_release    (dec_release),
+      .i_slot_done      (i_slot_done),
+      .i_slot_done_index(i_slot_done_index)
+  );
+
+  // ====================================================================
+  // CHUNK CHECK
+  // ====================================================================
+  // The table is read at the head and answers in the next cycle
+  logic [VI_W-1:0] slot_vi_r[RX_NUM_SLOT];
   logic [ASID_W-1:0] slot_asid_r[RX_NUM_SLOT];
   kh_rx_cover_t slot_cover_r[RX_NUM_SLOT];
   logic [RX_NUM_SLOT-1:0] slot_match_r;
   logic [RX_NUM_SLOT-1:0] slot_resv_r;  // holds an answer slot
-  logic [RX_NUM_SLOT-1:0] slot_free_r;
-  logic [RX_NUM_SLOT-1:0] slot_verdict_r;
-  logic [RX_NUM_SLOT-1:0] slot_ok_r;
-  logic [RX_NUM_SLOT-1:0] slot_late_r;
-  logic in_packet_r;
-  logic [RX_SLOT_W-1:0] fill_slot_r;
-  logic [RX_BEAT_W-1:0] fill_beat_r;
-  logic fill_over_r;
   logic check_r;
   logic [RX_SLOT_W-1:0] check_slot_r;
   logic [RESV_W-1:0] resv_r;  // answer slots reserved or queued
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  kh_head_t rx_head;  // only some head fields are kept
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic rx_take;
-  logic head_take;
-  logic body_take;
   logic reserve;
-  logic [RX_SLOT_W-1:0] new_slot;
-  kh_rx_pkt_t new_pkt;
 
-  assign rx_head = kh_head_t'(i_rx1_flit.data);
-  assign o_rx1_ready = i_rst_n && (in_packet_r || slot_free_r != '0);
-  assign rx_take = i_rx1_valid && o_rx1_ready;
-  assign head_take = rx_take && i_rx1_flit.head;
-  assign body_take = rx_take && !i_rx1_flit.head;
-  assign reserve = head_take && rx_head.opcode == OP_READ_RESP && 32'(resv_r) < RX_ANS1_DEPTH;
-
-  always_comb begin
-    new_slot = '0;
-    for (int slot = RX_NUM_SLOT - 1; slot >= 0; slot--) begin
-      if (slot_free_r[slot]) begin
-        new_slot = RX_SLOT_W'(slot);
-      end
-    end
-  end
-
-  // READ_RESP and READ_ERR carry no second address
-  always_comb begin
-    new_pkt = rx_pkt(rx_head, i_rx1_arrival);
-    new_pkt.aux_va = '0;
-  end
+  assign reserve = head_take && head_pkt.opcode == OP_READ_RESP && 32'(resv_r) < RX_ANS1_DEPTH;
+  assign o_look_valid = head_take && head_pkt.opcode == OP_READ_RESP;
+  assign o_look_tag = head_pkt.read_tag;
+  assign o_look_va = head_pkt.va;
+  assign o_look_len = head_pkt.len;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_packet_r <= 1'b0;
-      fill_slot_r <= '0;
-      fill_beat_r <= '0;
-      fill_over_r <= 1'b0;
-      check_r     <= 1'b0;
+      check_r <= 1'b0;
     end else begin
       check_r <= head_take;
-      if (head_take) begin
-        in_packet_r <= !i_rx1_flit.tail;
-        fill_slot_r <= new_slot;
-        fill_beat_r <= '0;
-        fill_over_r <= 1'b0;
-      end else if (body_take) begin
-        in_packet_r <= !i_rx1_flit.tail;
-        fill_beat_r <= fill_beat_r + 1'b1;
-        fill_over_r <= fill_over_r || fill_beat_r == '1;
-      end
     end
   end
 
-  assign o_buf_wr   = body_take && !fill_over_r;
-  assign o_buf_addr = {fill_slot_r, fill_beat_r};
-  assign o_buf_data = i_rx1_flit.data;
-
   always_ff @(posedge i_clk) begin
     if (head_take) begin
-      slot_pkt_r[new_slot] <= new_pkt;
-      check_slot_r <= new_slot;
+      check_slot_r <= head_slot;
     end
     if (check_r) begin
       slot_vi_r[check_slot_r] <= i_look_vi;
@@ -160,88 +156,36 @@ module kh_rx_vc1
     end
   end
 
-  // Chunk check in the cycle after the head, from the registered head fields
-  assign o_look_tag = slot_pkt_r[check_slot_r].read_tag;
-  assign o_look_va  = slot_pkt_r[check_slot_r].va;
-  assign o_look_len = slot_pkt_r[check_slot_r].len;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_late_r <= '0;
+      slot_resv_r  <= '0;
+      slot_match_r <= '0;
     end else begin
-      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
-        slot_late_r[slot] <= (i_time - slot_pkt_r[slot].arrival) >= TIME_W'(i_rx_hold);
+      if (head_take) begin
+        slot_resv_r[head_slot]  <= reserve;
+        slot_match_r[head_slot] <= 1'b0;
+      end
+      if (check_r) begin
+        slot_match_r[check_slot_r] <= i_look_match;
       end
     end
   end
 
   // ====================================================================
-  // VERDICT AND DECISION ORDER
-  // ====================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                 verdict_q_ready;
-  logic                 decide_q_ready;
-  logic [  RX_SLOT_W:0] verdict_q_count;
-  logic [  RX_SLOT_W:0] decide_q_count;
-  logic [   RESV_W-1:0] ans_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                 verdict_q_valid;
-  logic [RX_SLOT_W-1:0] verdict_slot;
-  logic                 decide_q_valid;
-  logic [RX_SLOT_W-1:0] dec_slot;
-  logic                 dec_fire;
-
-  kh_fifo #(
-      .WIDTH(RX_SLOT_W),
-      .DEPTH(RX_NUM_SLOT)
-  ) u_verdict_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(head_take),
-      .o_ready(verdict_q_ready),
-      .i_data (new_slot),
-      .o_valid(verdict_q_valid),
-      .i_ready(i_rx1_verdict_valid),
-      .o_data (verdict_slot),
-      .o_count(verdict_q_count)
-  );
-
-  kh_fifo #(
-      .WIDTH(RX_SLOT_W),
-      .DEPTH(RX_NUM_SLOT)
-  ) u_decide_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(head_take),
-      .o_ready(decide_q_ready),
-      .i_data (new_slot),
-      .o_valid(decide_q_valid),
-      .i_ready(dec_fire),
-      .o_data (dec_slot),
-      .o_count(decide_q_count)
-  );
-
-  // ====================================================================
   // DECISION
   // ====================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  kh_rx_pkt_t dec_pkt;  // READ_REQ fields and the arrival are not needed here
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       dec_valid;
-  logic       dec_resv;
-  outcome_e   outcome;
+  logic     dec_resv;
+  outcome_e outcome;
 
-  assign dec_pkt   = slot_pkt_r[dec_slot];
-  assign dec_valid = decide_q_valid && slot_verdict_r[dec_slot];
   assign dec_resv  = slot_resv_r[dec_slot];
   assign o_dec_tag = dec_pkt.read_tag;
   assign o_dec_vi  = dec_pkt.dst_vi;
 
   always_comb begin
-    if (!slot_ok_r[dec_slot]) begin
+    if (!dec_ok) begin
       outcome = V1_DISCARD;
     end else if (dec_pkt.opcode == OP_READ_RESP) begin
-      if (slot_late_r[dec_slot]) begin
+      if (dec_late) begin
         outcome = V1_HOLD;
       end else if (!dec_resv) begin
         outcome = V1_NO_SLOT;
@@ -263,6 +207,7 @@ module kh_rx_vc1
 
   // Only an accepted READ_RESP waits, for a write engine entry
   assign dec_fire = dec_valid && (outcome != V1_ACCEPT || i_job_ready);
+  assign dec_release = dec_fire && outcome != V1_ACCEPT;
   assign o_busy = dec_fire && outcome inside {V1_HOLD, V1_NO_SLOT, V1_PROT, V1_STALE, V1_ACCEPT};
   assign o_err_valid = dec_fire && outcome == V1_CLOSE;
   assign o_err_status = kh_status_e'(dec_pkt.nack);
@@ -296,47 +241,12 @@ module kh_rx_vc1
   end
 
   // ====================================================================
-  // SLOT STATE
-  // ====================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_free_r    <= '1;
-      slot_verdict_r <= '0;
-      slot_ok_r      <= '0;
-      slot_resv_r    <= '0;
-      slot_match_r   <= '0;
-    end else begin
-      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
-        if (head_take && new_slot == RX_SLOT_W'(slot)) begin
-          slot_free_r[slot]    <= 1'b0;
-          slot_verdict_r[slot] <= 1'b0;
-          slot_resv_r[slot]    <= reserve;
-          slot_match_r[slot]   <= 1'b0;
-        end else begin
-          if (dec_fire && outcome != V1_ACCEPT && dec_slot == RX_SLOT_W'(slot)) begin
-            slot_free_r[slot] <= 1'b1;
-          end
-          if (i_slot_done && i_slot_done_index == RX_SLOT_W'(slot)) begin
-            slot_free_r[slot] <= 1'b1;
-          end
-          if (i_rx1_verdict_valid && verdict_slot == RX_SLOT_W'(slot)) begin
-            slot_verdict_r[slot] <= 1'b1;
-            slot_ok_r[slot] <= i_rx1_verdict_ok;
-          end
-          if (check_r && check_slot_r == RX_SLOT_W'(slot)) begin
-            slot_match_r[slot] <= i_look_match;
-          end
-        end
-      end
-    end
-  end
-
-  // ====================================================================
   // ANSWER SLOTS
   // ====================================================================
   // A READ_RESP holds one answer slot from its head until its answer leaves
   // the FIFO, or until it ends without an answer. So every push finds room,
   // and VC1 input never waits for VC1 output.
+  logic [RESV_W-1:0] ans_count;
   logic ans_push;
   logic ans_pop;
   logic ans_push_ready;
@@ -404,14 +314,6 @@ module kh_rx_vc1
   // ====================================================================
   // ASSERTIONS
   // ====================================================================
-  a_body_in_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) body_take |-> in_packet_r);
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_take |-> verdict_q_ready && decide_q_ready);
-  a_verdict_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx1_verdict_valid |-> verdict_q_valid && !slot_verdict_r[verdict_slot]);
   a_checked_before_decision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_valid |-> !(check_r && check_slot_r == dec_slot));
@@ -422,8 +324,6 @@ module kh_rx_vc1
   a_resv_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(resv_r) <= RX_ANS1_DEPTH && 32'(ans_count) <= 32'(resv_r));
-  a_ready_through_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_packet_r |-> o_rx1_ready);
   a_ans_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ans_valid && !i_ans_ready |=> o_ans_valid && $stable(

@@ -29,8 +29,10 @@ module kh_rx_wr
     output kh_answer_t                        o_done,
     output logic                              o_done_vc1,
     output kh_rx_cover_t                      o_done_cover,
-    // Teardown fence
+    // Teardown fence, which answers PROT whatever started it
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kh_teardown_t                      i_teardown,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                              o_td_busy,
     // Memory write client
     output logic                              o_aw_valid,

@@ -43,6 +43,9 @@ OFFER_FIELDS = (("index", 8), ("gen", 24))
 OPEN_FIELDS = (("index", 8), ("gen", 24), ("va", 48), ("len", 32), ("vi", 8), ("asid", 16), ("msg_slot", 8),
                ("msg_gen", 16))
 DONE_FIELDS = (("slot", 8), ("gen", 16), ("status", 8))
+ECC_FIELDS = (("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1))
+RB_FIELDS = (("valid", 1), ("write", 1), ("priv", 1), ("region", 4), ("vi", 8), ("chan", 2), ("line", 6),
+             ("wdata", 512), ("wstrb", 64))
 ABORT_FIELDS = (("index", 8), ("msg_slot", 8), ("msg_gen", 16), ("status", 8))
 CHUNK_BYTES = 0x10000
 BLOCK_BYTES = 0x400
@@ -186,6 +189,17 @@ class Bench:
         self.chunk_dones = []
         self.aborts = []  # [cycle, fields, model]: kh_rel closing the chunk of a failed READ_REQ
         self.abort_cycles = []  # cycles an abort was driven
+        # Context writes and teardowns due at a fixed cycle: cycle -> [(kind, args)]
+        self.scheduled = {}
+        self.actions = []  # callables run once at the start of the next cycle
+        self.head_hook0 = None  # called with a VC0 packet when its head is taken
+        self.head_hook1 = None
+        self.ecc_corrected = 0
+        self.ecc_uncorrected = 0
+        self.ecc_reports = []  # (cycle, ram, index, disable_vi) of uncorrectable reads
+        # Reference ECC outcome, set by tests that corrupt a RAM word
+        self.ecc_want_corrected = 0
+        self.ecc_want_reports = []  # (ram, index, disable_vi)
 
     # SETUP
 
@@ -228,11 +242,31 @@ class Bench:
         if asid is not None:
             ctx.asid = asid
         data = int(enable) | (ctx.pdid << 16) | (ctx.asid << 32)
-        self.rb_queue.append(pack(
-            (("valid", 1), ("write", 1), ("priv", 1), ("region", 4), ("vi", 8), ("chan", 2), ("line", 6),
-             ("wdata", 512), ("wstrb", 64)),
-            {"valid": 1, "write": 1, "priv": 1, "region": RB_CONTEXT, "vi": vi, "wdata": data, "wstrb": 0xFF}))
+        self.rb_queue.append(pack(RB_FIELDS, {"valid": 1, "write": 1, "priv": 1, "region": RB_CONTEXT, "vi": vi,
+                                              "wdata": data, "wstrb": 0xFF}))
         ctx.enabled = enable
+
+    def context_at(self, cycle, vi, strb, enable=False, pdid=0, asid=0):
+        """CTX_CTRL write with byte strobes, driven in the given cycle and applied to the reference then."""
+        data = int(enable) | (pdid << 16) | (asid << 32)
+        self.scheduled.setdefault(cycle, []).append(("rb", (vi, data, strb)))
+
+    def teardown_at(self, cycle, vi):
+        """Teardown pulse in the given cycle. A decision in that cycle already sees it."""
+        assert cycle > self.cycle
+        self.scheduled.setdefault(cycle, []).append(("teardown", vi))
+        if cycle == self.cycle + 1:
+            self.vis[vi].enabled = False
+
+    def _apply_context(self, vi, data, strb):
+        ctx = self.vis[vi]
+        if strb & 1:
+            ctx.enabled = bool(data & 1)
+        for byte in range(2):
+            if strb >> (2 + byte) & 1:
+                ctx.pdid = (ctx.pdid & ~(0xFF << 8 * byte)) | (data >> (16 + 8 * byte) & 0xFF) << 8 * byte
+            if strb >> (4 + byte) & 1:
+                ctx.asid = (ctx.asid & ~(0xFF << 8 * byte)) | (data >> (32 + 8 * byte) & 0xFF) << 8 * byte
 
     # TRAFFIC
 
@@ -424,6 +458,8 @@ class Bench:
             raise AssertionError(f"watchdog: cycle {self.cycle}")
         d.i_rst_n.value = int(not self.in_reset)
         d.i_time.value = self.cycle & 0xFFFFFFFF
+        while self.actions:
+            self.actions.pop(0)()
         d.i_cfg.value = pack(CFG_FIELDS, self.cfg)
         if self.in_reset:
             self._idle()
@@ -438,6 +474,18 @@ class Bench:
         if self.teardown is not None:
             d.i_teardown.value = (1 << 8) | self.teardown
             self.teardown = None
+        for kind, args in self.scheduled.pop(self.cycle, []):
+            if kind == "rb":
+                vi, data, strb = args
+                d.i_rb_req.value = pack(RB_FIELDS, {"valid": 1, "write": 1, "priv": 1, "region": RB_CONTEXT,
+                                                    "vi": vi, "wdata": data, "wstrb": strb})
+                self._apply_context(vi, data, strb)
+            else:
+                d.i_teardown.value = (1 << 8) | args
+        # A decision made in the next cycle sees a teardown of that cycle
+        for kind, args in self.scheduled.get(self.cycle + 1, []):
+            if kind == "teardown":
+                self.vis[args].enabled = False
 
         # Packet flits
         if self.current is None and self.queue and self.rng.random() >= self.rx_gap:
@@ -534,6 +582,8 @@ class Bench:
                 if self.flit:
                     self.error("ready dropped inside a packet")
             else:
+                if self.flit == 0 and self.head_hook0 is not None:
+                    self.head_hook0(packet)
                 if self.flit == len(packet.flits) - 1:
                     self.current = None
                     last = self.verdicts[-1][0] if self.verdicts else 0
@@ -549,6 +599,11 @@ class Bench:
             self.logs.append(unpack(LOG_FIELDS, int(d.o_log.value)))
         self.log_lost += int(d.o_log_lost.value)
         self.td_busy.append(int(d.o_td_busy.value))
+        ecc = unpack(ECC_FIELDS, int(d.o_ecc.value))
+        self.ecc_corrected += ecc["corrected"]
+        self.ecc_uncorrected += ecc["uncorrected"]
+        if ecc["uncorrected"]:
+            self.ecc_reports.append((self.cycle, ecc["ram"], ecc["index"], ecc["disable_vi"]))
 
         if int(d.o_ans_valid.value) and ans_ready:
             self._check_answer(unpack(ANSWER_FIELDS, int(d.o_ans.value)))
@@ -557,6 +612,9 @@ class Bench:
         d = self.dut
         if int(d.i_chunk_abort_valid.value) and not int(d.o_chunk_abort_ready.value):
             self.error("chunk abort not taken")
+        if packet1 is not None and int(d.o_rx1_ready.value) and self.flit1 == 0 \
+                and self.head_hook1 is not None:
+            self.head_hook1(packet1)
         if packet1 is not None:
             if not int(d.o_rx1_ready.value):
                 self.rx1_ready_low += 1
@@ -805,6 +863,14 @@ class Bench:
         if nack_logs + self.log_lost < prot + fault:
             self.error(f"{nack_logs} NACK log records and {self.log_lost} lost for {prot + fault} NACKs")
 
+    def check_ecc(self):
+        if self.ecc_corrected != self.ecc_want_corrected:
+            self.error(f"{self.ecc_corrected} corrected ECC reads, expected {self.ecc_want_corrected}")
+        got = [report[1:] for report in self.ecc_reports]
+        if self.ecc_uncorrected != len(self.ecc_want_reports) or got != self.ecc_want_reports:
+            self.error(f"uncorrectable ECC reports {got} ({self.ecc_uncorrected} counted), "
+                       f"expected {self.ecc_want_reports}")
+
     def finish(self):
         for packet in self.packets:
             if packet.lost:
@@ -816,5 +882,6 @@ class Bench:
         self.check_chunks()
         self.check_memory()
         self.check_counters()
+        self.check_ecc()
         assert not self.memory.violations, self.memory.violations[:5]
         assert not self.errors, "\n".join(self.errors[:10])

@@ -18,6 +18,7 @@ module tb_rx
     input  logic                             i_log_ready,
     output kh_log_rec_t                      o_log,
     output logic                             o_log_lost,
+    output kh_ecc_rpt_t                      o_ecc,
     input  logic                             i_rx0_valid,
     output logic                             o_rx0_ready,
     input  kh_rx_flit_t                      i_rx0_flit,
@@ -180,7 +181,8 @@ module tb_rx
       .i_w_ready          (w_ready),
       .o_w                (w),
       .i_b_valid          (b_valid[RXW]),
-      .i_b                (b)
+      .i_b                (b),
+      .o_ecc              (o_ecc)
   );
 
   kh_axi_m u_axi (

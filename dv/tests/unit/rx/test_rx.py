@@ -1,4 +1,4 @@
-"""Runs the kh_rx unit tests on the small build, and the line-rate test on the large one."""
+"""Runs the kh_rx unit tests on the small build, and the line-rate and placement tests on the large one."""
 
 import sys
 from pathlib import Path
@@ -13,10 +13,14 @@ HERE = Path(__file__).resolve().parent
 SOURCES = [
     RTL / "pkg" / "kh_pkg.sv",
     RTL / "common" / "kh_ram_1r1w.sv",
+    RTL / "common" / "kh_secded_enc.sv",
+    RTL / "common" / "kh_secded_dec.sv",
+    RTL / "common" / "kh_ram_ecc_1r1w.sv",
     RTL / "common" / "kh_fifo.sv",
     RTL / "common" / "kh_rr_arb.sv",
     RTL / "axi_m" / "kh_axi_m.sv",
     RTL / "rx" / "kh_rx_pkg.sv",
+    RTL / "rx" / "kh_rx_intake.sv",
     RTL / "rx" / "kh_rx_ctx.sv",
     RTL / "rx" / "kh_rx_wr.sv",
     RTL / "rx" / "kh_rx_rtab.sv",
@@ -32,6 +36,7 @@ BUILDS = {"small": {"NUM_VI": 32, "NUM_RCHUNK": 16}, "large": {"NUM_VI": 256, "N
     [
         ("small", "rx_cases", None),
         ("small", "rx_read_cases", None),
+        ("small", "rx_ctx_cases", None),
         ("large", "rx_cases", "line_rate"),
         ("large", "rx_read_cases", "read_placement"),
     ],
