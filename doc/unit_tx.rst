@@ -8,7 +8,7 @@ Design
 descriptors, keeps one table entry per active message or served read job,
 cuts each one into packets, reads the source into a landing buffer, rotates the
 bytes to destination alignment and streams descriptor and payload beats with
-no bubble between packets. It has four modules:
+no bubble between packets. It has five modules:
 
 .. list-table::
    :header-rows: 1
@@ -16,11 +16,15 @@ no bubble between packets. It has four modules:
    * - Module
      - Contents
    * - ``kh_tx_db``
-     - context copy, ``DB_TAIL`` and ``DB_HEAD``, VI pick, CQ slot
-       reservation, descriptor reads retired in fetch order
+     - context and ring pointer RAMs, ``DB_TAIL`` and ``DB_HEAD``, VI pick,
+       CQ slot reservation, descriptor reads retired in fetch order, ASID
+       lookups for served jobs
    * - ``kh_tx_msg``
-     - entry table (``kh_ram_1r1w`` plus per-entry flops), free entry picks,
-       stop, done and final events, packet scheduler, CQ record and log queues
+     - entry table (``kh_ram_ecc_1r1w`` plus per-entry flops), free entry
+       picks, job intake, stop, done and final events, scheduler stage 0
+   * - ``kh_tx_plan``
+     - scheduler stages 1 to 3 (packet geometry), plan and CQ record build,
+       plan, record and log queues
    * - ``kh_tx_src``
      - source read bursts, landing buffer, launch decision at the queue head,
        fault retry, rotator
@@ -45,12 +49,13 @@ needs one subtract and two adds and no multiply. The count of packets is
 Flow
 ----
 
-- ``kh_tx_db`` picks a VI with ``DB_TAIL != DB_HEAD`` through
-  ``kh_prio_enc2``. The pick is shown for one cycle on ``o_rsv_*``. If
-  ``kh_cq`` takes the reservation, ``DB_HEAD`` advances and the descriptor
-  read is issued, otherwise the pick is dropped and the VI comes round again.
-  Four descriptor reads can be in flight and they are handed on in fetch
-  order. A pick needs a free message entry for each read in flight.
+- ``kh_tx_db`` picks a VI whose doorbell pending bit is set through
+  ``kh_prio_enc2`` and reads its context and pointer words. In the next
+  cycle the reservation is shown on ``o_rsv_*`` if the ring holds a
+  descriptor. If ``kh_cq`` takes it, ``DB_HEAD`` advances and the descriptor
+  read is issued a cycle later, otherwise the VI comes round again. Four
+  descriptor reads can be in flight and they are handed on in fetch order.
+  A pick needs a free message entry for each read in flight.
 - A descriptor with a bad opcode, remote VI or node, a descriptor read that
   faulted (``SRC_FAULT``) and a zero length take an entry marked immediate,
   which writes its CQ record and frees without traffic.
@@ -66,6 +71,64 @@ Flow
   line is at or above the destination offset the first line only primes it,
   so a 1 KiB packet takes 16 or 17 cycles, which is no more than its 17
   flits at the port.
+
+Per-VI state
+------------
+
+Every per-VI field wider than one bit sits in one of two ``kh_ram_ecc_1r1w``
+RAMs with ``OUT_REG`` 0, one word per VI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Word
+     - Writers
+   * - context
+     - ``PDID``, ``ASID``, ring base bits 47:6, ``DESC_LOG2`` (79 bits)
+     - context line writes
+   * - pointers
+     - ``DB_TAIL``, ``DB_HEAD`` (64 bits)
+     - ``DB_TAIL`` commits, fetches, ``ENABLE`` rising
+
+Only three bit vectors stay in flops: ``ENABLE``, doorbell pending and
+written-since-reset, 768 flops in the large build.
+
+Both RAMs are served by one read-modify-write path with one operation per
+cycle. Stage 0 issues the reads and stage 1 merges, decides and writes back.
+Stage 0 takes, in this order:
+
+- a register beat for the VI's doorbell line or a context line write, which
+  can never wait,
+- the ASID lookup of a served job,
+- a fetch pick, which waits while either of the above uses the cycle.
+
+Because stage 1 holds one operation, the writers of the pointer word never
+meet in one cycle, so ``DB_TAIL`` and ``DB_HEAD`` share a word. A read in the
+cycle of a write returns the old word, so the word written in the previous
+cycle is forwarded into stage 1 when the VI matches. Older writes are
+already in the RAM, so a forward depth of one is enough. A fetch needs
+stage 1 for one cycle and is followed by its descriptor read stage, so
+fetches come at most one per three cycles, which is well above the rate of
+descriptors that the packet path can use (a descriptor carries at least one
+packet of two flits). Register beats to the doorbell and context regions in
+every cycle hold fetches off for as long as they last.
+
+The pick clears the VI's pending bit. The fetch sets it again in stage 1 if
+the ring still holds a descriptor after it, and a ``DB_TAIL`` commit sets it.
+A set and a clear in one cycle leave it set. A ``DB_TAIL`` write in stage 1
+while the same VI is picked is seen by that fetch through the forward.
+
+The written bit is set by the first write of either word, and that write
+writes both words whole (a context write with zero pointers, a ``DB_TAIL``
+commit with a zero context word). A word of a VI whose bit is clear reads as
+zero and its ECC verdict is ignored. ``ENABLE`` rising writes the pointer
+word as zero and clears the pending bit.
+
+Served jobs get their owner's ASID from the context RAM. ``kh_tx_msg`` holds
+up to two taken jobs, issues one lookup per cycle and writes the job entry
+when the answer comes back a cycle later. ``o_job_ready`` stays high while
+the free job entries outnumber the jobs held.
 
 Message completion
 ------------------
@@ -124,6 +187,41 @@ packets that were in them at the teardown pulse, and ``o_td_busy`` also stays
 high until all of those have left. Other VIs' packets among them make the wait
 a little longer than needed, but it is bounded by the queue depths.
 
+SECDED
+------
+
+``o_ecc`` adds the corrected and uncorrectable reads of the context,
+pointer and table RAMs whose data is used. A read of an unwritten VI word, a
+forwarded word, a table read for a cancel and a table word already known to
+be bad are not counted. The RAM code and index are those of the context RAM
+(VI) when it failed in that cycle, otherwise those of the table (entry).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Action on an uncorrectable read
+   * - context or pointers (``ECC_RAM_TX_CTX``)
+     - ``ENABLE`` of the VI is cleared in stage 1 and ``disable_vi`` is set.
+       A fetch is not reserved, a ``DB_TAIL`` write has no effect and is not
+       refused, a register read returns zero and a served job is taken as
+       one for a disabled VI. An event of a VI disabled meanwhile reports
+       nothing. A context line write over a bad word merges into zeros and
+       is counted without ``disable_vi``, because the VI is disabled.
+   * - table, message entry (``ECC_RAM_TX_MSG``)
+     - the entry is halted like a stop. Plans already built from the bad
+       word go on with no payload and are dropped at launch, so the final
+       count is the launch count kept in flops. The CQ record has status
+       ``ECC``, the VI and opcode from the entry flops and zero cookie,
+       index and length.
+   * - table, served job (``ECC_RAM_TX_JOB``)
+     - the job is halted. Its READ_ERR cannot be addressed from the bad
+       word, so it is not sent and the initiator's READ ends at its read
+       timeout.
+
+A served job of a VI torn down with ``ecc`` set ends with a READ_ERR of
+status ``ECC`` instead of ``PROT``.
+
 Deviations and open points
 --------------------------
 
@@ -138,15 +236,20 @@ Deviations and open points
 - Plans already in the scheduler stages or the plan queue still issue their
   source reads after a stop or a teardown. They are dropped at the queue head
   once they land, and ``o_td_busy`` covers them.
-- The table RAM has no SECDED yet, and the per-VI ring pointers and context
-  copy are flops.
-- ``kh_tx_msg`` is about 790 lines with declarations.
+- A served job whose table word fails sends no READ_ERR. The initiator
+  fields would have to sit in a second protected word for that.
+- ``o_rsv_valid`` is decided from the decoded RAM word in the same cycle, so
+  the path from the RAM through the decoder to ``kh_cq`` is the longest one
+  of the fetch.
 
 Verification
 ------------
 
-``python3 -m pytest dv/tests/unit/tx`` runs eleven cocotb tests on the small
-build (about 50 s with the Verilator build, 16 s of it simulation). The bench
+``python3 -m pytest dv/tests/unit/tx`` runs seventeen cocotb tests on the
+small build in two modules (about 110 s with the Verilator build). ECC
+errors are injected by flipping bits of the RAM model's array
+(``u_ram.g_behav.mem_r``). Register outcomes come from a doorbell model of
+the specification. The bench
 models ``kh_rel`` (tag offers, final counts checked against the packets sent,
 done events), ``kh_cq`` (reservations with one VI full), ``kh_rx`` (chunk
 offers, jobs), the ``kh_fmt`` sink with random backpressure and a memory read
@@ -195,6 +298,28 @@ failed on ``o_msg_stop_ready`` before the reset gating.
    * - ``teardown_after_launch``
      - teardown right after a packet took its tag, with the payload port slow:
        busy until the last launched packet has left
+   * - ``doorbell_back_to_back``
+     - 20 ``DB_TAIL`` writes of one VI in consecutive cycles, one out of
+       range and two with partial strobes: refusals, every descriptor once
+   * - ``doorbell_meets_fetch``
+     - 90 ``DB_TAIL`` writes at random gaps, at least three in a cycle with
+       the VI's reservation shown: every descriptor once, pointers read back
+   * - ``teardown_meets_doorbell``
+     - ten teardowns, each pulse in the cycle of a ``DB_TAIL`` write and at
+       least one with a fetch of the VI in stage 1: no record after the
+       pulse, no descriptor read after busy, ``DB_TAIL`` kept, a new ring
+       after enabling
+   * - ``ecc_context_word``
+     - one bit: four corrected reads, records and packets unchanged. Two
+       bits: one report with ``disable_vi``, no fetch, then an ECC teardown
+       and a whole-line rewrite that works
+   * - ``ecc_pointer_word``
+     - one bit: three corrected reads until a ``DB_TAIL`` write rewrites the
+       word. Two bits during reservation retries: one report, no fetch
+   * - ``ecc_message_table``
+     - one bit: one corrected read, record unchanged. Two bits mid-message:
+       the message stops, the final count matches the packets sent and the
+       record has status ``ECC``
 
 Measured goodput: 1,024 payload beats in 1,087 cycles (94.2% of the data
 channel, which is 16 beats per 17 cycles).

@@ -90,14 +90,16 @@ module kh_tx
   localparam int ERR_W = 8;  // covers the plan FIFO, the source queue and the descriptor FIFO
 
   // TEARDOWN TRACKING
-  logic             td_active_r;
-  logic [ VI_W-1:0] td_vi_r;
-  logic             db_td_busy;
-  logic             msg_td_busy;
-  logic             src_td_busy;
-  logic             err_issue;
-  logic             err_out;
-  logic [ERR_W-1:0] err_left_r;  // READ_ERRs between the job table and kh_fmt
+  logic                    td_active_r;
+  logic        [ VI_W-1:0] td_vi_r;
+  logic                    db_td_busy;
+  logic                    msg_td_busy;
+  logic                    src_td_busy;
+  logic                    err_issue;
+  logic                    err_drop;
+  kh_ecc_rpt_t             msg_ecc;
+  logic                    err_out;
+  logic        [ERR_W-1:0] err_left_r;  // READ_ERRs between the job table and kh_fmt
 
   // A torn-down served job sends its READ_ERR after the teardown started, so
   // busy also waits for every READ_ERR still inside kh_tx.
@@ -107,7 +109,7 @@ module kh_tx
     if (!i_rst_n) begin
       err_left_r <= '0;
     end else begin
-      err_left_r <= err_left_r + ERR_W'(err_issue) - ERR_W'(err_out);
+      err_left_r <= err_left_r + ERR_W'(err_issue) - ERR_W'(err_out) - ERR_W'(err_drop);
     end
   end
 
@@ -127,12 +129,18 @@ module kh_tx
   assign o_ctr = '0;
 
   // DOORBELLS AND FETCH
-  logic           [           NUM_VI-1:0]             enable;
-  logic           [           NUM_VI-1:0][ASID_W-1:0] asid;
-  logic           [$clog2(NUM_MSG+1)-1:0]             free_count;
-  logic                                               fetch_valid;
-  logic                                               fetch_ready;
-  kh_tx_fetched_t                                     fetch;
+  logic           [           NUM_VI-1:0] enable;
+  logic                                   look_valid;
+  logic                                   look_ready;
+  logic           [             VI_W-1:0] look_vi;
+  logic                                   look_done;
+  logic           [           ASID_W-1:0] look_asid;
+  logic                                   look_bad;
+  kh_ecc_rpt_t                            db_ecc;
+  logic           [$clog2(NUM_MSG+1)-1:0] free_count;
+  logic                                   fetch_valid;
+  logic                                   fetch_ready;
+  kh_tx_fetched_t                         fetch;
 
   kh_tx_db #(
       .NUM_VI (NUM_VI),
@@ -146,7 +154,12 @@ module kh_tx
       .i_td_vi      (td_vi_r),
       .o_td_busy    (db_td_busy),
       .o_enable     (enable),
-      .o_asid       (asid),
+      .i_look_valid (look_valid),
+      .o_look_ready (look_ready),
+      .i_look_vi    (look_vi),
+      .o_look_done  (look_done),
+      .o_look_asid  (look_asid),
+      .o_look_bad   (look_bad),
       .i_free_count (free_count),
       .o_rsv_valid  (o_rsv_valid),
       .o_rsv_vi     (o_rsv_vi),
@@ -158,7 +171,8 @@ module kh_tx
       .i_r          (i_r),
       .o_fetch_valid(fetch_valid),
       .i_fetch_ready(fetch_ready),
-      .o_fetch      (fetch)
+      .o_fetch      (fetch),
+      .o_ecc        (db_ecc)
   );
 
   // MESSAGE TABLE AND SCHEDULER
@@ -181,8 +195,9 @@ module kh_tx
       .i_td_vi         (td_vi_r),
       .o_td_busy       (msg_td_busy),
       .o_err_issue     (err_issue),
+      .o_err_drop      (err_drop),
+      .o_ecc           (msg_ecc),
       .i_enable        (enable),
-      .i_asid          (asid),
       .o_free_count    (free_count),
       .i_fetch_valid   (fetch_valid),
       .o_fetch_ready   (fetch_ready),
@@ -190,6 +205,12 @@ module kh_tx
       .i_job_valid     (i_job_valid),
       .o_job_ready     (o_job_ready),
       .i_job           (i_job),
+      .o_look_valid    (look_valid),
+      .i_look_ready    (look_ready),
+      .o_look_vi       (look_vi),
+      .i_look_done     (look_done),
+      .i_look_asid     (look_asid),
+      .i_look_bad      (look_bad),
       .i_resend_valid  (i_resend_valid),
       .o_resend_ready  (o_resend_ready),
       .i_resend        (i_resend),
@@ -258,8 +279,12 @@ module kh_tx
       .i_r           (i_r)
   );
 
-  // ECC (not yet built)
-  assign o_ecc = '0;
+  // ECC REPORT
+  always_comb begin
+    o_ecc = db_ecc.uncorrected != '0 ? db_ecc : msg_ecc;
+    o_ecc.corrected = db_ecc.corrected + msg_ecc.corrected;
+    o_ecc.uncorrected = db_ecc.uncorrected + msg_ecc.uncorrected;
+  end
 
   // ASSERTIONS
   a_desc_stable :

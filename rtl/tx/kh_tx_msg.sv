@@ -9,15 +9,16 @@ module kh_tx_msg
     parameter int NUM_RCHUNK = LARGE_NUM_RCHUNK,
     localparam int NUM_ENT = NUM_MSG + NUM_SERVED
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  kh_teardown_t                                     i_teardown,
-    input  logic         [             VI_W-1:0]             i_td_vi,
-    output logic                                             o_td_busy,
-    output logic                                             o_err_issue,
-    input  logic         [           NUM_VI-1:0]             i_enable,
-    input  logic         [           NUM_VI-1:0][ASID_W-1:0] i_asid,
-    output logic         [$clog2(NUM_MSG+1)-1:0]             o_free_count,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  kh_teardown_t                         i_teardown,
+    input  logic         [             VI_W-1:0] i_td_vi,
+    output logic                                 o_td_busy,
+    output logic                                 o_err_issue,
+    output logic                                 o_err_drop,
+    output kh_ecc_rpt_t                          o_ecc,
+    input  logic         [           NUM_VI-1:0] i_enable,
+    output logic         [$clog2(NUM_MSG+1)-1:0] o_free_count,
 
     input  logic           i_fetch_valid,
     output logic           o_fetch_ready,
@@ -28,6 +29,14 @@ module kh_tx_msg
     // verilator lint_off UNUSEDSIGNAL
     input  kh_served_job_t i_job,        // the request path is not needed to serve it
     // verilator lint_on UNUSEDSIGNAL
+
+    // Owner ASID of each served job, read from the context RAM
+    output logic              o_look_valid,
+    input  logic              i_look_ready,
+    output logic [  VI_W-1:0] o_look_vi,
+    input  logic              i_look_done,
+    input  logic [ASID_W-1:0] i_look_asid,
+    input  logic              i_look_bad,
 
     input  logic       i_resend_valid,
     output logic       o_resend_ready,
@@ -67,8 +76,6 @@ module kh_tx_msg
   localparam int VI_IDX_W = $clog2(NUM_VI);
   localparam int PIPE_W = 6;  // packets of one entry inside the unit
   localparam logic [PIPE_W-1:0] PIPE_MAX = PIPE_W'(48);
-  localparam int PLAN_DEPTH = 8;
-  localparam int REC_DEPTH = 8;
 
   // ENTRY STATE
   logic [   NUM_ENT-1:0]                 alloc_r;
@@ -85,6 +92,8 @@ module kh_tx_msg
   logic [   NUM_ENT-1:0]                 fault_first_r;  // source fault before any stop
   logic [   NUM_ENT-1:0]                 final_sent_r;
   logic [   NUM_ENT-1:0]                 td_r;
+  logic [   NUM_ENT-1:0]                 td_ecc_r;  // torn down after an uncorrectable error
+  logic [   NUM_ENT-1:0]                 ecc_r;  // table word uncorrectable
   logic [   NUM_ENT-1:0]                 imm_r;  // completes without traffic
   logic [   NUM_ENT-1:0][           7:0] imm_status_r;
 
@@ -101,11 +110,11 @@ module kh_tx_msg
 
   always_comb begin
     for (int e = 0; e < NUM_ENT; e++) begin
-      halted[e] = stop_r[e] || fault_r[e] || td_r[e];
+      halted[e] = stop_r[e] || fault_r[e] || td_r[e] || ecc_r[e];
       work_req[e] = alloc_r[e] && !imm_r[e] && !halted[e] && !final_sent_r[e] &&
           issued_r[e] != total_r[e] && new_pipe_r[e] < PIPE_MAX;
       final_need[e] = alloc_r[e] && !imm_r[e] && !td_r[e] && !final_sent_r[e] &&
-          new_pipe_r[e] == '0 && (issued_r[e] == total_r[e] || stop_r[e] || fault_r[e]);
+          new_pipe_r[e] == '0 && (issued_r[e] == total_r[e] || stop_r[e] || fault_r[e] || ecc_r[e]);
       td_free_need[e] = alloc_r[e] && td_r[e] && new_pipe_r[e] == '0 && resend_pipe_r[e] == '0;
       imm_need[e] = alloc_r[e] && imm_r[e] && !td_r[e];
       house_req[e] = final_need[e] || td_free_need[e] || imm_need[e];
@@ -162,9 +171,59 @@ module kh_tx_msg
     end
   end
 
-  // kh_rx answers BUSY without a free job slot, so jobs win the table write port
-  assign o_job_ready = job_free_valid_r;
-  assign job_alloc = i_job_valid && o_job_ready;
+  // JOB INTAKE
+  // A job waits for its ASID lookup, so o_job_ready counts the free job entries against the
+  // jobs already taken but not yet written.
+  localparam int HOLD_DEPTH = 2;
+
+  logic                                      job_take;
+  logic                                      hold_in_ready;
+  logic                                      hold_valid;
+  kh_served_job_t                            hold_job;
+  logic           [$clog2(HOLD_DEPTH+1)-1:0] hold_count;
+  logic                                      look_s1_valid_r;
+  // verilator lint_off UNUSEDSIGNAL
+  kh_served_job_t                            look_s1_job_r;  // the request path is not needed
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [                 JOB_W:0] job_free_count_r;
+  logic           [                 JOB_W:0] jobs_held;
+
+  assign jobs_held = (JOB_W + 1)'(hold_count) + (JOB_W + 1)'(look_s1_valid_r);
+  assign o_job_ready = i_rst_n && hold_in_ready && job_free_count_r > jobs_held;
+  assign job_take = i_job_valid && o_job_ready;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_served_job_t)),
+      .DEPTH(HOLD_DEPTH)
+  ) u_job_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(job_take),
+      .o_ready(hold_in_ready),
+      .i_data (i_job),
+      .o_valid(hold_valid),
+      .i_ready(i_look_ready),
+      .o_data (hold_job),
+      .o_count(hold_count)
+  );
+
+  assign o_look_valid = hold_valid;
+  assign o_look_vi = hold_job.vi;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_s1_valid_r <= 1'b0;
+    end else begin
+      look_s1_valid_r <= hold_valid && i_look_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_valid && i_look_ready) look_s1_job_r <= hold_job;
+  end
+
+  // Jobs win the table write port because kh_rx is already answered
+  assign job_alloc = i_look_done;
   assign o_fetch_ready = msg_free_valid_r && !job_alloc;
   assign fetch_alloc = i_fetch_valid && o_fetch_ready;
   assign o_free_count = free_count_r;
@@ -207,20 +266,20 @@ module kh_tx_msg
                              33'((1 << CHUNK_SHIFT) - 1)) >> CHUNK_SHIFT);
     end
 
-    job_entry.cut_va = i_job.dst_va;
-    job_entry.other_va = i_job.src_va;
-    job_entry.len = i_job.len;
-    job_entry.node = i_job.peer_node;
-    job_entry.dst_vi = i_job.peer_vi;
-    job_entry.src_vi = i_job.vi;
-    job_entry.pdid = i_job.pdid;
-    job_entry.asid = i_asid[VI_IDX_W'(i_job.vi)];
-    job_entry.read_tag = i_job.read_tag;
-    job_entry.peer_inc = i_job.peer_inc;
+    job_entry.cut_va = look_s1_job_r.dst_va;
+    job_entry.other_va = look_s1_job_r.src_va;
+    job_entry.len = look_s1_job_r.len;
+    job_entry.node = look_s1_job_r.peer_node;
+    job_entry.dst_vi = look_s1_job_r.peer_vi;
+    job_entry.src_vi = look_s1_job_r.vi;
+    job_entry.pdid = look_s1_job_r.pdid;
+    job_entry.asid = i_look_asid;
+    job_entry.read_tag = look_s1_job_r.read_tag;
+    job_entry.peer_inc = look_s1_job_r.peer_inc;
     job_entry.cookie = '0;
     job_entry.desc_index = '0;
     job_entry.opcode = OP_READ_RESP;
-    job_total = NUM_W'(({23'd0, i_job.dst_va[PKT_SHIFT-1:0]} + 33'(i_job.len) +
+    job_total = NUM_W'(({23'd0, look_s1_job_r.dst_va[PKT_SHIFT-1:0]} + 33'(look_s1_job_r.len) +
                         33'((1 << PKT_SHIFT) - 1)) >> PKT_SHIFT);
 
     fetch_ent = ENT_W'(msg_free_r);
@@ -239,18 +298,43 @@ module kh_tx_msg
   assign table_wr_addr = job_alloc ? job_ent : fetch_ent;
   assign table_wr_data = job_alloc ? job_entry : fetch_entry;
 
-  kh_ram_1r1w #(
-      .DEPTH(NUM_ENT),
-      .WIDTH($bits(kh_tx_entry_t))
+  // verilator lint_off UNUSEDSIGNAL
+  logic table_rd_valid;  // every read is paired with its stage 1 item
+  // verilator lint_on UNUSEDSIGNAL
+  logic table_corrected;
+  logic table_uncorrectable;
+
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_ENT),
+      .DATA_W ($bits(kh_tx_entry_t)),
+      .OUT_REG(1'b0)
   ) u_table (
-      .i_clk    (i_clk),
-      .i_wr_en  (table_wr_en),
-      .i_wr_addr(table_wr_addr),
-      .i_wr_data(table_wr_data),
-      .i_rd_en  (table_rd_en),
-      .i_rd_addr(table_rd_addr),
-      .o_rd_data(table_rd_data)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (table_wr_en),
+      .i_wr_addr          (table_wr_addr),
+      .i_wr_data          (table_wr_data),
+      .i_rd_en            (table_rd_en),
+      .i_rd_addr          (table_rd_addr),
+      .o_rd_valid         (table_rd_valid),
+      .o_rd_data          (table_rd_data),
+      .o_err_corrected    (table_corrected),
+      .o_err_uncorrectable(table_uncorrectable)
   );
+
+  // Table ECC. A cancel does not use the word, and a word that failed once is not counted again.
+  logic             s1_check_r;
+  logic             s1_known_r;
+  logic [ENT_W-1:0] s1_entry_r;
+  logic             table_used;
+  logic             table_bad;
+  logic             table_fixed;
+  logic             entry_bad;
+
+  assign table_used  = s1_check_r && !s1_known_r;
+  assign table_bad   = table_used && table_uncorrectable;
+  assign table_fixed = table_used && table_corrected;
+  assign entry_bad   = s1_check_r && (s1_known_r || table_uncorrectable);
 
   // SCHEDULER PICKS
   logic             work_valid;
@@ -285,53 +369,30 @@ module kh_tx_msg
   );
 
   // STAGE 0: ONE ITEM PER CYCLE
-  // Credits cover every item already in the three stages.
-  typedef struct packed {
-    kh_tx_item_e      kind;
-    logic [ENT_W-1:0] entry;
-    logic [15:0]      gen;
-    logic [1:0]       ekind;
-    logic [NUM_W-1:0] number;
-    logic [7:0]       status;
-    kh_resend_t       resend;
-    logic [31:0]      read_tag;
-  } item_t;
+  logic                    s0_valid;
+  kh_tx_item_t             s0;
+  logic                    credit_ok;
 
-  logic                             s1_valid_r;
-  item_t                            s1_r;
-  logic                             s0_valid;
-  item_t                            s0;
-  logic                             credit_ok;
-  logic  [                     4:0] stages_busy;
-  logic  [$clog2(PLAN_DEPTH+1)-1:0] plan_count;
-  logic  [ $clog2(REC_DEPTH+1)-1:0] rec_count;
-  logic                             s2_valid_r;
-  logic                             s3_valid_r;
-
-  assign stages_busy = 5'(s1_valid_r) + 5'(s2_valid_r) + 5'(s3_valid_r);
-  // Held low in reset, so no done or resend is taken then
-  assign credit_ok = i_rst_n && 32'(plan_count) + 32'(stages_busy) < PLAN_DEPTH &&
-      32'(rec_count) + 32'(stages_busy) < REC_DEPTH;
-
-  logic      [ENT_W-1:0] done_ent;
-  logic                  done_match;
-  logic      [      7:0] done_status;
-  logic      [ENT_W-1:0] rs_ent;
-  logic                  rs_alive;
-  logic      [ RC_W-1:0] rs_chunk;
-  logic                  house_ok;
-  logic                  td_err;  // a torn-down served job tells its initiator
-  logic                  final_free;
-  logic                  free_en;
-  logic      [ENT_W-1:0] free_ent;
-  logic                  final_load;
-  logic                  final_valid_r;
-  kh_final_t             final_r;
+  logic        [ENT_W-1:0] done_ent;
+  logic                    done_match;
+  logic        [      7:0] done_status;
+  logic        [ENT_W-1:0] rs_ent;
+  logic                    rs_alive;
+  logic        [ RC_W-1:0] rs_chunk;
+  logic                    house_ok;
+  logic                    td_err;  // a torn-down served job tells its initiator
+  logic                    final_free;
+  logic                    free_en;
+  logic        [ENT_W-1:0] free_ent;
+  logic                    final_load;
+  logic                    final_valid_r;
+  kh_final_t               final_r;
 
   assign done_ent = ENT_W'(i_msg_done.slot);
   assign done_match = 32'(i_msg_done.slot) < NUM_ENT && alloc_r[done_ent] &&
       gen_r[done_ent] == i_msg_done.gen && !imm_r[done_ent];
-  assign done_status = fault_first_r[done_ent] ? ST_SRC_FAULT : i_msg_done.status;
+  assign done_status = ecc_r[done_ent] ? ST_ECC :
+      fault_first_r[done_ent] ? ST_SRC_FAULT : i_msg_done.status;
   assign rs_ent = ENT_W'(i_resend.owner.slot);
   assign rs_alive = 32'(i_resend.owner.slot) < NUM_ENT && alloc_r[rs_ent] && !imm_r[rs_ent] &&
       !halted[rs_ent];
@@ -357,7 +418,7 @@ module kh_tx_msg
       if (credit_ok && done_match) begin
         free_en = 1'b1;
         free_ent = done_ent;
-        s0.entry = done_ent;
+        s0.entry = 8'(done_ent);
         s0.gen = i_msg_done.gen;
         s0.ekind = kind_r[done_ent];
         s0.status = done_status;
@@ -375,7 +436,7 @@ module kh_tx_msg
       o_resend_ready = credit_ok;
       s0_valid = credit_ok;
       s0.kind = rs_alive ? IT_RESEND : IT_CANCEL;
-      s0.entry = rs_ent;
+      s0.entry = 8'(rs_ent);
       s0.gen = gen_r[rs_ent];
       s0.ekind = kind_r[rs_ent];
       s0.resend = i_resend;
@@ -384,7 +445,7 @@ module kh_tx_msg
       s0.read_tag = {chunk_gen_r[rs_chunk], 8'(rs_chunk)};
     end else if (house_ok) begin
       house_accept = 1'b1;
-      s0.entry = house_pick;
+      s0.entry = 8'(house_pick);
       s0.gen = gen_r[house_pick];
       s0.ekind = kind_r[house_pick];
       s0.status = imm_status_r[house_pick];
@@ -393,7 +454,7 @@ module kh_tx_msg
         free_ent  = house_pick;
         s0_valid  = td_err;
         s0.kind   = IT_ERR;
-        s0.status = 8'(ST_PROT);
+        s0.status = td_ecc_r[house_pick] ? 8'(ST_ECC) : 8'(ST_PROT);
       end else if (imm_need[house_pick]) begin
         free_en  = 1'b1;
         free_ent = house_pick;
@@ -406,16 +467,50 @@ module kh_tx_msg
       work_accept = 1'b1;
       s0_valid = 1'b1;
       s0.kind = IT_NEW;
-      s0.entry = work_pick;
+      s0.entry = 8'(work_pick);
       s0.gen = gen_r[work_pick];
       s0.ekind = kind_r[work_pick];
       s0.number = issued_r[work_pick];
     end
   end
 
+  // Side fields of the item, from the entry flops
+  kh_tx_item_t s0_item;
+
+  always_comb begin
+    s0_item = s0;
+    s0_item.vi = vi_r[ENT_W'(s0.entry)];
+    s0_item.ecc_known = ecc_r[ENT_W'(s0.entry)] || (table_bad && s1_entry_r == ENT_W'(s0.entry));
+  end
+
   assign o_err_issue   = s0_valid && s0.kind == IT_ERR;
   assign table_rd_en   = s0_valid;
-  assign table_rd_addr = s0.entry;
+  assign table_rd_addr = ENT_W'(s0.entry);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_check_r <= 1'b0;
+    end else begin
+      s1_check_r <= s0_valid && s0.kind != IT_CANCEL;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_known_r <= s0_item.ecc_known;
+    s1_entry_r <= ENT_W'(s0.entry);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc <= '0;
+    end else begin
+      o_ecc.corrected <= ECC_CNT_W'(table_fixed);
+      o_ecc.uncorrected <= ECC_CNT_W'(table_bad);
+      o_ecc.ram <= !table_bad ? 8'd0 : 32'(s1_entry_r) < NUM_MSG ? ECC_RAM_TX_MSG : ECC_RAM_TX_JOB;
+      o_ecc.index <= table_bad ? ECC_INDEX_W'(s1_entry_r) : '0;
+      o_ecc.disable_vi <= 1'b0;
+    end
+  end
 
   // Final count register
   always_ff @(posedge i_clk) begin
@@ -451,20 +546,23 @@ module kh_tx_msg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_r       <= '0;
-      gen_r         <= '0;
-      new_pipe_r    <= '0;
-      resend_pipe_r <= '0;
-      free_count_r  <= (MSG_W + 1)'(NUM_MSG);
+      alloc_r          <= '0;
+      gen_r            <= '0;
+      new_pipe_r       <= '0;
+      resend_pipe_r    <= '0;
+      free_count_r     <= (MSG_W + 1)'(NUM_MSG);
+      job_free_count_r <= (JOB_W + 1)'(NUM_SERVED);
     end else begin
       free_count_r <= free_count_r - (MSG_W + 1)'(fetch_alloc) +
           (MSG_W + 1)'(free_en && 32'(free_ent) < NUM_MSG);
+      job_free_count_r <= job_free_count_r - (JOB_W + 1)'(job_alloc) +
+          (JOB_W + 1)'(free_en && 32'(free_ent) >= NUM_MSG);
       for (int e = 0; e < NUM_ENT; e++) begin
         new_pipe_r[e] <= new_pipe_r[e] +
-            PIPE_W'(s0_valid && s0.kind == IT_NEW && s0.entry == ENT_W'(e)) -
+            PIPE_W'(s0_valid && s0.kind == IT_NEW && ENT_W'(s0.entry) == ENT_W'(e)) -
             PIPE_W'(ev_new && ev_ent == ENT_W'(e));
         resend_pipe_r[e] <= resend_pipe_r[e] +
-            PIPE_W'(s0_valid && s0.kind == IT_RESEND && s0.entry == ENT_W'(e)) -
+            PIPE_W'(s0_valid && s0.kind == IT_RESEND && ENT_W'(s0.entry) == ENT_W'(e)) -
             PIPE_W'(ev_resent && ev_ent == ENT_W'(e));
       end
       if (free_en) begin
@@ -491,10 +589,15 @@ module kh_tx_msg
       fault_first_r <= '0;
       final_sent_r  <= '0;
       td_r          <= '0;
+      td_ecc_r      <= '0;
+      ecc_r         <= '0;
       imm_r         <= '0;
     end else begin
       for (int e = 0; e < NUM_ENT; e++) begin
-        if (td_now && alloc_r[e] && vi_r[e] == i_teardown.vi) td_r[e] <= 1'b1;
+        if (td_now && alloc_r[e] && vi_r[e] == i_teardown.vi) begin
+          td_r[e]     <= 1'b1;
+          td_ecc_r[e] <= i_teardown.ecc;
+        end
       end
       if (i_msg_stop_valid && 32'(i_msg_stop.slot) < NUM_ENT &&
           alloc_r[ENT_W'(i_msg_stop.slot)] && gen_r[ENT_W'(i_msg_stop.slot)] == i_msg_stop.gen) begin
@@ -505,12 +608,15 @@ module kh_tx_msg
         if (!stop_r[ev_ent] && !fault_r[ev_ent]) fault_first_r[ev_ent] <= 1'b1;
       end
       if (final_load) final_sent_r[house_pick] <= 1'b1;
+      if (table_bad) ecc_r[s1_entry_r] <= 1'b1;
       if (fetch_alloc) begin
         stop_r[fetch_ent]        <= 1'b0;
         fault_r[fetch_ent]       <= 1'b0;
         fault_first_r[fetch_ent] <= 1'b0;
         final_sent_r[fetch_ent]  <= 1'b0;
         td_r[fetch_ent]          <= td_now && i_teardown.vi == i_fetch.vi;
+        td_ecc_r[fetch_ent]      <= 1'b0;
+        ecc_r[fetch_ent]         <= 1'b0;
         imm_r[fetch_ent]         <= i_fetch.fault || bad_desc || i_fetch.len == '0;
       end
       if (job_alloc) begin
@@ -518,8 +624,12 @@ module kh_tx_msg
         fault_r[job_ent] <= 1'b0;
         fault_first_r[job_ent] <= 1'b0;
         final_sent_r[job_ent] <= 1'b0;
-        td_r[job_ent] <= (td_now && i_teardown.vi == i_job.vi) || !i_enable[VI_IDX_W'(i_job.vi)];
+        td_r[job_ent] <= (td_now && i_teardown.vi == look_s1_job_r.vi) ||
+            !i_enable[VI_IDX_W'(look_s1_job_r.vi)] || i_look_bad;
+        td_ecc_r[job_ent] <= (td_now && i_teardown.ecc && i_teardown.vi == look_s1_job_r.vi) ||
+            i_look_bad;
         imm_r[job_ent] <= job_total == '0;
+        ecc_r[job_ent] <= 1'b0;
       end
     end
   end
@@ -543,7 +653,7 @@ module kh_tx_msg
     end
     if (job_alloc) begin
       kind_r[job_ent]       <= EK_SERVED;
-      vi_r[job_ent]         <= i_job.vi;
+      vi_r[job_ent]         <= look_s1_job_r.vi;
       total_r[job_ent]      <= job_total;
       issued_r[job_ent]     <= '0;
       launched_r[job_ent]   <= '0;
@@ -551,237 +661,43 @@ module kh_tx_msg
     end
   end
 
-  // STAGES 1 TO 3: PACKET GEOMETRY
-  // Packet n starts at offset n * 2^S - (cut_va mod 2^S), so no multiply is needed.
-  item_t                    s2_r;
-  item_t                    s3_r;
-  kh_tx_entry_t             s2_data_r;
-  // verilator lint_off UNUSEDSIGNAL
-  kh_tx_entry_t             s3_data_r;  // the VAs are used from stage 2 only
-  // verilator lint_on UNUSEDSIGNAL
-  logic         [  LEN_W:0] s2_offset_r;
-  logic         [ VA_W-1:0] s3_cut_r;
-  logic         [ VA_W-1:0] s3_other_r;
-  logic         [LEN_W-1:0] s3_remain_r;
-  logic                     s1_read;
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [LEN_W+8:0] s1_offset;  // offsets stay below 2^33
-  // verilator lint_on UNUSEDSIGNAL
-  logic         [     15:0] s1_low;
+  // PLAN STAGES AND OUTPUT QUEUES
+  logic plan_busy;
 
-  assign s1_read = s1_r.ekind == EK_READ;
-
-  always_comb begin
-    s1_low = s1_read ? table_rd_data.cut_va[15:0] : {6'd0, table_rd_data.cut_va[9:0]};
-    if (s1_r.number == '0) begin
-      s1_offset = '0;
-    end else if (s1_read) begin
-      s1_offset = {s1_r.number, 16'd0} - (LEN_W + 9)'(s1_low);
-    end else begin
-      s1_offset = (LEN_W + 9)'({s1_r.number, 10'd0}) - (LEN_W + 9)'(s1_low);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
-      s3_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= s0_valid;
-      s2_valid_r <= s1_valid_r;
-      s3_valid_r <= s2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s1_r        <= s0;
-    s2_r        <= s1_r;
-    s2_data_r   <= table_rd_data;
-    s2_offset_r <= (LEN_W + 1)'(s1_offset);
-    s3_r        <= s2_r;
-    s3_data_r   <= s2_data_r;
-    s3_cut_r    <= s2_data_r.cut_va + VA_W'(s2_offset_r);
-    s3_other_r  <= s2_data_r.other_va + VA_W'(s2_offset_r);
-    s3_remain_r <= s2_data_r.len - LEN_W'(s2_offset_r);
-  end
-
-  // Plan build
-  logic [16:0] s3_room;
-  logic [LEN_W-1:0] s3_len;
-  kh_tx_plan_t s3_plan;
-  kh_cq_rec_t s3_rec;
-  logic s3_plan_push;
-  logic s3_rec_push;
-
-  always_comb begin
-    if (s3_r.ekind == EK_READ) begin
-      s3_room = 17'h10000 - 17'(s3_cut_r[15:0]);
-    end else begin
-      s3_room = 17'(11'h400 - 11'(s3_cut_r[9:0]));
-    end
-    s3_len = s3_remain_r < LEN_W'(s3_room) ? s3_remain_r : LEN_W'(s3_room);
-
-    s3_plan = '0;
-    s3_plan.kind = s3_r.kind;
-    s3_plan.entry = 8'(s3_r.entry);
-    s3_plan.number = s3_r.number;
-    s3_plan.asid = s3_data_r.asid;
-    s3_plan.attempts = 4'd1;
-    s3_plan.desc.dst_node = s3_data_r.node;
-    s3_plan.desc.dst_vi = s3_data_r.dst_vi;
-    s3_plan.desc.src_vi = s3_data_r.src_vi;
-    s3_plan.desc.pdid = s3_data_r.pdid;
-    s3_plan.desc.len = s3_len;
-    s3_plan.desc.msg_gen = s3_r.gen;
-    s3_plan.desc.owner.slot = 8'(s3_r.entry);
-    s3_plan.desc.owner.number = s3_r.number;
-    s3_plan.desc.err_code = ST_OK;
-    case (s3_r.ekind)
-      EK_READ: begin
-        s3_plan.desc.opcode = OP_READ_REQ;
-        s3_plan.desc.owner.kind = OWN_CHUNK;
-        s3_plan.desc.va = s3_other_r;
-        s3_plan.desc.aux_va = s3_cut_r;
-        s3_plan.desc.read_tag = s3_r.read_tag;
-      end
-      EK_SERVED: begin
-        s3_plan.desc.opcode = OP_READ_RESP;
-        s3_plan.desc.owner.kind = OWN_SERVED;
-        s3_plan.desc.va = s3_cut_r;
-        s3_plan.src_va = s3_other_r;
-        s3_plan.desc.read_tag = s3_data_r.read_tag;
-        s3_plan.desc.peer_inc = s3_data_r.peer_inc;
-      end
-      default: begin
-        s3_plan.desc.opcode = OP_WRITE;
-        s3_plan.desc.owner.kind = OWN_MSG;
-        s3_plan.desc.va = s3_cut_r;
-        s3_plan.src_va = s3_other_r;
-      end
-    endcase
-    if (s3_r.kind == IT_RESEND || s3_r.kind == IT_CANCEL) begin
-      s3_plan.desc.tag = s3_r.resend.tag;
-      s3_plan.desc.retransmit = 1'b1;
-      s3_plan.desc.avoid_valid = 1'b1;
-      s3_plan.desc.avoid_path = s3_r.resend.avoid_path;
-      s3_plan.desc.first_time = s3_r.resend.first_time;
-      s3_plan.desc.owner = s3_r.resend.owner;
-    end
-    if (s3_r.kind == IT_ERR) begin
-      s3_plan.desc.opcode = OP_READ_ERR;
-      s3_plan.desc.va = '0;
-      s3_plan.desc.len = '0;
-      s3_plan.desc.owner.kind = OWN_SERVED;
-      s3_plan.desc.owner.number = '0;
-      s3_plan.desc.err_code = kh_status_e'(s3_r.status);
-    end
-
-    s3_rec.vi = s3_data_r.src_vi;
-    s3_rec.cookie = s3_data_r.cookie;
-    s3_rec.desc_index = s3_data_r.desc_index;
-    s3_rec.opcode = s3_data_r.opcode;
-    s3_rec.status = kh_status_e'(s3_r.status);
-    s3_rec.len = s3_data_r.len;
-
-    s3_plan_push = s3_valid_r && s3_r.kind != IT_CQ;
-    s3_rec_push = s3_valid_r && s3_r.kind == IT_CQ;
-  end
-
-  // OUTPUT QUEUES
-  logic plan_in_ready;
-  logic rec_in_ready;
-  logic rec_fifo_valid;
-  kh_cq_rec_t rec_fifo;
-  logic rec_pop;
-
-  kh_fifo #(
-      .WIDTH($bits(kh_tx_plan_t)),
-      .DEPTH(PLAN_DEPTH)
-  ) u_plan_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(s3_plan_push),
-      .o_ready(plan_in_ready),
-      .i_data (s3_plan),
-      .o_valid(o_plan_valid),
-      .i_ready(i_plan_ready),
-      .o_data (o_plan),
-      .o_count(plan_count)
+  kh_tx_plan #(
+      .NUM_VI(NUM_VI)
+  ) u_plan (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (i_enable),
+      .i_item_valid(s0_valid),
+      .i_item      (s0_item),
+      .i_entry     (table_rd_data),
+      .i_entry_bad (entry_bad),
+      .o_err_drop  (o_err_drop),
+      .o_credit_ok (credit_ok),
+      .o_busy      (plan_busy),
+      .o_plan_valid(o_plan_valid),
+      .i_plan_ready(i_plan_ready),
+      .o_plan      (o_plan),
+      .o_rec_valid (o_rec_valid),
+      .i_rec_ready (i_rec_ready),
+      .o_rec       (o_rec),
+      .o_log_valid (o_log_valid),
+      .i_log_ready (i_log_ready),
+      .o_log       (o_log),
+      .o_log_lost  (o_log_lost)
   );
-
-  kh_fifo #(
-      .WIDTH($bits(kh_cq_rec_t)),
-      .DEPTH(REC_DEPTH)
-  ) u_rec_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(s3_rec_push),
-      .o_ready(rec_in_ready),
-      .i_data (s3_rec),
-      .o_valid(rec_fifo_valid),
-      .i_ready(rec_pop),
-      .o_data (rec_fifo),
-      .o_count(rec_count)
-  );
-
-  // Records of a VI torn down after they were queued are dropped here
-  assign o_rec_valid = rec_fifo_valid && i_enable[VI_IDX_W'(rec_fifo.vi)];
-  assign o_rec = rec_fifo;
-  assign rec_pop = rec_fifo_valid && (i_rec_ready || !i_enable[VI_IDX_W'(rec_fifo.vi)]);
-
-  // ERROR LOG
-  logic log_push;
-  logic log_in_ready;
-  kh_log_rec_t log_rec;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [2:0] log_count;  // occupancy is not needed
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign log_push = s3_valid_r && (s3_r.kind == IT_ERR ||
-      (s3_r.kind == IT_CQ && (s3_r.status == ST_SRC_FAULT || s3_r.status == ST_BAD_DESC)));
-  assign log_rec.kind = LOG_MSG_FAILED;
-  assign log_rec.vi = s3_data_r.src_vi;
-  assign log_rec.node = s3_data_r.node;
-  assign log_rec.tag = s3_r.kind == IT_ERR ? s3_data_r.read_tag : s3_data_r.desc_index;
-  assign log_rec.code = s3_r.status;
-
-  kh_fifo #(
-      .WIDTH($bits(kh_log_rec_t)),
-      .DEPTH(4)
-  ) u_log_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(log_push && log_in_ready),
-      .o_ready(log_in_ready),
-      .i_data (log_rec),
-      .o_valid(o_log_valid),
-      .i_ready(i_log_ready),
-      .o_data (o_log),
-      .o_count(log_count)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_log_lost <= 1'b0;
-    end else begin
-      o_log_lost <= log_push && !log_in_ready;
-    end
-  end
 
   // TEARDOWN
   always_comb begin
-    o_td_busy = rec_fifo_valid || s1_valid_r || s2_valid_r || s3_valid_r;
+    o_td_busy = plan_busy || hold_valid || look_s1_valid_r;
     for (int e = 0; e < NUM_ENT; e++) begin
       if (alloc_r[e] && vi_r[e] == i_td_vi) o_td_busy = 1'b1;
     end
   end
 
   // ASSERTIONS
-  a_plan_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_plan_push |-> plan_in_ready);
-  a_rec_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_rec_push |-> rec_in_ready);
   a_final_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_final_valid && !i_final_ready |=> o_final_valid && $stable(
@@ -792,6 +708,10 @@ module kh_tx_msg
       i_event_valid && i_event.kind != EV_RESENT |-> alloc_r[ev_ent] && new_pipe_r[ev_ent] != '0);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_alloc |-> !alloc_r[fetch_ent]);
+  a_look_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look_done |-> look_s1_valid_r);
+  a_job_entry_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_alloc |-> job_free_valid_r);
   a_job_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_alloc |-> !alloc_r[job_ent]);
 

@@ -23,3 +23,15 @@ def test_tx():
         parameters=SMALL,
         seed=23,
     )
+
+
+def test_tx_doorbells():
+    run(
+        toplevel="kh_tx",
+        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("tx.f"),
+        module="tx_db_cases",
+        test_dir=HERE,
+        build_name="nettx/tx_small",
+        parameters=SMALL,
+        seed=29,
+    )

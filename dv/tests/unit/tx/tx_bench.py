@@ -42,6 +42,13 @@ class Bench:
         self.stop_at = {}  # cycle -> stop driven in exactly that cycle
         self.done_queue = deque()
         self.td_pending = None
+        self.td_ecc = 0
+        self.td_cycles = []
+        self.rb_now = 0
+        self.ecc = []  # (cycle, report) for every report with a count
+        self.rsv_cycles = {}  # VI -> cycles o_rsv_valid named it
+        self.dr_cycles = []  # (cycle, address) of descriptor reads
+        self.sr_asids = []  # (cycle, ASID) of source reads
         self.packets = []
         self.cur = None
         self.opens = []
@@ -126,6 +133,12 @@ class Bench:
     def read_doorbell(self, vi):
         self.rb_queue.append(m.RB_REQ.pack(valid=1, write=0, region=m.RB_DOORBELL, vi=vi))
 
+    def context_line(self, vi, pdid, asid, base, log2, enable=1):
+        """The whole context line in one beat."""
+        data = enable | (pdid << 16) | (asid << 32) | (base << 64) | (log2 << 128)
+        self.rb_queue.append(m.RB_REQ.pack(valid=1, write=1, priv=1, region=m.RB_CONTEXT, vi=vi, wdata=data,
+                                           wstrb=(1 << 24) - 1))
+
     def put_desc(self, base, log2, index, opcode, length, local, remote, node, rvi, cookie):
         line = bytearray(64)
         line[0] = opcode
@@ -170,6 +183,7 @@ class Bench:
             rb = self.rb_queue.popleft() if self.rb_queue else 0
             d.i_rb_req.value = rb
             self.rb_sent.append(rb)
+            self.rb_now = rb
             tag_valid = rng.random() < self.tag_p
             if self.tag_gate is not None:
                 tag_valid = tag_valid and self.tag_gate(self.cycle)
@@ -204,7 +218,11 @@ class Bench:
             done_valid = bool(self.done_queue) and self.done_queue[0][0] <= self.cycle
             d.i_msg_done_valid.value = int(done_valid)
             d.i_msg_done.value = self.done_queue[0][1] if done_valid else 0
-            d.i_teardown.value = m.TEARDOWN.pack(valid=1, vi=self.td_pending) if self.td_pending is not None else 0
+            if self.td_pending is not None:
+                d.i_teardown.value = m.TEARDOWN.pack(ecc=self.td_ecc, valid=1, vi=self.td_pending)
+                self.td_cycles.append(self.cycle)
+            else:
+                d.i_teardown.value = 0
             self.td_pending = None
             beat = self.mem.beat()
             d.i_dr_r_valid.value = int(beat is not None and beat[0] == "dr")
@@ -225,12 +243,21 @@ class Bench:
                 self.rb_rsp.append((req, rsp))
             else:
                 assert rsp["err"] == 0 and rsp["rdata"] == 0, "answer outside the doorbell region"
+        ecc = m.ECC_RPT.unpack(v("o_ecc"))
+        if ecc["corrected"] or ecc["uncorrected"]:
+            self.ecc.append((self.cycle, ecc))
         if v("o_rsv_valid") and v("i_rsv_ready"):
             self.rsv.append(v("o_rsv_vi"))
+        if v("o_rsv_valid"):
+            self.rsv_cycles.setdefault(v("o_rsv_vi"), set()).add(self.cycle)
         if v("o_dr_valid") and v("i_dr_ready"):
-            self.mem.request("dr", m.MEM_REQ.unpack(v("o_dr")))
+            req = m.MEM_REQ.unpack(v("o_dr"))
+            self.dr_cycles.append((self.cycle, req["addr"]))
+            self.mem.request("dr", req)
         if v("o_sr_valid") and v("i_sr_ready"):
-            self.mem.request("sr", m.MEM_REQ.unpack(v("o_sr")))
+            req = m.MEM_REQ.unpack(v("o_sr"))
+            self.sr_asids.append((self.cycle, req["asid"]))
+            self.mem.request("sr", req)
         if tag_valid and v("o_tag_ready"):
             self.tag_cycles[(self.tag_index, self.tag_gen)] = self.cycle
             self.tag_index = (self.tag_index + 1) % 128
@@ -275,7 +302,9 @@ class Bench:
                 self.done_queue.append((self.cycle + self.rng.randint(2, 30),
                                         m.MSG_DONE.pack(slot=fin["slot"], gen=fin["gen"], status=status)))
         if v("o_rec_valid") and v("i_rec_ready"):
-            self.recs.append(m.CQ_REC.unpack(v("o_rec")))
+            rec = m.CQ_REC.unpack(v("o_rec"))
+            rec["cycle"] = self.cycle
+            self.recs.append(rec)
         if v("o_log_valid") and v("i_log_ready"):
             self.logs.append(v("o_log"))
         if self.job_queue and v("o_job_ready"):

@@ -46,7 +46,8 @@ CFG = Struct(
     ("path_fail_cnt", 8), ("path_holddown", 24), ("path_enable", 16), ("drain", 24),
     ("lifetime_written", 1),
 )
-TEARDOWN = Struct(("valid", 1), ("vi", 8))
+TEARDOWN = Struct(("ecc", 1), ("valid", 1), ("vi", 8))
+ECC_RPT = Struct(("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1))
 TAG_OFFER = Struct(("index", 12), ("gen", 16))
 BEAT = Struct(("data", 512), ("last", 1))
 RESEND = Struct(("owner", 34), ("tag", 32), ("avoid_path", 4), ("first_time", 32))
@@ -68,7 +69,8 @@ RBEAT = Struct(("tag", 8), ("data", 512), ("last", 1), ("fault", 2))
 
 OP_WRITE, OP_READ_REQ, OP_READ_RESP, OP_READ_ERR = 1, 3, 4, 5
 OWN_MSG, OWN_SERVED, OWN_CHUNK = 1, 2, 3
-ST_OK, ST_SRC_FAULT, ST_TIMEOUT, ST_BAD_DESC, ST_PROT = 0, 3, 4, 7, 1
+ST_OK, ST_SRC_FAULT, ST_TIMEOUT, ST_BAD_DESC, ST_PROT, ST_ECC = 0, 3, 4, 7, 1, 9
+ECC_RAM_TX_CTX, ECC_RAM_TX_MSG, ECC_RAM_TX_JOB = 0x20, 0x21, 0x22
 RB_DOORBELL, RB_CONTEXT = 4, 7
 MFLT_PAGE, MFLT_PERM = 1, 2
 
@@ -168,3 +170,36 @@ class Packet:
         raw = b"".join(b.to_bytes(64, "little") for b in self.beats)
         low = self.desc["va"] % 64
         return raw[low : low + self.desc["len"]], raw
+
+
+class DoorbellModel:
+    """DB_TAIL and DB_HEAD of one VI as the specification gives them."""
+
+    def __init__(self, log2):
+        self.size = 1 << log2
+        self.tail = 0
+
+    def merged(self, value, strb):
+        out = self.tail
+        for b in range(4):
+            if strb >> b & 1:
+                out = (out & ~(0xFF << 8 * b)) | (value & (0xFF << 8 * b))
+        return out
+
+    def write_tail(self, value, strb, heads):
+        """Outcome of a DB_TAIL write (True when refused), the same for every head it may meet."""
+        new = self.merged(value, strb)
+        refused = {((new - head) & 0xFFFFFFFF) > self.size for head in heads}
+        assert len(refused) == 1, "outcome depends on fetch timing"
+        refused = refused.pop() and strb & 0xF != 0
+        if strb & 0xF and not refused:
+            self.tail = new
+        return refused
+
+
+def flip(array, index, bits):
+    """Flips code bits of one word in the behavioural array of a RAM."""
+    word = int(array[index].value)
+    for bit in bits:
+        word ^= 1 << bit
+    array[index].value = word
