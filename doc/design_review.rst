@@ -26,8 +26,9 @@ First review
        or completes early.
      - high
      - kh_tx counts launches and sends one final count. kh_rel keeps only the
-       finished count, and the message is a second hazard key in the pipeline.
-     - kh_rel unit tests ``messages`` and ``pipe_no_msg_key``, and the kh_rel pipeline model under ``make model``
+       finished count, and forwards the message record to every event behind
+       its writer.
+     - kh_rel unit tests ``messages`` and ``pipe_no_msg_fwd``, and the kh_rel pipeline model under ``make model``
    * - 2
      - A 64 KiB read chunk at local offset 0x200 spans 65 packets, and its
        64-bit bitmap aliases two of them.

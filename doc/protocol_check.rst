@@ -84,12 +84,15 @@ Pipeline model
 --------------
 
 ``kh_rel_pipe.m`` advances one clock cycle per rule. Each cycle commits the
-write stage, shifts the read, modify and write stages with no bypass, issues
-at most one event, makes at most one allocation and takes at most one answer
-from the fabric. Answers issue first, then the final count, then timer pops.
-An event stalls in front of the read stage while its entry, or any event of
-its message, is in the modify or write stage. An entry's message index is
-held in flops so that the message key is known before the read.
+write stage, shifts the read, modify and write stages, issues at most one
+event, makes at most one allocation and takes at most one answer from the
+fabric. Answers issue first, then the final count, then timer pops. An event
+stalls in front of the read stage while its entry is in the modify or write
+stage. The message record is not a hazard key. Each event takes the record
+as the events ahead of it wrote it, which the model does by loading the
+committed record into an event as it enters the write stage
+(``RULE_MSG_FWD``). The answer waiting to issue holds back the next answer
+from the fabric, as the VC1 hold does.
 
 The model contains:
 
@@ -105,6 +108,17 @@ The model contains:
 - copies in flight per entry that can be ACKed, NACKed, NACKed PROT or lost,
   and late ACKs with an old generation
 
+It leaves out:
+
+- the forwarding network itself. The RTL merges the three writes ahead of an
+  event in stages 1 and 2, and the model treats the merge as complete. The
+  directed test ``pipe_no_msg_fwd`` places an ACK and the final count of one
+  message at offsets -3 to +3 cycles to cover each forwarding path.
+- the answer queue depth and the VC1 hold count, which the unit tests cover.
+- DRAIN and the early stop of a failing message. A failure here completes at
+  once and stops the message in the same write-back.
+- owed notices and their hazard, chunk aborts and teardown.
+
 The checks are:
 
 - no entry is in two slot lists, and a busy entry is always on the wheel or
@@ -114,6 +128,11 @@ The checks are:
 - a message completes only with no packet of it in flight, at most once
 - every message can still complete and every entry can still be freed
   (liveness)
+
+With rumur 2025.02.02, gcc 12 at ``-O2 -mcx16`` and two verifier threads, the
+``pipe`` run passes with 2,383,640 states in 211 seconds, most of it in the
+single-threaded liveness check. ``pipe_no_msg_fwd`` fails with "message
+counter update lost" after 190 states.
 
 Run times and state counts
 --------------------------
@@ -237,12 +256,12 @@ same state counts (the largest run, ``pipe``, took 100 seconds).
    * - ``pipe``
      - pass
      - pass
-     - 2,087,760
-     - 80
-   * - ``pipe_no_msg_key``
+     - 2,383,640
+     - 211
+   * - ``pipe_no_msg_fwd``
      - fail
      - message counter update lost
-     - 428
+     - 190
      - 0
    * - ``pipe_no_link_min``
      - fail
@@ -270,9 +289,8 @@ What the models leave out
   ones.
 - VI teardown, paths and path health, READ_REQ, READ_ERR and the served-read
   table are not modelled. PROT occurs only in the pipeline model.
-- The pipeline model has one message slot, so the message key stalls every
-  event behind any message event. With two slots, events of different
-  messages would overlap and are not checked.
+- The pipeline model has one message slot. Events of different messages
+  would overlap in the forward paths and are not checked.
 - Time is abstract. Timeout and backoff values, exponential growth and the
   real ratios of ``L``, ``W``, ``H`` and ``D`` are not checked, only their
   ordering.
@@ -329,9 +347,9 @@ off is given in parentheses.
    TIMEOUT, because an earlier copy may have been enqueued. An ACK that
    arrives before the completion is posted turns any failure into OK
    (``RULE_NACK_UNKNOWN``).
-#. The message is a second hazard key of the kh_rel pipeline, and the
-   message index of every entry is held in flops so that the key is known
-   before the read stage (``RULE_MSG_KEY``).
+#. The message record is forwarded to every event behind its writer in the
+   kh_rel pipeline, so answers of one message need no hazard wait
+   (``RULE_MSG_FWD``).
 #. An entry is never linked further ahead than the shortest programmed
    timeout or backoff. An entry popped before its deadline is linked again
    (``RULE_LINK_MIN``).
@@ -451,7 +469,7 @@ one is printed by running its variant (for example
        same message on consecutive cycles.
      - The final count waits for the ACK's write-back, and the message
        completes once with both packets counted.
-     - kh_rel ``pipe_no_msg_key``
+     - kh_rel ``pipe_no_msg_fwd``
    * - 16
      - A packet linked at its timeout, then a NACK BUSY with a backoff
        shorter than the timeout.

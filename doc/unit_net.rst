@@ -77,17 +77,32 @@ cycles after it was on ``i_rx_*`` when its buffer is empty. A credit is
 returned one cycle after each flit leaves a buffer. An assertion checks that
 no flit arrives at a full buffer.
 
+``i_vc1_hold`` comes from ``kh_rel`` when its answer queue has room only for
+the answers already past ``kh_net``. While it is high no new VC1 flit is
+offered to ``kh_fmt``, so no VC1 credit returns and the fabric stops sending
+on VC1 once its credits run out. A flit that was offered and not taken in the
+previous cycle stays offered, because ``kh_fmt`` expects an offer to be held.
+VC0 is not affected. The hold can stop a packet between its flits.
+
 Verification
 ------------
 
 ``dv/tests/unit/net`` runs at ``NUM_PATH`` 4 and 16 against a fabric partner
-model with a 24-cycle credit round trip and credit holds. All seven tests pass
+model with a 24-cycle credit round trip and credit holds. All eight tests pass
 (about 60 s for both builds, Verilator builds included):
 random traffic on the three streams with reset in mid-traffic (framing,
 contiguity, credits, order, departures, counters), answer priority and
 alternation, TX latency, the mailbox stop at ages ``L-W-H-1``, ``L-W-H`` and
 ``L-W-H+1`` and behind held credits, path spray and health against a Python
-model, and the RX buffers with random ready, latency and credit return.
+model, the RX buffers with random ready, latency and credit return, and the
+VC1 hold.
+
+``rx_vc1_hold`` sends random packets on both VCs with random ready and holds
+VC1 three times for 300 cycles. During each hold at most one VC1 flit leaves
+(one offered before the hold), at most one VC1 credit returns, the partner
+runs out of VC1 credits and more than 100 VC0 flits pass. VC1 resumes after
+each hold. Short holds on random cycles follow until the buffers drain, every
+flit arrives in order and both VCs end with all 64 credits.
 
 ``tx_quiet_after_reset`` resets in mid-traffic and offers packets in the first
 cycle after reset. It checks that a tracked VC0 head leaves in exactly cycle

@@ -3,7 +3,7 @@ kh_rel reliability tracker
 
 ``kh_rel`` holds one tracking entry per packet in flight, matches ACKs and
 NACKs to entries, asks the launchers for retransmissions, and completes
-packetizer channels and RDMA messages. It is split into six modules:
+packetizer channels and RDMA messages. It is split into seven modules:
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,10 @@ packetizer channels and RDMA messages. It is split into six modules:
      - tracking RAMs, per-entry flops, message records, owed notices and
        teardown, around the two modules below
    * - ``kh_rel_issue``
-     - answer and departure queues, source priority, hazard keys, resend cap
+     - answer and departure queues, VC1 hold, source priority, entry hazard
+       key, resend cap
+   * - ``kh_rel_read``
+     - stage 1 (RAM data, message record forwarding, time arithmetic)
    * - ``kh_rel_decide``
      - stage 2 decision and stage 3 write-back registers
 
@@ -146,28 +149,88 @@ Pipeline
 Every event that reads and changes an entry or a message record passes one
 in-order pipeline: issue (RAM reads), stage 1 (RAM data, time arithmetic),
 stage 2 (decision) and stage 3 (write-back and outputs). An event waits at
-issue while its entry or its message is in any of the three stages, and
-nothing is bypassed. Back-to-back events of one entry or one message are four
-cycles apart.
+issue while its entry is in any of the three stages. Back-to-back events of
+one entry are therefore four cycles apart. The message record is not a hazard
+key, so events of one message issue on consecutive cycles.
 
 Sources in priority order: answers, departures of later copies, packetizer
 cancels, ``kh_tx`` cancels, chunk completions, final counts, owed notices,
-timer pops. The
-highest source that is clear of the stages issues, so a blocked answer lets a
-different entry's event through. Answers and departures have no ready. First
-departures are blind writes to the departure RAM and never use a slot, and
-later departures wait in a queue of 8.
+timer pops. The highest source that is clear of the stages issues, so a
+blocked answer lets a different entry's event through. Answers and departures
+have no ready. First departures are blind writes to the departure RAM and
+never use a slot, and later departures wait in a queue of 8.
 
-Answers wait in a queue of 32 (``kh_fifo_ram``). Answers to one message issue
-four cycles apart, so a burst of them on consecutive cycles backs up here. An
-answer that arrives while the queue is full is dropped before it touches any
-entry and is counted in ``ANSWER_DROPPED``. The protocol already recovers a
-lost answer: the entry times out, its packet is resent, and the receiver
-treats the copy as a duplicate. A dropped ACK therefore costs one timeout, one
-retransmission and, for a WRITE, the DRAIN wait. A burst of up to 32 answers
-of one message is never dropped. With one answer taken every four cycles, a
-burst of N answers on consecutive cycles loses about N - 32 - N/4 of them
-(43 of 100).
+Message record forwarding
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We forward the record rather than keep the finished count outside it, because
+the first error, the stop and done flags and the final count change on the
+same events and would need the same care. A record read at issue misses the
+writes of the three events ahead of it (a RAM read in the cycle of a write
+returns the old word). Stage 1 takes the record from the write stage when
+the event two ahead writes it, and from a one-cycle delayed copy of the write
+stage when the event three ahead writes it. Stage 2 takes it from the write
+stage when the event just ahead writes it. The newest write wins. The
+increment and the compares with the final count that follow a stage 2 forward
+start from the write-back flops. A forwarded record is valid whatever the
+``rec_valid`` flop read at issue said.
+
+The cases we checked:
+
+- Two answers of one message on consecutive cycles: the second takes the
+  finished count, first error and stop flag from the write stage, so the
+  count is not lost and a second stop is not posted.
+- An answer and the final count of one message on cycles -3 to +3 of each
+  other: whichever comes second sees the other's write and posts the done.
+- A record started afresh by a newer generation in the event ahead: the
+  forwarded record carries the new generation, so an older event behind it
+  is stale.
+- An owed notice (``EV_NOTE``) still waits while any event of its record is
+  in the stages. It clears the owed flags at issue, and an event ahead of it
+  could set them again at write-back, which would post the notice twice.
+  Events behind a notice do not wait for it, since the notice writes no
+  record.
+
+Answer queue and VC1 hold
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Answers wait in a queue of 32 (``kh_fifo_ram``). An answer issues in the
+cycle after it reaches the head unless its own entry is in the stages, which
+only duplicates of one answer within three cycles can cause. Answers of one
+message, and any mix of entries, issue one per cycle.
+
+``o_vc1_hold`` is a flop, set when the queue holds more than 28 answers. While
+it is high ``kh_net`` offers no new VC1 flit to ``kh_fmt``, so no VC1 credit
+returns to the fabric. Four answers can still arrive after the cycle the hold
+is computed from:
+
+- two in the ``kh_fmt`` RX stages (an answer taken from the ingress buffer
+  reaches ``kh_rel`` two cycles later, after its CRC verdict),
+- one taken in the cycle the hold flop is loaded,
+- one taken in the cycle after. A flit that ``kh_fmt`` left waiting is still
+  taken under the hold, but it takes the place of one of these.
+
+The queue therefore never overflows, and an assertion checks that no answer
+is dropped.
+
+Processing an answer never waits on VC1 output, directly or through another
+unit:
+
+- Answers have the highest priority and wait only for their own entry.
+- An answer never posts a resend, so it does not wait for the resend queues.
+- A stop, done or chunk abort without room is owed to the record or entry
+  (see Messages), so answers do not wait for ``kh_tx`` or ``kh_rx``.
+- Channel completions, path reports and counters have no ready, and a log
+  record without room is dropped and counted.
+
+The hold is released after at most four answers issue, and those depend only
+on the pipeline. VC1 output of this node (answers from ``kh_rx`` and
+``kh_mbx``, READ_RESP from ``kh_tx``) can wait on the fabric, which can wait
+on another node's hold, but no hold waits on VC1 output, so no cycle of
+waits forms.
+
+Outputs
+~~~~~~~
 
 Outputs with a ready (resend, stop, done) leave through queues. A timer pop
 issues only when both resend queues have room for everything already in the
@@ -229,9 +292,10 @@ equals the finished count, with the first error or OK.
 The first error also posts ``o_msg_stop`` once, unless the same event
 completes the message. Entries of a stopped message are not retransmitted.
 They finish at their next answer or expiry. A packet whose failure waits in
-DRAIN reaches its message only when the drain ends, with the status it holds
-then, because an ACK during the drain can still turn it into OK. The message
-is therefore not stopped by that packet before then.
+DRAIN gives its message the error and the stop when the failure is decided,
+and counts as a finished unit when the drain ends. An ACK during the drain
+turns the packet into OK but does not clear the message's error, because
+``kh_tx`` has stopped launching its packets by then.
 
 An ``OWN_CHUNK`` entry that finishes with an error also posts a chunk abort
 (``o_chunk_abort``, ``kh_chunk_abort_t``) so that ``kh_rx`` closes the chunk
@@ -302,7 +366,8 @@ Counters and log
    * - ``STALE_INCARNATION``
      - an answer carries another incarnation
    * - ``ANSWER_DROPPED``
-     - an answer with the right incarnation finds the answer queue full
+     - never, because the VC1 hold keeps room for every answer (an assertion
+       checks it)
 
 A failed packet logs ``PKT_FAILED`` with its VI, tag and status.
 
@@ -392,8 +457,23 @@ or the chunk close may have stopped the message.
    * - ``same_message_ack_burst``
      - 20 ACKs of one message on consecutive cycles, all matched, none dropped
    * - ``same_message_ack_flood``
-     - 100 ACKs of one message on consecutive cycles, resent copies ACKed
-       later
+     - 100 ACKs of one message on consecutive cycles. All matched, no
+       timeout, no resend, no hold
+   * - ``same_message_answers_200``
+     - 200 packets of one message launched on consecutive cycles, each ACKed
+       30 cycles later, so 200 answers arrive back to back. All matched on
+       consecutive cycles, no hold, no timeout, no resend
+   * - ``answer_mix_full_rate``
+     - 1,500 cycles of launches on both ports and one answer per cycle over
+       packetizer entries and eight messages (ACK, NACK STALE, NACK PROT, 3%
+       duplicates, 5% of offers left waiting in ``kh_fmt``). No drop, no
+       timeout, no resend, each message done once with the model's status
+   * - ``vc1_hold_no_wait``
+     - for 2,000 cycles the resend, stop, done and abort readies are low,
+       resends pile up at the cap and chunk completions keep arriving, while
+       bursts of 36 copies of a delivered ACK back up the answer queue on one
+       entry. Answers are still processed (all but those in flight), the hold
+       comes and goes (never longer than 24 cycles) and nothing is dropped
 
 A second module (``tb_rel_cases``) holds one directed test for each protocol
 model counterexample that reaches ``kh_rel`` (see ``protocol_check.rst``),
@@ -435,7 +515,7 @@ before the end of the drain is visible.
        end TIMEOUT, or OK when the first copy's ACK comes in the drain. A
        WRITE ends FAULT after the drain, and a mailbox packet NACKed PROT on
        its only copy ends PROT at once
-   * - ``pipe_no_msg_key``
+   * - ``pipe_no_msg_fwd``
      - the ACK of a message's first packet and its final count at offsets
        -3 to +3 cycles. Each message completes once with both packets counted
    * - ``pipe_no_link_min``
@@ -448,24 +528,30 @@ before the end of the drain is visible.
        old link (found by a first run and repeated cycle for cycle after a
        reset). At offset 0 the drop and the allocation meet, and at every
        offset the new packet's lost copy times out and is resent
+   * - ``stop_at_failure``
+     - with ``DRAIN`` 2,000 and a retry limit of 1, a message packet whose
+       only copy is lost, and a resent message packet NACKed PROT. Each stop
+       comes within 64 cycles of the failure, each completion only after the
+       drain, and the message ends with the failure
    * - ``pipe_final_after_stop``
      - a PROT NACK for one packet of a message while ``kh_tx`` takes the tag
        of a further packet 0 to 7 cycles later, unless it has seen the stop.
        The final count includes that packet, and the message completes once,
        with PROT, after the packet is ACKed or has timed out and drained
 
-In ``same_message_ack_flood`` the testbench learns from the
-``ANSWER_DROPPED`` pulse, one cycle after each answer, whether the model
-should apply that answer or count it as lost. The test then checks that every
-packet finishes exactly once with OK and the message completes once, that the
-set of resent packets is exactly the set whose ACK was dropped, that
-``TIMEOUT``, ``RETRANSMIT`` and ``ANSWER_DROPPED`` are equal, that matched
-plus dropped answers equal the answers sent, and that the burst lost between
-100 - 32 - 26 and 100 - 32 ACKs. Every other test treats any drop as an
-error.
+The testbench stands in for ``kh_net`` and ``kh_fmt`` on the answer path. An
+answer leaves the VC1 buffer two cycles before it is due while
+``o_vc1_hold`` is low, or when it was left waiting by ``kh_fmt``, and reaches
+``kh_rel`` two cycles later. Every test treats an ``ANSWER_DROPPED`` pulse as
+an error.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the two modules (14 and 11
-tests) on one build, and all pass in about 50 seconds once it is built. We
+The model learns of a timer failure at the retry limit only from the stop it
+posts, because it sees a message packet's completion only when the freed tag
+is offered again. A stop the model cannot explain is taken as that failure,
+with TIMEOUT, at the cycle it reaches the head of the stop queue.
+
+``python3 -m pytest -q dv/tests/unit/rel`` runs the two modules (17 and 12
+tests) on one build, and all pass in about 60 seconds once it is built. We
 checked the directed tests against two broken copies of the RTL. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 With the drain limited to resent packets and no mailbox TIMEOUT rule, five
@@ -489,8 +575,6 @@ past its deadline, as each test logs it:
      - 162
    * - ``random_mix``, ``drain_and_resend_pending``
      - 319 and 444
-   * - ``same_message_ack_flood``
-     - 493
    * - ``pipe_no_link_min``
      - 36
 
@@ -498,18 +582,14 @@ The 36 cycles are measured at the resend port, which leaves 28 cycles of the
 interface figure for the launcher and ``kh_net``. In the random tests most of
 the 128 entries start together and expire together, and the resend cap and
 the launcher latency set the pace, so they bound the delay at 1,200 cycles.
-The flood test is the same case, with 43 entries expiring together.
 
 Known issues
 ------------
 
-- A packet whose failure waits in DRAIN does not stop its message until the
-  drain ends, so ``kh_tx`` can go on launching packets of a failing message
-  for up to ``DRAIN`` cycles. Those packets finish normally and the message
-  still completes with the first error.
-- Events of one message issue at least four cycles apart, because the
-  message record is a hazard key and nothing is bypassed. A burst of more
-  than about 40 answers of one message on consecutive cycles therefore loses
-  answers at the full queue. Each loss is counted and recovered by the timer,
-  at the cost of one timeout per lost answer. Answers to many entries at
-  close to one per cycle, mixed with duplicates, can fill the queue as well.
+- Answers of one entry within three cycles of each other (duplicates from
+  the fabric) issue four cycles apart. A long run of them fills the answer
+  queue and holds VC1 for a few cycles at a time. Nothing is lost.
+- The testbench model judges ``RETRY_EXHAUSTED`` for a timer failure by the
+  message's stop as it stood at the entry's deadline, and learns of a
+  sibling's timer failure from the stop queue. A stop and a sibling's
+  failure within the pop delay of each other can be judged either way.

@@ -13,7 +13,7 @@ const
   TMIN     : 1;          -- shortest programmed timeout or backoff
 
   -- rules under check; each one set false gives a model that must fail
-  RULE_MSG_KEY    : true;  -- the message is a second hazard key
+  RULE_MSG_FWD    : true;  -- an event takes the message record written by the events ahead
   RULE_LINK_MIN   : true;  -- link no further ahead than TMIN
   RULE_DROP_FIRST : true;  -- a free pop drop clears the linked bit before allocation reads it
 
@@ -171,15 +171,12 @@ begin
        | (s3.valid & s3.kind = EV_POP);
 end;
 
--- every event in stage 2 or 3 shares the one message slot
+-- only the entry is a hazard key, the message record is forwarded
 function hazard(kind : EvKind; e : EntryId) : boolean;
 begin
-  if kind != EV_FINAL
+  return kind != EV_FINAL
      & ((s2.valid & s2.kind != EV_FINAL & s2.entry = e)
-        | (s3.valid & s3.kind != EV_FINAL & s3.entry = e)) then
-    return true;
-  endif;
-  return RULE_MSG_KEY & (s2.valid | s3.valid);
+        | (s3.valid & s3.kind != EV_FINAL & s3.entry = e));
 end;
 
 -- WRITE STAGE
@@ -340,8 +337,11 @@ ruleset a : 0..5; ae : EntryId; alloc : boolean; ax : EntryId do
       commit();
     endif;
 
-    -- advance, no bypass
+    -- advance, forwarding the message record from the write stage
     s3 := s2;
+    if RULE_MSG_FWD & s3.valid then
+      s3.msg := msg;
+    endif;
     s2 := s1;
     clear_stage(s1);
 

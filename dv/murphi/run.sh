@@ -43,7 +43,7 @@ add proto_write_no_tx_quiet kh_protocol fail "${WRITE[@]}" RULE_TX_QUIET=false
 add proto_mbx_no_nack_unknown kh_protocol fail "${MBX[@]}" RULE_NACK_UNKNOWN=false
 
 add pipe kh_rel_pipe pass
-add pipe_no_msg_key kh_rel_pipe fail RULE_MSG_KEY=false
+add pipe_no_msg_fwd kh_rel_pipe fail RULE_MSG_FWD=false
 add pipe_no_link_min kh_rel_pipe fail RULE_LINK_MIN=false
 add pipe_no_drop_first kh_rel_pipe fail RULE_DROP_FIRST=false
 

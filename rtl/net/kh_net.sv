@@ -447,11 +447,27 @@ module kh_net
   logic                       rx_tail_r;
   logic      [    DATA_W-1:0] rx_data_r;
   logic      [    TIME_W-1:0] rx_time_r;
-  logic      [    TIME_W-1:0] head_time_r   [NUM_VC];
+  logic      [    TIME_W-1:0] head_time_r                                            [NUM_VC];
   logic      [    NUM_VC-1:0] rx_push_ready;
   logic      [    NUM_VC-1:0] rx_pop;
-  rx_entry_t                  rx_out        [NUM_VC];
-  logic      [RX_COUNT_W-1:0] rx_count      [NUM_VC];
+  rx_entry_t                  rx_out                                                 [NUM_VC];
+  logic      [RX_COUNT_W-1:0] rx_count                                               [NUM_VC];
+  logic      [    NUM_VC-1:0] rx_buf_valid;
+  logic      [    NUM_VC-1:0] rx_gate;
+  logic                       vc1_offered_r;  // a VC1 flit was offered and not taken
+
+  // VC1 HOLD
+  // While kh_rel holds VC1 no new VC1 flit is offered, so no VC1 credit returns. A flit already
+  // offered and not taken stays offered, because kh_fmt expects an offer to be held.
+  assign rx_gate = {i_vc1_hold && !vc1_offered_r, 1'b0};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vc1_offered_r <= 1'b0;
+    end else begin
+      vc1_offered_r <= o_rx_valid[1] && !i_rx_ready[1];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -500,12 +516,13 @@ module kh_net
         .i_valid(push),
         .o_ready(rx_push_ready[vc]),
         .i_data (entry),
-        .o_valid(o_rx_valid[vc]),
-        .i_ready(i_rx_ready[vc]),
+        .o_valid(rx_buf_valid[vc]),
+        .i_ready(i_rx_ready[vc] && !rx_gate[vc]),
         .o_data (rx_out[vc]),
         .o_count(rx_count[vc])
     );
 
+    assign o_rx_valid[vc] = rx_buf_valid[vc] && !rx_gate[vc];
     assign rx_pop[vc] = o_rx_valid[vc] && i_rx_ready[vc];
     assign o_rx_flit[vc] = '{
             head: rx_out[vc].head,
@@ -594,6 +611,12 @@ module kh_net
   a_quiet_no_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quiet_r && send && send_flit.head && !pick_ans |-> !send_side.tracked);
+  a_vc1_hold_stops_flits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vc1_hold && !vc1_offered_r |-> !rx_pop[1]);
+  a_rx_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rx_valid[1] && !i_rx_ready[1] |=> o_rx_valid[1]);
   a_path_usable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_path_req && enabled != '0 |-> enabled[path_pick]);

@@ -207,6 +207,7 @@ module kh_rel
       .i_ans_valid          (ans_ok),
       .i_ans                (i_ans),
       .o_ans_dropped        (ans_dropped),
+      .o_vc1_hold           (o_vc1_hold),
       .i_pkt_cancel_valid   (i_pkt_cancel_valid),
       .o_pkt_cancel_ready   (o_pkt_cancel_ready),
       .i_pkt_cancel         (i_pkt_cancel),
@@ -395,7 +396,6 @@ module kh_rel
     end
   end
 
-  assign o_vc1_hold = 1'b0;
   // ECC (not yet built)
   assign o_ecc = '0;
 

@@ -1,4 +1,4 @@
-// Event queues, source priority and the entry and message hazard check at issue.
+// Event queues, source priority and the entry hazard check at issue.
 module kh_rel_issue
   import kh_pkg::*;
   import kh_rel_pkg::*;
@@ -15,6 +15,7 @@ module kh_rel_issue
     input logic i_ans_valid,  // incarnation already checked
     input kh_answer_rx_t i_ans,
     output logic o_ans_dropped,  // queue full, the answer is lost
+    output logic o_vc1_hold,  // room left only for answers already past kh_net
     input logic i_depart_valid,
     input kh_depart_t i_depart,
     output logic o_dep_blind,  // first departure, recorded without a slot
@@ -64,10 +65,12 @@ module kh_rel_issue
 );
 
   localparam int NUM_STAGE = 3;
-  // Answers of one message issue four cycles apart and back up here. An answer that finds the
-  // queue full is dropped and counted, and the entry's own timeout resends its packet.
   localparam int ANS_DEPTH = 32;
   localparam int ANS_CNT_W = $clog2(ANS_DEPTH + 1);
+  // Answers that can still reach the queue once the hold is decided: two in the kh_fmt RX
+  // stages, one taken while the registered hold is on its way, and one taken in the cycle the
+  // hold is computed. A flit that kh_fmt left waiting is taken instead of one of these.
+  localparam int ANS_PAST_NET = 4;
   // Resends requested and not yet departed or cancelled are capped, so their departures
   // always fit the queue however long answers keep the pipeline busy.
   localparam int RESEND_LIMIT = 8;
@@ -130,12 +133,20 @@ module kh_rel_issue
       .o_count(ans_count)
   );
 
-  // A full queue drops the answer before it touches any state
+  // The VC1 hold keeps the queue from filling, so a drop means the hold was not obeyed
   assign o_ans_dropped = i_ans_valid && !ans_in_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_vc1_hold <= 1'b0;
+    end else begin
+      o_vc1_hold <= ans_count > ANS_CNT_W'(ANS_DEPTH - ANS_PAST_NET);
+    end
+  end
 
   // First copies only record their time, so they never take a pipeline slot.
   assign o_dep_blind = i_depart_valid && i_depart.tag.attempt == '0 && !i_depart.expired;
-  assign dep_queue = i_depart_valid && !o_dep_blind;
+  assign dep_queue   = i_depart_valid && !o_dep_blind;
 
   kh_fifo #(
       .WIDTH($bits(kh_depart_t)),
@@ -276,7 +287,13 @@ module kh_rel_issue
   assign o_pop_drop = i_pop_valid && !i_live[i_pop_index];
 
   // SELECTION
-  // Highest priority source that is clear of the stages ahead
+  // Highest priority source that is clear of the stages ahead. Message records are forwarded
+  // through the stages, so only an owed notice waits for its record: it clears the owed flags at
+  // issue, and an event ahead of it could still set them.
+  logic note_busy;
+
+  assign note_busy = rec_busy(cand_rec[SRC_NOTE], key_valid_r, key_has_msg_r, key_rec_r);
+
   always_comb begin
     sel_found = 1'b0;
     sel = SRC_ANS;
@@ -284,9 +301,7 @@ module kh_rel_issue
       if (!sel_found && cand_valid[src]) begin
         if (cand_entry[src] ? !entry_busy(
                 cand_idx[src], key_valid_r, key_entry_r, key_idx_r
-            ) : !(cand_rec_ok[src] && rec_busy(
-                cand_rec[src], key_valid_r, key_has_msg_r, key_rec_r
-            ))) begin
+            ) : !(src == int'(SRC_NOTE) && note_busy)) begin
           sel_found = 1'b1;
           sel = src_e'(src);
         end
@@ -294,7 +309,6 @@ module kh_rel_issue
     end
   end
 
-  // The message of an entry event is known from flops, and a clash with it costs a bubble.
   // Message events never wait for queue room: a notice without room is owed instead.
   logic sel_has_msg;
   logic issue;
@@ -302,9 +316,7 @@ module kh_rel_issue
   assign sel_has_msg = cand_entry[sel] ?
       (cand_idx_ok[sel] && i_has_msg[cand_idx[sel]]) : cand_rec_ok[sel];
   assign o_rec = cand_entry[sel] ? i_msg_rec[cand_idx[sel]] : cand_rec[sel];
-  assign issue = sel_found && !(sel_has_msg && rec_busy(
-      o_rec, key_valid_r, key_has_msg_r, key_rec_r
-  ));
+  assign issue = sel_found;
   assign o_rd_entry = issue && cand_entry[sel];
   assign o_rd_msg = issue && sel_has_msg;
   assign o_idx = cand_idx[sel];
@@ -366,11 +378,14 @@ module kh_rel_issue
   end
 
   // ASSERTIONS
-  a_ans_drop_only_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ans_dropped |-> ans_count == ANS_CNT_W'(ANS_DEPTH));
-  c_ans_dropped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_dropped);
+  a_ans_never_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ans_dropped);
+  a_ans_issue_unless_entry_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_valid && !entry_busy(
+      cand_idx[SRC_ANS], key_valid_r, key_entry_r, key_idx_r
+  ) |-> ans_take);
+  c_vc1_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_vc1_hold);
   a_depart_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_queue |-> dep_in_ready);
   a_resend_cap :

@@ -15,7 +15,9 @@ module kh_rel_pipe
     input  kh_cfg_t                   i_cfg,       // timeout only
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [TIME_W-1:0] i_time,
-    input  kh_teardown_t              i_teardown,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kh_teardown_t              i_teardown,  // the cause does not matter here
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                      o_td_busy,
 
     // Events
@@ -26,6 +28,7 @@ module kh_rel_pipe
     input  logic          i_ans_valid,         // incarnation already checked
     input  kh_answer_rx_t i_ans,
     output logic          o_ans_dropped,       // answer queue full
+    output logic          o_vc1_hold,          // answer queue room is running out
     input  logic          i_pkt_cancel_valid,
     output logic          o_pkt_cancel_ready,
     input  kh_cancel_t    i_pkt_cancel,
@@ -135,6 +138,7 @@ module kh_rel_pipe
       .i_ans_valid       (i_ans_valid),
       .i_ans             (i_ans),
       .o_ans_dropped     (o_ans_dropped),
+      .o_vc1_hold        (o_vc1_hold),
       .i_depart_valid    (i_depart_valid),
       .i_depart          (i_depart),
       .o_dep_blind       (dep_blind),
@@ -312,7 +316,7 @@ module kh_rel_pipe
     s1_rec_valid <= rec_valid_r[rd_rec];
   end
 
-  // STAGES 2 AND 3
+  // STAGE 2 OPERANDS
   logic                        s3_valid;
   logic                        s3_free;
   logic                        s3_hold;
@@ -326,66 +330,158 @@ module kh_rel_pipe
   logic                        s3_drop_stop;
   logic                        s3_link;
 
-  kh_rel_decide #(
+  logic                        s2_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rel_event_t               s2_ev;  // message fields are consumed in stage 1
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [ IDX_W-1:0] s2_idx;
+  logic                        s2_entry;
+  logic                        s2_has_msg;
+  logic           [ REC_W-1:0] s2_msg;
+  logic                        s2_match;
+  logic                        s2_fenced;
+  kh_rel_static_t              s2_sta;
+  kh_rel_dyn_t                 s2_dyn;
+  logic           [PATH_W-1:0] s2_path;
+  logic           [TIME_W-1:0] s2_first_time;
+  logic                        s2_wait_expired;
+  logic                        s2_deadline_expired;
+  logic                        s2_drain_done;
+  logic           [TIME_W-1:0] s2_wait_deadline;
+  logic           [TIME_W-1:0] s2_drain_deadline;
+  logic           [TIME_W-1:0] s2_backoff_deadline;
+  logic           [TIME_W-1:0] s2_retry_deadline;
+  logic                        s2_last_try;
+  logic                        s2_msg_same;
+  logic                        s2_msg_newer;
+  kh_rel_msg_t                 s2_base;
+  logic           [      23:0] s2_fin_plus;
+  logic                        s2_eq_final_plus;
+  logic                        s2_eq_count_fin;
+
+  kh_rel_read #(
       .NUM_VI   (NUM_VI),
       .NUM_TRACK(NUM_TRACK),
       .NUM_REC  (NUM_REC)
+  ) u_read (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (i_cfg),
+      .i_time               (i_time),
+      .i_epoch              (epoch_r),
+      .i_s1_valid           (s1_valid),
+      .i_s1_ev              (s1_ev),
+      .i_s1_idx             (s1_idx),
+      .i_s1_entry           (s1_entry),
+      .i_s1_has_msg         (s1_has_msg),
+      .i_s1_rec_idx         (s1_rec_idx),
+      .i_s1_live            (s1_live),
+      .i_s1_fresh           (s1_fresh),
+      .i_s1_departed        (s1_departed),
+      .i_s1_rec_valid       (s1_rec_valid),
+      .i_static_rd          (static_rd_bits),
+      .i_dyn_rd             (dyn_rd_bits),
+      .i_depart_rd          (depart_rd),
+      .i_path_rd            (path_rd),
+      .i_msg_rd             (msg_rd_bits),
+      .i_wb_msg_we          (s3_msg_we),
+      .i_wb_rec_idx         (s3_rec_idx),
+      .i_wb_rec             (s3_rec),
+      .o_s2_valid           (s2_valid),
+      .o_s2_ev              (s2_ev),
+      .o_s2_idx             (s2_idx),
+      .o_s2_entry           (s2_entry),
+      .o_s2_has_msg         (s2_has_msg),
+      .o_s2_msg             (s2_msg),
+      .o_s2_match           (s2_match),
+      .o_s2_fenced          (s2_fenced),
+      .o_s2_sta             (s2_sta),
+      .o_s2_dyn             (s2_dyn),
+      .o_s2_path            (s2_path),
+      .o_s2_first_time      (s2_first_time),
+      .o_s2_wait_expired    (s2_wait_expired),
+      .o_s2_deadline_expired(s2_deadline_expired),
+      .o_s2_drain_done      (s2_drain_done),
+      .o_s2_wait_deadline   (s2_wait_deadline),
+      .o_s2_drain_deadline  (s2_drain_deadline),
+      .o_s2_backoff_deadline(s2_backoff_deadline),
+      .o_s2_retry_deadline  (s2_retry_deadline),
+      .o_s2_last_try        (s2_last_try),
+      .o_s2_msg_same        (s2_msg_same),
+      .o_s2_msg_newer       (s2_msg_newer),
+      .o_s2_base            (s2_base),
+      .o_s2_fin_plus        (s2_fin_plus),
+      .o_s2_eq_final_plus   (s2_eq_final_plus),
+      .o_s2_eq_count_fin    (s2_eq_count_fin)
+  );
+
+  kh_rel_decide #(
+      .NUM_TRACK(NUM_TRACK),
+      .NUM_REC  (NUM_REC)
   ) u_decide (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_cfg              (i_cfg),
-      .i_time             (i_time),
-      .i_epoch            (epoch_r),
-      .i_s1_valid         (s1_valid),
-      .i_s1_ev            (s1_ev),
-      .i_s1_idx           (s1_idx),
-      .i_s1_entry         (s1_entry),
-      .i_s1_has_msg       (s1_has_msg),
-      .i_s1_rec_idx       (s1_rec_idx),
-      .i_s1_live          (s1_live),
-      .i_s1_fresh         (s1_fresh),
-      .i_s1_departed      (s1_departed),
-      .i_s1_rec_valid     (s1_rec_valid),
-      .i_static_rd        (static_rd_bits),
-      .i_dyn_rd           (dyn_rd_bits),
-      .i_depart_rd        (depart_rd),
-      .i_path_rd          (path_rd),
-      .i_msg_rd           (msg_rd_bits),
-      .o_s3_valid         (s3_valid),
-      .o_s3_dyn_we        (s3_dyn_we),
-      .o_s3_idx           (s3_idx),
-      .o_s3_dyn           (s3_dyn),
-      .o_s3_msg_we        (s3_msg_we),
-      .o_s3_rec_idx       (s3_rec_idx),
-      .o_s3_rec           (s3_rec),
-      .o_s3_free          (s3_free),
-      .o_s3_hold          (s3_hold),
-      .o_s3_pop           (s3_pop),
-      .o_s3_deadline      (s3_deadline),
-      .o_s3_sta           (s3_sta),
-      .o_s3_owe_stop      (s3_owe_stop),
-      .o_s3_owe_done      (s3_owe_done),
-      .o_s3_drop_stop     (s3_drop_stop),
-      .o_resend_valid     (o_resend_valid),
-      .o_resend           (o_resend),
-      .o_chan_done_valid  (o_chan_done_valid),
-      .o_chan_done        (o_chan_done),
-      .o_path_rpt_valid   (o_path_rpt_valid),
-      .o_path_rpt         (o_path_rpt),
-      .o_msg_stop_valid   (o_msg_stop_valid),
-      .o_msg_stop         (o_msg_stop),
-      .o_msg_done_valid   (o_msg_done_valid),
-      .o_msg_done         (o_msg_done),
-      .o_chunk_abort_valid(o_chunk_abort_valid),
-      .o_chunk_abort      (o_chunk_abort),
-      .o_log_valid        (o_log_valid),
-      .o_log              (o_log),
-      .o_ctr_ack          (o_ctr_ack),
-      .o_ctr_nack         (o_ctr_nack),
-      .o_ctr_stale        (o_ctr_stale),
-      .o_ctr_retransmit   (o_ctr_retransmit),
-      .o_ctr_timeout      (o_ctr_timeout),
-      .o_ctr_exhausted    (o_ctr_exhausted)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_s2_valid           (s2_valid),
+      .i_s2_ev              (s2_ev),
+      .i_s2_idx             (s2_idx),
+      .i_s2_entry           (s2_entry),
+      .i_s2_has_msg         (s2_has_msg),
+      .i_s2_msg             (s2_msg),
+      .i_s2_match           (s2_match),
+      .i_s2_fenced          (s2_fenced),
+      .i_s2_sta             (s2_sta),
+      .i_s2_dyn             (s2_dyn),
+      .i_s2_path            (s2_path),
+      .i_s2_first_time      (s2_first_time),
+      .i_s2_wait_expired    (s2_wait_expired),
+      .i_s2_deadline_expired(s2_deadline_expired),
+      .i_s2_drain_done      (s2_drain_done),
+      .i_s2_wait_deadline   (s2_wait_deadline),
+      .i_s2_drain_deadline  (s2_drain_deadline),
+      .i_s2_backoff_deadline(s2_backoff_deadline),
+      .i_s2_retry_deadline  (s2_retry_deadline),
+      .i_s2_last_try        (s2_last_try),
+      .i_s2_msg_same        (s2_msg_same),
+      .i_s2_msg_newer       (s2_msg_newer),
+      .i_s2_base            (s2_base),
+      .i_s2_fin_plus        (s2_fin_plus),
+      .i_s2_eq_final_plus   (s2_eq_final_plus),
+      .i_s2_eq_count_fin    (s2_eq_count_fin),
+      .o_s3_valid           (s3_valid),
+      .o_s3_dyn_we          (s3_dyn_we),
+      .o_s3_idx             (s3_idx),
+      .o_s3_dyn             (s3_dyn),
+      .o_s3_msg_we          (s3_msg_we),
+      .o_s3_rec_idx         (s3_rec_idx),
+      .o_s3_rec             (s3_rec),
+      .o_s3_free            (s3_free),
+      .o_s3_hold            (s3_hold),
+      .o_s3_pop             (s3_pop),
+      .o_s3_deadline        (s3_deadline),
+      .o_s3_sta             (s3_sta),
+      .o_s3_owe_stop        (s3_owe_stop),
+      .o_s3_owe_done        (s3_owe_done),
+      .o_s3_drop_stop       (s3_drop_stop),
+      .o_resend_valid       (o_resend_valid),
+      .o_resend             (o_resend),
+      .o_chan_done_valid    (o_chan_done_valid),
+      .o_chan_done          (o_chan_done),
+      .o_path_rpt_valid     (o_path_rpt_valid),
+      .o_path_rpt           (o_path_rpt),
+      .o_msg_stop_valid     (o_msg_stop_valid),
+      .o_msg_stop           (o_msg_stop),
+      .o_msg_done_valid     (o_msg_done_valid),
+      .o_msg_done           (o_msg_done),
+      .o_chunk_abort_valid  (o_chunk_abort_valid),
+      .o_chunk_abort        (o_chunk_abort),
+      .o_log_valid          (o_log_valid),
+      .o_log                (o_log),
+      .o_ctr_ack            (o_ctr_ack),
+      .o_ctr_nack           (o_ctr_nack),
+      .o_ctr_stale          (o_ctr_stale),
+      .o_ctr_retransmit     (o_ctr_retransmit),
+      .o_ctr_timeout        (o_ctr_timeout),
+      .o_ctr_exhausted      (o_ctr_exhausted)
   );
 
   // A popped entry is out of its list, so it is relinked whenever it still needs a timer.

@@ -6,7 +6,7 @@ import random
 import cocotb
 from cocotb.triggers import Timer
 
-from tb_net import CREDIT_DELAY, CREDITS, TIME_MASK, Packet, PathModel, Tb, default_cfg
+from tb_net import CREDIT_DELAY, CREDITS, NUM_VC, TIME_MASK, Packet, PathModel, Tb, default_cfg
 
 NUM_PATH = int(os.environ.get("KH_NUM_PATH", "4"))
 CTR_TX_PACKETS = 3
@@ -341,6 +341,60 @@ async def rx_buffers(dut):
         for _ in range(3):
             await tb.step()
         assert tb.rx_credit == [CREDITS, CREDITS]
+
+
+@cocotb.test()
+async def rx_vc1_hold(dut):
+    """kh_rel holds VC1: no new VC1 flit leaves the buffer and no VC1 credit returns, the
+    partner runs out of VC1 credits, VC0 keeps flowing, and VC1 resumes in order on release
+    with every credit back."""
+    random.seed(17)
+    tb = Tb(dut, NUM_PATH)
+    await tb.start()
+    tb.rx_ready_prob = 0.7
+    for vc in range(NUM_VC):
+        for _ in range(120):
+            nflits = random.randint(1, 9)
+            for index in range(nflits):
+                tb.rx_send[vc].append((int(index == 0), int(index == nflits - 1),
+                                       random.getrandbits(512)))
+    for _ in range(60):
+        await tb.step()
+    for trial in range(3):
+        for _ in range(60):
+            nflits = random.randint(1, 9)
+            for index in range(nflits):
+                tb.rx_send[0].append((int(index == 0), int(index == nflits - 1),
+                                      random.getrandbits(512)))
+        received = [len(tb.rx_received[vc]) for vc in range(NUM_VC)]
+        credit_before = tb.rx_credit[1]
+        tb.vc1_hold = 1
+        tb.held_pops.clear()
+        tb.held_credits = 0
+        for _ in range(300):
+            await tb.step()
+        vc1_taken = len(tb.rx_received[1]) - received[1]
+        vc0_taken = len(tb.rx_received[0]) - received[0]
+        dut._log.info("hold %d: %d VC1 flits taken (offered before the hold), %d credits back, "
+                      "partner VC1 credits %d -> %d, %d VC0 flits", trial, vc1_taken,
+                      tb.held_credits, credit_before, tb.rx_credit[1], vc0_taken)
+        assert vc1_taken <= 1 and len(tb.held_pops) <= 1, tb.held_pops
+        assert tb.held_credits <= 1, f"{tb.held_credits} VC1 credits returned while held"
+        assert tb.rx_credit[1] == 0, "the partner kept VC1 credits through a long hold"
+        assert vc0_taken > 100, "VC0 stalled by the VC1 hold"
+        tb.vc1_hold = 0
+        for _ in range(150):
+            await tb.step()
+        assert len(tb.rx_received[1]) > received[1] + 40, "VC1 did not resume"
+    # Short holds on random cycles while the buffers drain
+    while any(tb.rx_send) or any(tb.rx_sent):
+        tb.vc1_hold = int(random.random() < 0.3)
+        await tb.step()
+        assert tb.cycle < 20000, "watchdog: rx drain"
+    tb.vc1_hold = 0
+    for _ in range(3):
+        await tb.step()
+    assert tb.rx_credit == [CREDITS, CREDITS]
 
 
 async def release_and_offer(tb, packets):

@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 NUM_VC = 2
 CREDITS = 64
@@ -143,6 +143,12 @@ class Tb:
         self.rx_received = [[], []]
         self.rx_latency = []
         self.rx_open_arrival = [None, None]
+        # kh_rel hold of VC1, and what crossed the buffer while it was high
+        self.vc1_hold = 0
+        self.vc1_hold_prev = 0
+        self.vc1_offered = False  # a VC1 flit was shown and not taken last cycle
+        self.held_pops = []  # cycles of VC1 flits taken while held
+        self.held_credits = 0  # VC1 credits returned for flits taken while held
         self.set_cfg(cfg or default_cfg())
         dut.i_tx_credit.value = 0
         dut.i_rx_valid.value = 0
@@ -151,6 +157,7 @@ class Tb:
         dut.i_rx_tail.value = 0
         dut.i_rx_data.value = 0
         dut.i_rx_ready.value = 0
+        dut.i_vc1_hold.value = 0
         dut.i_path_req.value = 0
         dut.i_path_avoid_valid.value = 0
         dut.i_path_avoid.value = 0
@@ -232,6 +239,10 @@ class Tb:
         dut.i_tx_credit.value = returns
         for stream in self.streams.values():
             stream.drive(self.cycle)
+        self.vc1_hold_prev = int(dut.i_vc1_hold.value)
+        dut.i_vc1_hold.value = self.vc1_hold
+        # o_rx_valid follows the hold combinationally, so let it settle before sampling
+        await Timer(1, unit="ns")
         self.drive_rx()
 
     def monitor_tx(self):
@@ -292,6 +303,9 @@ class Tb:
 
     def monitor_rx_credit(self):
         credit = int(self.dut.o_rx_credit.value)
+        # A credit shows one cycle after its flit left, so judge it by the hold of that cycle
+        if (credit >> 1) & 1 and self.vc1_hold_prev:
+            self.held_credits += 1
         for vc in range(NUM_VC):
             if (credit >> vc) & 1:
                 self.rx_credit[vc] += 1
@@ -301,6 +315,11 @@ class Tb:
         """A flit shown now with ready driven high leaves the buffer at the next edge."""
         dut = self.dut
         valid = int(dut.o_rx_valid.value)
+        if self.vc1_hold and not self.vc1_offered:
+            assert not (valid >> 1) & 1, "new VC1 flit offered while held"
+        if self.vc1_hold and (valid >> 1) & 1 and (ready >> 1) & 1:
+            self.held_pops.append(self.cycle)
+        self.vc1_offered = bool((valid >> 1) & 1 and not (ready >> 1) & 1)
         for vc in range(NUM_VC):
             if (valid >> vc) & 1 and (ready >> vc) & 1:
                 flit = int(dut.o_rx_flit[vc].value)

@@ -223,10 +223,6 @@ class RelModel:
         else:
             self.finish(entry, ST_PROT, time)
 
-    def answer_dropped(self):
-        """An answer lost at the full answer queue changes no entry and is only counted."""
-        self.ctr[CTR_ANSWER_DROPPED] += 1
-
     def teardown(self, vi):
         for entry in self.live.values():
             if entry.vi == vi:
@@ -257,12 +253,19 @@ class RelModel:
             entry.draining = True
         entry.expect = (status, earliest)
         entry.state = "FIN"
-        # A pending failure reaches the message only when the drain ends
-        if entry.msg is not None and status != ST_OK and not entry.draining:
+        # A failure stops the message when it is decided, even if it waits out DRAIN. A READ_REQ
+        # can fail after its chunk closed and its message completed, and is then stale there.
+        if entry.msg is not None and status != ST_OK:
             rec = self.messages[entry.msg]
-            if rec["first_err"] is None:
+            if self.msg_complete(rec):
+                self.ctr[CTR_STALE_ANSWER] += 1
+            elif rec["first_err"] is None:
                 rec["first_err"] = status
                 rec["stop_time"] = rec["stop_at"] = time
+
+    @staticmethod
+    def msg_complete(rec):
+        return rec["final"] is not None and len(rec["statuses"]) >= rec["final"]
 
     # Outputs
     def resend(self, index, gen, attempt, avoid_path, time, slack):

@@ -23,6 +23,7 @@ NUM_SERVED = 16
 RESEND_BOUND = 64  # a resend leaves within this many cycles of its deadline at light load
 INC = 0x1234
 WATCHDOG = 200_000
+FMT_DELAY = 2  # kh_fmt RX stages between the VC1 buffer and kh_rel
 
 BASE_CFG = {"node_id": 7, "incarnation": INC, "timeout": 600, "backoff_base": 300,
             "backoff_max": 2, "retry_limit": 4, "lifetime": 100000, "fabric_lat": 100,
@@ -77,15 +78,23 @@ class Env:
         self.on_stop = None
         self.on_free = None  # called with each entry freed without a channel completion
         self.hold_msg = False  # kh_tx holds both message outputs back
+        self.hold_resend = False  # both launchers hold their resend ports back
         self.teardown_vi = None
         self.deferred = []
         self.cancel_share = 0.06
-        # With drop_aware set, an answer reaches the model one cycle late, once ANSWER_DROPPED
-        # has shown whether the full queue lost it
-        self.drop_aware = False
-        self.pending_answer = None
+        # kh_net and kh_fmt as kh_rel sees them: an answer leaves the VC1 buffer while the hold
+        # is low, or when kh_fmt left it waiting, and reaches kh_rel FMT_DELAY cycles later
+        self.vc1_hold = 0
+        self.fmt_pipe = []  # (arrival cycle, answer)
+        self.fmt_stall = 0.0  # share of offers that kh_fmt does not take at once
+        self.fmt_rng = random.Random(seed + 2000)
+        self.offer_waiting = False
+        self.hold_cycles = 0
+        self.hold_run = 0
+        self.longest_hold = 0
         self.answers_sent = 0
-        self.dropped = []  # (cycle, answer) lost at the full queue
+        self.answer_log = []  # cycle of each answer driven into kh_rel
+        self.acks_driven = []  # (index, gen, attempt) of recent ACKs, for duplicates
         # Chunk aborts get their own ready stream, so the other ports see the same stimulus
         self.abort_rng = random.Random(seed + 1000)
         self.hold_abort = False
@@ -174,18 +183,14 @@ class Env:
 
     def sample_outputs(self):
         dut, model, t = self.dut, self.model, self.now()
-        dropped = (int(dut.o_ctr.value) >> CTR_ANSWER_DROPPED) & 1
-        if self.pending_answer is not None:
-            ans, sent = self.pending_answer
-            self.pending_answer = None
-            if dropped:
-                model.answer_dropped()
-                self.dropped.append((self.cycle - 1, ans))
-            else:
-                model.answer(ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"],
-                             ans["inc"], sent)
-        elif dropped:
+        if (int(dut.o_ctr.value) >> CTR_ANSWER_DROPPED) & 1:
             model.check(False, f"answer dropped at cycle {self.cycle - 1}")
+        self.vc1_hold = int(dut.o_vc1_hold.value)
+        self.hold_cycles += self.vc1_hold
+        self.hold_run = self.hold_run + 1 if self.vc1_hold else 0
+        self.longest_hold = max(self.longest_hold, self.hold_run)
+        if int(dut.o_msg_stop_valid.value):
+            self.observe_stop(unpack(MSG_REF, int(dut.o_msg_stop.value)))
         # Tag offers: a new offer proves the index was freed
         for port in ("pkt", "tx"):
             valid = int(getattr(dut, f"o_{port}_tag_valid").value)
@@ -205,7 +210,7 @@ class Env:
 
         for port in ("pkt", "tx"):
             valid = int(getattr(dut, f"o_{port}_resend_valid").value)
-            ready = int(self.rng.random() > self.backpressure)
+            ready = int(self.rng.random() > self.backpressure and not self.hold_resend)
             getattr(dut, f"i_{port}_resend_ready").value = ready
             if valid and ready:
                 self.on_resend(port, unpack(RESEND, int(getattr(dut, f"o_{port}_resend").value)))
@@ -297,21 +302,22 @@ class Env:
             dut.i_depart_valid.value = 1
             self.deferred.append(lambda args=(index, gen, attempt, t, expired):
                                  self.apply_depart(*args))
+        self.net_answer()
         dut.i_ans_valid.value = 0
-        if self.answer_q and self.answer_q[0][0] <= self.cycle:
-            _, _, ans = heapq.heappop(self.answer_q)
+        if self.fmt_pipe and self.fmt_pipe[0][0] <= self.cycle:
+            _, ans = self.fmt_pipe.pop(0)
             dut.i_ans.value = pack(ANSWER, {"nack": ans["nack"], "code": ans["code"],
                                             "tag": tag_word(ans["index"], ans["gen"], ans["attempt"]),
                                             "inc": ans["inc"], "path": ans["path"], "src_node": 9})
             dut.i_ans_valid.value = 1
             self.answers_sent += 1
-            if self.drop_aware:
-                self.pending_answer = (ans, t)
-            else:
-                # Queued answers reach the pipeline after events taken by handshake this cycle
-                self.deferred.insert(0, lambda ans=ans, t=t: model.answer(
-                    ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"], ans["inc"],
-                    t))
+            self.answer_log.append(self.cycle)
+            if not ans["nack"] and ans["inc"] == self.inc:
+                self.acks_driven = self.acks_driven[-63:] + [(ans["index"], ans["gen"],
+                                                              ans["attempt"])]
+            # Queued answers reach the pipeline after events taken by handshake this cycle
+            self.deferred.insert(0, lambda ans=ans, t=t: model.answer(
+                ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"], ans["inc"], t))
         for port in ("pkt", "tx"):
             queue = self.cancel_q[port]
             valid = bool(queue) and queue[0][0] <= self.cycle
@@ -332,6 +338,29 @@ class Env:
             dut.i_teardown.value = pack(TEARDOWN, {"valid": 1, "vi": self.teardown_vi})
             model.teardown(self.teardown_vi)
             self.teardown_vi = None
+
+    def net_answer(self):
+        """One answer a cycle leaves the VC1 buffer FMT_DELAY cycles before it is due, unless
+        kh_rel holds VC1. An offer that kh_fmt did not take stays offered through the hold."""
+        if not self.answer_q or self.answer_q[0][0] - FMT_DELAY > self.cycle:
+            self.offer_waiting = False
+            return
+        if self.vc1_hold and not self.offer_waiting:
+            return
+        if self.fmt_rng.random() < self.fmt_stall:
+            self.offer_waiting = True
+            return
+        self.offer_waiting = False
+        _, _, ans = heapq.heappop(self.answer_q)
+        self.fmt_pipe.append((self.cycle + FMT_DELAY, ans))
+
+    def observe_stop(self, ref):
+        """A stop the model cannot explain comes from a timer failure at the retry limit,
+        decided at the pop and seen here when it reaches the head of the stop queue."""
+        rec = self.model.messages.get((ref["slot"], ref["gen"]))
+        if rec is not None and rec["first_err"] is None:
+            rec["first_err"] = ST_TIMEOUT
+            rec["stop_time"] = rec["stop_at"] = self.now()
 
     def apply_depart(self, index, gen, attempt, t, expired):
         self.depart_time[(index, gen, attempt)] = (t, expired)
@@ -509,7 +538,7 @@ async def pkt_traffic(env, count, mbx_share=0.3, vis=range(NUM_VI)):
             idle.append(key)
         pump()
         if state["launched"] >= count and not env.model.live and not env.launch_q and \
-                not env.depart_q and not env.answer_q:
+                not env.depart_q and not env.answer_q and not env.fmt_pipe:
             break
         await env.step()
 
@@ -624,7 +653,7 @@ async def teardown_fence(dut):
 
     def settled():
         return not env.td_busy and not env.launch_q and not env.depart_q and \
-            not env.answer_q and all(e.fenced for e in env.model.live.values())
+            not env.answer_q and not env.fmt_pipe and all(e.fenced for e in env.model.live.values())
 
     while not settled():
         assert env.cycle < 20_000, "watchdog: teardown did not finish"
@@ -869,6 +898,7 @@ class Messages:
 async def drain_all(env):
     """Let queued stimulus and timers finish; freed entries are seen when their tags come back."""
     await env.run_until(lambda: not env.launch_q and not env.depart_q and not env.answer_q and
+                        not env.fmt_pipe and
                         not env.final_q and not env.chunk_q, 20_000)
     await env.run(2000)
 
@@ -1118,41 +1148,200 @@ async def same_message_ack_burst(dut):
 
 @cocotb.test()
 async def same_message_ack_flood(dut):
-    """A hundred ACKs of one message on consecutive cycles: the full queue drops some, each drop
-    is counted, and the timer resends recover every packet."""
+    """A hundred ACKs of one message on consecutive cycles: every one is taken in turn, none
+    waits for a timeout and the hold is never needed."""
     env = Env(dut, seed=25, fates=[("ack", 1)])
     env.backpressure = 0.2
     env.cancel_share = 0.0
-    env.drop_aware = True
     await env.start()
     count = 100
-
-    # Only resent copies are answered here, the first copies get the burst
-    def depart(index, gen, attempt):
-        if attempt > 0:
-            env.answer(env.rng.randint(4, 80), index, gen, attempt)
-
-    env.on_depart = depart
-    tags = await ack_burst(env, count, 3)
-    burst_end = env.cycle + 5 + count + 2
+    env.on_depart = lambda *args: None
+    await ack_burst(env, count, 3)
     await env.run_until(lambda: (3, 1) in {d[:2] for d in env.msg_done}, 6000)
     await drain_all(env)
     await env.collect_all_tags()
     env.check_counters()
     check_message(env, 3, count)
-
-    # One answer is taken every four cycles at best, and 32 wait in the queue
-    burst_drops = [ans for cycle, ans in env.dropped if cycle <= burst_end and ans["attempt"] == 0]
-    least = count - 32 - (count + 3) // 4 - 1
-    dut._log.info("ACK flood: %d of %d burst ACKs dropped, %d drops in all", len(burst_drops),
-                  count, len(env.dropped))
-    assert least <= len(burst_drops) <= count - 32, f"{len(burst_drops)} burst ACKs dropped"
-    drops = env.ctr.get(CTR_ANSWER_DROPPED, 0)
-    matched = env.ctr.get(12, 0) + env.ctr.get(14, 0)
-    assert matched + drops == env.answers_sent, f"{matched} matched, {drops} dropped, " \
-        f"{env.answers_sent} sent"
-    # Each lost answer costs its packet exactly one timeout and one resend
-    assert env.ctr.get(16, 0) == drops and env.ctr.get(15, 0) == drops, env.ctr
-    resent = {e.index for e in env.model.completions if e.msg == (3, 1) and e.attempt > 0}
-    assert resent == {ans["index"] for _, ans in env.dropped}, "resent packets differ from drops"
     assert env.ctr.get(12, 0) == count and env.ctr.get(14, 0) == 0, env.ctr
+    assert env.ctr.get(15, 0) == 0 and env.ctr.get(16, 0) == 0, env.ctr
+    assert env.hold_cycles == 0, f"VC1 held for {env.hold_cycles} cycles"
+
+
+async def one_message_stream(env, count, slot, round_trip):
+    """kh_tx launches count packets of one message on consecutive cycles and every first copy
+    is ACKed round_trip cycles after its launch, so the answers arrive back to back."""
+    tags = []
+
+    def take(index, gen):
+        tags.append((index, gen))
+        env.launch(index, gen, OWN_MSG, 1, len(tags), 0, (slot, 1), delay=1)
+        env.answer(round_trip, index, gen, 0)
+
+    env.on_depart = lambda *args: None
+    while len(tags) < count:
+        if not env.tag_want["tx"]:
+            env.tag_want["tx"].append(take)
+        await env.step()
+    env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": count})
+    return tags
+
+
+@cocotb.test()
+async def same_message_answers_200(dut):
+    """Two hundred ACKs of one message on consecutive cycles while its packets keep launching:
+    all matched in turn, no hold, no timeout and no retransmission."""
+    env = Env(dut, seed=27, fates=[("ack", 1)])
+    env.backpressure = 0.0
+    env.cancel_share = 0.0
+    await env.start()
+    count = 200
+    await one_message_stream(env, count, 4, 30)
+    await env.run_until(lambda: (4, 1) in {d[:2] for d in env.msg_done}, 1000)
+    await drain_all(env)
+    await env.collect_all_tags()
+    env.check_counters()
+    check_message(env, 4, count)
+    log = env.answer_log
+    gaps = [b - a for a, b in zip(log, log[1:])]
+    dut._log.info("200 ACKs of one message over %d cycles", log[-1] - log[0] + 1)
+    assert len(log) == count and max(gaps) == 1, f"answers not back to back: {max(gaps)}"
+    assert env.ctr.get(12, 0) == count and env.ctr.get(14, 0) == 0, env.ctr
+    assert env.ctr.get(15, 0) == 0 and env.ctr.get(16, 0) == 0, env.ctr
+    assert env.hold_cycles == 0, f"VC1 held for {env.hold_cycles} cycles"
+
+
+@cocotb.test()
+async def answer_mix_full_rate(dut):
+    """Answers at one per cycle mixing packetizer entries and eight messages, with ACKs, NACK
+    STALE, NACK PROT and a few duplicates, and the tag offers taken on both ports every cycle.
+    No answer is dropped and nothing is retransmitted."""
+    env = Env(dut, seed=28)
+    env.backpressure = 0.0
+    env.cancel_share = 0.0
+    env.fmt_stall = 0.05
+    await env.start()
+    rng = env.rng
+    msgs = {slot: {"count": 0, "closed": False} for slot in range(2, 10)}
+    chan_next = itertools.count()
+    answer_at = [env.cycle + 40]
+
+    def answer(index, gen, nack, code):
+        # One answer per cycle in launch order, so answers of all sources interleave
+        answer_at[0] = max(answer_at[0] + 1, env.cycle + 30)
+        env.answer(answer_at[0] - env.cycle, index, gen, 0, nack, code)
+        if rng.random() < 0.03:
+            env.answer(answer_at[0] - env.cycle + rng.randint(1, 3), index, gen, 0)
+
+    def fate():
+        return weighted(rng, [((0, 0), 90), ((1, NACK_STALE), 5), ((1, NACK_PROT), 5)])
+
+    def take_pkt(index, gen):
+        key = next(chan_next)
+        vi, chan = 16 + key % 16, (key // 16) % 4
+        env.chan_owner.pop((vi, chan), None)
+        env.launch(index, gen, OWN_PKT, vi, chan, 0, delay=1)
+        answer(index, gen, *fate())
+
+    def take_tx(index, gen):
+        open_slots = [slot for slot, m in msgs.items() if not m["closed"]]
+        slot = rng.choice(open_slots)
+        msgs[slot]["count"] += 1
+        env.launch(index, gen, OWN_MSG, 1, msgs[slot]["count"], 0, (slot, 1), delay=1)
+        answer(index, gen, *fate())
+
+    env.on_depart = lambda *args: None
+    env.model.check = lambda cond, text: None if cond else env.errors_seen.append(text)
+    env.errors_seen = []
+    start = env.cycle
+    while env.cycle - start < 1500:
+        if not env.tag_want["pkt"]:
+            env.tag_want["pkt"].append(take_pkt)
+        if not env.tag_want["tx"]:
+            env.tag_want["tx"].append(take_tx)
+        await env.step()
+    for slot, msg in msgs.items():
+        msg["closed"] = True
+        env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": msg["count"]})
+    await drain_all(env)
+    await env.collect_all_tags()
+    errors = [e for e in env.errors_seen if "channel" not in e and "idle" not in e]
+    assert not errors, "\n".join(errors[:20])
+    env.model.errors = []
+    env.check_counters()
+    gaps = [b - a for a, b in zip(env.answer_log, env.answer_log[1:])]
+    busy = sum(1 for gap in gaps if gap == 1) / len(gaps)
+    dut._log.info("%d answers, %.2f of them on consecutive cycles, VC1 held %d cycles",
+                  len(env.answer_log), busy, env.hold_cycles)
+    assert busy > 0.9, f"answers arrived on consecutive cycles only {busy:.2f} of the time"
+    assert env.ctr.get(15, 0) == 0 and env.ctr.get(16, 0) == 0, env.ctr
+    for slot in msgs:
+        dones = [d for d in env.msg_done if d[:2] == (slot, 1)]
+        rec = env.model.messages[(slot, 1)]
+        want = rec["first_err"] if rec["first_err"] is not None else ST_OK
+        assert dones == [(slot, 1, want)], (slot, dones, want)
+
+
+@cocotb.test()
+async def vc1_hold_no_wait(dut):
+    """Try to make answer processing wait on an output: resend, stop, done and abort readies
+    held low, resends pending at the cap, chunk completions arriving, and duplicate ACK
+    bursts of one entry that fill the answer queue. The hold comes and goes in a bounded time,
+    no answer is dropped and every answer is processed while the outputs stay blocked."""
+    env = Env(dut, seed=29, fates=[("ack", 6), ("drop", 4)], cfg={"timeout": 500}, slack=5000)
+    env.cancel_share = 0.0
+    env.fmt_stall = 0.3
+    await env.start()
+    rng = env.rng
+    runner = Messages(env)
+    state, idle, pump_pkts = start_packets(env, 10_000, 0.0, vis=range(16, 24))
+    seen = 0
+    blocked_from = 600
+    blocked_to = 2600
+    answers_at_block = None
+
+    def flood():
+        # Copies of a delivered ACK on consecutive cycles, so the queue backs up on one entry.
+        # The average stays below one copy in four cycles, so no real answer waits long enough
+        # for its entry to time out.
+        if env.acks_driven and rng.random() < 0.004:
+            index, gen, attempt = rng.choice(env.acks_driven)
+            for k in range(40):
+                env.answer(5 + k, index, gen, attempt)
+
+    while env.cycle < blocked_to + 200:
+        blocked = blocked_from <= env.cycle < blocked_to
+        env.hold_msg = blocked
+        env.hold_abort = blocked
+        env.hold_resend = blocked
+        if env.cycle == blocked_from:
+            answers_at_block = env.answers_sent
+            matched_at_block = env.ctr.get(12, 0) + env.ctr.get(13, 0) + env.ctr.get(14, 0)
+        if env.cycle < blocked_to:
+            runner.start_some(60, rate=0.05, most_active=8)
+            flood()
+        runner.pump()
+        while seen < len(env.chan_done):
+            idle.append(env.chan_done[seen][0])
+            seen += 1
+        if env.cycle < blocked_to:
+            pump_pkts()
+        if blocked and env.cycle == blocked_to - 1:
+            sent = env.answers_sent - answers_at_block
+            matched = env.ctr.get(12, 0) + env.ctr.get(13, 0) + env.ctr.get(14, 0) - \
+                matched_at_block
+            dut._log.info("outputs blocked: %d answers driven, %d processed, VC1 held %d "
+                          "cycles, longest hold %d", sent, matched, env.hold_cycles,
+                          env.longest_hold)
+            assert sent > 200 and matched >= sent - 40, (sent, matched)
+        await env.step()
+    state["launched"] = 10_000
+    while runner.active:
+        runner.pump()
+        assert env.cycle < 60_000, "watchdog: messages did not finish"
+        await env.step()
+    await drain_all(env)
+    await env.collect_all_tags()
+    env.check_counters()
+    runner.check()
+    assert env.hold_cycles > 20, f"the queue never needed the hold ({env.hold_cycles} cycles)"
+    assert env.longest_hold <= 24, f"VC1 held for {env.longest_hold} cycles in a row"

@@ -278,7 +278,7 @@ async def proto_mbx_no_nack_unknown(dut):
 
 # RULE 15: MESSAGE KEY
 @cocotb.test()
-async def pipe_no_msg_key(dut):
+async def pipe_no_msg_fwd(dut):
     """The ACK of a message's first packet and its final count on nearby cycles, in both orders:
     the message completes once with both packets counted."""
     env = directed_env(dut, 39)
@@ -452,4 +452,54 @@ async def pipe_final_after_stop(dut):
         statuses = env.model.messages[msg]["statuses"]
         assert len(statuses) == count and ST_PROT in statuses, (msg, statuses)
     assert len(counts) > sum(count == 3 for count in counts.values()) > 0, counts
+    env.check_counters()
+
+
+# STOP WHEN THE FAILURE IS DECIDED
+@cocotb.test()
+async def stop_at_failure(dut):
+    """A message packet whose failure waits out DRAIN stops its message when the failure is
+    decided, and the message completes only after the drain: once at a timer failure at the
+    retry limit, once at a NACK PROT of a resent copy."""
+    env = directed_env(dut, 43, cfg={"retry_limit": 2})
+    await env.start()
+    drain, timeout = env.cfg["drain"], env.cfg["timeout"]
+    stops = {}
+    env.on_stop = lambda slot, gen: stops.setdefault((slot, gen), env.cycle)
+    env.resend_hook = lambda item: send_copy(env, item, 5)
+
+    # Both copies of the first packet are lost, the second packet is ACKed
+    msg = (3, 1)
+    tags = await take_tags(env, 2, "tx")
+    for number, (index, gen) in enumerate(tags):
+        env.launch(index, gen, OWN_MSG, 1, number + 1, 0, msg)
+    await wait_departed(env, [(index, gen, 0) for index, gen in tags])
+    env.answer(10, *tags[1], 0)
+    env.push(env.final_q, 1, {"slot": msg[0], "gen": msg[1], "count": 2})
+    resent, = await wait_departed(env, [(*tags[0], 1)], timeout + 200)
+    await env.run_until(lambda: msg in stops, timeout + 200)
+    deadline = resent + timeout
+    dut._log.info("timer failure: stop %d cycles after the deadline", stops[msg] - deadline)
+    assert deadline <= stops[msg] <= deadline + RESEND_BOUND, (deadline, stops[msg])
+    await env.run_until(lambda: msg in env.msg_done_at, drain + 500)
+    assert env.msg_done == [(3, 1, ST_TIMEOUT)], env.msg_done
+    assert env.msg_done_at[msg] >= resent + drain, "message done inside the drain"
+
+    # The resent copy of a one-packet message is NACKed PROT
+    msg = (4, 1)
+    (index, gen), = await take_tags(env, 1, "tx")
+    env.launch(index, gen, OWN_MSG, 1, 1, 0, msg)
+    env.push(env.final_q, 1, {"slot": msg[0], "gen": msg[1], "count": 1})
+    resent, = await wait_departed(env, [(index, gen, 1)], timeout + 200)
+    env.answer(10, index, gen, 1, 1, NACK_PROT)
+    nack_at = env.cycle + 10
+    await env.run_until(lambda: msg in stops, 100)
+    dut._log.info("NACK PROT of a resent copy: stop %d cycles after the NACK",
+                  stops[msg] - nack_at)
+    assert stops[msg] - nack_at <= 16, (nack_at, stops[msg])
+    await env.run_until(lambda: msg in env.msg_done_at, drain + 500)
+    assert env.msg_done[-1] == (4, 1, ST_PROT), env.msg_done
+    assert env.msg_done_at[msg] >= resent + drain, "message done inside the drain"
+    await env.run(100)
+    await env.collect_all_tags()
     env.check_counters()

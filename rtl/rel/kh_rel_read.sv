@@ -1,0 +1,274 @@
+// Stage 1 of the tracking event pipeline: RAM data, message record forwarding and time arithmetic.
+module kh_rel_read
+  import kh_pkg::*;
+  import kh_rel_pkg::*;
+#(
+    parameter int NUM_VI = LARGE_NUM_VI,
+    parameter int NUM_TRACK = LARGE_NUM_TRACK,
+    parameter int NUM_REC = LARGE_NUM_MSG + LARGE_NUM_SERVED,
+    localparam int IDX_W = $clog2(NUM_TRACK),
+    localparam int REC_W = $clog2(NUM_REC),
+    localparam int STATIC_W = $bits(kh_rel_static_t),
+    localparam int DYN_W = $bits(kh_rel_dyn_t),
+    localparam int MSG_REC_W = $bits(kh_rel_msg_t)
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kh_cfg_t              i_cfg,    // timing fields only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [TIME_W-1:0] i_time,
+    input logic    [NUM_VI-1:0] i_epoch,
+
+    // Stage 1: event, key and RAM read data
+    input logic                          i_s1_valid,
+    input kh_rel_event_t                 i_s1_ev,
+    input logic          [    IDX_W-1:0] i_s1_idx,
+    input logic                          i_s1_entry,
+    input logic                          i_s1_has_msg,
+    input logic          [    REC_W-1:0] i_s1_rec_idx,
+    input logic                          i_s1_live,
+    input logic                          i_s1_fresh,
+    input logic                          i_s1_departed,
+    input logic                          i_s1_rec_valid,
+    input logic          [ STATIC_W-1:0] i_static_rd,
+    input logic          [    DYN_W-1:0] i_dyn_rd,
+    input logic          [   TIME_W-1:0] i_depart_rd,
+    input logic          [   PATH_W-1:0] i_path_rd,
+    input logic          [MSG_REC_W-1:0] i_msg_rd,
+
+    // Message record write-back, forwarded to the events behind it
+    input logic                    i_wb_msg_we,
+    input logic        [REC_W-1:0] i_wb_rec_idx,
+    input kh_rel_msg_t             i_wb_rec,
+
+    // Stage 2 operands
+    output logic                        o_s2_valid,
+    output kh_rel_event_t               o_s2_ev,
+    output logic           [ IDX_W-1:0] o_s2_idx,
+    output logic                        o_s2_entry,
+    output logic                        o_s2_has_msg,
+    output logic           [ REC_W-1:0] o_s2_msg,
+    output logic                        o_s2_match,
+    output logic                        o_s2_fenced,
+    output kh_rel_static_t              o_s2_sta,
+    output kh_rel_dyn_t                 o_s2_dyn,
+    output logic           [PATH_W-1:0] o_s2_path,
+    output logic           [TIME_W-1:0] o_s2_first_time,
+    output logic                        o_s2_wait_expired,
+    output logic                        o_s2_deadline_expired,
+    output logic                        o_s2_drain_done,
+    output logic           [TIME_W-1:0] o_s2_wait_deadline,
+    output logic           [TIME_W-1:0] o_s2_drain_deadline,
+    output logic           [TIME_W-1:0] o_s2_backoff_deadline,
+    output logic           [TIME_W-1:0] o_s2_retry_deadline,
+    output logic                        o_s2_last_try,
+    output logic                        o_s2_msg_same,
+    output logic                        o_s2_msg_newer,
+    output kh_rel_msg_t                 o_s2_base,
+    output logic           [      23:0] o_s2_fin_plus,
+    output logic                        o_s2_eq_final_plus,
+    output logic                        o_s2_eq_count_fin
+);
+
+  localparam int VIX_W = $clog2(NUM_VI);
+
+  localparam kh_rel_dyn_t DYN_FRESH = '{
+      state: ES_WAIT,
+      attempt: '0,
+      ack_seen: 1'b0,
+      resent: 1'b0,
+      answered: 1'b0,
+      abort_owed: 1'b0,
+      nacks: '0,
+      status: ST_OK,
+      last_depart: '0,
+      deadline: '0
+  };
+
+  function automatic logic is_late(input logic [TIME_W-1:0] diff);
+    return !diff[TIME_W-1];
+  endfunction
+
+  function automatic logic [TIME_W-1:0] backoff_delay(
+      input logic [23:0] base, input logic [3:0] max_shift, input logic [3:0] count);
+    logic [ 3:0] shift;
+    logic [39:0] wide;
+    shift = (count < max_shift) ? count : max_shift;
+    wide  = {16'b0, base} << shift;
+    return (wide >= (40'd1 << WAIT_CAP_W)) ? (TIME_W'(1) << WAIT_CAP_W) : wide[TIME_W-1:0];
+  endfunction
+
+  // Record as the event sees it: the stored one if its generation matches, else a fresh one
+  function automatic kh_rel_msg_t msg_base(input logic valid, input kh_rel_msg_t rec,
+                                           input logic [15:0] gen);
+    kh_rel_msg_t base;
+    if (valid && rec.gen == gen) begin
+      base = rec;
+    end else begin
+      base = '0;
+      base.gen = gen;
+      base.first_err = ST_OK;
+    end
+    return base;
+  endfunction
+
+  function automatic logic msg_newer(input logic valid, input logic [15:0] rec_gen,
+                                     input logic [15:0] gen);
+    logic [15:0] diff;
+    diff = gen - rec_gen;
+    return !valid || (diff != '0 && !diff[15]);
+  endfunction
+
+  // TIME BASES
+  // Registered differences keep each deadline test to one subtraction.
+  logic [TIME_W-1:0] now_r;
+  logic [TIME_W-1:0] timeout_base_r;
+  logic [TIME_W-1:0] drain_base_r;
+
+  always_ff @(posedge i_clk) begin
+    now_r          <= i_time;
+    timeout_base_r <= i_time - TIME_W'(i_cfg.timeout);
+    drain_base_r   <= i_time - TIME_W'(i_cfg.drain);
+  end
+
+  // MESSAGE FORWARDING
+  // A record read at issue misses the writes of the three events ahead of it. The two older
+  // writes are merged here from the write stage and its delayed copy, and the newest one in
+  // stage 2, where the event ahead has just reached the write stage.
+  logic                    wb1_we_r;
+  logic        [REC_W-1:0] wb1_idx_r;
+  kh_rel_msg_t             wb1_rec_r;
+  logic                    s1_fwd_wb;
+  logic                    s1_fwd_wb1;
+  kh_rel_msg_t             s1_rec;
+  logic                    s1_rec_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb1_we_r <= 1'b0;
+    end else begin
+      wb1_we_r <= i_wb_msg_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wb1_idx_r <= i_wb_rec_idx;
+    wb1_rec_r <= i_wb_rec;
+  end
+
+  assign s1_fwd_wb = i_wb_msg_we && i_wb_rec_idx == i_s1_rec_idx;
+  assign s1_fwd_wb1 = wb1_we_r && wb1_idx_r == i_s1_rec_idx;
+  assign s1_rec = s1_fwd_wb ? i_wb_rec : s1_fwd_wb1 ? wb1_rec_r : kh_rel_msg_t'(i_msg_rd);
+  assign s1_rec_valid = s1_fwd_wb || s1_fwd_wb1 || i_s1_rec_valid;
+
+  // STAGE 1: ARITHMETIC
+  kh_rel_event_t               s1_ev;
+  kh_rel_static_t              s1_sta;
+  kh_rel_dyn_t                 s1_dyn;
+  kh_rel_msg_t                 s1_base;
+  logic           [TIME_W-1:0] s1_last;
+  logic                        s1_sent;
+  logic           [      15:0] s1_gen;
+
+  assign s1_ev = i_s1_ev;
+  assign s1_sta = kh_rel_static_t'(i_static_rd);
+  assign s1_dyn = i_s1_fresh ? DYN_FRESH : kh_rel_dyn_t'(i_dyn_rd);
+  // An expired copy never left, so the copy before it is the last one out
+  assign s1_last = (s1_ev.kind == EV_DEPART && !s1_ev.expired) ? s1_ev.time_stamp :
+      (s1_dyn.resent ? s1_dyn.last_depart : i_depart_rd);
+  assign s1_sent = s1_dyn.resent || i_s1_departed || s1_ev.kind == EV_DEPART;
+  // An owed notice reads the record as it stands
+  assign s1_gen = i_s1_entry ? s1_sta.msg_gen : (s1_ev.kind == EV_NOTE) ? s1_rec.gen : s1_ev.gen;
+  assign s1_base = msg_base(s1_rec_valid, s1_rec, s1_gen);
+
+  // STAGE 2 REGISTERS
+  logic               s2_rd_same;
+  logic               s2_rd_newer;
+  kh_rel_msg_t        s2_rd_base;
+  logic        [23:0] s2_rd_fin_plus;
+  logic               s2_rd_eq_final_plus;
+  logic               s2_rd_eq_count_fin;
+  logic        [15:0] s2_gen;
+
+  always_ff @(posedge i_clk) begin
+    o_s2_ev <= s1_ev;
+    o_s2_match <= i_s1_live && (s1_ev.kind == EV_POP || s1_sta.gen == s1_ev.tag.gen);
+    o_s2_fenced <= 32'(s1_sta.vi) < NUM_VI && i_epoch[s1_sta.vi[VIX_W-1:0]] != s1_sta.epoch;
+    o_s2_sta <= s1_sta;
+    o_s2_dyn <= s1_dyn;
+    o_s2_path <= i_path_rd;
+    o_s2_first_time <= i_depart_rd;
+    o_s2_wait_expired <= s1_sent && is_late(timeout_base_r - s1_last);
+    o_s2_deadline_expired <= is_late(now_r - s1_dyn.deadline);
+    o_s2_drain_done <= is_late(drain_base_r - s1_last);
+    o_s2_wait_deadline <= (s1_sent ? s1_last : now_r) + TIME_W'(i_cfg.timeout);
+    o_s2_drain_deadline <= s1_last + TIME_W'(i_cfg.drain);
+    o_s2_backoff_deadline <= now_r + backoff_delay(
+        i_cfg.backoff_base, i_cfg.backoff_max, s1_dyn.nacks
+    );
+    o_s2_retry_deadline <= now_r + TIME_W'(1 << GRAN_W);
+    o_s2_last_try <= 32'(s1_dyn.attempt) + 1 >= ((i_cfg.retry_limit == '0) ? 1 :
+                                                 32'(i_cfg.retry_limit));
+    s2_gen <= s1_gen;
+    s2_rd_same <= s1_rec_valid && s1_rec.gen == s1_gen;
+    s2_rd_newer <= msg_newer(s1_rec_valid, s1_rec.gen, s1_gen);
+    s2_rd_base <= s1_base;
+    s2_rd_fin_plus <= s1_base.finished + 24'd1;
+    s2_rd_eq_final_plus <= s1_base.final_count == s1_base.finished + 24'd1;
+    s2_rd_eq_count_fin <= s1_ev.count == s1_base.finished;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_s2_valid <= 1'b0;
+    end else begin
+      o_s2_valid <= i_s1_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_s2_idx     <= i_s1_idx;
+    o_s2_entry   <= i_s1_entry;
+    o_s2_has_msg <= i_s1_has_msg;
+    o_s2_msg     <= i_s1_rec_idx;
+  end
+
+  // STAGE 2 FORWARD
+  // The event one cycle ahead is now in the write stage, so its record comes straight from
+  // the write-back registers. The increment and compares start from flops.
+  logic        s2_fwd;
+  kh_rel_msg_t s2_fwd_base;
+
+  assign s2_fwd = i_wb_msg_we && i_wb_rec_idx == o_s2_msg;
+  assign s2_fwd_base = msg_base(1'b1, i_wb_rec, s2_gen);
+
+  always_comb begin
+    if (s2_fwd) begin
+      o_s2_msg_same = i_wb_rec.gen == s2_gen;
+      o_s2_msg_newer = msg_newer(1'b1, i_wb_rec.gen, s2_gen);
+      o_s2_base = s2_fwd_base;
+      o_s2_fin_plus = s2_fwd_base.finished + 24'd1;
+      o_s2_eq_final_plus = s2_fwd_base.final_count == s2_fwd_base.finished + 24'd1;
+      o_s2_eq_count_fin = o_s2_ev.count == s2_fwd_base.finished;
+    end else begin
+      o_s2_msg_same = s2_rd_same;
+      o_s2_msg_newer = s2_rd_newer;
+      o_s2_base = s2_rd_base;
+      o_s2_fin_plus = s2_rd_fin_plus;
+      o_s2_eq_final_plus = s2_rd_eq_final_plus;
+      o_s2_eq_count_fin = s2_rd_eq_count_fin;
+    end
+  end
+
+  // ASSERTIONS
+  a_note_not_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s2_valid && o_s2_ev.kind == EV_NOTE |-> !s2_fwd);
+  c_forward_stage2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_s2_valid && o_s2_has_msg && s2_fwd);
+  c_forward_stage1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s1_valid && i_s1_has_msg && (s1_fwd_wb || s1_fwd_wb1));
+
+endmodule
