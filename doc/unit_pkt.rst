@@ -3,9 +3,9 @@ kh_pkt packetizer
 
 The packetizer keeps four channels per VI. Each channel owns one line of a
 1R1W RAM (``NUM_VI * 4`` lines of 608 bits) that holds the 64-byte payload,
-``CH_DST_VA``, the last ``CH_LAUNCH`` word and the launch count. Channel state
-and status code, the backlog flags and the per-VI ``ENABLE`` and ``PDID``
-copies sit in flops.
+``CH_DST_VA``, the last ``CH_LAUNCH`` word and the launch count. The PDID copy
+of each VI and the completion code of each channel sit in two small SECDED
+RAMs. Only the channel states and two bits per VI stay in flops.
 
 Register bus pipeline
 ---------------------
@@ -23,10 +23,12 @@ Every request goes through three stages.
      - request registered
    * - B
      - t+1
-     - region decode, reason 5 check, launch check, line read, tag taken for a direct launch
+     - region decode, reason 5 check, launch check, line read, PDID read and
+       tag taken for a direct launch, code read for a status read
    * - C
      - t+2
-     - strobe merge and line write, response, direct launch enters the send stage
+     - strobe merge and line write, PDID merge and write, response, direct
+       launch enters the send stage
 
 The ASAP7 macros have no write mask, so every payload or command write is
 read-modify-write: the line is read in stage B and merged with the strobes in
@@ -40,19 +42,136 @@ Launch
 ------
 
 A launch whose channel is not ONGOING, whose VI is enabled and whose command
-passes the checks takes a tag in stage B when the backlog is empty, a tag is
-offered and the output queues have room. It then reaches ``o_desc`` and its
-first beat at t+3. Otherwise the channel is put in the backlog (a RAM FIFO of
-channel numbers, one entry per channel at most). The backlog and the resend
-port share the RAM read port whenever stage B does not use it, and take turns
-when both wait. The send stage masks the payload to the size, rotates it to
-``VA mod 64`` (offset 0 for a mailbox) and pushes the descriptor and one or two
-beats into four-entry output queues.
+passes the checks goes straight to the send stage when a tag is at hand and
+the output queues have room. It then reaches ``o_desc`` and its first beat at
+t+3. Otherwise the channel is put in the backlog (a RAM FIFO of channel
+numbers). A direct launch may pass launches waiting in the backlog, because
+the backlog and the resend port get the read ports only in cycles that
+stage B leaves free. Otherwise two-beat launches at one per cycle would fill
+the queues, and the data channel would idle while the backlog waited for the
+port. The order in which channels are sent is free, so no rule
+is broken. Under unbroken register traffic the backlog waits until the
+traffic pauses.
+
+Resends and backlog launches take turns when both wait. The send stage masks
+the payload to the size, rotates it to ``VA mod 64`` (offset 0 for a mailbox)
+and pushes the descriptor and one or two beats into four-entry output queues.
 
 A bad command (size 0 or above 64, destination VI at or above ``NUM_VI``,
 node ``0xFFFF``) sets NACKED with ``BAD_DESC`` and advances the launch count.
 A privileged launch on an ONGOING channel, or a launch on a disabled VI,
 updates the command line and launches nothing.
+
+Channel state
+-------------
+
+Each channel has a 3-bit state in flops. Five values are the states of the
+specification. Three more fold local facts into the same bits:
+
+- QUEUED marks a launch waiting in the backlog and reads as ONGOING. A
+  backlog entry is sent only if its channel is still QUEUED and its VI is
+  live, so a teardown needs no per-channel clear.
+- BAD_DESC and ECC read as NACKED with those codes. They are the only codes
+  that the packetizer decides itself.
+
+Codes delivered on ``i_done`` go to the code RAM (``NUM_VI * 4`` words of 4
+bits), whose only writer is ``i_done``. A status read fetches the code in
+stage B and uses it only for ACKED, NACKED and TIMEOUT, which only
+``i_done`` can enter, so every used word was written and no written bits are
+kept. A status read in the cycle of a completion sees the old state and
+ignores the code.
+
+The launch count is zero in the IDLE state, which only reset and ``ENABLE``
+rising enter. So ``ENABLE`` rising needs no RAM write.
+
+PDID copy
+---------
+
+The PDID of each VI sits in a ``kh_ram_ecc_1r1w`` (``OUT_REG`` 0, one
+16-bit word per VI) inside ``kh_pkt_pdid``. A direct launch reads it in
+stage B, and a backlog launch or a resend reads it with its line. The word is
+therefore decoded in the send stage, as the line is.
+
+A context write with both PDID strobes writes the word blind in stage C. A
+write of one PDID byte reads the old word in stage B, merges it in stage C
+and writes it in the same stage. The send engine yields the read port in that
+cycle. A read in the cycle of a write to the same word gets the written word
+forwarded, which covers an ``ENABLE`` write followed by launches in the next
+beats. Only the last write is forwarded, as the decoded word comes one cycle
+after the read.
+
+A flop per VI records whether the word was written since reset. A read of an
+unwritten word returns zero and its verdict is ignored, and a byte write to it
+merges into zero. The vector is needed because a VI can be enabled without a
+PDID strobe, and a read of such a word would see RAM contents left from
+before reset.
+
+Per-VI flops
+~~~~~~~~~~~~
+
+These flops remain in the large build (256 VIs, 1,024 channels).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flops
+     - Bits each
+     - Count
+   * - channel state
+     - 3 per channel
+     - 3,072
+   * - ``ENABLE``
+     - 1 per VI
+     - 256
+   * - PDID written since reset
+     - 1 per VI
+     - 256
+   * - total
+     -
+     - 3,584
+
+Port priorities
+~~~~~~~~~~~~~~~
+
+- Stage B owns the line and PDID read ports whenever it needs them. The
+  register bus has no ready, so the send engine waits.
+- ``i_done`` has no ready and is the only writer of the code RAM. Status
+  reads are its only reader.
+- Context writes are the only writer of the PDID RAM.
+
+ECC errors
+----------
+
+Every PDID read is used, so every verdict counts in ``o_ecc``. A code read
+counts only when the status shows the code. Reports are registered, one cycle
+after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Action on an uncorrectable word
+   * - PDID for a launch
+     - nothing is sent, the channel ends NACKED with ``ECC``, ``ENABLE`` of
+       the VI is cleared, the report has ``disable_vi`` set. The tag goes to
+       a two-entry spare queue and the next launch takes it ahead of a new
+       offer
+   * - PDID for a resend
+     - the resend is cancelled, ``ENABLE`` of the VI is cleared, the report
+       has ``disable_vi`` set
+   * - PDID for a byte write
+     - the write is dropped, so the word stays bad and the next launch of the
+       VI finds it. Merging into zero would send packets with a PDID that
+       may belong to another domain
+   * - code for a status read
+     - the code field reads as ``ECC``. The state is in flops and is correct
+
+A launch or resend that finds an uncorrectable PDID for a VI that is no
+longer live ends as above but reports nothing, because the error that
+disabled the VI was reported already. ``ECC_RAM_PKT_CTX`` names the PDID RAM
+with the VI as index, and ``ECC_RAM_PKT_CODE`` (``0x09``) the code RAM with
+the channel line as index. When both fail in one cycle, the PDID error is the
+one logged and the count says two.
 
 Resend, completion and teardown
 -------------------------------
@@ -61,16 +180,24 @@ A resend reads the channel line again and sends the same packet with the
 resend tag, ``retransmit`` and ``avoid_valid`` set. A resend whose VI is
 disabled, or whose channel is not ONGOING, is answered on ``o_cancel``.
 ``i_done`` sets the final state of an ONGOING channel of an enabled VI.
-Teardown clears ``ENABLE`` and the backlog flags of the VI. Packets that
-already hold a tag are still sent and are fenced by ``kh_rel``.
-``o_td_busy`` stays high until every packet and cancel queued at the time of
-the teardown has left.
+
+A teardown clears ``ENABLE`` of the VI. Packets that already hold a tag are
+still sent and are fenced by ``kh_rel``. A teardown with ``ecc`` set also
+ends every ONGOING or QUEUED channel of the VI as NACKED with ``ECC`` in the
+pulse cycle, overriding a completion of the same cycle.
+
+``o_td_busy`` stays high until every packet, cancel and backlog entry queued
+at the time of the teardown has left. Waiting for the backlog entries means
+that no stale entry is left when the VI is enabled again.
 
 Verification
 ------------
 
 ``dv/tests/unit/pkt`` runs a register bus model, a tag source and a sink with
-random backpressure at ``NUM_VI`` 32 and 256.
+random backpressure at ``NUM_VI`` 32 and 256. The reference model decides
+each request in its stage B cycle, so a teardown pulse stops the request it
+meets. ECC errors are injected by flipping bits of the RAM model array, and
+the model knows which words are bad.
 
 .. list-table::
    :header-rows: 1
@@ -88,8 +215,19 @@ random backpressure at ``NUM_VI`` 32 and 256.
    * - payload and command interleaved, two-beat packets, no data bubble
      - pass
    * - command-only launches, one per cycle, two-beat packets, no data bubble
-     - expected failure (known issue)
+     - pass
+   * - PDID byte writes into an unwritten word and ``ENABLE`` followed by
+       launches in the next beats, byte writes of another VI between backlog
+       launches, teardown and ``ENABLE`` with a new PDID
+     - pass
+   * - teardown pulse between the launches that follow ``ENABLE``, plain and
+       with ``ecc``
+     - pass
+   * - single-bit PDID error: corrected and counted on four launches and two
+       resends, packets unchanged
+     - pass
+   * - double-bit PDID error found by a launch, a resend and a byte write,
+       ``ecc`` teardown, tag reuse
+     - pass
 
-The last case idles the data channel for about six cycles, because the output
-queues fill and the backlog waits for the read port that the command writes
-hold. kh_pkt writes no error log records.
+kh_pkt writes no error log records.

@@ -1,1 +1,4 @@
+pkt/kh_pkt_pkg.sv
+pkt/kh_pkt_pdid.sv
+pkt/kh_pkt_send.sv
 pkt/kh_pkt.sv

@@ -1,6 +1,7 @@
 // Virtualized packetizer: four channels per VI, payload lines in SRAM.
 module kh_pkt
   import kh_pkg::*;
+  import kh_pkt_pkg::*;
 #(
     parameter int unsigned NUM_VI = LARGE_NUM_VI
 ) (
@@ -46,36 +47,15 @@ module kh_pkt
   localparam int unsigned NUM_LINE = NUM_VI * NUM_CHAN;
   localparam int unsigned LINE_W = $clog2(NUM_LINE);
   localparam int unsigned CODE_W = 4;  // status codes stored per channel
-  localparam int unsigned COUNT_W = 16;
-  localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned TD_COUNT_W = 4;
+  localparam int unsigned SPARE_DEPTH = 2;
+  localparam int unsigned BACKLOG_COUNT_W = $clog2(NUM_LINE + 1);
 
-  // RAM line: payload, then the command line fields, then the launch count
-  localparam int unsigned VA_LO = DATA_W;
-  localparam int unsigned LAUNCH_LO = VA_LO + VA_W;
-  localparam int unsigned COUNT_LO = LAUNCH_LO + 32;
-  localparam int unsigned RAM_W = COUNT_LO + COUNT_W;
   localparam int unsigned VA_BYTES = VA_W / 8;
   localparam int unsigned LAUNCH_BYTE = 8;  // CH_LAUNCH within the command line
 
   localparam logic [NODE_W-1:0] NODE_NONE = '1;
-
-  // CH_LAUNCH word
-  typedef struct packed {
-    logic              mbx;
-    logic [6:0]        size;
-    logic [VI_W-1:0]   dst_vi;
-    logic [NODE_W-1:0] dst_node;
-  } launch_word_t;
-
-  // Payload and beats of one packet after rotation
-  typedef struct packed {
-    logic              two;
-    logic [DATA_W-1:0] beat1;
-    logic [DATA_W-1:0] beat0;
-  } out_data_t;
-
   // Work in the send stage that follows a RAM read
   typedef struct packed {
     logic              resend;
@@ -94,12 +74,9 @@ module kh_pkt
 
   // STATE
   logic enable_r[NUM_VI];
-  logic [PDID_W-1:0] pdid_r[NUM_VI];
-  kh_chan_state_e state_r[NUM_LINE];
-  logic [CODE_W-1:0] code_r[NUM_LINE];
-  logic pend_r[NUM_LINE];  // launch waits in the backlog
-  logic queued_r[NUM_LINE];  // line has a backlog entry
-  logic count_clr_r[NUM_LINE];  // launch count reads as zero
+  kh_line_state_e state_r[NUM_LINE];
+  logic done_apply;
+  logic [LINE_W-1:0] done_line;
 
   // REGISTER BUS STAGE B
   logic b_valid_r;
@@ -125,7 +102,7 @@ module kh_pkt
   logic b_launch_ok;
   logic b_direct;
   // verilator lint_off UNUSEDSIGNAL
-  launch_word_t b_word;  // mailbox bit is not checked
+  kh_launch_word_t b_word;  // mailbox bit is not checked
   // verilator lint_on UNUSEDSIGNAL
 
   // REGISTER BUS STAGE C
@@ -134,15 +111,22 @@ module kh_pkt
   logic c_launch_r;
   logic c_launch_ok_r;
   logic c_direct_r;
-  logic c_count_clr_r;
   logic c_stat_rd_r;
   logic c_err_r;
   logic [LINE_W-1:0] c_line_r;
   logic [DATA_W-1:0] c_wdata_r;
   logic [STRB_W-1:0] c_wstrb_r;
   kh_tag_t c_tag_r;
-  kh_chan_state_e c_state_r;
-  logic [CODE_W-1:0] c_code_r;
+  kh_line_state_e c_state_r;
+  logic [CODE_W-1:0] c_code;
+  logic c_code_used;
+  logic [CODE_W-1:0] code_rd_data;
+  logic code_corrected;
+  logic code_uncorrectable;
+  logic code_rd_valid;
+  logic code_bad;
+  logic pdid_bad;  // reported uncorrectable PDID
+  logic [LINE_W-1:0] code_rd_line_r;
 
   logic [RAM_W-1:0] c_merged;
   logic [COUNT_W-1:0] c_count;
@@ -163,7 +147,7 @@ module kh_pkt
   logic backlog_live;
   logic backlog_ready;
   logic backlog_push_ready;
-  logic [$clog2(NUM_LINE+1)-1:0] backlog_count;
+  logic [BACKLOG_COUNT_W-1:0] backlog_count;
   logic turn_resend_r;
   logic out_room;
   logic s0_free;
@@ -173,35 +157,50 @@ module kh_pkt
   logic [LINE_W-1:0] resend_line;
   logic s0_backlog_read;
   logic s0_read;
+  logic s0_cancel;
+  logic [LINE_W-1:0] s0_line;
   logic s1_valid_r;
+  logic s1_cancel_r;  // resend of a disabled VI or a finished channel
   send_t s1_work_r;
   send_t c_work;
+  logic cancel_room;
   logic cancel_push;
   logic cancel_ready;
   logic [1:0] cancel_count;
 
+  // TAGS
+  logic tag_take;
+  logic tag_avail;
+  kh_tag_t tag_next;
+  logic spare_push;
+  logic spare_ready;
+  logic spare_valid;
+  kh_tag_t spare_tag;
+  logic [$clog2(SPARE_DEPTH+1)-1:0] spare_count;
+
+  // PDID COPY
+  logic pdid_ctx_read;
+  logic pdid_rd_valid;
+  logic [PDID_W-1:0] pdid_word;
+  logic [VI_IDX_W-1:0] pdid_vi;
+  logic pdid_merge;
+  logic pdid_corrected;
+  logic pdid_uncorrectable;
+  kh_ecc_rpt_t ecc_r;
+
   // SEND STAGE
   logic x_valid;
+  logic x_bad;  // uncorrectable PDID, nothing is sent
+  logic x_send;
+  logic [VI_IDX_W-1:0] x_vi;
   send_t x_work;
   // verilator lint_off UNUSEDSIGNAL
   logic [RAM_W-1:0] x_line;  // launch count is not sent
   // verilator lint_on UNUSEDSIGNAL
-  launch_word_t x_word;
-  logic [VA_W-1:0] x_va;
-  logic [DATA_W-1:0] x_payload;
-  logic [5:0] x_offset;
-  logic [6:0] x_end;
-  kh_tx_desc_t x_desc;
-  out_data_t x_data;
 
   // OUTPUT
-  logic desc_push_ready;
-  logic data_push_ready;
   logic [OUT_COUNT_W-1:0] desc_count;
   logic [OUT_COUNT_W-1:0] data_count;
-  logic data_head_valid;
-  out_data_t data_head;
-  logic beat_r;
   logic data_pop;
   logic desc_pop;
 
@@ -209,6 +208,12 @@ module kh_pkt
   logic [TD_COUNT_W-1:0] td_desc_r;
   logic [TD_COUNT_W-1:0] td_data_r;
   logic [TD_COUNT_W-1:0] td_cancel_r;
+  logic td_next_r;  // an item reaches the send stage in the cycle after the teardown
+  logic [BACKLOG_COUNT_W-1:0] td_backlog_r;
+  logic [TD_COUNT_W-1:0] td_desc_nxt;
+  logic [TD_COUNT_W-1:0] td_data_nxt;
+  logic [TD_COUNT_W-1:0] td_cancel_nxt;
+  logic td_inflight;
 
   function automatic logic vi_live(input logic [VI_W-1:0] vi);
     return enable_r[VI_IDX_W'(vi)] && !(i_teardown.valid && i_teardown.vi == vi);
@@ -243,7 +248,7 @@ module kh_pkt
   assign b_ctx_wr = b_valid_r && b_in_range && b_write_r && b_region_r == RB_CONTEXT;
   assign b_read = b_pay_wr || b_cmd_wr || b_stat_rd;
 
-  assign b_ongoing = state_r[b_line_r] == CH_ONGOING;
+  assign b_ongoing = state_r[b_line_r] == LINE_ONGOING || state_r[b_line_r] == LINE_QUEUED;
   assign b_err = (b_pay_wr || b_cmd_wr) && !b_priv_r && b_ongoing;
   assign b_commit = (b_pay_wr || b_cmd_wr) && !b_err;
 
@@ -256,8 +261,9 @@ module kh_pkt
       32'(b_word.dst_vi) >= NUM_VI || b_word.dst_node == NODE_NONE;
   assign b_launch_ok = b_launch && !b_bad;
 
-  // The launch goes straight to the send stage when nothing waits ahead of it
-  assign b_direct = b_launch_ok && !backlog_valid && !c_queue && i_tag_valid && out_room;
+  // A launch goes straight to the send stage whenever the queues have room, even past a backlog,
+  // because the backlog gets the read port only between register requests.
+  assign b_direct = b_launch_ok && tag_avail && out_room;
 
   // ---------------------------------------------------------------------------
   // STAGE C: MERGE, WRITE BACK, RESPONSE
@@ -281,20 +287,19 @@ module kh_pkt
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
-      c_pay_r       <= b_pay_wr;
-      c_line_r      <= b_line_r;
-      c_wdata_r     <= b_wdata_r;
-      c_wstrb_r     <= b_wstrb_r;
-      c_count_clr_r <= count_clr_r[b_line_r];
-      c_state_r     <= state_r[b_line_r];
-      c_code_r      <= code_r[b_line_r];
+      c_pay_r   <= b_pay_wr;
+      c_line_r  <= b_line_r;
+      c_wdata_r <= b_wdata_r;
+      c_wstrb_r <= b_wstrb_r;
+      c_state_r <= state_r[b_line_r];
     end
     if (b_direct) begin
-      c_tag_r <= '{attempt: '0, gen: i_tag.gen, index: i_tag.index};
+      c_tag_r <= tag_next;
     end
   end
 
-  assign c_count = c_count_clr_r ? '0 : line_data[COUNT_LO+:COUNT_W];
+  // The launch count of a line reads as zero until its first launch after ENABLE rises
+  assign c_count = c_state_r == LINE_IDLE ? '0 : line_data[COUNT_LO+:COUNT_W];
 
   always_comb begin
     c_merged = line_data;
@@ -319,13 +324,65 @@ module kh_pkt
   // Launches that could not go straight out wait in the backlog
   assign c_queue = c_launch_ok_r && !c_direct_r;
 
+  // Status
+  assign c_code_used = c_stat_rd_r &&
+      (c_state_r == LINE_ACKED || c_state_r == LINE_NACKED || c_state_r == LINE_TIMEOUT);
+
+  always_comb begin
+    c_code = '0;
+    if (c_state_r == LINE_BAD_DESC) begin
+      c_code = CODE_W'(ST_BAD_DESC);
+    end else if (c_state_r == LINE_ECC) begin
+      c_code = CODE_W'(ST_ECC);
+    end else if (c_code_used) begin
+      c_code = code_uncorrectable ? CODE_W'(ST_ECC) : code_rd_data;
+    end
+  end
+
   always_comb begin
     o_rb_rsp = '0;
     o_rb_rsp.err = c_err_r;
     if (c_stat_rd_r) begin
-      o_rb_rsp.rdata[2:0]   = c_state_r;
-      o_rb_rsp.rdata[15:8]  = 8'(c_code_r);
+      case (c_state_r)
+        LINE_QUEUED: o_rb_rsp.rdata[2:0] = CH_ONGOING;
+        LINE_BAD_DESC, LINE_ECC: o_rb_rsp.rdata[2:0] = CH_NACKED;
+        default: o_rb_rsp.rdata[2:0] = c_state_r;
+      endcase
+      o_rb_rsp.rdata[15:8]  = 8'(c_code);
       o_rb_rsp.rdata[31:16] = c_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COMPLETION CODES
+  // Only a completion writes this RAM, and a line is read for its code only in a state that a
+  // completion entered, so the word is always whole when used and no written bits are kept. A
+  // status read in the cycle of the completion sees the old state and ignores the old code.
+  assign done_line = {VI_IDX_W'(i_done.vi), i_done.chan};
+  assign done_apply = i_done_valid && enable_r[VI_IDX_W'(i_done.vi)] &&
+      state_r[done_line] == LINE_ONGOING;
+
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_LINE),
+      .DATA_W (CODE_W),
+      .OUT_REG(1'b0)
+  ) u_code (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (done_apply),
+      .i_wr_addr          (done_line),
+      .i_wr_data          (CODE_W'(i_done.code)),
+      .i_rd_en            (b_stat_rd),
+      .i_rd_addr          (b_line_r),
+      .o_rd_valid         (code_rd_valid),
+      .o_rd_data          (code_rd_data),
+      .o_err_corrected    (code_corrected),
+      .o_err_uncorrectable(code_uncorrectable)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (b_stat_rd) begin
+      code_rd_line_r <= b_line_r;
     end
   end
 
@@ -374,7 +431,7 @@ module kh_pkt
   ) u_backlog (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(c_queue && (!queued_r[c_line_r] || (backlog_pop && backlog_line == c_line_r))),
+      .i_valid(c_queue),
       .o_ready(backlog_push_ready),
       .i_data (c_line_r),
       .o_valid(backlog_valid),
@@ -385,35 +442,40 @@ module kh_pkt
 
   assign out_room = 32'(desc_count) + 32'(x_valid) < OUT_DEPTH &&
       32'(data_count) + 32'(x_valid) < OUT_DEPTH;
-  assign s0_free = i_rst_n && !b_read && out_room;
+  assign s0_free = i_rst_n && !b_read && !pdid_ctx_read && out_room;
 
-  // Resends and backlog launches take turns when both wait
+  // Resends and backlog launches take turns when both wait. Every resend leaves the send stage
+  // as a packet or a cancel, so room for a cancel is kept for the one ahead of it.
+  assign cancel_room = 32'(cancel_count) + 32'(s1_cancel_r || (s1_valid_r && s1_work_r.resend)) < 2;
   assign resend_slot = turn_resend_r || !backlog_valid;
-  assign o_resend_ready = s0_free && cancel_ready && resend_slot;
+  assign o_resend_ready = s0_free && cancel_room && resend_slot;
   assign resend_take = i_resend_valid && o_resend_ready;
   assign resend_line = {VI_IDX_W'(i_resend.owner.slot), CHAN_W'(i_resend.owner.number)};
-  assign resend_live = vi_live(i_resend.owner.slot) && state_r[resend_line] == CH_ONGOING;
-  assign cancel_push = resend_take && !resend_live;
+  assign resend_live = vi_live(i_resend.owner.slot) && state_r[resend_line] == LINE_ONGOING;
+  assign s0_cancel = resend_take && !resend_live;
 
-  assign backlog_live = pend_r[backlog_line] && vi_live(VI_W'(line_vi(backlog_line)));
-  assign backlog_ready = backlog_valid && (!backlog_live || i_tag_valid);
+  assign backlog_live = state_r[backlog_line] == LINE_QUEUED && vi_live(
+      VI_W'(line_vi(backlog_line))
+  );
+  assign backlog_ready = backlog_valid && (!backlog_live || tag_avail);
   assign backlog_pop = s0_free && !(i_resend_valid && resend_slot) && backlog_ready;
   assign s0_backlog_read = backlog_pop && backlog_live;
   assign s0_read = s0_backlog_read || (resend_take && resend_live);
-
-  assign o_tag_ready = b_direct || s0_backlog_read;
+  assign s0_line = s0_backlog_read ? backlog_line : resend_line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_resend_r <= 1'b1;
       s1_valid_r    <= 1'b0;
+      s1_cancel_r   <= 1'b0;
     end else begin
       if (resend_take) begin
         turn_resend_r <= 1'b0;
       end else if (backlog_pop) begin
         turn_resend_r <= 1'b1;
       end
-      s1_valid_r <= s0_read;
+      s1_valid_r  <= s0_read;
+      s1_cancel_r <= s0_cancel;
     end
   end
 
@@ -422,11 +484,11 @@ module kh_pkt
       s1_work_r <= '{
           resend: 1'b0,
           line: backlog_line,
-          tag: '{attempt: '0, gen: i_tag.gen, index: i_tag.index},
+          tag: tag_next,
           avoid_path: '0,
           first_time: '0
       };
-    end else if (s0_read) begin
+    end else if (resend_take) begin
       s1_work_r <= '{
           resend: 1'b1,
           line: resend_line,
@@ -445,7 +507,7 @@ module kh_pkt
       .i_rst_n(i_rst_n),
       .i_valid(cancel_push),
       .o_ready(cancel_ready),
-      .i_data (i_resend.tag),
+      .i_data (s1_work_r.tag),
       .o_valid(o_cancel_valid),
       .i_ready(i_cancel_ready),
       .o_data (o_cancel),
@@ -453,7 +515,59 @@ module kh_pkt
   );
 
   // ---------------------------------------------------------------------------
-  // SEND STAGE: DESCRIPTOR AND ROTATION
+  // TAGS
+  // A launch that finds its PDID word uncorrectable gives its tag back to a spare queue, and the
+  // next launch takes it ahead of a new offer. Two spares are enough, because a tag comes from
+  // kh_rel only while the spares are empty and at most one launch is between taking a tag and
+  // the send stage.
+  assign tag_take = b_direct || s0_backlog_read;
+  assign tag_avail = spare_valid || i_tag_valid;
+  assign tag_next = spare_valid ? spare_tag : '{attempt: '0, gen: i_tag.gen, index: i_tag.index};
+  assign o_tag_ready = tag_take && !spare_valid;
+  assign spare_push = x_bad && !x_work.resend;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_tag_t)),
+      .DEPTH(SPARE_DEPTH)
+  ) u_spare (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(spare_push),
+      .o_ready(spare_ready),
+      .i_data (x_work.tag),
+      .o_valid(spare_valid),
+      .i_ready(tag_take),
+      .o_data (spare_tag),
+      .o_count(spare_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PDID COPY
+  // Read in stage B for a direct launch and in the engine's read cycle otherwise, so the word
+  // is ready in the send stage.
+  assign pdid_rd_valid = b_direct || s0_read;
+
+  kh_pkt_pdid #(
+      .NUM_VI(NUM_VI)
+  ) u_pdid (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctx_valid    (b_ctx_wr),
+      .i_ctx_vi       (VI_IDX_W'(b_vi_r)),
+      .i_ctx_strb     (b_wstrb_r[3:2]),
+      .i_ctx_pdid     (b_wdata_r[31:16]),
+      .o_ctx_read     (pdid_ctx_read),
+      .i_rd_valid     (pdid_rd_valid),
+      .i_rd_vi        (b_direct ? VI_IDX_W'(b_vi_r) : line_vi(s0_line)),
+      .o_pdid         (pdid_word),
+      .o_vi           (pdid_vi),
+      .o_merge        (pdid_merge),
+      .o_corrected    (pdid_corrected),
+      .o_uncorrectable(pdid_uncorrectable)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SEND STAGE
   assign c_work = '{
           resend: 1'b0,
           line: c_line_r,
@@ -463,92 +577,39 @@ module kh_pkt
       };
   assign x_valid = c_direct_r || s1_valid_r;
   assign x_work = c_direct_r ? c_work : s1_work_r;
+  assign x_vi = line_vi(x_work.line);
+  assign x_bad = x_valid && pdid_uncorrectable;
+  assign x_send = x_valid && !x_bad;
+  assign cancel_push = s1_cancel_r || (x_bad && x_work.resend);
 
   // A direct launch sends the line as just merged, with the command of the launching beat
   assign x_line = c_direct_r ? c_merged : line_data;
-  assign x_word = x_line[LAUNCH_LO+:32];
-  assign x_va = x_word.mbx ? '0 : x_line[VA_LO+:VA_W];
 
-  always_comb begin
-    x_payload = x_line[DATA_W-1:0];
-    for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
-      if (7'(byte_index) >= x_word.size) begin
-        x_payload[byte_index*8+:8] = 8'h00;
-      end
-    end
-  end
-
-  // Byte i of the payload goes to byte (VA + i) mod 64 of the packet's beats
-  assign x_offset = x_va[5:0];
-  assign x_end = 7'(x_offset) + x_word.size;
-  assign {x_data.beat1, x_data.beat0} = {{DATA_W{1'b0}}, x_payload} << {x_offset, 3'b000};
-  assign x_data.two = x_end > 7'(BEAT_BYTES);
-
-  always_comb begin
-    x_desc = '0;
-    x_desc.opcode = x_word.mbx ? OP_MBX : OP_WRITE;
-    x_desc.dst_node = x_word.dst_node;
-    x_desc.dst_vi = x_word.dst_vi;
-    x_desc.src_vi = VI_W'(line_vi(x_work.line));
-    x_desc.pdid = pdid_r[line_vi(x_work.line)];
-    x_desc.tag = x_work.tag;
-    x_desc.va = x_va;
-    x_desc.len = LEN_W'(x_word.size);
-    x_desc.owner.kind = OWN_PKT;
-    x_desc.owner.slot = 8'(line_vi(x_work.line));
-    x_desc.owner.number = 24'(x_work.line[CHAN_W-1:0]);
-    x_desc.retransmit = x_work.resend;
-    x_desc.avoid_valid = x_work.resend;
-    x_desc.avoid_path = x_work.avoid_path;
-    x_desc.first_time = x_work.first_time;
-  end
-
-  // ---------------------------------------------------------------------------
-  // OUTPUT QUEUES
-  assign desc_pop = o_desc_valid && i_desc_ready;
-
-  kh_fifo #(
-      .WIDTH($bits(kh_tx_desc_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_desc (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(x_valid),
-      .o_ready(desc_push_ready),
-      .i_data (x_desc),
-      .o_valid(o_desc_valid),
-      .i_ready(i_desc_ready),
-      .o_data (o_desc),
-      .o_count(desc_count)
+  kh_pkt_send #(
+      .NUM_VI(NUM_VI)
+  ) u_send (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (x_send),
+      .i_resend    (x_work.resend),
+      .i_vi        (x_vi),
+      .i_chan      (x_work.line[CHAN_W-1:0]),
+      .i_tag       (x_work.tag),
+      .i_avoid_path(x_work.avoid_path),
+      .i_first_time(x_work.first_time),
+      .i_line      (x_line[COUNT_LO-1:0]),
+      .i_pdid      (pdid_word),
+      .o_desc_valid(o_desc_valid),
+      .i_desc_ready(i_desc_ready),
+      .o_desc      (o_desc),
+      .o_data_valid(o_data_valid),
+      .i_data_ready(i_data_ready),
+      .o_data      (o_data),
+      .o_desc_count(desc_count),
+      .o_data_count(data_count),
+      .o_desc_pop  (desc_pop),
+      .o_data_pop  (data_pop)
   );
-
-  kh_fifo #(
-      .WIDTH($bits(out_data_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_data (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(x_valid),
-      .o_ready(data_push_ready),
-      .i_data (x_data),
-      .o_valid(data_head_valid),
-      .i_ready(data_pop),
-      .o_data (data_head),
-      .o_count(data_count)
-  );
-
-  assign o_data_valid = data_head_valid;
-  assign o_data.data = beat_r ? data_head.beat1 : data_head.beat0;
-  assign o_data.last = beat_r || !data_head.two;
-  assign data_pop = o_data_valid && i_data_ready && o_data.last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_r <= 1'b0;
-    end else if (o_data_valid && i_data_ready) begin
-      beat_r <= !o_data.last;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // CONTEXT AND CHANNEL STATE
@@ -558,35 +619,24 @@ module kh_pkt
         enable_r[vi] <= 1'b0;
       end
       for (int line = 0; line < NUM_LINE; line++) begin
-        state_r[line]     <= CH_IDLE;
-        code_r[line]      <= '0;
-        pend_r[line]      <= 1'b0;
-        queued_r[line]    <= 1'b0;
-        count_clr_r[line] <= 1'b1;
+        state_r[line] <= LINE_IDLE;
       end
     end else begin
       // Completions
-      if (i_done_valid && enable_r[VI_IDX_W'(i_done.vi)] &&
-          state_r[{VI_IDX_W'(i_done.vi), i_done.chan}] == CH_ONGOING) begin
-        state_r[{VI_IDX_W'(i_done.vi), i_done.chan}] <= i_done.state;
-        code_r[{VI_IDX_W'(i_done.vi), i_done.chan}]  <= CODE_W'(i_done.code);
+      if (done_apply) begin
+        state_r[done_line] <= kh_line_state_e'(i_done.state);
       end
 
       // Launches
       if (b_launch) begin
-        state_r[b_line_r]     <= b_bad ? CH_NACKED : CH_ONGOING;
-        code_r[b_line_r]      <= b_bad ? CODE_W'(ST_BAD_DESC) : '0;
-        count_clr_r[b_line_r] <= 1'b0;
+        if (b_bad) begin
+          state_r[b_line_r] <= LINE_BAD_DESC;
+        end else begin
+          state_r[b_line_r] <= b_direct ? LINE_ONGOING : LINE_QUEUED;
+        end
       end
-
-      // Backlog
-      if (backlog_pop) begin
-        queued_r[backlog_line] <= 1'b0;
-        pend_r[backlog_line]   <= 1'b0;
-      end
-      if (c_queue) begin
-        queued_r[c_line_r] <= 1'b1;
-        pend_r[c_line_r]   <= 1'b1;
+      if (s0_backlog_read) begin
+        state_r[backlog_line] <= LINE_ONGOING;
       end
 
       // Context line snoop, ENABLE rising resets the VI's channels
@@ -594,31 +644,30 @@ module kh_pkt
         enable_r[VI_IDX_W'(b_vi_r)] <= b_wdata_r[0];
         if (b_wdata_r[0] && !enable_r[VI_IDX_W'(b_vi_r)]) begin
           for (int chan = 0; chan < NUM_CHAN; chan++) begin
-            state_r[{VI_IDX_W'(b_vi_r), CHAN_W'(chan)}]     <= CH_IDLE;
-            code_r[{VI_IDX_W'(b_vi_r), CHAN_W'(chan)}]      <= '0;
-            count_clr_r[{VI_IDX_W'(b_vi_r), CHAN_W'(chan)}] <= 1'b1;
-            pend_r[{VI_IDX_W'(b_vi_r), CHAN_W'(chan)}]      <= 1'b0;
+            state_r[{VI_IDX_W'(b_vi_r), CHAN_W'(chan)}] <= LINE_IDLE;
           end
         end
       end
 
-      // Teardown stops what has not taken a tag yet
+      // Uncorrectable PDID: the launch ends here and the VI stops as in a teardown
+      if (x_bad) begin
+        if (!x_work.resend) begin
+          state_r[x_work.line] <= LINE_ECC;
+        end
+        enable_r[x_vi] <= 1'b0;
+      end
+
+      // Teardown. Backlog entries of the VI stay in the FIFO and are dropped at their turn, as
+      // the VI is no longer live. A teardown for an ECC error also ends every ongoing channel.
       if (i_teardown.valid && 32'(i_teardown.vi) < NUM_VI) begin
         enable_r[VI_IDX_W'(i_teardown.vi)] <= 1'b0;
-        for (int chan = 0; chan < NUM_CHAN; chan++) begin
-          pend_r[{VI_IDX_W'(i_teardown.vi), CHAN_W'(chan)}] <= 1'b0;
+        if (i_teardown.ecc) begin
+          for (int chan = 0; chan < NUM_CHAN; chan++) begin
+            if (state_r[{VI_IDX_W'(i_teardown.vi), CHAN_W'(chan)}] inside {LINE_ONGOING, LINE_QUEUED}) begin
+              state_r[{VI_IDX_W'(i_teardown.vi), CHAN_W'(chan)}] <= LINE_ECC;
+            end
+          end
         end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (b_ctx_wr) begin
-      if (b_wstrb_r[2]) begin
-        pdid_r[VI_IDX_W'(b_vi_r)][7:0] <= b_wdata_r[23:16];
-      end
-      if (b_wstrb_r[3]) begin
-        pdid_r[VI_IDX_W'(b_vi_r)][15:8] <= b_wdata_r[31:24];
       end
     end
   end
@@ -626,30 +675,57 @@ module kh_pkt
   // ---------------------------------------------------------------------------
   // TEARDOWN
   // Packets that already hold a tag are sent and fenced by kh_rel. Busy lasts until everything
-  // ahead of the teardown in the output queues has left.
+  // ahead of the teardown in the output queues and the backlog has left, so no stale backlog
+  // entry is left when the VI is enabled again. The item that enters the send stage in the next
+  // cycle is counted once it is known to be a packet, a cancel or neither.
+  assign td_inflight = b_direct || s0_read || s0_cancel;
+
+  always_comb begin
+    if (i_teardown.valid) begin
+      td_desc_nxt = TD_COUNT_W'(desc_count) + TD_COUNT_W'(x_send) - TD_COUNT_W'(desc_pop);
+      td_data_nxt = TD_COUNT_W'(data_count) + TD_COUNT_W'(x_send) - TD_COUNT_W'(data_pop);
+      td_cancel_nxt = TD_COUNT_W'(cancel_count) + TD_COUNT_W'(cancel_push) -
+          TD_COUNT_W'(o_cancel_valid && i_cancel_ready);
+    end else begin
+      td_desc_nxt = td_desc_r - TD_COUNT_W'(desc_pop && td_desc_r != '0) +
+          TD_COUNT_W'(td_next_r && x_send);
+      td_data_nxt = td_data_r - TD_COUNT_W'(data_pop && td_data_r != '0) +
+          TD_COUNT_W'(td_next_r && x_send);
+      td_cancel_nxt = td_cancel_r -
+          TD_COUNT_W'(o_cancel_valid && i_cancel_ready && td_cancel_r != '0) +
+          TD_COUNT_W'(td_next_r && cancel_push);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       td_desc_r   <= '0;
       td_data_r   <= '0;
       td_cancel_r <= '0;
-    end else if (i_teardown.valid) begin
-      td_desc_r   <= TD_COUNT_W'(desc_count) + TD_COUNT_W'(x_valid) + TD_COUNT_W'(s0_read || b_direct);
-      td_data_r   <= TD_COUNT_W'(data_count) + TD_COUNT_W'(x_valid) + TD_COUNT_W'(s0_read || b_direct);
-      td_cancel_r <= TD_COUNT_W'(cancel_count) + TD_COUNT_W'(cancel_push);
     end else begin
-      if (desc_pop && td_desc_r != '0) begin
-        td_desc_r <= td_desc_r - 1'b1;
-      end
-      if (data_pop && td_data_r != '0) begin
-        td_data_r <= td_data_r - 1'b1;
-      end
-      if (o_cancel_valid && i_cancel_ready && td_cancel_r != '0) begin
-        td_cancel_r <= td_cancel_r - 1'b1;
+      td_desc_r   <= td_desc_nxt;
+      td_data_r   <= td_data_nxt;
+      td_cancel_r <= td_cancel_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      td_next_r    <= 1'b0;
+      td_backlog_r <= '0;
+    end else if (i_teardown.valid) begin
+      td_next_r    <= td_inflight;
+      td_backlog_r <= backlog_count + BACKLOG_COUNT_W'(c_queue) - BACKLOG_COUNT_W'(backlog_pop);
+    end else begin
+      td_next_r <= 1'b0;
+      if (backlog_pop && td_backlog_r != '0) begin
+        td_backlog_r <= td_backlog_r - 1'b1;
       end
     end
   end
 
-  assign o_td_busy = td_desc_r != '0 || td_data_r != '0 || td_cancel_r != '0;
+  assign o_td_busy = td_desc_r != '0 || td_data_r != '0 || td_cancel_r != '0 || td_next_r ||
+      td_backlog_r != '0;
 
   // ---------------------------------------------------------------------------
   // COUNTERS AND LOG
@@ -665,37 +741,61 @@ module kh_pkt
   assign o_log_lost = 1'b0;
 
   // ---------------------------------------------------------------------------
-  // ECC (not yet built)
-  assign o_ecc = '0;
+  // ECC REPORT
+  // Every PDID read is used, by the send stage or by a byte merge, and a code read counts when
+  // the status shows it. An uncorrectable PDID found by a launch or resend of a VI that is no
+  // longer live ends that event quietly, because the error that disabled the VI was reported
+  // already. The PDID error is the one logged when both RAMs fail in one cycle.
+  assign pdid_bad = pdid_uncorrectable && (pdid_merge || vi_live(VI_W'(x_vi)));
+  assign code_bad = c_code_used && code_uncorrectable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_r <= '0;
+    end else begin
+      ecc_r.corrected   <= ECC_CNT_W'(pdid_corrected) + ECC_CNT_W'(c_code_used && code_corrected);
+      ecc_r.uncorrected <= ECC_CNT_W'(pdid_bad) + ECC_CNT_W'(code_bad);
+      if (pdid_bad) begin
+        ecc_r.ram   <= ECC_RAM_PKT_CTX;
+        ecc_r.index <= ECC_INDEX_W'(pdid_vi);
+      end else if (code_bad) begin
+        ecc_r.ram   <= ECC_RAM_PKT_CODE;
+        ecc_r.index <= ECC_INDEX_W'(code_rd_line_r);
+      end else begin
+        ecc_r.ram   <= '0;
+        ecc_r.index <= '0;
+      end
+      ecc_r.disable_vi <= pdid_bad && !pdid_merge;
+    end
+  end
+
+  assign o_ecc = ecc_r;
 
   // ASSERTIONS
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(b_read && s0_read));
   a_one_send :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_direct_r && s1_valid_r));
-  a_desc_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> desc_push_ready);
-  a_data_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> data_push_ready);
   a_backlog_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_queue |-> backlog_push_ready);
   a_backlog_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(backlog_count) <= NUM_LINE);
   a_tag_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_ready |-> i_tag_valid);
+  a_spare_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(spare_count) + 32'(x_valid && !x_work.resend) <= SPARE_DEPTH);
+  a_spare_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_push |-> spare_ready);
   a_cancel_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_push |-> cancel_ready);
-  a_desc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
-      o_desc
-  ));
-  a_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_data_valid && !i_data_ready |=> o_data_valid && $stable(
-      o_data
-  ));
-  a_pending_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_queue |=> queued_r[$past(c_line_r)]);
+  a_code_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_stat_rd_r |-> code_rd_valid);
+  a_pdid_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(x_valid && pdid_merge));
+  a_pdid_same_vi :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> pdid_vi == x_vi);
+  a_queued_in_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_queue |-> state_r[c_line_r] == LINE_QUEUED);
 
 endmodule

@@ -14,9 +14,10 @@ MASK512 = (1 << 512) - 1
 
 RB_PAYLOAD, RB_COMMAND, RB_STATUS, RB_CONTEXT = 1, 2, 3, 7
 IDLE, ONGOING, ACKED, NACKED, TIMEOUT = 0, 1, 2, 3, 4
-OK, BAD_DESC, ST_TIMEOUT, ST_FULL = 0, 7, 4, 5
+OK, BAD_DESC, ST_TIMEOUT, ST_FULL, ST_ECC = 0, 7, 4, 5, 9
 OP_WRITE, OP_MBX = 1, 2
 CTR_PKT_LAUNCH, CTR_PKT_BAD_CMD = 1, 2
+ECC_RAM_PKT_CTX = 0x08
 
 DESC_FIELDS = (
     ("opcode", 8),
@@ -84,6 +85,19 @@ class Model:
         self.enable = [False] * NUM_VI
         self.pdid = [0] * NUM_VI
         self.chan = {(vi, c): Channel() for vi in range(NUM_VI) for c in range(4)}
+        self.fault = {}  # VI: "single" or "double" bit error injected in its PDID word
+        self.corrected = 0
+        self.reports = []  # (RAM, index, disable_vi) of each uncorrectable error
+
+    def read_pdid(self, vi, launch):
+        """A read of the VI's PDID word that is used. Returns False when it is uncorrectable."""
+        fault = self.fault.get(vi)
+        if fault == "single":
+            self.corrected += 1
+        elif fault == "double":
+            self.reports.append((ECC_RAM_PKT_CTX, vi, int(launch)))
+            return False
+        return True
 
     @staticmethod
     def merge(old, data, strobes, first, count):
@@ -124,8 +138,9 @@ class Model:
         }
         return desc, beats
 
-    def apply(self, req):
-        """Apply one register bus request, return the expected (err, rdata) and launch result."""
+    def apply(self, req, killed=None):
+        """Apply one register bus request in its decision cycle, in which a teardown of VI killed
+        takes effect. Return the expected (err, rdata) and the launch result."""
         kind, vi, c, write, priv, wdata, wstrb = req
         if kind == RB_CONTEXT:
             if wstrb & 1:
@@ -135,9 +150,15 @@ class Model:
                     for chan in range(4):
                         ch = self.chan[(vi, chan)]
                         ch.state, ch.code, ch.count = IDLE, 0, 0
+            strobes = (wstrb >> 2) & 3
+            # A byte write merges into the old word, a whole-word write replaces it
+            if strobes in (1, 2) and not self.read_pdid(vi, launch=False):
+                return (0, 0), None
+            if strobes:
+                self.fault.pop(vi, None)
             pd = bytearray(self.pdid[vi].to_bytes(2, "little"))
             for index in range(2):
-                if (wstrb >> (2 + index)) & 1:
+                if (strobes >> index) & 1:
                     pd[index] = (wdata >> (8 * (2 + index))) & 0xFF
             self.pdid[vi] = int.from_bytes(pd, "little")
             return (0, 0), None
@@ -154,7 +175,7 @@ class Model:
         launching = (wstrb >> 8) & 0xF == 0xF
         if launching:
             ch.launch = (wdata >> 64) & 0xFFFFFFFF
-        if not launching or ch.state == ONGOING or not self.enable[vi]:
+        if not launching or ch.state == ONGOING or not self.enable[vi] or vi == killed:
             return (0, 0), None
         ch.count += 1
         node = ch.launch & 0xFFFF
@@ -163,9 +184,32 @@ class Model:
         if size == 0 or size > 64 or dst_vi >= NUM_VI or node == 0xFFFF:
             ch.state, ch.code = NACKED, BAD_DESC
             return (0, 0), "bad"
+        if not self.read_pdid(vi, launch=True):
+            # Nothing is sent, and the VI stops until the teardown that the report asks for
+            ch.state, ch.code = NACKED, ST_ECC
+            ch.expected = None
+            self.enable[vi] = False
+            return (0, 0), "ecc"
         ch.state, ch.code = ONGOING, 0
         ch.expected = self.expected_packet(vi, c)
         return (0, 0), "launch"
+
+    def resend(self, vi, c):
+        """A resend request: True when it is sent, False when it is cancelled."""
+        if not self.enable[vi] or self.chan[(vi, c)].state != ONGOING:
+            return False
+        if not self.read_pdid(vi, launch=True):
+            self.enable[vi] = False
+            return False
+        return True
+
+    def teardown(self, vi, ecc, ongoing):
+        """Teardown pulse. With ecc set, every channel ongoing before the cycle ends with ECC."""
+        self.enable[vi] = False
+        if ecc:
+            for c in ongoing:
+                ch = self.chan[(vi, c)]
+                ch.state, ch.code = NACKED, ST_ECC
 
 
 class Tb:
@@ -174,7 +218,8 @@ class Tb:
         self.model = Model()
         self.cycle = 0
         self.requests = deque()
-        self.pipe = deque([None, None])  # expected responses, two cycles deep
+        self.decide = None  # request in its decision cycle
+        self.pipe = deque([None])  # expected responses, one cycle after the decision
         self.tag_prob = 1.0
         self.desc_prob = 1.0
         self.data_prob = 1.0
@@ -192,8 +237,10 @@ class Tb:
         self.beat_cycles = []
         self.ctr = {CTR_PKT_LAUNCH: 0, CTR_PKT_BAD_CMD: 0}
         self.expected_ctr = {CTR_PKT_LAUNCH: 0, CTR_PKT_BAD_CMD: 0}
-        self.teardown = None
+        self.teardown = None  # (VI, ecc) pulse for the next cycle
         self.checked = 0
+        self.ecc_corrected = 0
+        self.ecc_reports = []
         for name in (
             "i_rb_req",
             "i_cfg",
@@ -226,7 +273,8 @@ class Tb:
             for name in ("o_tag_ready", "o_desc_valid", "o_data_valid", "o_resend_ready", "o_cancel_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
         self.model = Model()
-        self.pipe = deque([None, None])
+        self.decide = None
+        self.pipe = deque([None])
         self.cur_beats = []
         self.requests.clear()
         dut.i_rst_n.value = 1
@@ -236,12 +284,35 @@ class Tb:
         await FallingEdge(dut.i_clk)
         self.cycle += 1
         dut.i_time.value = self.cycle
-        # Completions are applied first, because the unit judges a request a cycle after it
         if self.resends:
             dut.i_resend_valid.value = 1
             dut.i_resend.value = self.resends[0]["word"]
         else:
             dut.i_resend_valid.value = 0
+        # Teardown pulse, which also stops a launch decided in the same cycle
+        killed, ecc = None, False
+        if self.teardown is not None:
+            killed, ecc = self.teardown
+            dut.i_teardown.value = (int(ecc) << 9) | (1 << 8) | killed
+            self.teardown = None
+        else:
+            dut.i_teardown.value = 0
+        ongoing = [c for c in range(4) if killed is not None and self.model.chan[(killed, c)].state == ONGOING]
+        # The request driven last cycle is decided now, ahead of this cycle's completion
+        if self.decide is not None:
+            req, cycle = self.decide
+            kind, vi, c = req[:3]
+            expected, event = self.model.apply(req, killed)
+            if event == "launch":
+                self.expected_ctr[CTR_PKT_LAUNCH] += 1
+                self.launch_cycles[(vi, c)] = cycle
+            elif event == "ecc":
+                self.expected_ctr[CTR_PKT_LAUNCH] += 1
+            elif event == "bad":
+                self.expected_ctr[CTR_PKT_BAD_CMD] += 1
+            self.pipe.append(expected)
+        else:
+            self.pipe.append(None)
         if self.dones:
             vi, c, state, code = self.dones.popleft()
             dut.i_done_valid.value = 1
@@ -251,28 +322,16 @@ class Tb:
                 ch.state, ch.code = state, code
         else:
             dut.i_done_valid.value = 0
-        # Register bus: one request per cycle, answers two cycles later
+        if killed is not None:
+            self.model.teardown(killed, ecc, ongoing)
+        # Register bus: one request per cycle, decided in the next cycle
         if self.requests:
             req = self.requests.popleft()
-            kind, vi, c, write, priv, wdata, wstrb = req
-            dut.i_rb_req.value = rb_word(kind, vi, c, write, priv, wdata, wstrb)
-            expected, event = self.model.apply(req)
-            if event == "launch":
-                self.expected_ctr[CTR_PKT_LAUNCH] += 1
-                self.launch_cycles[(vi, c)] = self.cycle
-            elif event == "bad":
-                self.expected_ctr[CTR_PKT_BAD_CMD] += 1
-            self.pipe.append(expected)
+            dut.i_rb_req.value = rb_word(*req)
+            self.decide = (req, self.cycle)
         else:
             dut.i_rb_req.value = 0
-            self.pipe.append(None)
-        # Teardown pulse
-        if self.teardown is not None:
-            dut.i_teardown.value = (1 << 8) | self.teardown
-            self.model.enable[self.teardown] = False
-            self.teardown = None
-        else:
-            dut.i_teardown.value = 0
+            self.decide = None
         # Tag offer
         tag_valid = random.random() < self.tag_prob
         dut.i_tag_valid.value = int(tag_valid)
@@ -301,7 +360,16 @@ class Tb:
             self.taken_tags.append(((self.next_tag * 7) & 0xFFFF) << 12 | (self.next_tag & 0xFFF))
             self.next_tag += 1
         if self.resends and int(dut.o_resend_ready.value):
-            self.resends.popleft()
+            resend = self.resends.popleft()
+            if "line" in resend:
+                resend["sent"] = self.model.resend(*resend["line"])
+        ecc = int(dut.o_ecc.value)
+        self.ecc_corrected += ecc >> 28
+        if (ecc >> 25) & 7:
+            assert (ecc >> 25) & 7 == 1, "two uncorrectable errors in one cycle"
+            self.ecc_reports.append(((ecc >> 17) & 0xFF, (ecc >> 1) & 0xFFFF, ecc & 1))
+        else:
+            assert ecc & 1 == 0, "disable_vi without an error"
         if int(dut.o_cancel_valid.value) and int(dut.i_cancel_ready.value):
             self.cancels.append(int(dut.o_cancel.value))
         if int(dut.o_desc_valid.value):
@@ -333,6 +401,14 @@ class Tb:
     # Request helpers
     def enable_vi(self, vi, pdid):
         self.requests.append((RB_CONTEXT, vi, 0, True, True, 1 | (pdid << 16), 0xF))
+
+    def write_context(self, vi, enable, pdid, strobes):
+        self.requests.append((RB_CONTEXT, vi, 0, True, True, int(enable) | (pdid << 16), strobes))
+
+    def flip(self, vi, mask):
+        """Flip bits of the VI's stored PDID code word in the RAM model."""
+        word = self.dut.u_pdid.u_ram.u_ram.g_behav.mem_r[vi]
+        word.value = int(word.value) ^ mask
 
     def write_payload(self, vi, c, data, strobes=FULL, priv=False):
         self.requests.append((RB_PAYLOAD, vi, c, True, priv, data, strobes))
@@ -476,9 +552,7 @@ async def back_to_back_stream(dut):
     await stream_burst(dut, two_beats=False)
 
 
-# Known weakness: launches at one per cycle with two-beat packets fill the output queue, and the
-# backlog waits for the read port that the command writes hold, so the data channel idles.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def back_to_back_stream_two_beats(dut):
     """Command-only launches on all channels of four VIs, two beats each, one per cycle."""
     await stream_burst(dut, two_beats=True)
@@ -544,7 +618,7 @@ async def resend_teardown_reset(dut):
 
     # Teardown: resends for the VI become cancels and busy falls
     victim = vis[0]
-    tb.teardown = victim
+    tb.teardown = (victim, False)
     await tb.step()
     for index in range(5):
         tb.resends.append({"word": resend_word(victim, index % 4, 900 + index, 0, 0)})
@@ -578,3 +652,198 @@ async def resend_teardown_reset(dut):
     await tb.run_until(lambda: len(tb.packets) == 1, 50, "after reset")
     tb.check_first_packets()
     assert len(tb.packets[0][1]) == 2
+
+
+def sent_channels(tb, vi):
+    return sorted(desc["owner_number"] for desc, _, _ in tb.packets if desc["owner_slot"] == vi)
+
+
+async def settle(tb, limit=200):
+    await tb.run_until(lambda: not tb.requests and not tb.resends, limit, "requests")
+    await tb.idle(12)
+    tb.check_first_packets()
+
+
+@cocotb.test()
+async def context_write_meets_launches(dut):
+    """Context writes of a VI run straight into its launches, and other VIs' writes share the port."""
+    random.seed(26)
+    tb = Tb(dut)
+    await tb.start()
+    v, w, z = random.sample(range(NUM_VI), 3)
+    for c in range(4):
+        tb.write_payload(v, c, random.getrandbits(512), priv=True)
+    # A byte into a word never written, the other byte with ENABLE, then four launches, beat by beat
+    tb.write_context(v, 0, 0x5A, 0x4)
+    tb.write_context(v, 1, 0xC300, 0x9)
+    for c in range(4):
+        random_launch(tb, v, c, size=random.choice([17, 64]))
+    await settle(tb)
+    assert sent_channels(tb, v) == [0, 1, 2, 3]
+    assert all(desc["pdid"] == 0xC35A for desc, _, _ in tb.packets)
+
+    # Launches of w wait in the backlog for tags while byte writes of a disabled VI take the port
+    tb.write_context(w, 1, 0x1234, 0xF)
+    for c in range(4):
+        tb.write_payload(w, c, random.getrandbits(512))
+    await settle(tb)
+    tb.tag_prob = 0.3
+    for c in range(4):
+        tb.write_payload(w, c, random.getrandbits(512), random.getrandbits(64))
+        random_launch(tb, w, c)
+        tb.write_context(z, 0, random.getrandbits(16), random.choice([0x4, 0x8, 0xC]))
+        tb.read_status(w, c)
+    await tb.run_until(lambda: len(sent_channels(tb, w)) == 4, 400, "backlog")
+    await settle(tb)
+    assert sent_channels(tb, w) == [0, 1, 2, 3]
+
+    # Teardown of v, then ENABLE again with a new PDID and launches in the next beats
+    tb.tag_prob = 1.0
+    tb.teardown = (v, False)
+    await tb.step()
+    await tb.run_until(lambda: not int(dut.o_td_busy.value), 100, "teardown busy")
+    count = len(tb.packets)
+    tb.write_context(v, 1, 0x0BEE, 0xD)
+    for c in range(4):
+        random_launch(tb, v, c)
+        tb.read_status(v, c)
+    await settle(tb)
+    assert [desc["pdid"] for desc, _, _ in tb.packets[count:]] == [0x0BEE] * 4
+    assert tb.ctr == tb.expected_ctr
+    assert tb.ecc_corrected == 0 and not tb.ecc_reports
+
+
+@cocotb.test()
+async def teardown_meets_launches(dut):
+    """A teardown lands between the launches that follow a VI's ENABLE, plain and for an ECC error."""
+    random.seed(27)
+    tb = Tb(dut)
+    await tb.start()
+    vis = random.sample(range(NUM_VI), 2)
+    for vi, ecc in zip(vis, (False, True)):
+        for c in range(4):
+            tb.write_payload(vi, c, random.getrandbits(512), priv=True)
+        await settle(tb)
+        tb.write_context(vi, 1, 0x7700 + vi, 0xF)
+        for c in range(4):
+            random_launch(tb, vi, c, size=64, va=0x40 * c + 8)
+        # The pulse meets the decision of the third launch and the send stage of the second
+        for _ in range(4):
+            await tb.step()
+        tb.teardown = (vi, ecc)
+        await settle(tb)
+        await tb.run_until(lambda: not int(dut.o_td_busy.value), 100, "teardown busy")
+        launched = [c for c in range(4) if tb.model.chan[(vi, c)].count]
+        assert launched == [0, 1]
+        assert sent_channels(tb, vi) == launched
+        for c in range(4):
+            tb.read_status(vi, c)
+        await settle(tb)
+
+        # ENABLE again: channels are idle and launches use the new PDID
+        count = len(tb.packets)
+        tb.write_context(vi, 1, 0x0100 + vi, 0xD)
+        random_launch(tb, vi, 2)
+        tb.read_status(vi, 2)
+        tb.read_status(vi, 0)
+        await settle(tb)
+        assert [desc["pdid"] for desc, _, _ in tb.packets[count:]] == [0x0100 + vi]
+    assert tb.ctr == tb.expected_ctr
+    tags = sorted(desc["tag"] for desc, _, _ in tb.packets)
+    assert tags == sorted(tb.taken_tags)
+
+
+@cocotb.test()
+async def ecc_single_bit(dut):
+    """A single-bit error in a PDID word is corrected and counted on every read, packets unchanged."""
+    random.seed(28)
+    tb = Tb(dut)
+    await tb.start()
+    v = random.randrange(NUM_VI)
+    tb.write_context(v, 1, 0xA5C3, 0xF)
+    for c in range(4):
+        tb.write_payload(v, c, random.getrandbits(512))
+    await settle(tb)
+    tb.flip(v, 1 << random.randrange(22))
+    tb.model.fault[v] = "single"
+    for c in range(4):
+        random_launch(tb, v, c)
+    await settle(tb)
+    for index in range(2):
+        tb.resends.append({"word": resend_word(v, index, (1 << 28) | (700 + index), 3, 99), "line": (v, index)})
+    await settle(tb)
+    assert len(tb.packets) == 6
+    for desc, beats, _ in tb.packets[4:]:
+        fields, expected_beats = tb.model.chan[(v, desc["owner_number"])].expected
+        tb.check_packet(desc, beats, fields, expected_beats)
+    assert tb.model.corrected == 6
+    assert tb.ecc_corrected == tb.model.corrected
+    assert not tb.ecc_reports and not tb.model.reports
+    assert tb.ctr == tb.expected_ctr
+
+
+@cocotb.test()
+async def ecc_double_bit(dut):
+    """A double-bit error in a PDID word ends the launch NACKED with ECC and asks for a teardown."""
+    random.seed(29)
+    tb = Tb(dut)
+    await tb.start()
+    v, w, z, u = random.sample(range(NUM_VI), 4)
+    for vi in (v, w, u):
+        tb.write_context(vi, 1, 0x3000 + vi, 0xF)
+        for c in range(4):
+            tb.write_payload(vi, c, random.getrandbits(512))
+    tb.write_context(z, 0, 0x4000 + z, 0xC)
+    random_launch(tb, v, 1)
+    random_launch(tb, w, 0)
+    await settle(tb)
+    assert len(tb.packets) == 2
+
+    # A launch finds the error: nothing is sent and its tag goes to the next launch
+    tb.flip(v, 0b101 << random.randrange(19))
+    tb.model.fault[v] = "double"
+    random_launch(tb, v, 0)
+    await settle(tb)
+    assert sent_channels(tb, v) == [1]
+    assert tb.ecc_reports == [(ECC_RAM_PKT_CTX, v, 1)]
+    tb.read_status(v, 0)
+    random_launch(tb, v, 2)
+    tb.resends.append({"word": resend_word(v, 1, 800, 0, 0), "line": (v, 1)})
+    random_launch(tb, u, 0)
+    await settle(tb)
+    assert 800 in tb.cancels and sent_channels(tb, v) == [1]
+    assert len(tb.taken_tags) == len(tb.packets), "the tag of the failed launch was not reused"
+
+    # The teardown that kh_err starts for the report ends the channel still ongoing
+    tb.teardown = (v, True)
+    await tb.step()
+    await tb.run_until(lambda: not int(dut.o_td_busy.value), 100, "teardown busy")
+    for c in range(4):
+        tb.read_status(v, c)
+    await settle(tb)
+
+    # A resend finds the error in its read and is cancelled
+    tb.flip(w, 0b11 << random.randrange(20))
+    tb.model.fault[w] = "double"
+    tb.resends.append({"word": resend_word(w, 0, 801, 0, 0), "line": (w, 0)})
+    await settle(tb)
+    assert 801 in tb.cancels
+
+    # A byte write onto a bad word is dropped and reported, and the launch after it finds the error
+    tb.flip(z, 0b1001 << random.randrange(18))
+    tb.model.fault[z] = "double"
+    tb.write_context(z, 1, 0x9900, 0x9)
+    for c in range(4):
+        tb.write_payload(z, c, random.getrandbits(512))
+    random_launch(tb, z, 3)
+    tb.read_status(u, 0)
+    random_launch(tb, u, 1)
+    tb.read_status(z, 3)
+    await settle(tb)
+    assert sent_channels(tb, z) == []
+    assert tb.ecc_reports == tb.model.reports
+    assert [report[1:] for report in tb.model.reports] == [(v, 1), (w, 1), (z, 0), (z, 1)]
+    assert tb.ecc_corrected == tb.model.corrected == 0
+    tags = sorted(desc["tag"] for desc, _, _ in tb.packets)
+    assert tags == sorted(tb.taken_tags)
+    assert tb.ctr == tb.expected_ctr

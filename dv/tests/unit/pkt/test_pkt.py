@@ -17,7 +17,7 @@ def test_pkt(num_vi, monkeypatch):
     monkeypatch.setenv("KH_NUM_VI", str(num_vi))
     run(
         toplevel="kh_pkt",
-        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + [RTL / "pkt" / "kh_pkt.sv"],
+        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("pkt.f"),
         module="pkt_cases",
         test_dir=HERE,
         build_name=f"pktnet/pkt_{num_vi}",
