@@ -29,6 +29,13 @@ only when the model's tail passes its slot. An ACK that leaves before then is
 an error. A slot fault makes the model wait for every outstanding slot write
 of the mailbox, then expect NACK FAULT for each message past the tail.
 
+The RDMA part of the model parses every packet as its sender put it on the
+link, before any corruption by the fabric, and keeps the attempts sent of
+each tag. Each ACK is matched to the copy that it answers, and an ACK of an
+attempt that was never sent is an error. Only the first ACK of a tag proves
+that a WRITE packet's data is visible, so a late or duplicate ACK never moves
+the time by which a CQ record may be written.
+
 Some values are left open by the specification, and the model does not check
 them:
 
@@ -37,6 +44,9 @@ them:
 - ``RX_PACKETS`` once a packet with a good CRC has been dropped by a later
   check,
 - which bytes of a faulting WRITE landed on pages without a fault,
+- ``PATH_FAILED`` when a timeout falls within one timer wheel interval of an
+  answer on the same path, because the wheel may pop it on either side of
+  that answer,
 - ``TIME``, ``STATUS`` and ``PATH_STATUS`` read values.
 
 Setup
@@ -164,12 +174,33 @@ Tests
        still, for a message and a write
      - Each operation finishes once, ``ACK_RX`` 2 and ``STALE_ANSWER`` 2
      - late ACK corner case
+   * - ``test_framing_dropped``
+     - Raw flits on VC0: a packet cut by the next head, a flit with no head
+       before it and a packet of 18 flits, then framed packets with an answer
+       on VC0, a WRITE on VC1, three payload flits for 30 bytes, a WRITE of
+       length 0 and a READ_REQ of 65,537 bytes, between two rounds of writes
+       and messages
+     - ``RX_BAD_FRAMING`` 3, ``RX_BAD_OPCODE`` 2, ``RX_BAD_LEN`` 3, the
+       message behind the cut packet taken and ACKed, every ingress credit
+       returned, the traffic around the drops ACKed with correct data
+     - receive checks (framing)
    * - ``test_reset_receiver_in_traffic``, ``test_reset_sender_in_traffic``
      - Reset of one node in mid-traffic while the peer keeps sending, a store
        in the first cycle after reset, reprogramming with a new incarnation
      - No false completion, no duplicate mailbox entry across the reset,
        quiet period drops, traffic flows both ways afterwards
      - review finding 7, reset rules
+   * - ``test_reset_host_busy``, ``test_reset_memory_busy``,
+       ``test_reset_fabric_busy``
+     - Reset of one node in mid-traffic while a host read burst, memory
+       writes, or a packet in each direction of its fabric port is in
+       progress. In the first cycle after reset, a host AW and W beat and a
+       READ_REQ flit for a disabled VI are presented
+     - Every valid and ready output low during reset, AW taken in the first
+       cycle, no memory or fabric request in it, the write takes effect, the
+       flit is answered NACK PROT with credits at their reset values, traffic
+       flows both ways after reprogramming
+     - reset of one node, first access after reset
 
 Cover points
 ------------
@@ -196,8 +227,13 @@ not reached.
      - ``test_page_straddle_fault``
    * - each SLVERR reason 1 to 9
      - ``test_slverr_reasons``
-   * - each receive drop counter except framing
-     - ``test_malformed_dropped``, ``test_corrupt_dropped_and_resent``
+   * - each receive drop counter
+     - ``test_malformed_dropped``, ``test_corrupt_dropped_and_resent``,
+       ``test_framing_dropped``
+   * - a mailbox packet dropped for the hold bound and sent again
+     - ``test_mailbox_hold_drop``
+   * - over 100 ACKs of one message back to back at the sender
+     - ``test_b_hold_ack_burst``
    * - an ACK of an older attempt arriving after the resend, then a
        duplicate ACK
      - ``test_late_ack_then_duplicate``
@@ -248,14 +284,50 @@ checks. The timers are set for the small build (``TIMEOUT`` 1024,
        ends
      - host writes refused, incoming packets NACK PROT, no CQ record or
        channel change after ``TD_START``, ``TD_STATUS`` done, other VIs
-       unaffected
+       unaffected. A peer's WRITE or READ toward the VI ends with ``PROT``
+       when any of its packets arrived after ``TD_START`` or its served read
+       job was still open, with ``OK`` only when it was answered before, and
+       never waits for ``READ_TIMEOUT``
+   * - ``test_prot_stops_message``
+     - a 64 KiB WRITE to a VI with another PDID, so the first packet gets
+       NACK PROT
+     - record ``PROT``, no packet sent twice, at most three packets of the
+       message leave after the NACK reaches the sender (the kh_fmt staging
+       depth in the microarchitecture notes, because the interface
+       specification gives no number)
+   * - ``test_mailbox_hold_drop``
+     - 32 messages injected from a node with no port into four VIs, then 16
+       messages from node 0 into two others, while the receiver's memory
+       holds AWREADY low and every B response for 2,000 cycles (``RX_HOLD``
+       512, ``DRAIN`` 3,500, ``LIFETIME`` 6,000)
+     - ``MBX_HOLD_DROP`` counted, unanswered copies no fewer than the hold
+       drops and no more than the hold drops and duplicates, each dropped
+       copy of node 0 sent again unless its message was ACKed or timed out,
+       no copy after ``L - W - H``, every message in its ring at most once and
+       exactly once when ACKed
+   * - ``test_b_hold_ack_burst``
+     - a 128 KiB WRITE whose receiver holds every B response for 2,000
+       cycles, with ``TIMEOUT`` 16,384, ``RX_HOLD`` 6,000 and ``DRAIN``
+       12,000. The fabric holds the ACKs until the receiver stops sending
+       them and delivers each twice, because the 32 outstanding writes and
+       the 64 VC1 credits alone allow fewer than 100 in a row
+     - at least 100 ACKs back to back at the sender, no retransmission or
+       timeout, ``ACK_RX`` equal to the packets sent, ``STALE_ANSWER`` equal
+       to the duplicates, ``ANSWER_DROPPED`` 0 on both nodes, the WRITE
+       complete with its data
+   * - ``test_b_hold_reads_both_ways``
+     - 64 KiB READs and a 32 KiB WRITE each way, both memories holding every
+       B response for 3,000 cycles while the data streams
+     - every operation completes ``OK`` with its data within the watchdog
+   * - ``test_read_across_owner_reset``
+     - a 64 KiB READ whose owner is reset while its READ_RESP packets stream,
+       the owner reprogrammed with a new incarnation, then a second READ
+     - the first READ ends ``TIMEOUT`` on its chunk timeout with only posted
+       data landed, the initiator's ACKs of the old incarnation counted as
+       ``STALE_INCARNATION`` at the owner and matching nothing, the second
+       READ complete with its data and the new incarnation
 
 Not covered
 -----------
 
-- Framing errors on the link, because the fabric model only delivers framed
-  packets.
 - ECC, which is not built.
-- The receive hold bound ``H`` at the top level (the unit tests of kh_rx and
-  kh_mbx cover it).
-- An RDMA READ across a reset of the owner.

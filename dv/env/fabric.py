@@ -62,6 +62,7 @@ class Packet:
     duplicate_of: int = None
     next_flit: int = 0
     deliver_cycles: list = field(default_factory=list)
+    marks: list = None  # (head, tail) of each flit of a raw injection, which no hook sees
 
     @property
     def opcode(self):
@@ -188,6 +189,10 @@ class Fabric:
         """Deliver nothing to port for the given number of cycles."""
         self.ports[port].hold_until = max(self.ports[port].hold_until, self.cycle() + cycles + 1)
 
+    def release(self, port):
+        """End a hold of port at once."""
+        self.ports[port].hold_until = 0
+
     def port_of_node(self, node):
         try:
             return self.node_ids.index(node)
@@ -210,6 +215,37 @@ class Fabric:
         _, _, packet.crc_ok = parse_packet(flits)
         self.ports[dst].queued[vc].append(packet)
         return packet
+
+    def inject_raw(self, dst, vc, flits, marks, delay=1):
+        """Deliver flits with the given head and tail bits, framed or not, on one VC."""
+        packet = self._new_packet(None, vc, bytes_to_head(flit_to_bytes(flits[0])))
+        packet.dst = dst
+        packet.marks = list(marks)
+        now = self.cycle()
+        for k, flit in enumerate(flits):
+            packet.flits.append(flit)
+            packet.send_cycles.append(now)
+            packet.arrivals.append(now + delay + k)
+        packet.complete = True
+        self.ports[dst].queued[vc].append(packet)
+        return packet
+
+    def drive_now(self, dst, vc, flit, head=True, tail=True):
+        """Put one flit on a port's receive pins at once, outside the delivery loop.
+
+        Called after the delivery loop has run for this edge (in the ReadWrite
+        phase), so it overrides the idle drive. Used for a flit in the first
+        cycle after a reset, which the loop cannot time.
+        """
+        port = self.ports[dst]
+        port.gate[vc] -= 1
+        port.owners[vc].append((None, port.epoch))
+        pins = port.pins
+        pins["i_rx_valid"].value = 1
+        pins["i_rx_vc"].value = vc
+        pins["i_rx_head"].value = int(head)
+        pins["i_rx_tail"].value = int(tail)
+        pins["i_rx_data"].value = flit
 
     # QUERIES
 
@@ -563,10 +599,11 @@ class Fabric:
         padded = getattr(packet, "padded_from", None)
         owner = packet.src if padded is None or position < padded else None
         port.owners[vc].append((owner, packet.epoch))
+        head, tail = packet.marks[position] if packet.marks else (position == 0, last)
         pins["i_rx_valid"].value = 1
         pins["i_rx_vc"].value = vc
-        pins["i_rx_head"].value = int(position == 0)
-        pins["i_rx_tail"].value = int(last)
+        pins["i_rx_head"].value = int(head)
+        pins["i_rx_tail"].value = int(tail)
         pins["i_rx_data"].value = packet.flits[position]
         packet.deliver_cycles.append(now + 1)
         if last:
@@ -574,8 +611,9 @@ class Fabric:
             if packet.fate == "in flight":
                 packet.fate = "delivered"
             self.log.debug("delivered %s", packet)
-            for hook in self.on_deliver:
-                hook(packet)
+            if packet.marks is None:
+                for hook in self.on_deliver:
+                    hook(packet)
 
     def _drive_idle(self, port):
         port.pins["i_rx_valid"].value = 0

@@ -272,6 +272,8 @@ class MemoryModel:
         self.writes = []  # every MemWrite, in landing order
         self.requests = []  # every accepted MemRequest
         self.keep_log = True
+        self.b_hold_until = 0  # no B response is issued before this cycle
+        self.aw_hold_until = 0  # AWREADY low before this cycle
         self._task = None
         self._in_reset = False
         self._clear()
@@ -327,6 +329,13 @@ class MemoryModel:
 
     def outstanding(self):
         return self._reads_out, self._writes_out
+
+    def hold_b(self, cycles):
+        """Issue no B response for the given number of cycles, then release the held ones at the usual rate."""
+        self.b_hold_until = max(self.b_hold_until, self.cycle() + cycles)
+
+    def hold_aw(self, cycles):
+        self.aw_hold_until = max(self.aw_hold_until, self.cycle() + cycles)
 
     def idle(self):
         return not (self._reads_out or self._writes_out or self._w_beats)
@@ -592,10 +601,12 @@ class MemoryModel:
         p = self.pins
         for channel, stall in (("aw", self.aw_stall), ("w", self.w_stall), ("ar", self.ar_stall)):
             self._ready[channel] = int(not (stall and self.rng.random() < stall))
+            if channel == "aw" and now < self.aw_hold_until:
+                self._ready[channel] = 0
             p[f"i_m_{channel}ready"].value = self._ready[channel]
 
         # Write response
-        if self._b_current is None and self._b_wait:
+        if self._b_current is None and self._b_wait and now >= self.b_hold_until:
             if self.b_reorder:
                 ready = self._next_in_order(self._b_wait, now)
                 choice = self.rng.choice(ready) if ready else None

@@ -202,6 +202,7 @@ class NicModel:
         self.expected_answers = []
         self.reset_cycle = now
         self.path_timeouts = [0] * self.build.num_path  # consecutive timeouts with no answer on the path
+        self.path_answered = [None] * self.build.num_path  # cycle of the last answer on the path
         self.failed_paths = set()
 
     def g(self, name):
@@ -555,6 +556,7 @@ class NicModel:
         index, gen, attempt = pk.tag_fields(head["tag"])
         if head["path"] < self.build.num_path:
             self.path_timeouts[head["path"]] = 0
+            self.path_answered[head["path"]] = now
             self.failed_paths.discard(head["path"])
         if head["inc"] != self.g("INCARNATION"):
             self.count("STALE_INCARNATION")
@@ -613,7 +615,7 @@ class NicModel:
             if now < due:
                 continue
             self.count("TIMEOUT")
-            self._path_timeout(launch.copies[-1][2])
+            self._path_timeout(launch.copies[-1][2], now)
             if len(launch.copies) >= self.g("RETRY_LIMIT"):
                 self.count("RETRY_EXHAUSTED")
                 self.finish(launch, R.TIMEOUT, R.ST_TIMEOUT, now)
@@ -625,9 +627,13 @@ class NicModel:
             self._check_mailbox_stop(launch)
         return finished
 
-    def _path_timeout(self, path):
+    def _path_timeout(self, path, now=None):
         if path >= self.build.num_path:
             return
+        answered = self.path_answered[path]
+        if answered is not None and now is not None and now - answered <= min(self.g("TIMEOUT"), self.g("BACKOFF_BASE")) + 64:
+            # The lazy wheel may pop this timeout after that answer, so the run of timeouts can differ
+            self.loose.add("PATH_FAILED")
         self.path_timeouts[path] += 1
         if self.path_timeouts[path] >= self.g("PATH_FAIL_CNT") and path not in self.failed_paths:
             self.failed_paths.add(path)

@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 from . import packet as pk
 from . import regs as R
+from .scoreboard import Scoreboard
 
 M32 = (1 << 32) - 1
 VA_MASK = (1 << 48) - 1
@@ -110,6 +111,8 @@ class RdmaModel:
         self.regions = {}  # (port, asid) -> [(start, end, op)]
         self.cq_rings = {}  # (port, asid) -> [Vi]
         self.tags = {}  # (port, index, gen) -> Op of a tracked request
+        self.copies = {}  # (port, inc, index, gen) -> attempts sent of a tracked packet
+        self.acked = set()  # (port, inc, index, gen) whose first ACK has arrived
         self.read_tags = {}  # (initiator port, read_tag) -> Op
         self.free_areas = []  # (port, asid, start, end) that other traffic may write, such as mailbox rings
 
@@ -182,7 +185,8 @@ class RdmaModel:
     def on_send(self, packet):
         if packet.src is None:
             return
-        head, payload, ok = pk.parse(packet.flits)
+        # The fabric may have corrupted the copy in flight, so parse what the NIC sent
+        head, payload, ok = pk.parse(Scoreboard.original_flits(packet))
         opcode = head["opcode"]
         if not ok:
             self.error(f"port{packet.src} sent a bad CRC: {pk.OPCODE_NAMES.get(opcode)}")
@@ -197,8 +201,9 @@ class RdmaModel:
             return
         if op is not None:
             op.sent = True
-            index, gen, _ = pk.tag_fields(head["tag"])
+            index, gen, attempt = pk.tag_fields(head["tag"])
             self.tags[(packet.src, index, gen)] = op
+            self.copies.setdefault((packet.src, head["inc"], index, gen), []).append(attempt)
             if head["path"] >= self.num_path:
                 self.error(f"{op}: path {head['path']}")
 
@@ -266,11 +271,20 @@ class RdmaModel:
             self.error(f"{op}: {kind} at offset {offset:#x} len {length} not cut at {unit}-byte boundaries")
 
     def on_deliver(self, packet, now):
-        """ACKs that reach an initiator finish its WRITE packets."""
+        """The first ACK of a tracked WRITE packet finishes it. A late or duplicate ACK proves nothing new."""
         head, _, ok = pk.parse(packet.flits)
         if not ok or head["opcode"] != pk.ACK or packet.dst is None:
             return
-        index, gen, _ = pk.tag_fields(head["tag"])
+        index, gen, attempt = pk.tag_fields(head["tag"])
+        key = (packet.dst, head["inc"], index, gen)
+        attempts = self.copies.get(key)
+        if attempts is None:
+            return
+        if attempt not in attempts:
+            self.error(f"port{packet.dst}: ACK of attempt {attempt} of tag {index}/{gen}, copies sent {attempts}")
+        if key in self.acked:
+            return
+        self.acked.add(key)
         op = self.tags.get((packet.dst, index, gen))
         if op is not None and op.opcode == DESC_WRITE:
             op.data_done = max(op.data_done, now)

@@ -1,5 +1,6 @@
 import cocotb
 
+from env.packet import RX_CREDITS
 from top_tb import NODES, PDID, PRIV, Bench, R, asid_of, mailbox_payload, pk, write_va
 
 LOG_TYPE_SLVERR = 1
@@ -216,3 +217,80 @@ async def test_late_ack_then_duplicate(dut):
     model = bench.models[0]
     assert model.counters[R.COUNTER_INDEX["ACK_RX"]] == 2
     assert model.counters[R.COUNTER_INDEX["STALE_ANSWER"]] == 2
+
+
+def long_packet(opcode, length, extra, **fields):
+    """A packet with extra zero payload flits beyond its len, its CRC taken over every flit sent."""
+    flits = pk.build(injected_fields(opcode, **fields), bytes(n & 0xFF for n in range(length)))
+    flits = flits + [bytes(64)] * extra
+    head = bytearray(flits[0])
+    head[60:64] = pk.crc32(head, flits[1:]).to_bytes(4, "little")
+    return pk.as_ints([bytes(head)] + flits[1:])
+
+
+async def framing_traffic(bench, tag, vis=(1, 2)):
+    """One write and one message from each VI of node 0 to node 1, each ACKed."""
+    for vi in vis:
+        await bench.ready_channel(0, vi, 0)
+        await bench.ready_channel(0, vi, 1)
+        await bench.launch(0, vi, 0, bytes((vi * 7 + n) & 0xFF for n in range(50)), dst_vi=vi, va=write_va(vi, 0x300 + vi))
+        await bench.launch(0, vi, 1, mailbox_payload(f"{tag}{vi}", 40), dst_vi=vi, mailbox=True)
+    for vi in vis:
+        for chan in (0, 1):
+            assert await bench.wait_channel(0, vi, chan) == (R.ACKED, R.ST_OK)
+
+
+@cocotb.test()
+async def test_framing_dropped(dut):
+    bench = Bench(dut, seed=408)
+    await bench.setup()
+    model = bench.models[1]
+    await framing_traffic(bench, "before")
+
+    # Raw flits that no check of the model sees: the model counts them here
+    write = pk.as_ints(pk.build(injected_fields(pk.WRITE, va=write_va(3, 0x10)), bytes(100)))
+    body = pk.as_ints([bytes(64)])[0]
+    oversize = long_packet(pk.WRITE, 1024, 1, va=write_va(3, 0x400))
+    raw = [
+        (write[:2], [(1, 0), (0, 0)]),  # head inside a packet: the next head cuts this one
+        ([body], [(0, 1)]),  # a flit with no head before it
+        (oversize, [(1, 0)] + [(0, 0)] * 16 + [(0, 1)]),  # 18 flits
+    ]
+    assert len(oversize) == 18
+    at = 10
+    for flits, marks in raw:
+        bench.fabric.inject_raw(1, 0, flits, marks, delay=at)
+        at += len(flits) + 1
+        if marks[-1] == (0, 0):
+            # The packet that cuts it in is well framed and taken as usual
+            bench.fabric.inject(1, fake_mailbox(3, 90, mailbox_payload("cutter", 33)), delay=at)
+            at += 3
+        model.count("RX_BAD_FRAMING")
+
+    # Framed packets with a bad VC or length: the model judges these as they are delivered
+    framed = [
+        (injected(pk.ACK, tag=pk.make_tag(5, 5)), 0),  # answer on VC0
+        (injected(pk.WRITE, payload=b"vc1", va=write_va(3, 0x20)), 1),  # request on VC1
+        (long_packet(pk.MBX, 30, 2), 0),  # three payload flits for 30 bytes
+        (injected(pk.WRITE, va=write_va(3, 0x40)), 0),  # len 0
+        (injected(pk.READ_REQ, len=65537, va=0x1000, aux_va=0x2000), 0),  # len beyond 64 KiB
+    ]
+    for flits, vc in framed:
+        bench.fabric.inject(1, flits, vc=vc, delay=at)
+        at += len(flits) + 20
+    await bench.h.cycles(at + 100)
+    await framing_traffic(bench, "after")
+    await bench.finish()
+
+    counts = {name: model.counters[R.COUNTER_INDEX[name]] for name in ("RX_BAD_FRAMING", "RX_BAD_OPCODE", "RX_BAD_LEN")}
+    assert counts == {"RX_BAD_FRAMING": 3, "RX_BAD_OPCODE": 2, "RX_BAD_LEN": 3}, f"model counts {counts}"
+    port = bench.fabric.ports[1]
+    assert port.gate == [RX_CREDITS, RX_CREDITS], f"node 1 kept credits: buffer space {port.gate}"
+    acks = [p for p in bench.fabric.sent(src=1, opcode=pk.ACK) if p.head["dst_node"] == 0x0C]
+    assert len(acks) == 1, f"{len(acks)} ACKs for the message that cut a packet"
+    assert not [p for p in bench.fabric.sent(src=1, opcode=pk.NACK) if p.head["dst_node"] == 0x0C]
+
+
+def fake_mailbox(dst_vi, index, payload):
+    flits = pk.build(injected_fields(pk.MBX, dst_vi=dst_vi, tag=pk.make_tag(index, 3), path=1), payload)
+    return pk.as_ints(flits)

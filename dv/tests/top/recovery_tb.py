@@ -1,6 +1,5 @@
 import random
 from dataclasses import dataclass
-from types import SimpleNamespace
 
 import cocotb
 from env.report import figure as record_figure
@@ -20,7 +19,6 @@ from rdma_tb import (
 )
 
 from env.harness import Watchdog
-from khmodel import Scoreboard
 from khmodel import packet as pk
 from khmodel import regs as R
 from khmodel.rdma import DESC_READ, DESC_WRITE
@@ -78,30 +76,10 @@ class RecoveryBench(RdmaBench):
 
     def __init__(self, dut, seed, watchdog=300000, **kwargs):
         super().__init__(dut, seed=seed, watchdog=watchdog, **kwargs)
-        # The RDMA model parses what the fabric delivers, so it gets each packet as sent
-        self.fabric.on_send.remove(self.model.on_send)
-        self.fabric.on_send.append(self._model_send)
-        self.fabric.on_deliver[:] = [self._model_deliver]
         self.fabric.on_send.append(self._note_request)
         self.requests = {}  # (port, index, gen) -> list of packets, every copy
-        self.acked = set()
         self.cursor = {}
         self.mailboxes = Mailboxes(self)
-
-    def _model_send(self, packet):
-        if packet.src is None:
-            return
-        self.model.on_send(SimpleNamespace(src=packet.src, flits=Scoreboard.original_flits(packet)))
-
-    def _model_deliver(self, packet):
-        # Only the first ACK of a tag proves delivery; a late or duplicate one must not move data_done
-        head, _, ok = pk.parse(packet.flits)
-        if ok and head["opcode"] == pk.ACK and packet.dst is not None:
-            index, gen, _ = pk.tag_fields(head["tag"])
-            if (packet.dst, index, gen) in self.acked:
-                return
-            self.acked.add((packet.dst, index, gen))
-        self.model.on_deliver(packet, packet.deliver_cycles[-1])
 
     def _note_request(self, packet):
         if packet.src is not None and packet.opcode in TRACKED:
@@ -725,3 +703,43 @@ async def test_mailbox_retry_stop(dut):
     assert bench.mailboxes.deliveries(delivered) <= 1 and bench.mailboxes.deliveries(lost) == 0
     after = await bench.counters(0, ("MBX_EXPIRED",))
     assert after["MBX_EXPIRED"] - before["MBX_EXPIRED"] == 2, f"MBX_EXPIRED {after}"
+
+
+# A FAILING MESSAGE STOPS AT ONCE
+
+# Packets that kh_fmt may hold staged when the NACK arrives, as the microarchitecture notes give for the TX path
+STAGED_PACKETS = 3
+
+
+@cocotb.test()
+async def test_prot_stops_message(dut):
+    bench = RecoveryBench(dut, seed=707, watchdog=60000)
+    await bench.setup(vis=(1,), odd_vi=7, wait_quiet=False)
+    # VI 7 of node 1 has another PDID, so the first packet draws NACK PROT
+    remote = bench.buffer(1, 7, 1, 0)
+    op = bench.post(0, 1, DESC_WRITE, KIB64, bench.buffer(0, 1, 0, 0), remote, 7)
+    bench.model.expect_status(op, R.ST_PROT)
+    await bench.ring_all()
+    await bench.finish(timeout=40000)
+
+    assert op.record["status"] == R.ST_PROT
+    writes = sorted((p for _, copies in bench.packets_of(op) for p in copies), key=lambda p: p.head_cycle)
+    first = writes[0]
+    assert first.head["va"] == remote, f"first packet at va {first.head['va']:#x}"
+    nacks = [a for a in bench.answers_to(0, tag_key(first.head)) if a.opcode == pk.NACK and a.head["nack"] == pk.N_PROT]
+    assert nacks, "the first packet got no NACK PROT"
+    arrival = nacks[0].delivered_tail_cycle
+    later = [p for p in writes if p.head_cycle > arrival and p.head["va"] > first.head["va"]]
+    bench.log.info(
+        "%d of %d packets sent, %d left after the NACK PROT reached the sender at cycle %d",
+        len(writes),
+        KIB64 // 1024,
+        len(later),
+        arrival,
+    )
+    assert len(later) <= STAGED_PACKETS, (
+        f"{len(later)} packets left after the NACK PROT, at most {STAGED_PACKETS} staged: "
+        + ", ".join(f"va {p.head['va']:#x} at {p.head_cycle}" for p in later[:8])
+    )
+    for p in writes:
+        assert len(bench.requests[(0,) + tag_key(p.head)]) == 1, f"{p} was sent again"

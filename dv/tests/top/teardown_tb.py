@@ -18,6 +18,8 @@ CQ_LOG2 = 6
 STAGED_CYCLES = 200
 # READ_TIMEOUT stays above the owner's worst retry time of RETRY_LIMIT timeouts and a drain
 TEARDOWN_GLOBALS = {"RETRY_LIMIT": 4, "READ_TIMEOUT": 12000}
+# An answer this close to TD_START may be taken either side of it
+SETTLE_CYCLES = 32
 
 
 async def status_word(bench, k, addr):
@@ -28,6 +30,32 @@ async def status_word(bench, k, addr):
 
 async def channel_states(bench, k, vi):
     return [await status_word(bench, k, R.chan_addr(vi, chan, R.CH_STATUS)) for chan in range(4)]
+
+
+def expected_toward_victim(bench, op, td_cycle):
+    """Statuses allowed for an op of node 1 whose remote VI on node 0 was torn down.
+
+    A packet for the VI that arrives after TD_START gets NACK PROT, and a served
+    read job still open at TD_START ends with READ_ERR PROT, so either ends the
+    op with PROT. An op whose every packet was answered well before TD_START
+    ends OK. In between, both are allowed, because the decision cycle inside the
+    NIC is not seen at the ports.
+    """
+    packets = bench.packets_of(op)
+    if op.opcode == DESC_WRITE:
+        arrivals = [p.delivered_head_cycle for _, copies in packets for p in copies if p.fate == "delivered"]
+        answers = [a.delivered_tail_cycle for key, _ in packets for a in bench.answers_to(1, key[1:])]
+    else:
+        responses = [(key, copies) for key, copies in packets if key[0] == 0]
+        sent = sum(copies[0].head["len"] for _, copies in responses if copies[0].head_cycle < td_cycle)
+        arrivals = [td_cycle + 1] if sent < op.length else []
+        answers = [a.delivered_tail_cycle for key, _ in responses for a in bench.answers_to(0, key[1:])]
+        arrivals += [cycle for cycle in answers if cycle > td_cycle + SETTLE_CYCLES]
+    if any(cycle > td_cycle for cycle in arrivals):
+        return (R.ST_PROT,)
+    if answers and max(answers) < td_cycle - SETTLE_CYCLES:
+        return (R.ST_OK,)
+    return (R.ST_OK, R.ST_PROT)
 
 
 @cocotb.test()
@@ -150,8 +178,10 @@ async def test_teardown_under_traffic(dut):
     bench.model.ops = [op for op in bench.model.ops if op not in victim_ops]
     bench.model.vis[(0, VICTIM)].enabled = False
     for op in toward_victim:
-        bench.log.info("%s: status %d", op, op.record["status"])
-        assert op.record["status"] in (R.ST_OK, R.ST_PROT, R.ST_TIMEOUT, R.ST_FAULT), f"{op}: status {op.record}"
+        want = expected_toward_victim(bench, op, td_cycle)
+        bench.log.info("%s: status %d, allowed %s", op, op.record["status"], want)
+        assert op.record["status"] in want, f"{op}: status {op.record['status']}, allowed {want}"
+        assert op.record_cycle - td_cycle < TEARDOWN_GLOBALS["READ_TIMEOUT"], f"{op}: record waited for READ_TIMEOUT"
     await bench.finish(timeout=20000)
 
     # Victim channels keep the state they had, so each message is in its ring at most once

@@ -15,6 +15,7 @@ TESTS = [
     "test_corrupt_dropped_and_resent",
     "test_malformed_dropped",
     "test_late_ack_then_duplicate",
+    "test_framing_dropped",
 ]
 
 

@@ -22,6 +22,7 @@ TESTS = [
     "test_prot_with_siblings",
     "test_path_fails_loaded",
     "test_mailbox_retry_stop",
+    "test_prot_stops_message",
 ]
 
 

@@ -10,6 +10,9 @@ from runner_tb import run_top  # noqa: E402
 TESTS = [
     "test_reset_receiver_in_traffic",
     "test_reset_sender_in_traffic",
+    "test_reset_host_busy",
+    "test_reset_memory_busy",
+    "test_reset_fabric_busy",
 ]
 
 
