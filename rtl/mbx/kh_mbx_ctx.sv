@@ -1,45 +1,41 @@
-// Per-VI mailbox context copy, ring pointers and the MBX_HEAD and MBX_TAIL registers.
+// Per-VI mailbox context copy in a SECDED RAM, with the ENABLE and written-since-reset bits.
 module kh_mbx_ctx
   import kh_pkg::*;
   import kh_mbx_pkg::*;
 #(
     parameter int unsigned NUM_VI = LARGE_NUM_VI
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  kh_rb_req_t              i_rb_req,
-    output kh_rb_rsp_t              o_rb_rsp,
-    input  kh_teardown_t            i_teardown,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  kh_rb_req_t                i_rb_req,
+    // The teardown cause does not matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kh_teardown_t              i_teardown,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Context read at the head flit, answered the next cycle
-    output logic                    o_look_block,      // read port taken, no head this cycle
-    input  logic                    i_look_valid,
+    output logic                      o_look_block,           // read port taken, no head this cycle
+    input  logic                      i_look_valid,
     // Upper VI bits are zero below NUM_VI
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [VI_W-1:0] i_look_vi,
+    input  logic         [  VI_W-1:0] i_look_vi,
     /* verilator lint_on UNUSEDSIGNAL */
-    output kh_mbx_ctx_t             o_look_ctx,
+    output kh_mbx_ctx_t               o_look_ctx,
+    output logic                      o_look_corrected,
+    output logic                      o_look_uncorrectable,
     // Context write, for packets that have already read their VI
-    output logic                    o_fwd_valid,
-    output logic         [VI_W-1:0] o_fwd_vi,
-    output kh_mbx_ctx_t             o_fwd_ctx,
-    // Enable and ring pointers for the next decision
-    // Upper VI bits are zero below NUM_VI
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [VI_W-1:0] i_rd_vi,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    o_rd_enable,
-    output logic         [    31:0] o_rd_head,
-    output logic         [    31:0] o_rd_rtail,
-    // Pointer updates
-    input  logic                    i_reserve_valid,
-    input  logic         [VI_W-1:0] i_reserve_vi,
-    input  logic                    i_publish_valid,
-    // Upper VI bits are zero below NUM_VI
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [VI_W-1:0] i_publish_vi,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_rollback_valid,
-    input  logic         [VI_W-1:0] i_rollback_vi
+    output logic                      o_fwd_valid,
+    output logic         [  VI_W-1:0] o_fwd_vi,
+    output kh_mbx_ctx_t               o_fwd_ctx,
+    // Pointer words of the written VI go to zero
+    output logic                      o_zero_valid,
+    // Read of the context line for a merge
+    output logic                      o_merge_corrected,
+    output logic                      o_merge_uncorrectable,
+    // ENABLE cleared by an uncorrectable word found by the unit
+    input  logic                      i_disable_valid,
+    input  logic         [  VI_W-1:0] i_disable_vi,
+    output logic         [NUM_VI-1:0] o_enable,
+    output logic         [NUM_VI-1:0] o_written
 );
 
   localparam int unsigned VI_IDX_W = $clog2(NUM_VI);
@@ -51,18 +47,11 @@ module kh_mbx_ctx
   localparam int unsigned MBX_BASE_BYTE = 24;
 
   // FLOP STATE
-  logic [  NUM_VI-1:0] enable_r;
-  logic [  NUM_VI-1:0] written_r;  // context RAM line holds data since reset
-  logic [        31:0] head_r                                                [NUM_VI];
-  logic [        31:0] rtail_r                                               [NUM_VI];
-  logic [        31:0] ptail_r                                               [NUM_VI];
+  logic [NUM_VI-1:0] enable_r;
+  logic [NUM_VI-1:0] written_r;  // context line and pointer words hold data since reset
 
-  logic [VI_IDX_W-1:0] rd_index;
-
-  assign rd_index    = VI_IDX_W'(i_rd_vi);
-  assign o_rd_enable = enable_r[rd_index];
-  assign o_rd_head   = head_r[rd_index];
-  assign o_rd_rtail  = rtail_r[rd_index];
+  assign o_enable  = enable_r;
+  assign o_written = written_r;
 
   // REGISTER BUS STAGES
   // Privilege, channel and line are decided by kh_host_if
@@ -82,46 +71,11 @@ module kh_mbx_ctx
   end
 
   logic [VI_IDX_W-1:0] rb_index;
-  logic                rb_in_range;
-  logic                rb_mbx;
   logic                rb_ctx_write;
-  logic [        31:0] head_old;
-  logic [        31:0] head_new;
-  logic [        31:0] ptail_old;
-  logic                head_write_ok;
 
   assign rb_index = VI_IDX_W'(rb_r.vi);
-  assign rb_in_range = 32'(rb_r.vi) < NUM_VI;
-  assign rb_mbx = rb_r.valid && rb_r.region == RB_MBX && rb_in_range;
-  assign rb_ctx_write = rb_r.valid && rb_r.write && rb_r.region == RB_CONTEXT && rb_in_range;
-  assign head_old = head_r[rb_index];
-  assign ptail_old = ptail_r[rb_index];
-
-  always_comb begin
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      head_new[byte_index*8+:8] = rb_r.wstrb[byte_index] ? rb_r.wdata[byte_index*8+:8]
-                                                         : head_old[byte_index*8+:8];
-    end
-  end
-
-  // The new head must lie between the old head and the published tail
-  assign head_write_ok = (head_new - head_old) <= (ptail_old - head_old);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_rb_rsp <= '0;
-    end else begin
-      o_rb_rsp <= '0;
-      if (rb_mbx) begin
-        if (rb_r.write) begin
-          o_rb_rsp.err <= !head_write_ok;
-        end else begin
-          o_rb_rsp.rdata[31:0]  <= head_old;
-          o_rb_rsp.rdata[95:64] <= ptail_old;
-        end
-      end
-    end
-  end
+  assign rb_ctx_write = rb_r.valid && rb_r.write && rb_r.region == RB_CONTEXT &&
+      32'(rb_r.vi) < NUM_VI;
 
   // CONTEXT RAM
   // A context write reads its line in the rb_r cycle and writes the merged line one cycle
@@ -132,6 +86,12 @@ module kh_mbx_ctx
   logic                       ram_rd_en;
   logic        [VI_IDX_W-1:0] ram_rd_index;
   logic        [   CTX_W-1:0] ram_rd_data;
+  // The read valid duplicates the request kept in rd_index_r
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       ram_rd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       ram_corrected;
+  logic                       ram_uncorrectable;
   logic        [VI_IDX_W-1:0] rd_index_r;
   logic                       rd_written_r;
   logic                       last_valid_r;
@@ -166,22 +126,35 @@ module kh_mbx_ctx
     end
   end
 
-  kh_ram_1r1w #(
-      .DEPTH(NUM_VI),
-      .WIDTH(CTX_W)
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_VI),
+      .DATA_W (CTX_W),
+      .OUT_REG(1'b0)
   ) u_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (merge_valid_r),
-      .i_wr_addr(merge_index),
-      .i_wr_data(merge_ctx),
-      .i_rd_en  (ram_rd_en),
-      .i_rd_addr(ram_rd_index),
-      .o_rd_data(ram_rd_data)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (merge_valid_r),
+      .i_wr_addr          (merge_index),
+      .i_wr_data          (merge_ctx),
+      .i_rd_en            (ram_rd_en),
+      .i_rd_addr          (ram_rd_index),
+      .o_rd_valid         (ram_rd_valid),
+      .o_rd_data          (ram_rd_data),
+      .o_err_corrected    (ram_corrected),
+      .o_err_uncorrectable(ram_uncorrectable)
   );
 
-  // Lines never written since reset read as zero
+  // Lines never written since reset read as zero, and their check bits mean nothing
+  logic rd_bypass;
+  logic rd_corrected;
+  logic rd_uncorrectable;
+
+  assign rd_bypass = last_valid_r && last_index_r == rd_index_r;
+  assign rd_corrected = ram_corrected && rd_written_r && !rd_bypass;
+  assign rd_uncorrectable = ram_uncorrectable && rd_written_r && !rd_bypass;
+
   always_comb begin
-    if (last_valid_r && last_index_r == rd_index_r) begin
+    if (rd_bypass) begin
       rd_ctx = last_ctx_r;
     end else if (rd_written_r) begin
       rd_ctx = kh_mbx_ctx_t'(ram_rd_data);
@@ -190,14 +163,23 @@ module kh_mbx_ctx
     end
   end
 
-  assign o_look_ctx  = rd_ctx;
+  assign o_look_ctx = rd_ctx;
+  assign o_look_corrected = rd_corrected && !merge_valid_r;
+  assign o_look_uncorrectable = rd_uncorrectable && !merge_valid_r;
+  assign o_merge_corrected = rd_corrected && merge_valid_r;
+  assign o_merge_uncorrectable = rd_uncorrectable && merge_valid_r;
   assign o_fwd_valid = merge_valid_r;
-  assign o_fwd_vi    = merge_r.vi;
-  assign o_fwd_ctx   = merge_ctx;
+  assign o_fwd_vi = merge_r.vi;
+  assign o_fwd_ctx = merge_ctx;
 
   // CONTEXT MERGE
-  logic ctx_enable_nxt;
-  logic ctx_enable_rise;
+  // A partial write onto a line that cannot be read merges into zeros. Software writes the
+  // whole line again after such an error.
+  logic        ctx_enable_nxt;
+  logic        ctx_enable_rise;
+  kh_mbx_ctx_t merge_old;
+
+  assign merge_old = rd_uncorrectable ? '0 : rd_ctx;
 
   function automatic logic [7:0] merge_byte(input logic [7:0] old_value, input int unsigned index);
     return merge_r.wstrb[index] ? merge_r.wdata[index*8+:8] : old_value;
@@ -207,13 +189,16 @@ module kh_mbx_ctx
     logic [63:0] base_word;
     ctx_enable_nxt = merge_r.wstrb[CTRL_BYTE] ? merge_r.wdata[CTRL_BYTE*8] : enable_r[merge_index];
     merge_ctx.pdid = {
-      merge_byte(rd_ctx.pdid[15:8], CTRL_BYTE + 3), merge_byte(rd_ctx.pdid[7:0], CTRL_BYTE + 2)
+      merge_byte(merge_old.pdid[15:8], CTRL_BYTE + 3),
+      merge_byte(merge_old.pdid[7:0], CTRL_BYTE + 2)
     };
     merge_ctx.asid = {
-      merge_byte(rd_ctx.asid[15:8], CTRL_BYTE + 5), merge_byte(rd_ctx.asid[7:0], CTRL_BYTE + 4)
+      merge_byte(merge_old.asid[15:8], CTRL_BYTE + 5),
+      merge_byte(merge_old.asid[7:0], CTRL_BYTE + 4)
     };
-    merge_ctx.log2 = merge_r.wstrb[SIZES_BYTE+1] ? merge_r.wdata[(SIZES_BYTE+1)*8+:5] : rd_ctx.log2;
-    base_word = {16'b0, rd_ctx.base, 6'b0};
+    merge_ctx.log2 = merge_r.wstrb[SIZES_BYTE+1] ? merge_r.wdata[(SIZES_BYTE+1)*8+:5]
+                                                 : merge_old.log2;
+    base_word = {16'b0, merge_old.base, 6'b0};
     for (int byte_index = 0; byte_index < 6; byte_index++) begin
       base_word[byte_index*8+:8] =
           merge_byte(base_word[byte_index*8+:8], MBX_BASE_BYTE + byte_index);
@@ -222,51 +207,28 @@ module kh_mbx_ctx
     ctx_enable_rise = ctx_enable_nxt && !enable_r[merge_index];
   end
 
-  // PER-VI STATE
-  logic [VI_IDX_W-1:0] reserve_index;
-  logic [VI_IDX_W-1:0] publish_index;
-  logic [VI_IDX_W-1:0] rollback_index;
-  logic [VI_IDX_W-1:0] teardown_index;
+  // The first write since reset and every ENABLE rise start the ring pointers at zero
+  assign o_zero_valid = merge_valid_r && (ctx_enable_rise || !written_r[merge_index]);
 
-  assign reserve_index  = VI_IDX_W'(i_reserve_vi);
-  assign publish_index  = VI_IDX_W'(i_publish_vi);
-  assign rollback_index = VI_IDX_W'(i_rollback_vi);
+  // PER-VI STATE
+  logic [VI_IDX_W-1:0] teardown_index;
+  logic [VI_IDX_W-1:0] disable_index;
+
   assign teardown_index = VI_IDX_W'(i_teardown.vi);
+  assign disable_index  = VI_IDX_W'(i_disable_vi);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r  <= '0;
       written_r <= '0;
-      for (int vi = 0; vi < NUM_VI; vi++) begin
-        head_r[vi]  <= '0;
-        rtail_r[vi] <= '0;
-        ptail_r[vi] <= '0;
-      end
     end else begin
-      if (i_reserve_valid) begin
-        rtail_r[reserve_index] <= rtail_r[reserve_index] + 32'd1;
-      end
-      if (i_publish_valid) begin
-        ptail_r[publish_index] <= ptail_r[publish_index] + 32'd1;
-      end
-      if (i_rollback_valid) begin
-        rtail_r[rollback_index] <= ptail_r[rollback_index];
-      end
-
-      if (rb_mbx && rb_r.write && head_write_ok) begin
-        head_r[rb_index] <= head_new;
-      end
-
       if (merge_valid_r) begin
         enable_r[merge_index]  <= ctx_enable_nxt;
         written_r[merge_index] <= 1'b1;
-        if (ctx_enable_rise) begin
-          head_r[merge_index]  <= '0;
-          rtail_r[merge_index] <= '0;
-          ptail_r[merge_index] <= '0;
-        end
       end
-
+      if (i_disable_valid) begin
+        enable_r[disable_index] <= 1'b0;
+      end
       if (i_teardown.valid && 32'(i_teardown.vi) < NUM_VI) begin
         enable_r[teardown_index] <= 1'b0;
       end
@@ -274,16 +236,13 @@ module kh_mbx_ctx
   end
 
   // ASSERTIONS
-  a_no_reserve_disabled_race :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_reserve_valid && i_rollback_valid |-> i_reserve_vi != i_rollback_vi);
-  a_publish_behind_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_publish_valid |-> ptail_r[publish_index] != rtail_r[publish_index]);
   a_ctx_write_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       merge_valid_r |-> !enable_r[merge_index]);
   a_no_head_read_on_ctx_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_ctx_write |-> !i_look_valid);
+  a_disable_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_disable_valid |-> 32'(i_disable_vi) < NUM_VI);
 
 endmodule

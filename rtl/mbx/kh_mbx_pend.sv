@@ -1,4 +1,4 @@
-// Pending mailbox messages: slot write tracking, in-order publication, fault rollback and pending dedup entries.
+// Pending mailbox messages: slot writes, in-order publication, rollback and pending dedup entries.
 module kh_mbx_pend
   import kh_pkg::*;
   import kh_mbx_pkg::*;
@@ -17,6 +17,7 @@ module kh_mbx_pend
     input  kh_mbx_msg_t                    i_alloc_msg,
     input  logic          [     SET_W-1:0] i_alloc_set,
     input  logic          [ MBX_WAY_W-1:0] i_alloc_way,
+    input  logic          [     PTR_W-1:0] i_alloc_seq,
     output logic          [    PEND_W-1:0] o_alloc_index,
     output logic          [   COUNT_W-1:0] o_count,
     // Query for the next decision
@@ -42,11 +43,21 @@ module kh_mbx_pend
     output kh_mbx_msg_t                    o_publish_msg,
     output logic          [     SET_W-1:0] o_publish_set,
     output logic          [ MBX_WAY_W-1:0] o_publish_way,
+    output logic          [     PTR_W-1:0] o_publish_seq,
     // Rollback after a slot fault, one NACK FAULT per cycle
     input  logic                           i_nack_ready,
     output logic                           o_nack_valid,
     output kh_mbx_msg_t                    o_nack_msg,
+    output logic                           o_nack_prot,            // VI torn down, NACK PROT
     output logic                           o_rollback_valid,
+    output logic          [     PTR_W-1:0] o_rollback_seq,
+    // Teardown or uncorrectable pointer word: every unpublished message of the VI is NACKed
+    // The teardown cause does not matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kh_teardown_t                   i_teardown,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           i_kill_valid,
+    input  logic          [      VI_W-1:0] i_kill_vi,
     // Lookups in flight (issued and not yet decided) and decisions this cycle
     input  logic          [  NUM_SLOT-1:0] i_lookups,
     input  logic          [  NUM_SLOT-1:0] i_decided,
@@ -60,13 +71,15 @@ module kh_mbx_pend
   logic [NUM_PEND-1:0] writing_r;  // slot write has no B response yet
   logic [NUM_PEND-1:0] written_r;  // B response without a fault
   logic [NUM_PEND-1:0] delivered_r;
-  logic [NUM_PEND-1:0] doomed_r;  // to be NACKed FAULT by the rollback
+  logic [NUM_PEND-1:0] doomed_r;  // to be NACKed by the rollback
+  logic [NUM_PEND-1:0] killed_r;  // NACK PROT rather than FAULT
   logic [NUM_PEND-1:0] older_r[NUM_PEND];  // unpublished older entries of the same VI
   logic [NUM_PEND-1:0] same_vi_r[NUM_PEND];
   logic [NUM_SLOT-1:0] wait_r[NUM_PEND];  // lookups that may have missed the RAM write
   kh_mbx_msg_t msg_r[NUM_PEND];
   logic [SET_W-1:0] set_r[NUM_PEND];
   logic [MBX_WAY_W-1:0] way_r[NUM_PEND];
+  logic [PTR_W-1:0] seq_r[NUM_PEND];  // reserved tail taken at accept
 
   logic [NUM_PEND-1:0] unpublished;
   assign unpublished = valid_r & ~delivered_r;
@@ -154,6 +167,7 @@ module kh_mbx_pend
   assign o_publish_msg   = msg_r[publish_index];
   assign o_publish_set   = set_r[publish_index];
   assign o_publish_way   = way_r[publish_index];
+  assign o_publish_seq   = seq_r[publish_index];
 
   // WRITE RESPONSES
   logic [  PEND_W-1:0] b_index;
@@ -167,20 +181,40 @@ module kh_mbx_pend
   assign o_fault_valid = b_fault;
   assign o_fault_msg = msg_r[b_index];
 
-  // A fault dooms every unpublished message of its VI, except one published in this cycle
-  assign doom_set = b_fault ?
-      ((same_vi_r[b_index] & unpublished & ~publish_onehot) | b_onehot) : '0;
-
-  // ROLLBACK
-  // A doomed message is NACKed once no doomed message of its VI still waits for its B response.
-  logic [NUM_PEND-1:0] nack_ready;
-  logic [NUM_PEND-1:0] nack_onehot;
-  logic [  PEND_W-1:0] nack_index;
+  // A fault dooms every unpublished message of its VI, except one published in this cycle.
+  // A kill does the same for its VI.
+  logic [NUM_PEND-1:0] kill_set;
 
   always_comb begin
     for (int entry = 0; entry < NUM_PEND; entry++) begin
+      kill_set[entry] = unpublished[entry] && !publish_onehot[entry] &&
+          ((i_kill_valid && msg_r[entry].vi == i_kill_vi) ||
+           (i_teardown.valid && msg_r[entry].vi == i_teardown.vi));
+    end
+  end
+
+  assign doom_set = (b_fault ?
+      ((same_vi_r[b_index] & unpublished & ~publish_onehot) | b_onehot) : '0) | kill_set;
+
+  // ROLLBACK
+  // A doomed message is NACKed once no doomed message of its VI still waits for its B response.
+  // The youngest goes first, so the last one NACKed holds the published tail as its slot
+  // number and the reserved tail is set back to it.
+  logic [NUM_PEND-1:0] nack_ready;
+  logic [NUM_PEND-1:0] nack_onehot;
+  logic [  PEND_W-1:0] nack_index;
+  logic [NUM_PEND-1:0] younger_doomed;
+
+  always_comb begin
+    younger_doomed = '0;
+    for (int entry = 0; entry < NUM_PEND; entry++) begin
+      if (valid_r[entry] && doomed_r[entry]) begin
+        younger_doomed = younger_doomed | older_r[entry];
+      end
+    end
+    for (int entry = 0; entry < NUM_PEND; entry++) begin
       nack_ready[entry] = valid_r[entry] && doomed_r[entry] && !writing_r[entry] &&
-          (same_vi_r[entry] & doomed_r & writing_r) == '0;
+          !younger_doomed[entry] && (same_vi_r[entry] & doomed_r & writing_r) == '0;
     end
   end
 
@@ -188,8 +222,10 @@ module kh_mbx_pend
   assign nack_index = encode(lowest(nack_ready));
   assign o_nack_valid = nack_onehot != '0;
   assign o_nack_msg = msg_r[nack_index];
+  assign o_nack_prot = killed_r[nack_index];
   // The last doomed message of the VI ends the recovery and rolls the reserved tail back
   assign o_rollback_valid = o_nack_valid && (same_vi_r[nack_index] & doomed_r) == '0;
+  assign o_rollback_seq = seq_r[nack_index];
 
   // RETIREMENT
   logic [NUM_PEND-1:0] retire;
@@ -219,6 +255,7 @@ module kh_mbx_pend
       written_r   <= '0;
       delivered_r <= '0;
       doomed_r    <= '0;
+      killed_r    <= '0;
       for (int entry = 0; entry < NUM_PEND; entry++) begin
         older_r[entry]   <= '0;
         same_vi_r[entry] <= '0;
@@ -231,6 +268,7 @@ module kh_mbx_pend
       delivered_r <= (delivered_r & ~alloc_onehot) | publish_onehot;
       doomed_r    <= (doomed_r & ~alloc_onehot & ~nack_onehot) | doom_set |
           (alloc_doomed ? alloc_onehot : '0);
+      killed_r <= (killed_r & ~alloc_onehot) | kill_set;
 
       for (int entry = 0; entry < NUM_PEND; entry++) begin
         older_r[entry]   <= older_r[entry] & ~publish_onehot & ~remove;
@@ -258,6 +296,7 @@ module kh_mbx_pend
         msg_r[entry] <= i_alloc_msg;
         set_r[entry] <= i_alloc_set;
         way_r[entry] <= i_alloc_way;
+        seq_r[entry] <= i_alloc_seq;
       end
     end
   end
@@ -274,5 +313,11 @@ module kh_mbx_pend
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (delivered_r & ~written_r) == '0);
   a_doomed_never_published :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (delivered_r & doomed_r) == '0);
+  a_killed_are_doomed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (killed_r & valid_r & ~doomed_r) == '0);
+  a_no_alloc_on_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> !(i_kill_valid && i_alloc_msg.vi == i_kill_vi) &&
+      !(i_teardown.valid && i_alloc_msg.vi == i_teardown.vi));
 
 endmodule

@@ -5,6 +5,29 @@ package kh_mbx_pkg;
   localparam int unsigned MBX_NUM_PEND = 32;  // one per memory write the port allows
   localparam int unsigned MBX_NUM_SLOT = 4;  // packet buffer
   localparam int unsigned MBX_WAY_W = $clog2(DEDUP_WAYS);
+  localparam int unsigned MBX_NUM_POISON = 4;  // poisoned dedup sets held at once
+  localparam int unsigned PTR_W = 32;
+
+  // One write of a ring pointer word
+  typedef struct packed {
+    logic             valid;
+    logic [VI_W-1:0]  vi;
+    logic [PTR_W-1:0] value;
+  } kh_mbx_ptr_evt_t;
+
+  // Decision outcomes, in the order the rules apply
+  typedef enum logic [3:0] {
+    OUT_DISCARD,
+    OUT_QUIET,
+    OUT_HOLD,
+    OUT_PROT,
+    OUT_POISON,
+    OUT_DUP_ACK,
+    OUT_DUP_DROP,
+    OUT_BUSY,
+    OUT_FULL,
+    OUT_ACCEPT
+  } kh_mbx_outcome_e;
 
   // Dedup key
   typedef struct packed {

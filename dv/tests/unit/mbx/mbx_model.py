@@ -1,5 +1,10 @@
 """Reference rules of the mailbox, written from the interface specification."""
 
+# SECDED RAM codes of the mailbox (interface specification, error log)
+ECC_RAM_MBX_CTX = 0x28
+ECC_RAM_MBX_PTR = 0x29
+ECC_RAM_MBX_WAY0 = 0x2A
+
 
 def key_payload(key, size, salt=0):
     """A payload that names its message, so a slot image identifies the message."""
@@ -22,6 +27,7 @@ class RingModel:
         self.ptail = 0
         self.entries = []  # reserved past ptail: [key, addr, state] state None, "ok", "fault"
         self.recovering = False
+        self.torn = False  # torn down: every unpublished message ends with NACK PROT
 
     def slot_addr(self, count):
         return self.base + (count % self.size) * 64
@@ -31,14 +37,26 @@ class RingModel:
         assert addr == expected, f"slot write at {addr:#x}, expected {expected:#x}"
         self.entries.append([key, addr, None])
 
+    def teardown(self):
+        if self.entries:
+            self.torn = True
+
     def response(self, addr, fault):
-        """Apply one B response; return (delivered keys, NACK FAULT keys)."""
+        """Apply one B response; return (delivered keys, NACKed keys, NACK code)."""
         for entry in self.entries:
             if entry[1] == addr and entry[2] is None:
                 entry[2] = "fault" if fault else "ok"
                 break
         else:
             raise AssertionError(f"B response for {addr:#x} matches no outstanding slot")
+        if self.torn:
+            if all(entry[2] is not None for entry in self.entries):
+                rolled = [entry[0] for entry in self.entries]
+                self.entries = []
+                self.torn = False
+                self.recovering = False
+                return [], rolled, 1
+            return [], [], 1
         delivered = []
         while not self.recovering and self.entries and self.entries[0][2] == "ok":
             delivered.append(self.entries.pop(0)[0])
@@ -50,7 +68,7 @@ class RingModel:
             rolled = [entry[0] for entry in self.entries]
             self.entries = []
             self.recovering = False
-        return delivered, rolled
+        return delivered, rolled, 2
 
 
 class Scoreboard:
@@ -90,16 +108,19 @@ class Scoreboard:
             assert item["data"] == self.payloads.get(key), f"slot data of {key} wrong"
             assert key not in self.delivered, f"{key} written again after delivery"
             ring.reserve(key, item["addr"])
+        elif kind == "teardown":
+            if item in self.rings:
+                self.rings[item][0].teardown()
         elif kind == "b":
             _tag, fault, addr = item
             _vi, ring, _asid = self.ring_of(addr)
-            delivered, rolled = ring.response(addr, fault)
+            delivered, rolled, code = ring.response(addr, fault)
             for key in delivered:
                 assert key not in self.delivered, f"{key} delivered twice"
                 self.delivered.add(key)
                 self.ack_due[key] = self.ack_due.get(key, 0) + 1
             for key in rolled:
-                self.nack_due[key] = self.nack_due.get(key, 0) + 1
+                self.nack_due[(key, code)] = self.nack_due.get((key, code), 0) + 1
         elif kind == "answer":
             key = (item["dst_node"], item["inc"], item["index"], item["gen"])
             if not item["nack"]:
@@ -107,8 +128,10 @@ class Scoreboard:
                 if self.ack_due.get(key):
                     self.ack_due[key] -= 1
             elif item["code"] == 2:
-                assert self.nack_due.get(key), f"NACK FAULT for {key} not rolled back"
-                self.nack_due[key] -= 1
+                assert self.nack_due.get((key, 2)), f"NACK FAULT for {key} not rolled back"
+                self.nack_due[(key, 2)] -= 1
+            elif item["code"] == 1 and self.nack_due.get((key, 1)):
+                self.nack_due[(key, 1)] -= 1
 
     def check_done(self):
         assert not any(self.ack_due.values()), f"ACKs missing: {self.ack_due}"

@@ -23,7 +23,8 @@ CTR = {
     "MBX_HOLD_DROP": 30,
 }
 VERDICT_LATENCY = 2  # cycles from the tail flit, the specified worst case
-RX_BUDGET = 4  # tail to AW valid: verdict 2, decision 1, slot address 1
+RX_BUDGET = 10  # last flit to AWVALID, the specified bound
+ECC_LAYOUT = [("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1)]
 
 
 def pack(fields):
@@ -140,6 +141,11 @@ class Bench:
         self.counters = {name: 0 for name in CTR}
         self.aw_valid_rise = []
         self.prev_aw_valid = 0
+        self.aw_since = None
+        self.ecc_corrected = 0
+        self.ecc_uncorrected = 0
+        self.ecc_corrected_at = []
+        self.ecc_logged = []  # (cycle, ram, index, disable_vi)
         self.teardown = None
         self.cfg = (1 << 20, 2048, 0)
         self.in_reset = False
@@ -181,6 +187,8 @@ class Bench:
         self.aw_seen.clear()
         self.aw_fifo.clear()
         self.w_fifo.clear()
+        self.aw_since = None
+        self.prev_aw_valid = 0
         self.b_pending.clear()
         self.b_held.clear()
         self.rb_queue.clear()
@@ -245,6 +253,15 @@ class Bench:
         if aw_valid and not self.prev_aw_valid:
             self.aw_valid_rise.append(c)
         self.prev_aw_valid = aw_valid
+        if aw_valid and self.aw_since is None:
+            self.aw_since = c
+        ecc = unpack(int(dut.o_ecc.value), ECC_LAYOUT)
+        self.ecc_corrected += ecc["corrected"]
+        if ecc["corrected"]:
+            self.ecc_corrected_at.append((c, ecc["corrected"]))
+        self.ecc_uncorrected += ecc["uncorrected"]
+        if ecc["uncorrected"]:
+            self.ecc_logged.append((c, ecc["ram"], ecc["index"], ecc["disable_vi"]))
         ctr = int(dut.o_ctr.value)
         for name, bit in CTR.items():
             if (ctr >> bit) & 1:
@@ -269,6 +286,8 @@ class Bench:
         dut.i_teardown.value = 0
         if self.teardown is not None:
             dut.i_teardown.value = (1 << 8) | self.teardown
+            for observer in self.observers:
+                observer("teardown", self.teardown)
             self.teardown = None
 
         # Packet source
@@ -319,6 +338,8 @@ class Bench:
         dut.i_w_ready.value = w_ready
         if aw_valid and aw_ready:
             aw = unpack(int(dut.o_aw.value), AW_LAYOUT)
+            aw["valid_cycle"] = self.aw_since
+            self.aw_since = None
             assert aw["tag"] not in self.aw_seen, f"tag {aw['tag']} reused before its B"
             self.aw_seen[aw["tag"]] = c
             self.aw_fifo.append((c, aw))
@@ -350,7 +371,8 @@ class Bench:
             w_cycle, data = self.w_fifo.popleft()
             done = max(aw_cycle, w_cycle)
             fault = self.fault_slots.pop(aw["addr"], 0)
-            record = {"cycle": done, "aw_cycle": aw_cycle, "addr": aw["addr"], "data": data,
+            record = {"cycle": done, "aw_cycle": aw_cycle, "aw_valid_cycle": aw["valid_cycle"],
+                      "addr": aw["addr"], "data": data,
                       "tag": aw["tag"], "asid": aw["asid"], "fault": fault}
             self.writes.append(record)
             for observer in self.observers:

@@ -2,7 +2,8 @@
 
 import cocotb
 
-from mbx_model import Scoreboard, key_of_slot, key_payload
+from mbx_model import (ECC_RAM_MBX_CTX, ECC_RAM_MBX_PTR, ECC_RAM_MBX_WAY0, Scoreboard, key_of_slot,
+                       key_payload)
 from mbx_tb import CTR, RX_BUDGET, Bench, Packet, set_of
 
 SEED = 7
@@ -314,7 +315,7 @@ async def burst_latency(dut):
     worst = 0
     for write in bench.writes:
         packet = by_key[key_of_slot(write["data"])]
-        latency = write["aw_cycle"] - packet.tail_cycle
+        latency = write["aw_valid_cycle"] - packet.tail_cycle
         worst = max(worst, latency)
         assert latency <= RX_BUDGET, f"{packet.key}: tail to AW {latency} cycles"
     nacks = [a for a in bench.answers if a["nack"]]
@@ -391,6 +392,8 @@ async def teardown_drain(dut):
     bench.release_b(BASE[3])
     await bench.drain()
     assert not int(dut.o_td_busy.value)
+    got = answers_for(bench, first.key)
+    assert [(a["nack"], a["code"]) for a in got] == [(1, 1)], f"accepted before teardown: {got}"
     board.check_done()
 
 
@@ -729,4 +732,339 @@ async def context_write_under_traffic(dut):
         bench.teardown = vi
         await bench.run(3)
         await bench.wait_for(lambda: not int(dut.o_td_busy.value), 200, "teardown")
+    board.check_done()
+
+
+# RING POINTERS IN RAM
+def check_latency(bench, sent):
+    """Last flit to AWVALID on every written packet; returns the worst case."""
+    by_key = {p.key: p for p in sent}
+    worst = 0
+    for write in bench.writes:
+        packet = by_key.get(key_of_slot(write["data"]))
+        if packet is None:
+            continue
+        latency = write["aw_valid_cycle"] - packet.tail_cycle
+        worst = max(worst, latency)
+        assert latency <= RX_BUDGET, f"{packet.key}: last flit to AWVALID {latency} cycles"
+    return worst
+
+
+@cocotb.test()
+async def same_vi_back_to_back(dut):
+    bench, board = await bring_up(dut, log2=(6, 6, 6))
+    keys = Keys()
+    bench.b_latency = (3, 30)
+    sent = [keys.packet(1) for _ in range(40)]
+    for packet in sent:
+        bench.send(packet)
+    await bench.drain()
+    assert [w["addr"] for w in bench.writes] == [BASE[1] + 64 * i for i in range(40)]
+    assert not any(a["nack"] for a in bench.answers), "NACK in a burst to one VI"
+    worst = check_latency(bench, sent)
+    span = sent[-1].tail_cycle - sent[0].head_cycle
+    assert span <= 2 * 40 + 4, f"burst took {span} cycles"
+    assert await read_pointers(bench, 1) == (0, 40)
+    dut._log.info("one VI, 40 back to back: worst last flit to AWVALID %d cycles", worst)
+    board.check_done()
+
+
+async def fill_ring(bench, keys, vi, count):
+    sent = [keys.packet(vi) for _ in range(count)]
+    for packet in sent:
+        bench.send(packet)
+    await bench.drain()
+    return sent
+
+
+@cocotb.test()
+async def head_write_meets_accept(dut):
+    """A head write lands across the decision of a message of the same VI.
+
+    A head write requested in cycle q is used by decisions from q + 3 on, and a decision comes
+    two cycles after the last flit when the unit is idle.
+    """
+    bench, board = await bring_up(dut, log2=(2, 3, 4))
+    keys = Keys()
+    vi = 1
+    outcomes = set()
+    for delay in range(8):
+        # Full ring, then a message whose decision meets a head write that frees one slot
+        head, tail = await read_pointers(bench, vi)
+        await fill_ring(bench, keys, vi, 4 - (tail - head))
+        head, tail = await read_pointers(bench, vi)
+        assert tail - head == 4
+        packet = keys.packet(vi)
+        bench.send(packet)
+        await bench.run(delay)
+        bench.rb_write_head(vi, head + 1)
+        await bench.drain()
+        req = [r for r in bench.rb_results if r[0][1] == 1 and r[0][2] == 5][-1]
+        assert req[1] == 0, f"delay {delay}: head write refused"
+        expect_accept = req[0][0] + 3 <= packet.tail_cycle + 2
+        outcomes.add(expect_accept)
+        got = answers_for(bench, packet.key)
+        assert len(got) == 1, f"delay {delay}: {got}"
+        if expect_accept:
+            assert not got[0]["nack"], f"delay {delay}: head write not used: {got}"
+        else:
+            assert got[0]["nack"] and got[0]["code"] == 3, f"delay {delay}: {got}"
+        offset = delay
+
+        # Both updates stand: the next message fits exactly when the head write was used
+        head2, tail2 = await read_pointers(bench, vi)
+        assert head2 == head + 1 and tail2 == tail + int(expect_accept), (head2, tail2)
+        probe = keys.packet(vi)
+        bench.send(probe)
+        await bench.drain()
+        got = answers_for(bench, probe.key)
+        if expect_accept:
+            assert got[0]["nack"] and got[0]["code"] == 3, f"offset {offset}: probe {got}"
+        else:
+            assert not got[0]["nack"], f"offset {offset}: probe {got}"
+    assert outcomes == {True, False}, "the head write did not straddle the decision"
+    board.check_done()
+
+
+@cocotb.test()
+async def teardown_meets_accept_and_head(dut):
+    """Teardown, a head write and a message decision of one VI in neighbouring cycles."""
+    bench, board = await bring_up(dut, log2=(3, 3, 3))
+    keys = Keys()
+    vi = 2
+    for offset in range(-3, 4):
+        bench.b_hold = True
+        early = keys.packet(vi)
+        bench.send(early)
+        await bench.wait_for(lambda: bench.b_held, 200, "held write")
+        packet = keys.packet(vi)
+        marks = {}
+
+        def on_tail(kind, item, packet=packet, marks=marks):
+            if kind == "tail" and item is packet:
+                marks["cycle"] = item.tail_cycle + 2 + offset
+
+        bench.observers.append(on_tail)
+        bench.send(packet)
+        await bench.wait_for(lambda: "cycle" in marks and bench.cycle + 1 >= marks["cycle"], 100,
+                             "decision cycle")
+        bench.rb_write_head(vi, 0)
+        bench.teardown = vi
+        await bench.run(4)
+        bench.b_hold = False
+        for address in bench.held_addresses():
+            bench.release_b(address)
+        await bench.drain()
+        bench.observers.remove(on_tail)
+        await bench.wait_for(lambda: not int(dut.o_td_busy.value), 200, "teardown done")
+        for message in (early, packet):
+            got = answers_for(bench, message.key)
+            assert len(got) == 1 and got[0]["nack"] and got[0]["code"] == 1, \
+                f"offset {offset}: {message.key} {got}"
+
+        # Enabled again, the ring starts over at slot 0
+        bench.rb_write_context(vi, 1, PDID[vi], ASID[vi], BASE[vi], 3)
+        board.rings.pop(vi)
+        board.add_ring(vi, BASE[vi], 3, ASID[vi])
+        await bench.run(6)
+        assert await read_pointers(bench, vi) == (0, 0)
+        after = keys.packet(vi)
+        bench.send(after)
+        await bench.drain()
+        assert bench.writes[-1]["addr"] == BASE[vi] and not answers_for(bench, after.key)[0]["nack"]
+        bench.rb_write_head(vi, 1)
+        await bench.run(4)
+        bench.teardown = vi
+        await bench.run(4)
+        bench.rb_write_context(vi, 1, PDID[vi], ASID[vi], BASE[vi], 3)
+        board.rings.pop(vi)
+        board.add_ring(vi, BASE[vi], 3, ASID[vi])
+        await bench.run(6)
+    board.check_done()
+
+
+# SECDED
+# Bits are flipped in the behavioural array behind each ECC wrapper, one flip per word and time
+# step, because a write through the simulator interface lands at the end of the step. One flip
+# is corrected and two are detected.
+def ecc_ram(dut, name, way=0):
+    if name == "ctx":
+        return dut.u_ctx.u_ram
+    if name == "way":
+        return dut.u_dedup.g_way[way].u_ram
+    return getattr(dut.u_ptr, f"u_{name}_ram")
+
+
+def flip(dut, name, index, bits, way=0):
+    word = ecc_ram(dut, name, way).u_ram.g_behav.mem_r[index]
+    value = int(word.value)
+    for bit in bits:
+        value ^= 1 << bit
+    word.value = value
+
+
+PACKET_RAMS = ("ctx", "head_look", "rtail")
+REGISTER_RAMS = ("head_rb", "ptail")
+
+
+def ram_code(name):
+    return ECC_RAM_MBX_CTX if name == "ctx" else ECC_RAM_MBX_PTR
+
+
+@cocotb.test()
+async def ecc_single_bit(dut):
+    """One flipped bit in every protected RAM is corrected, counted once and changes nothing."""
+    bench, board = await bring_up(dut, log2=(4, 4, 4))
+    keys = Keys()
+    vi = 3
+    for name in PACKET_RAMS + REGISTER_RAMS:
+        await bench.run(4)  # reports of the previous step are registered
+        before = bench.ecc_corrected
+        if name in PACKET_RAMS:
+            flip(dut, name, vi, [5])
+            packet = keys.packet(vi)
+            bench.send(packet)
+            await bench.drain()
+            got = answers_for(bench, packet.key)
+            assert len(got) == 1 and not got[0]["nack"], f"{name}: {got}"
+            if name != "rtail":
+                flip(dut, name, vi, [5])  # the accept rewrote only the reserved tail
+        else:
+            expected = await read_pointers(bench, vi)
+            await bench.run(4)
+            assert bench.ecc_corrected - before == 0, f"{name}: clean read counted"
+            flip(dut, name, vi, [5])
+            assert await read_pointers(bench, vi) == expected, f"{name}: pointers changed"
+            flip(dut, name, vi, [5])
+            await bench.run(4)
+        assert bench.ecc_corrected - before == 1, f"{name}: {bench.ecc_corrected - before} counted"
+    assert bench.ecc_uncorrected == 0
+
+    # A dedup way of a set that a new message maps to
+    for way in range(4):
+        packet = keys.packet(vi)
+        target = set_of(packet.key, num_sets(dut))
+        await bench.run(4)
+        before = bench.ecc_corrected
+        flip(dut, "way", target, [6], way=way)
+        bench.send(packet)
+        await bench.drain()
+        assert not answers_for(bench, packet.key)[0]["nack"], f"way {way}"
+        assert bench.ecc_corrected - before == 1, f"way {way}: {bench.ecc_corrected - before}"
+        copy = keys.packet(vi, key=packet.key, attempt=1)
+        bench.send(copy)
+        await bench.drain()
+        got = answers_for(bench, packet.key)
+        assert [a["attempt"] for a in got] == [0, 1] and not any(a["nack"] for a in got), got
+        if way:
+            flip(dut, "way", target, [6], way=way)  # the delivery took way 0
+    assert bench.ecc_uncorrected == 0 and not bench.ecc_logged
+    board.check_done()
+
+
+@cocotb.test()
+async def ecc_double_bit_packet_path(dut):
+    """An uncorrectable context or pointer word: NACK PROT, VI disabled, pending messages PROT."""
+    bench, board = await bring_up(dut, log2=(4, 4, 4))
+    keys = Keys()
+    for vi, name in zip((1, 2, 3), PACKET_RAMS):
+        # One message accepted and held, so the disable meets a pending slot write
+        bench.b_hold = True
+        pending = keys.packet(vi)
+        bench.send(pending)
+        await bench.wait_for(lambda: bench.b_held, 200, "held write")
+        flip(dut, name, vi, [0, 1])
+        logged = len(bench.ecc_logged)
+        board.rings[vi][0].teardown()
+        hit = keys.packet(vi)
+        bench.send(hit)
+        await bench.wait_for(lambda: answers_for(bench, hit.key), 200, "answer")
+        got = answers_for(bench, hit.key)
+        assert got[0]["nack"] and got[0]["code"] == 1, f"{name}: {got}"
+        assert bench.ecc_logged[logged:] and \
+            [entry[1:] for entry in bench.ecc_logged[logged:]] == [(ram_code(name), vi, 1)], \
+            f"{name}: {bench.ecc_logged[logged:]}"
+        later = keys.packet(vi)
+        bench.send(later)
+        bench.b_hold = False
+        for address in bench.held_addresses():
+            bench.release_b(address)
+        await bench.drain()
+        assert answers_for(bench, later.key)[0]["code"] == 1, "VI still enabled"
+        got = answers_for(bench, pending.key)
+        assert [(a["nack"], a["code"]) for a in got] == [(1, 1)], f"{name}: pending {got}"
+        assert len(bench.ecc_logged) == logged + 1, f"{name}: reported again"
+        assert sum(key_of_slot(w["data"]) in (hit.key, later.key) for w in bench.writes) == 0
+    assert bench.ecc_uncorrected == 3
+    board.check_done()
+
+
+@cocotb.test()
+async def ecc_double_bit_register_path(dut):
+    """An uncorrectable pointer word read by a register access: SLVERR and the VI disabled."""
+    bench, board = await bring_up(dut, log2=(4, 4, 4))
+    keys = Keys()
+    for vi, name in zip((1, 2), REGISTER_RAMS):
+        await fill_ring(bench, keys, vi, 2)
+        flip(dut, name, vi, [0, 1])
+        logged = len(bench.ecc_logged)
+        bench.rb_read(vi)
+        count = len(bench.rb_results)
+        await bench.wait_for(lambda: len(bench.rb_results) > count, 20, "register read")
+        _req, err, data = bench.rb_results[-1]
+        assert err == 1 and data == 0, f"{name}: err {err} data {data:#x}"
+        await bench.run(4)
+        assert [entry[1:] for entry in bench.ecc_logged[logged:]] == [(ECC_RAM_MBX_PTR, vi, 1)]
+        packet = keys.packet(vi)
+        bench.send(packet)
+        await bench.drain()
+        assert answers_for(bench, packet.key)[0]["code"] == 1, f"{name}: VI still enabled"
+    assert bench.ecc_uncorrected == 2
+    board.check_done()
+
+
+@cocotb.test()
+async def ecc_double_bit_dedup_way(dut):
+    """An uncorrectable way poisons its set for L + H: BUSY for all, no duplicate, then reuse."""
+    bench, board = await bring_up(dut, log2=(5, 5, 5), lifetime=SHORT_L, rx_hold=SHORT_H)
+    keys = Keys()
+    sets = num_sets(dut)
+    for way in range(4):
+        same = same_set_keys(3, sets, inc=20 + way)
+        target = set_of(same[0], sets)
+
+        # Deliver one message per way up to the target way, then break that way
+        first = [keys.packet(1, key=key) for key in same[:1]]
+        for packet in first:
+            bench.send(packet)
+        await bench.drain()
+        logged = len(bench.ecc_logged)
+        flip(dut, "way", target, [0, 1], way=way)
+        poisoned_at = bench.cycle
+        copy = keys.packet(1, key=first[0].key, attempt=1)
+        fresh = keys.packet(1, key=same[1])
+        bench.send(copy)
+        bench.send(fresh)
+        await bench.drain()
+        for packet in (copy, fresh):
+            got = answers_for(bench, packet.key)[-1]
+            assert got["nack"] and got["code"] == 4, f"way {way}: {packet.key} {got}"
+        reports = bench.ecc_logged[logged:]
+        assert reports and all(r[1:] == (ECC_RAM_MBX_WAY0 + way, target, 0) for r in reports), \
+            f"way {way}: {reports}"
+        assert sum(key_of_slot(w["data"]) == first[0].key for w in bench.writes) == 1
+
+        # Still poisoned just before L + H, taken after it with the bad way cleared
+        await wait_until(bench, poisoned_at + SHORT_L + SHORT_H - 60)
+        again = keys.packet(1, key=same[1], attempt=1)
+        bench.send(again)
+        await bench.drain()
+        assert answers_for(bench, again.key)[-1]["code"] == 4, f"way {way}: poison lifted early"
+        await wait_until(bench, bench.cycle + 200)
+        board.forget(first[0].key)
+        last = keys.packet(1, key=same[1], attempt=2)
+        bench.send(last)
+        await bench.drain()
+        got = answers_for(bench, last.key)[-1]
+        assert not got["nack"], f"way {way}: set not reused after L + H: {got}"
     board.check_done()

@@ -13,20 +13,18 @@ HERE = Path(__file__).resolve().parent
 SOURCES = [
     RTL / "pkg" / "kh_pkg.sv",
     RTL / "common" / "kh_ram_1r1w.sv",
+    RTL / "common" / "kh_secded_enc.sv",
+    RTL / "common" / "kh_secded_dec.sv",
+    RTL / "common" / "kh_ram_ecc_1r1w.sv",
     RTL / "common" / "kh_fifo.sv",
-    RTL / "mbx" / "kh_mbx_pkg.sv",
-    RTL / "mbx" / "kh_mbx_ctx.sv",
-    RTL / "mbx" / "kh_mbx_dedup.sv",
-    RTL / "mbx" / "kh_mbx_pend.sv",
-    RTL / "mbx" / "kh_mbx.sv",
-]
+] + [RTL / line.strip() for line in (RTL / "mbx.f").read_text().splitlines() if line.strip()]
 
 
 @pytest.mark.parametrize(
     "build,num_vi,num_dedup,testcase",
     [
         ("small", 32, 512, None),
-        ("large", 256, 4096, "burst_latency"),
+        ("large", 256, 4096, "burst_latency,same_vi_back_to_back"),
     ],
 )
 def test_mbx(build, num_vi, num_dedup, testcase):
