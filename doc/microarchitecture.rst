@@ -185,7 +185,8 @@ RDMA
 
 ``kh_tx`` reserves a CQ slot before each descriptor fetch with
 ``o_rsv_valid`` and ``o_rsv_vi``. ``kh_cq`` drives ``o_rsv_ready`` from the
-named VI's free-slot count alone, and ``kh_tx`` may drop a request that was
+named VI's room flop, and holds it low in a cycle with a context-line write
+on the register bus, and ``kh_tx`` may drop a request that was
 not taken and try another VI. Completion records go to ``kh_cq`` on a
 valid/ready channel (``kh_cq_rec_t``).
 
@@ -224,29 +225,45 @@ Per-VI state in RAM
 Every per-VI field wider than one bit sits in a 1R1W RAM behind
 ``kh_ram_ecc_1r1w``, one word per VI. Only bit vectors that a unit must see
 for every VI at once stay in flops: ``ENABLE``, doorbell pending, the
-written-since-reset bits below and the packetizer channel states. In the
-large build these come to at most 8,192 flops across the block. ``make
-synth`` counts them, and the synthesis notes list them by unit.
+packetizer channel states, the CQ room bits and the few bits per VI that
+mark a word as not yet written. In the large build these come to at most
+8,192 flops across the block, allotted as below. ``make synth`` counts them,
+and the synthesis notes list them by unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Per-VI flops allowed (large build)
+   * - ``kh_pkt``
+     - 3,584 (3,072 of them channel states)
+   * - ``kh_tx``, ``kh_mbx``, ``kh_cq``
+     - 768 each
+   * - ``kh_host_if``, ``kh_rx``, ``kh_rel``
+     - 512 each
+   * - ``kh_err``
+     - 256
 
 Storage and reset
 ~~~~~~~~~~~~~~~~~
 
-- Fields are grouped into RAM words by writer. A field written by a context
-  line, a field written by a user register (``MBX_HEAD``, ``CQ_HEAD``,
-  ``DB_TAIL``) and a field advanced by the datapath go into separate words
-  wherever two of those writers could write in the same cycle. The register
-  bus carries one beat per cycle, so a context write and a user register
-  write never meet.
-- RAM arrays are not reset. Each RAM that is read by index for a VI that may
-  never have been written since reset has a written-since-reset flop vector,
-  cleared by reset and set by the first whole-word write. A read of an
-  unwritten word returns zero and its ECC verdict is ignored. A context line
-  write to an unwritten word merges its bytes into zero, not into the RAM
-  contents. ``ENABLE`` rising writes the VI's ring pointers as zero, so
-  pointer words are whole before the VI can use them.
+- Fields are grouped into RAM words by event stream. Two events that can
+  update fields of different VIs in the same cycle (a mailbox accept and a
+  slot publish, a launch and a free, a CQ reservation and a record publish,
+  a user register write and a datapath update) never share a RAM, because a
+  RAM has one write port. The register bus carries one beat per cycle, so a
+  context write and a user register write never meet.
+- RAM arrays are not reset, and a read of a word that holds no written data
+  never counts as an ECC error. Each RAM states how it avoids such reads:
+  context words are trusted only while ``ENABLE`` is set, which needs a
+  context write first. Pointer words are marked fresh when ``ENABLE`` rises
+  and read as zero until they are rewritten. RAMs read by hash or by slot
+  (dedup ways, free list, timer slot heads) are cleared by a sweep after
+  reset, and their unit refuses or quietly drops the events that need them
+  until the sweep has finished.
 - A RAM whose words are read only after they were written (tracking entries
   that the free bits show allocated, message records of an open message)
-  needs no written bits, and its unit note says why.
+  needs neither, and its unit note says why.
 
 Read-modify-write
 ~~~~~~~~~~~~~~~~~
@@ -259,34 +276,47 @@ with ``OUT_REG`` 1 a cycle later.
 
 - A following read of the same VI issued while an update of it is still
   between its read and its write must see the update. The unit either
-  forwards the written word into the merge stage (the default, and required
+  forwards the written words into the merge stage (the default, and required
   wherever the datapath takes an event per cycle) or stalls the second
   update until the write has happened. A RAM read in the cycle of the write
-  returns the old word, so the forward covers that cycle too.
-- A register write never waits, because the register bus has no ready.
-  Where a register write and a datapath update need the same RAM write port
-  in one cycle, the datapath update yields for a cycle, or the fields sit in
-  separate RAMs. A register read answers from the RAM with the forward
-  applied, so it sees every update committed before its own read stage.
+  returns the old word, so the forward holds as many writes as the read
+  latency (one with ``OUT_REG`` 0, two with ``OUT_REG`` 1), each with its
+  own VI compare.
+- Events with no ready (B responses, ``kh_launch_t``, answers) take the RAM
+  ports first. A register access takes the read port over a datapath stage
+  that can stall, because the register bus has no ready and answers at a
+  fixed latency. The datapath stage waits. Each unit note gives the priority
+  on every RAM.
 - A user register write and a datapath update of the same VI in the same
   cycle keep the outcome that the specification gives. The datapath decision
   that reads the register field (the mailbox full check against
   ``MBX_HEAD``, the CQ room check against ``CQ_HEAD``) uses the value as it
-  stands in its read stage, with the forward applied.
+  stands in its read stage, with the forward applied. A stale head can only
+  refuse, never overfill.
 - A teardown clears the VI's ``ENABLE`` flop in its pulse cycle. An update of
   the VI already past its read stage completes its write, and every later
-  event of the VI sees ``ENABLE`` low. Pointer words of a disabled VI are
-  never trusted again until ``ENABLE`` rises and rewrites them.
+  event of the VI sees ``ENABLE`` low. The merge stage checks ``ENABLE`` again,
+  so an event of a VI disabled meanwhile is handled as one for a disabled VI.
+  On a teardown every accepted mailbox message of the VI whose tail is not
+  yet published gets NACK PROT and loses its pending dedup entry.
 
 Doorbells
 ~~~~~~~~~
 
-A ``DB_TAIL`` write stores the tail in the RAM and sets the VI's pending bit.
-``kh_tx`` picks among pending VIs, reads the VI's head and tail word, and
-fetches a descriptor when they differ. When a fetch finds head equal to tail
-it clears the pending bit. A ``DB_TAIL`` write in the same cycle sets it
-again, because the set wins over the clear. The 256-way head and tail
-compare is gone.
+A ``DB_TAIL`` write stores the tail in its own RAM and sets the VI's pending
+bit. ``kh_tx`` picks among pending VIs whose ``ENABLE`` is set, clears the
+pending bit at the pick, and reads the head and tail words. When the
+forwarded head still differs from the forwarded tail it sets the pending bit
+again and fetches. A ``DB_TAIL`` write in any cycle from the pick on sets the
+bit too, so a tail written while the fetcher compares is never lost. The
+256-way head and tail compare is gone.
+
+CQ reservations
+~~~~~~~~~~~~~~~
+
+``o_rsv_ready`` is answered in the request cycle from a per-VI room bit in
+flops. ``kh_cq`` keeps it exact from the reservations, record publishes and
+``CQ_HEAD`` writes that pass its read-modify-write paths.
 
 SECDED
 ------
@@ -305,19 +335,21 @@ Reports
 Each unit drives one ``kh_ecc_rpt_t`` per cycle into ``kh_err``. It carries
 the number of corrected and of uncorrectable reads of the cycle across all
 the unit's RAMs, and the RAM code (``ECC_RAM_*``) and word index of one
-uncorrectable read. Only reads whose data is used count, so a read of an
-unwritten word or a speculative read that is thrown away reports nothing.
-``kh_err`` adds the counts to ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` and
-logs each reported uncorrectable error as a ``LOG_ECC_UNCORR`` record with
-the RAM code and index in the tag field. If a unit reports two uncorrectable
-errors in one cycle, only one is logged and the other is counted in
+uncorrectable read. Only reads whose data is used count. ``kh_err`` adds the
+counts to ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` and logs each reported
+uncorrectable error as a ``LOG_ECC_UNCORR`` record with the RAM code and
+index in the tag field. It holds one pending record per source, and a
+second report from a source whose record is still pending is counted in
 ``LOG_OVERFLOW``.
 
 A report with ``disable_vi`` set asks ``kh_err`` to tear the VI down. The
-reporting unit clears its own ``ENABLE`` bit for the VI in the cycle it finds
-the error, so it never acts on the bad word. ``kh_err`` queues the request
-and issues a teardown pulse with ``ecc`` set when no other teardown is busy.
-The teardown runs as one started by ``TD_START``, and ``TD_STATUS`` shows it.
+reporting unit stops using the word at once: it handles the event as one
+for a disabled VI, clears its own ``ENABLE`` bit for the VI, and forwards the
+error to a following event of the same VI, so one bad word is reported once.
+``kh_err`` keeps a per-VI request vector and issues a teardown pulse with
+``ecc`` set for one requested VI whenever no other teardown is busy, then
+clears that VI's request. The teardown runs as one started by ``TD_START``,
+and ``TD_STATUS`` shows it.
 
 Actions
 ~~~~~~~
@@ -332,8 +364,10 @@ data reach another VI or a wrong address.
    * - RAM
      - Action on an uncorrectable read
    * - context lines in ``kh_host_if``
-     - the access gets SLVERR with zero data, the VI is torn down with
-       ``ecc`` set
+     - a read gets SLVERR with zero data and the VI is torn down with
+       ``ecc`` set. A partial context write merges into zeros (the VI is
+       disabled, so no teardown is needed) and software must write the
+       whole line again. A write with every strobe set does not read
    * - context copies and ring pointers in ``kh_pkt``, ``kh_tx``, ``kh_rx``,
        ``kh_mbx``, ``kh_cq``
      - the VI is torn down with ``ecc`` set. The event that read the word is
@@ -345,31 +379,37 @@ data reach another VI or a wrong address.
        ``ECC``. The fields that name the owner are held in two separately
        protected words, so one bad word still names the owner
    * - ``kh_rel`` departure times
-     - the departure time is taken as the current time, which can only delay
-       the end of the drain
+     - for the mailbox retry stop the oldest possible time is used, so the
+       copy is dropped as expired and the message reports TIMEOUT. For the
+       drain the current time is used, which can only delay its end
    * - ``kh_rel`` free list
      - the word is discarded and the entry leaks until reset (counted and
        logged), because handing out an index that may be live is worse
    * - ``kh_rel`` timer next pointers
-     - the rest of the slot list is cut off. A background sweep visits every
-       live entry at least once per ``NUM_TRACK`` spare slots and treats an
-       entry whose deadline has passed as popped, so a cut-off entry still
-       ends within its retry bound plus one sweep
+     - the rest of the slot list is cut off. Every entry records the slot it
+       is armed in, and after the cut slot has been walked, a sweep in
+       reserved pipeline slots relinks the live entries armed in it. The
+       delay is bounded and added to the retry bound in the kh_rel note
    * - ``kh_rel`` message records
-     - the message fails with ``ECC`` once its packets have drained, and its
-       slot is reused only after that
+     - the record is rewritten whole as poisoned, and the message ends with
+       ``ECC`` once no live tracking entry of it remains, within a bound the
+       kh_rel note gives
    * - ``kh_rel`` per-VI live counts
      - the VI is torn down with ``ecc`` set, and its teardown busy bit stays
        up until every entry of the VI is free, found from the entries' own
        words
    * - ``kh_rx`` read chunk table
-     - the chunk closes with ``ECC`` and its message ends with ``ECC``.
-       Later READ_RESP for it get NACK STALE
+     - the chunk closes with ``ECC`` once every accepted write into it has its
+       B response, and its message ends with ``ECC``. The outstanding write
+       count is held apart from the bad word. Later READ_RESP for the chunk
+       get NACK STALE
    * - ``kh_tx`` message table
      - the message is stopped and ends with ``ECC`` once its launched
-       packets have finished
+       packets have finished. The count of assigned tags is held apart from
+       the bad word, so the final count stays exact
    * - ``kh_tx`` served job table
-     - the job ends with a READ_ERR of status ``ECC`` to its initiator
+     - the job ends with a READ_ERR of status ``ECC`` to its initiator. Its
+       slot is reused only after every source read of the job has returned
    * - ``kh_mbx`` dedup ways
      - the set is poisoned: every message that maps to it gets NACK BUSY
        until one lifetime ``L + H`` has passed, then the bad way is cleared.

@@ -11,9 +11,9 @@ Counters
 
 The ``NUM_COUNTERS`` counters are 32-bit flops that saturate at
 ``2^32 - 1``. The OR of the units' pulse vectors is registered once before the
-add. ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` add the number of set bits of
-``i_ecc_corrected`` and ``i_ecc_uncorrected``, so 8 RAM wrappers reporting in
-one cycle count 8.
+add. ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` add the ``corrected`` and
+``uncorrected`` counts of all seven ``kh_ecc_rpt_t`` reports of the cycle, so
+they can step by up to 49 in one cycle.
 
 - A read returns the 8 counters of one line, counter N in bits 31:0 of word
   N mod 8. A read in cycle t sees every event pulsed before cycle t.
@@ -36,6 +36,58 @@ line pops, narrow or not. A record pushed in the cycle of a pop is not seen
 by that pop. When the FIFO is full, a push in the cycle of a pop is dropped,
 because the full flag is registered.
 
+ECC records
+-----------
+
+Each report source has one pending record register. A report whose
+``uncorrected`` count is not zero fills it with a ``LOG_ECC_UNCORR`` record,
+unless it already holds one that the log arbiter does not take in that cycle.
+The pending registers are further requesters of the log arbiter, behind the
+eight unit sources, so no unit needs a ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - type
+     - 6 (``LOG_ECC_UNCORR``)
+   * - VI
+     - ``index`` bits 7:0 when ``disable_vi`` is set, otherwise 0
+   * - node
+     - ``NODE_ID`` (``i_node_id``)
+   * - tag
+     - bits 23:16 the RAM code, bits 15:0 the word index, bits 31:24 zero
+   * - code
+     - 9 (``ECC``)
+
+``LOG_OVERFLOW`` counts every uncorrectable error that gets no record: all
+but one of a report with a count above 1, and the whole count of a report
+that finds its source's register still full. A record granted while the log
+FIFO is full is counted as for any source.
+
+Teardown requests
+-----------------
+
+A report with ``disable_vi`` set asks for a teardown of VI ``index``, whether
+or not its count is zero. ``kh_err`` keeps one request flop per VI
+(``NUM_VI`` flops), so every VI can wait at once and nothing is ever dropped
+for want of room. A request for a VI that already waits sets a bit that is
+already set, and a request for the VI whose teardown is busy is dropped.
+``kh_prio_enc2`` picks a waiting VI round-robin. The teardown starts when no
+teardown is busy and no ``TD_START`` is on the bus, with ``ecc`` set in the
+pulse and in ``TD_STATUS``. On an idle block the pulse comes in the fourth
+cycle after the report. A start of either kind clears the VI's request, and a
+``TD_START`` for a VI whose request waits carries ``ecc`` set.
+
+``kh_host_if`` refuses ``TD_START`` while a teardown is busy, but it cannot see
+an ECC teardown that starts in the cycle its accepted ``TD_START`` travels to
+the bus. Such a ``TD_START`` finds the block busy. It is held in a one-entry
+register and starts, with ``ecc`` clear unless a request of its VI waits, in
+the cycle the busy teardown ends. Only one can be held, because
+``kh_host_if`` accepts no further ``TD_START`` until it has seen busy for the
+VI of its own.
+
 Teardown
 --------
 
@@ -45,8 +97,7 @@ cycle, with the VI from ``wdata[7:0]``. From the cycle after the pulse,
 ``kh_err`` counts consecutive cycles in which every bit of ``i_td_busy`` is
 low. After 4 such cycles busy falls and done is set. Units raise their bit
 within 2 cycles of the pulse, so a unit that still holds state of the VI is
-always seen. A start while busy is ignored (``kh_host_if`` refuses it with
-reason 7).
+always seen. A ``TD_START`` while busy is held as described under teardown requests.
 
 .. list-table::
    :header-rows: 1
@@ -54,14 +105,15 @@ reason 7).
    * - Register
      - Bits
    * - ``TD_STATUS``
-     - 0 busy, 1 done, 15:8 VI of the last teardown
+     - 0 busy, 1 done, 2 started by an uncorrectable error, 15:8 VI of the
+       last teardown
 
 Verification
 ------------
 
 ``dv/tests/unit/err`` drives the register bus, the event pulses, eight log
-sources and ten busy bits from Python and checks against a model written
-from the specification.
+sources, seven ECC reports and ten busy bits from Python and checks against a
+model written from the specification.
 
 .. list-table::
    :header-rows: 1
@@ -79,3 +131,14 @@ from the specification.
      - pulse timing, busy bits with gaps and late rises, done and status
    * - ``test_reset_mid_traffic``
      - reset with events, records and a teardown in flight
+   * - ``test_ecc_log``
+     - record fields, one record and two lost for a count of 3, a second
+       report lost while the first waits, 200 cycles of reports against eight
+       busy unit sources with every record or loss accounted for and each
+       source's records in report order
+   * - ``test_ecc_teardown``
+     - pulse in the fourth cycle, duplicates in one cycle, while waiting and
+       while busy give one teardown, five VIs waiting behind a ``TD_START``
+       each torn down once, a ``TD_START`` taking a waiting request and its
+       ``ecc`` flag, a ``TD_START`` that meets a busy ECC teardown held and
+       started after it, a request with a zero count

@@ -54,6 +54,8 @@ and command lines and reason 9 for the ring lines.
   are set.
 - ``TD_START`` counts as written when the strobe of byte 0 is set. A write to
   the teardown line without it has no effect.
+- An error from this unit's own answer (a context read that met an
+  uncorrectable word) is logged with reason 10.
 - A ``HOST_SLVERR`` record carries the VI (the target VI for ``TD_START``),
   node zero, the beat's window offset (address bits 20:0) as its tag and the
   reason as its code. The unit keeps a four-record queue and drops into
@@ -67,21 +69,40 @@ Enable and teardown
 ``ENABLE`` is held in flops. A context write that sets bit 0 enables the VI,
 and an accepted ``TD_START`` or an ``i_teardown`` pulse clears it. Both
 updates are made in the decode stage, so the beat right behind already sees
-them. Between an accepted ``TD_START`` and the rise of
-``i_td_state.busy`` a local flag holds the teardown busy, so rules 6 and 7
-cannot be passed in that window.
+them. Between an accepted ``TD_START`` and the cycle ``i_td_state`` shows
+busy for the same VI, a local flag holds the teardown busy, so rules 6 and 7
+cannot be passed in that window. The VI is compared because an ECC teardown
+that ``kh_err`` starts in the same window shows busy with another VI, and
+``kh_err`` then holds the ``TD_START`` until that teardown ends.
 
 Context read-back
 -----------------
 
-Context words ``0x00`` to ``0x20`` are kept in a ``kh_ram_1r1w`` of
-``NUM_VI`` x 320 bits. The RAM has no write mask, so a write is a
-read-modify-write: the read is issued with the bus request and the merge is
-written one cycle later. The merged line of the previous cycle is forwarded,
-because the RAM returns old data for a read in the cycle of a write. Unlisted
-bits are masked on write and read as zero. Bit 0 is read from the ``ENABLE``
-flop. A line never written since reset reads as zero through a per-VI valid
-flop, because the RAM itself is not reset.
+Context words ``0x00`` to ``0x20`` are kept in a ``kh_ram_ecc_1r1w`` of
+``NUM_VI`` x 320 bits (10 check bits, ``OUT_REG`` 0, RAM code 0x01). The RAM
+has no write mask, so a write is a read-modify-write: the read is issued with
+the bus request and the merge is written one cycle later. The merged line of
+the previous cycle is forwarded, because the RAM returns old data for a read
+in the cycle of a write. Unlisted bits are masked on write and on read, so
+even a miscorrected word reads as zero there. Bit 0 is read from the
+``ENABLE`` flop. A line never written since reset reads as zero through a
+per-VI valid flop, because the RAM itself is not reset. With ``ENABLE`` and
+the valid flops the unit holds 512 per-VI flops in the large build.
+
+A write that strobes all 40 bytes of the line does not read it. A read whose
+word is used (written, not forwarded) reports a corrected error in
+``o_ecc.corrected``. An uncorrectable word is handled by the access that
+read it:
+
+- a read answers SLVERR with zero data, logged as ``HOST_SLVERR`` with reason
+  10, and the report sets ``disable_vi`` when the VI is enabled, so that
+  ``kh_err`` tears it down,
+- a partial write merges into zero and is never refused, because the units
+  that snoop context writes have already taken it. The error is counted and
+  logged, and software must write the whole line again.
+
+Every uncorrectable read is counted in ``o_ecc.uncorrected`` and named with
+the VI as its index.
 
 Global registers
 ----------------
@@ -91,6 +112,13 @@ specification, driven to every unit as ``o_cfg``. ``lifetime_written`` is set
 by the first write with any strobe on ``LIFETIME``. ``PATH_ENABLE`` resets to
 ``NUM_PATH`` ones. ``PATH_STATUS``, ``STATUS``, ``BUILD`` and ``TIME`` ignore
 writes.
+
+The answer register holds, per 64-bit slot of a line, only as many bits as
+the widest context word or global register in that slot (48, 48, 24, 48, 48,
+16, 32 and 24 bits). ``BUILD`` is a constant, so only a flag that the build
+line is read is registered and the word is ORed in after the register. No
+answer bit is then a flop tied to a constant, and an assertion checks that
+the unregistered bits of every answer are zero.
 
 Verification
 ------------
@@ -124,6 +152,12 @@ registers written from the interface specification.
      - reset under traffic, then access in the first cycle and fresh state
    * - ``test_axi_master``
      - stores and loads through cocotbext-axi ``AxiMaster``
+   * - ``test_context_ecc``
+     - single-bit error corrected and counted, double-bit error on a disabled
+       VI (SLVERR, zero data, reason 10, no teardown request), a partial write
+       over it merging into zero, a whole-line write over a bad line without
+       a read, a double-bit error on an enabled VI with ``disable_vi``. Errors
+       are injected by flipping bits of the RAM's behavioural array
 
 The random tests keep the VIs and lines that reads check apart from those
 that writes change, because the order of a read beat against a write beat is

@@ -289,11 +289,13 @@ module kh_nic
 
   // ERRORS, COUNTERS AND TEARDOWN
   kh_err #(
+      .NUM_VI     (NUM_VI),
       .NUM_LOG_SRC(NUM_LOG_SRC),
       .NUM_TD_SRC (NUM_TD_SRC)
   ) u_err (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_node_id(cfg.node_id),
       .i_rb_req(rb_req),
       .o_rb_rsp(rsp_err),
       .i_ctr(ctr_host | ctr_pkt | ctr_fmt | ctr_net | ctr_rel | ctr_rx | ctr_mbx | ctr_cq | ctr_tx),

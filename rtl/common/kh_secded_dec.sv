@@ -64,7 +64,8 @@ module kh_secded_dec #(
     end
   end
 
-  assign check_bit_error = $onehot(syndrome);
+  // Written out because the synthesis front end has no $onehot
+  assign check_bit_error = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
   assign single_error = check_bit_error || (|flip);
 
   assign o_data = data ^ flip;

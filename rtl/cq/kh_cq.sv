@@ -81,32 +81,39 @@ module kh_cq
 
   // Sub-block wires
   logic ctx_enable;
+  logic ctx_block;
+  logic ctx_keep;
   logic [ASID_W-1:0] ctx_asid;
   logic [CQ_BASE_W-1:0] ctx_base;
   logic [4:0] ctx_log2;
   logic [31:0] ctx_index;
+  logic publish_block;
   logic publish_valid;
   logic [VI_W-1:0] publish_vi;
+  logic [31:0] publish_record;
 
   // RECORD INTAKE
-  // Room is counted for the record in the address stage too, so every accepted record
-  // finds a free entry.
+  // Room is counted for the records in the lookup and address stages too, so every
+  // accepted record finds a free entry.
   logic rec_take;
   logic rec_torn;
   logic rec_keep;
   logic s1_valid_r;
   kh_cq_rec_t s1_rec_r;
-  logic [31:0] s1_index_r;
-  logic [ASID_W-1:0] s1_asid_r;
-  logic [CQ_BASE_W-1:0] s1_base_r;
-  logic [4:0] s1_log2_r;
+  logic s2_valid_r;
+  kh_cq_rec_t s2_rec_r;
+  logic [31:0] s2_index_r;
+  logic [ASID_W-1:0] s2_asid_r;
+  logic [CQ_BASE_W-1:0] s2_base_r;
+  logic [4:0] s2_log2_r;
 
-  assign o_rec_ready = i_rst_n && (32'(used_r) + 32'(s1_valid_r) < NUM_ENTRY);
+  assign o_rec_ready = i_rst_n && !ctx_block
+      && (32'(used_r) + 32'(s1_valid_r) + 32'(s2_valid_r) < NUM_ENTRY);
   assign rec_take = i_rec_valid && o_rec_ready;
   assign rec_torn = i_teardown.valid && i_teardown.vi == i_rec.vi;
   assign rec_keep = rec_take && ctx_enable && !rec_torn;
 
-  // ADDRESS STAGE
+  // LOOKUP STAGE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
@@ -117,29 +124,44 @@ module kh_cq
 
   always_ff @(posedge i_clk) begin
     if (rec_keep) begin
-      s1_rec_r   <= i_rec;
-      s1_index_r <= ctx_index;
-      s1_asid_r  <= ctx_asid;
-      s1_base_r  <= ctx_base;
-      s1_log2_r  <= ctx_log2;
+      s1_rec_r <= i_rec;
     end
   end
 
-  kh_cq_write_t s1_write;
+  // ADDRESS STAGE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= ctx_keep;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctx_keep) begin
+      s2_rec_r   <= s1_rec_r;
+      s2_index_r <= ctx_index;
+      s2_asid_r  <= ctx_asid;
+      s2_base_r  <= ctx_base;
+      s2_log2_r  <= ctx_log2;
+    end
+  end
+
+  kh_cq_write_t s2_write;
 
   always_comb begin
     logic [CQ_MAX_LOG2-1:0] slot;
     // At the largest size the shifted one falls off and the mask is all ones
-    slot = s1_index_r[CQ_MAX_LOG2-1:0] & ((CQ_MAX_LOG2'(1) << s1_log2_r) - CQ_MAX_LOG2'(1));
-    s1_write.cookie = s1_rec_r.cookie;
-    s1_write.desc_index = s1_rec_r.desc_index;
-    s1_write.opcode = s1_rec_r.opcode;
-    s1_write.status = s1_rec_r.status;
+    slot = s2_index_r[CQ_MAX_LOG2-1:0] & ((CQ_MAX_LOG2'(1) << s2_log2_r) - CQ_MAX_LOG2'(1));
+    s2_write.cookie = s2_rec_r.cookie;
+    s2_write.desc_index = s2_rec_r.desc_index;
+    s2_write.opcode = s2_rec_r.opcode;
+    s2_write.status = s2_rec_r.status;
     // Phase is 1 on even passes of the ring
-    s1_write.phase = !s1_index_r[s1_log2_r];
-    s1_write.len = s1_rec_r.len;
-    s1_write.addr = s1_base_r + CQ_BASE_W'(slot);
-    s1_write.asid = s1_asid_r;
+    s2_write.phase = !s2_index_r[s2_log2_r];
+    s2_write.len = s2_rec_r.len;
+    s2_write.addr = s2_base_r + CQ_BASE_W'(slot);
+    s2_write.asid = s2_asid_r;
   end
 
   // ALLOCATION
@@ -147,12 +169,12 @@ module kh_cq
   logic [NUM_ENTRY-1:0] alloc_same_vi;
   logic [  ENTRY_W-1:0] alloc_index;
 
-  assign alloc_onehot = s1_valid_r ? lowest(~valid_r) : '0;
+  assign alloc_onehot = s2_valid_r ? lowest(~valid_r) : '0;
   assign alloc_index  = encode(lowest(~valid_r));
 
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRY; entry++) begin
-      alloc_same_vi[entry] = valid_r[entry] && vi_r[entry] == s1_rec_r.vi;
+      alloc_same_vi[entry] = valid_r[entry] && vi_r[entry] == s2_rec_r.vi;
     end
   end
 
@@ -218,9 +240,9 @@ module kh_cq
       .WIDTH(WRITE_W)
   ) u_store (
       .i_clk    (i_clk),
-      .i_wr_en  (s1_valid_r),
+      .i_wr_en  (s2_valid_r),
       .i_wr_addr(alloc_index),
-      .i_wr_data(s1_write),
+      .i_wr_data(s2_write),
       .i_rd_en  (load),
       .i_rd_addr(issue_index),
       .o_rd_data(store_data)
@@ -308,7 +330,8 @@ module kh_cq
 
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRY; entry++) begin
-      publish_ready[entry] = valid_r[entry] && done_r[entry] && older_r[entry] == '0;
+      publish_ready[entry] = valid_r[entry] && done_r[entry] && older_r[entry] == '0
+          && !publish_block;
     end
   end
 
@@ -316,6 +339,7 @@ module kh_cq
   assign publish_index = encode(publish_onehot);
   assign publish_valid = publish_onehot != '0;
   assign publish_vi = vi_r[publish_index];
+  assign publish_record = index_r[publish_index];
 
   // TABLE UPDATE
   always_ff @(posedge i_clk) begin
@@ -334,7 +358,7 @@ module kh_cq
       pending_r <= (pending_r & ~load_onehot) | alloc_onehot | retry_onehot;
       inflight_r <= (inflight_r & ~b_onehot) | load_onehot;
       done_r <= (done_r & ~alloc_onehot) | finish_onehot;
-      used_r <= used_r + COUNT_W'(s1_valid_r) - COUNT_W'(publish_valid);
+      used_r <= used_r + COUNT_W'(s2_valid_r) - COUNT_W'(publish_valid);
       for (int entry = 0; entry < NUM_ENTRY; entry++) begin
         older_r[entry] <= older_r[entry] & ~publish_onehot;
         if (alloc_onehot[entry]) begin
@@ -350,8 +374,8 @@ module kh_cq
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < NUM_ENTRY; entry++) begin
       if (alloc_onehot[entry]) begin
-        vi_r[entry]    <= s1_rec_r.vi;
-        index_r[entry] <= s1_index_r;
+        vi_r[entry]    <= s2_rec_r.vi;
+        index_r[entry] <= s2_index_r;
       end
     end
   end
@@ -368,7 +392,8 @@ module kh_cq
     end
   end
 
-  assign vi_busy = teardown_entries != '0 || (s1_valid_r && s1_rec_r.vi == teardown_vi_r);
+  assign vi_busy = teardown_entries != '0 || (s1_valid_r && s1_rec_r.vi == teardown_vi_r)
+      || (s2_valid_r && s2_rec_r.vi == teardown_vi_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -444,26 +469,28 @@ module kh_cq
       .i_rsv_valid    (i_rsv_valid),
       .i_rsv_vi       (i_rsv_vi),
       .o_rsv_ready    (o_rsv_ready),
+      .o_rec_block    (ctx_block),
       .i_rec_vi       (i_rec.vi),
       .o_rec_enable   (ctx_enable),
+      .i_rec_take     (rec_keep),
+      .o_rec_keep     (ctx_keep),
       .o_rec_asid     (ctx_asid),
       .o_rec_base     (ctx_base),
       .o_rec_log2     (ctx_log2),
       .o_rec_index    (ctx_index),
-      .i_rec_take     (rec_keep),
+      .o_publish_block(publish_block),
       .i_publish_valid(publish_valid),
-      .i_publish_vi   (publish_vi)
+      .i_publish_vi   (publish_vi),
+      .i_publish_index(publish_record),
+      .o_ecc          (o_ecc)
   );
-
-  // ECC (not yet built)
-  assign o_ecc = '0;
 
   // ASSERTIONS
   a_rec_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rec_ready && !o_aw_valid && !o_w_valid &&
       !o_log_valid);
   a_alloc_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> !(&valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> !(&valid_r));
   a_used_matches_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r == COUNT_W'($countones(valid_r)));
   a_b_matches_write :

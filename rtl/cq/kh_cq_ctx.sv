@@ -9,60 +9,138 @@ module kh_cq_ctx
     input  logic                         i_rst_n,
     input  kh_rb_req_t                   i_rb_req,
     output kh_rb_rsp_t                   o_rb_rsp,
+    // The cause of a teardown does not matter here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kh_teardown_t                 i_teardown,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Slot reservation
     input  logic                         i_rsv_valid,
     input  logic         [     VI_W-1:0] i_rsv_vi,
     output logic                         o_rsv_ready,
-    // Record lookup and index assignment
+    // Record lookup, read in the intake cycle and answered one cycle later
+    output logic                         o_rec_block,
     input  logic         [     VI_W-1:0] i_rec_vi,
     output logic                         o_rec_enable,
+    input  logic                         i_rec_take,
+    output logic                         o_rec_keep,
     output logic         [   ASID_W-1:0] o_rec_asid,
     output logic         [CQ_BASE_W-1:0] o_rec_base,
     output logic         [          4:0] o_rec_log2,
     output logic         [         31:0] o_rec_index,
-    input  logic                         i_rec_take,
-    // Tail publication
+    // Tail publication, blind write of the published record's index plus one
+    output logic                         o_publish_block,
     input  logic                         i_publish_valid,
     // Upper VI bits are zero below NUM_VI
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [     VI_W-1:0] i_publish_vi
+    input  logic         [     VI_W-1:0] i_publish_vi,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [         31:0] i_publish_index,
+    // ECC
+    output kh_ecc_rpt_t                  o_ecc
 );
 
   localparam int unsigned VI_IDX_W = $clog2(NUM_VI);
+  localparam int unsigned CTX_W = $bits(kh_cq_ctx_word_t);
+  localparam int unsigned HEAD_W = $bits(kh_cq_head_word_t);
+  localparam int unsigned RSV_W = CQ_SPACE_W;
 
   // Byte offsets in the privileged context line
   localparam int unsigned CTRL_BYTE = 0;
   localparam int unsigned CQ_LOG2_BYTE = 18;
   localparam int unsigned CQ_BASE_BYTE = 32;
 
-  // STATE
-  logic                  enable_r[NUM_VI];
-  logic [    ASID_W-1:0] asid_r  [NUM_VI];
-  logic [ CQ_BASE_W-1:0] base_r  [NUM_VI];
-  logic [           4:0] log2_r  [NUM_VI];
-  logic [          31:0] head_r  [NUM_VI];
-  logic [          31:0] wtail_r [NUM_VI];  // next record index to hand out
-  logic [          31:0] ptail_r [NUM_VI];  // CQ_TAIL
-  logic [CQ_SPACE_W-1:0] space_r [NUM_VI];  // ring size less (reserved - head)
-  logic                  room_r  [NUM_VI];
-
   function automatic logic in_range(input logic [VI_W-1:0] vi);
     return 32'(vi) < NUM_VI;
   endfunction
 
-  // RECORD LOOKUP
-  logic [VI_IDX_W-1:0] rec_index;
+  // PER-VI FLOPS
+  // room_r is "at least one free slot" and room2_r "at least two" while the VI is enabled.
+  // A disabled VI answers every reservation, so there room_r means its words have been
+  // written since reset and room2_r means a teardown request is still to be reported.
+  logic [NUM_VI-1:0] enable_r;
+  logic [NUM_VI-1:0] room_r;
+  logic [NUM_VI-1:0] room2_r;
 
-  assign rec_index    = VI_IDX_W'(i_rec_vi);
-  assign o_rec_enable = enable_r[rec_index] && in_range(i_rec_vi);
-  assign o_rec_asid   = asid_r[rec_index];
-  assign o_rec_base   = base_r[rec_index];
-  assign o_rec_log2   = log2_r[rec_index];
-  assign o_rec_index  = wtail_r[rec_index];
+  // LAST WRITE OF EACH RAM
+  // A read in the cycle of a write returns the old word, so the merge stage one cycle
+  // later takes the word from here when the VI matches.
+  typedef struct packed {
+    logic                valid;
+    logic [VI_IDX_W-1:0] index;
+  } last_t;
 
-  // RESERVATION
+  last_t                           last_ctx_r;
+  last_t                           last_head_r;
+  last_t                           last_tail_r;
+  last_t                           last_index_r;
+  last_t                           last_rsv_r;
+  kh_cq_ctx_word_t                 last_ctx_data_r;
+  kh_cq_head_word_t                last_head_data_r;
+  logic             [        31:0] last_tail_data_r;
+  logic             [        31:0] last_index_data_r;
+  logic             [   RSV_W-1:0] last_rsv_data_r;
+
+  // RAM PORTS
+  logic                            ctx_wr_en;
+  logic             [VI_IDX_W-1:0] ctx_wr_index;
+  kh_cq_ctx_word_t                 ctx_wr_data;
+  logic                            ctx_rd_en;
+  logic             [VI_IDX_W-1:0] ctx_rd_index;
+  logic             [   CTX_W-1:0] ctx_rd_data;
+  logic                            ctx_corrected;
+  logic                            ctx_bad;
+  logic                            head_wr_en;
+  logic             [VI_IDX_W-1:0] head_wr_index;
+  kh_cq_head_word_t                head_wr_data;
+  logic             [  HEAD_W-1:0] head_rd_data;
+  logic                            head_corrected;
+  logic                            head_bad;
+  logic             [  HEAD_W-1:0] head_rsv_rd_data;
+  logic                            head_rsv_corrected;
+  logic                            head_rsv_bad;
+  logic                            tail_wr_en;
+  logic             [VI_IDX_W-1:0] tail_wr_index;
+  logic             [        31:0] tail_wr_data;
+  logic             [        31:0] tail_rd_data;
+  logic                            tail_corrected;
+  logic                            tail_bad;
+  logic                            index_wr_en;
+  logic             [VI_IDX_W-1:0] index_wr_index;
+  logic             [        31:0] index_wr_data;
+  logic             [        31:0] index_rd_data;
+  logic                            index_corrected;
+  logic                            index_bad;
+  logic                            rsv_wr_en;
+  logic             [VI_IDX_W-1:0] rsv_wr_index;
+  logic             [   RSV_W-1:0] rsv_wr_data;
+  logic             [   RSV_W-1:0] rsv_rd_data;
+  logic                            rsv_corrected;
+  logic                            rsv_bad;
+  // Read valids are known from the stage registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             [         5:0] rd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REGISTER PATH, REQUEST CYCLE
+  // Head and tail are read in the request cycle, so the range check has a whole cycle
+  // for its two subtractions. A context write takes the context RAM read port and the
+  // index and reservation write ports of the next cycle, so records and reservations
+  // wait for one cycle.
+  logic                            rb_hit;
+  logic                            rb_ctx_write_now;
+  logic             [VI_IDX_W-1:0] rb_now_index;
+
+  assign rb_ctx_write_now = i_rb_req.valid && i_rb_req.write && i_rb_req.region == RB_CONTEXT
+      && in_range(
+      i_rb_req.vi
+  );
+  assign rb_hit = rb_ctx_write_now || (i_rb_req.valid && i_rb_req.region == RB_CQ && in_range(
+      i_rb_req.vi
+  ));
+  assign rb_now_index = VI_IDX_W'(i_rb_req.vi);
+  assign o_rec_block = rb_ctx_write_now;
+
+  // RESERVATION REQUEST
   // A disabled VI takes reservations without effect, so a launcher caught by a teardown
   // never waits on a ring that will not drain.
   logic [VI_IDX_W-1:0] rsv_index;
@@ -71,54 +149,207 @@ module kh_cq_ctx
 
   assign rsv_index = VI_IDX_W'(i_rsv_vi);
   assign rsv_counted = in_range(i_rsv_vi) && enable_r[rsv_index];
-  assign o_rsv_ready = i_rst_n && (!rsv_counted || room_r[rsv_index]);
+  assign o_rsv_ready = i_rst_n && !rb_ctx_write_now && (!rsv_counted || room_r[rsv_index]);
   assign rsv_take = i_rsv_valid && o_rsv_ready && rsv_counted;
 
-  // REGISTER BUS SNAPSHOT
-  // Head and tail are read in the request cycle, so the range check has a whole cycle
-  // for its two subtractions. A tail published in that cycle is missed, which can only
-  // refuse a head that software has not yet been shown.
+  // RECORD REQUEST
+  logic [VI_IDX_W-1:0] rec_index;
+
+  assign rec_index = VI_IDX_W'(i_rec_vi);
+  assign o_rec_enable = enable_r[rec_index] && in_range(i_rec_vi);
+
+  // RAMS
+  assign ctx_rd_en = rb_ctx_write_now || i_rec_take;
+  assign ctx_rd_index = rb_ctx_write_now ? rb_now_index : rec_index;
+
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_VI),
+      .DATA_W (CTX_W),
+      .OUT_REG(1'b0)
+  ) u_ctx_ram (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (ctx_wr_en),
+      .i_wr_addr          (ctx_wr_index),
+      .i_wr_data          (ctx_wr_data),
+      .i_rd_en            (ctx_rd_en),
+      .i_rd_addr          (ctx_rd_index),
+      .o_rd_valid         (rd_valid[0]),
+      .o_rd_data          (ctx_rd_data),
+      .o_err_corrected    (ctx_corrected),
+      .o_err_uncorrectable(ctx_bad)
+  );
+
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_VI),
+      .DATA_W (HEAD_W),
+      .OUT_REG(1'b0)
+  ) u_head_ram (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (head_wr_en),
+      .i_wr_addr          (head_wr_index),
+      .i_wr_data          (head_wr_data),
+      .i_rd_en            (rb_hit),
+      .i_rd_addr          (rb_now_index),
+      .o_rd_valid         (rd_valid[1]),
+      .o_rd_data          (head_rd_data),
+      .o_err_corrected    (head_corrected),
+      .o_err_uncorrectable(head_bad)
+  );
+
+  // Same words as u_head_ram, so that reservations have their own read port
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_VI),
+      .DATA_W (HEAD_W),
+      .OUT_REG(1'b0)
+  ) u_head_rsv_ram (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (head_wr_en),
+      .i_wr_addr          (head_wr_index),
+      .i_wr_data          (head_wr_data),
+      .i_rd_en            (rsv_take),
+      .i_rd_addr          (rsv_index),
+      .o_rd_valid         (rd_valid[2]),
+      .o_rd_data          (head_rsv_rd_data),
+      .o_err_corrected    (head_rsv_corrected),
+      .o_err_uncorrectable(head_rsv_bad)
+  );
+
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_VI),
+      .DATA_W (32),
+      .OUT_REG(1'b0)
+  ) u_tail_ram (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (tail_wr_en),
+      .i_wr_addr          (tail_wr_index),
+      .i_wr_data          (tail_wr_data),
+      .i_rd_en            (rb_hit),
+      .i_rd_addr          (rb_now_index),
+      .o_rd_valid         (rd_valid[3]),
+      .o_rd_data          (tail_rd_data),
+      .o_err_corrected    (tail_corrected),
+      .o_err_uncorrectable(tail_bad)
+  );
+
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_VI),
+      .DATA_W (32),
+      .OUT_REG(1'b0)
+  ) u_index_ram (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (index_wr_en),
+      .i_wr_addr          (index_wr_index),
+      .i_wr_data          (index_wr_data),
+      .i_rd_en            (i_rec_take),
+      .i_rd_addr          (rec_index),
+      .o_rd_valid         (rd_valid[4]),
+      .o_rd_data          (index_rd_data),
+      .o_err_corrected    (index_corrected),
+      .o_err_uncorrectable(index_bad)
+  );
+
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_VI),
+      .DATA_W (RSV_W),
+      .OUT_REG(1'b0)
+  ) u_rsv_ram (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (rsv_wr_en),
+      .i_wr_addr          (rsv_wr_index),
+      .i_wr_data          (rsv_wr_data),
+      .i_rd_en            (rsv_take),
+      .i_rd_addr          (rsv_index),
+      .o_rd_valid         (rd_valid[5]),
+      .o_rd_data          (rsv_rd_data),
+      .o_err_corrected    (rsv_corrected),
+      .o_err_uncorrectable(rsv_bad)
+  );
+
+  // REGISTER PATH, MERGE STAGE
   // Privilege, channel and line are decided by kh_host_if
   /* verilator lint_off UNUSEDSIGNAL */
-  kh_rb_req_t                rb_r;
+  kh_rb_req_t                      rb_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [VI_IDX_W-1:0] rb_index;
-  logic                      rb_cq;
-  logic                      rb_ctx_write;
-  logic       [        31:0] snap_head_r;
-  logic       [        31:0] snap_ptail_r;
-  logic       [        31:0] head_new;
-  logic       [        31:0] head_diff;
-  logic       [        31:0] head_limit;
-  logic                      head_write_ok;
-  logic                      head_commit;
-  logic                      ctx_enable_rise;
-
-  assign rb_index = VI_IDX_W'(rb_r.vi);
-  assign rb_cq = rb_r.valid && rb_r.region == RB_CQ && in_range(rb_r.vi);
-  assign rb_ctx_write = rb_r.valid && rb_r.write && rb_r.region == RB_CONTEXT && in_range(rb_r.vi);
+  logic                            rb_valid_r;
+  logic             [VI_IDX_W-1:0] rb_index;
+  logic                            rb_cq;
+  logic                            rb_ctx_write;
+  logic                            rb_written;
+  logic                            rb_enabled;
+  logic                            rb_head_fwd;
+  logic                            rb_tail_fwd;
+  logic                            rb_ctx_fwd;
+  logic                            rb_head_bad;
+  logic                            rb_tail_bad;
+  logic                            rb_ctx_bad;
+  logic                            rb_cq_bad;
+  kh_cq_head_word_t                rb_head_word;
+  logic             [        31:0] rb_tail;
+  kh_cq_ctx_word_t                 rb_ctx_word;
+  logic             [        31:0] head_new;
+  logic             [        31:0] head_diff;
+  logic             [        31:0] head_limit;
+  logic                            head_write_ok;
+  logic                            head_commit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rb_r <= '0;
+      rb_valid_r <= 1'b0;
     end else begin
-      rb_r <= i_rb_req;
+      rb_valid_r <= rb_hit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    logic [VI_IDX_W-1:0] snap_index;
-    logic                same_vi;
-    snap_index = VI_IDX_W'(i_rb_req.vi);
-    same_vi = rb_r.vi == i_rb_req.vi;
-    snap_head_r  <= head_r[snap_index];
-    snap_ptail_r <= ptail_r[snap_index];
-    if (same_vi && head_commit) begin
-      snap_head_r <= head_new;
+    rb_r <= i_rb_req;
+  end
+
+  assign rb_index = VI_IDX_W'(rb_r.vi);
+  assign rb_cq = rb_valid_r && rb_r.region == RB_CQ;
+  assign rb_ctx_write = rb_valid_r && rb_r.write && rb_r.region == RB_CONTEXT;
+  assign rb_enabled = enable_r[rb_index];
+  assign rb_written = rb_enabled || room_r[rb_index];
+
+  // Words of a VI never written since reset read as zero, and their ECC verdict is ignored
+  assign rb_head_fwd = last_head_r.valid && last_head_r.index == rb_index;
+  assign rb_tail_fwd = last_tail_r.valid && last_tail_r.index == rb_index;
+  assign rb_ctx_fwd = last_ctx_r.valid && last_ctx_r.index == rb_index;
+  assign rb_head_bad = rb_valid_r && rb_written && !rb_head_fwd && head_bad;
+  assign rb_tail_bad = rb_valid_r && rb_written && !rb_tail_fwd && tail_bad;
+  assign rb_ctx_bad = rb_ctx_write && rb_written && !rb_ctx_fwd && ctx_bad;
+  assign rb_cq_bad = rb_cq && (rb_head_bad || rb_tail_bad);
+
+  // A context write merges an uncorrectable word into zero, because the VI is disabled
+  // and the line is rewritten by software.
+  always_comb begin
+    if (rb_head_fwd) begin
+      rb_head_word = last_head_data_r;
+    end else if (rb_written && !head_bad) begin
+      rb_head_word = kh_cq_head_word_t'(head_rd_data);
+    end else begin
+      rb_head_word = '0;
     end
-    if (same_vi && rb_ctx_write && ctx_enable_rise) begin
-      snap_head_r  <= '0;
-      snap_ptail_r <= '0;
+
+    if (rb_tail_fwd) begin
+      rb_tail = last_tail_data_r;
+    end else if (rb_written && !tail_bad) begin
+      rb_tail = tail_rd_data;
+    end else begin
+      rb_tail = '0;
+    end
+
+    if (rb_ctx_fwd) begin
+      rb_ctx_word = last_ctx_data_r;
+    end else if (rb_written && !ctx_bad) begin
+      rb_ctx_word = kh_cq_ctx_word_t'(ctx_rd_data);
+    end else begin
+      rb_ctx_word = '0;
     end
   end
 
@@ -126,15 +357,15 @@ module kh_cq_ctx
   always_comb begin
     for (int byte_index = 0; byte_index < 4; byte_index++) begin
       head_new[byte_index*8+:8] = rb_r.wstrb[byte_index] ? rb_r.wdata[byte_index*8+:8]
-                                                         : snap_head_r[byte_index*8+:8];
+                                                         : rb_head_word.head[byte_index*8+:8];
     end
   end
 
   // The new head must lie between the old head and the published tail
-  assign head_diff = head_new - snap_head_r;
-  assign head_limit = snap_ptail_r - snap_head_r;
+  assign head_diff = head_new - rb_head_word.head;
+  assign head_limit = rb_tail - rb_head_word.head;
   assign head_write_ok = head_diff <= head_limit;
-  assign head_commit = rb_cq && rb_r.write && head_write_ok;
+  assign head_commit = rb_cq && rb_r.write && head_write_ok && !rb_cq_bad && rb_written;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -142,38 +373,39 @@ module kh_cq_ctx
     end else begin
       o_rb_rsp <= '0;
       if (rb_cq) begin
-        if (rb_r.write) begin
+        if (rb_cq_bad) begin
+          o_rb_rsp.err <= 1'b1;
+        end else if (rb_r.write) begin
           o_rb_rsp.err <= !head_write_ok;
         end else begin
-          o_rb_rsp.rdata[31:0]  <= snap_head_r;
-          o_rb_rsp.rdata[95:64] <= snap_ptail_r;
+          o_rb_rsp.rdata[31:0]  <= rb_head_word.head;
+          o_rb_rsp.rdata[95:64] <= rb_tail;
         end
       end
     end
   end
 
-  // Freed slots return to the reservation count one cycle after the head moves
-  logic                  credit_valid_r;
-  logic [  VI_IDX_W-1:0] credit_index_r;
-  logic [CQ_SPACE_W-1:0] credit_diff_r;
+  // Freed slots return to the room flops one cycle after the head moves
+  logic                credit_valid_r;
+  logic [VI_IDX_W-1:0] credit_index_r;
+  logic                credit_two_r;  // two or more slots freed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_valid_r <= 1'b0;
       credit_index_r <= '0;
-      credit_diff_r  <= '0;
+      credit_two_r   <= 1'b0;
     end else begin
-      credit_valid_r <= head_commit && head_diff != '0;
+      credit_valid_r <= head_commit && head_diff != '0 && rb_enabled;
       credit_index_r <= rb_index;
-      credit_diff_r  <= CQ_SPACE_W'(head_diff);
+      credit_two_r   <= head_diff > 32'd1;
     end
   end
 
   // CONTEXT SNOOP
-  logic                 ctx_enable_nxt;
-  logic [   ASID_W-1:0] ctx_asid_nxt;
-  logic [CQ_BASE_W-1:0] ctx_base_nxt;
-  logic [          4:0] ctx_log2_nxt;
+  logic            ctx_enable_nxt;
+  logic            ctx_enable_rise;
+  kh_cq_ctx_word_t ctx_word_nxt;
 
   function automatic logic [7:0] merge_byte(input logic [7:0] old_value, input int unsigned index);
     return rb_r.wstrb[index] ? rb_r.wdata[index*8+:8] : old_value;
@@ -182,10 +414,10 @@ module kh_cq_ctx
   always_comb begin
     logic [63:0] base_word;
     logic [ 4:0] log2_written;
-    ctx_enable_nxt = rb_r.wstrb[CTRL_BYTE] ? rb_r.wdata[CTRL_BYTE*8] : enable_r[rb_index];
-    ctx_asid_nxt = {
-      merge_byte(asid_r[rb_index][15:8], CTRL_BYTE + 5),
-      merge_byte(asid_r[rb_index][7:0], CTRL_BYTE + 4)
+    ctx_enable_nxt = rb_r.wstrb[CTRL_BYTE] ? rb_r.wdata[CTRL_BYTE*8] : rb_enabled;
+    ctx_word_nxt.asid = {
+      merge_byte(rb_ctx_word.asid[15:8], CTRL_BYTE + 5),
+      merge_byte(rb_ctx_word.asid[7:0], CTRL_BYTE + 4)
     };
 
     // Sizes above the specified 16 are held at 16
@@ -193,99 +425,388 @@ module kh_cq_ctx
     if (32'(log2_written) > CQ_MAX_LOG2) begin
       log2_written = 5'(CQ_MAX_LOG2);
     end
-    ctx_log2_nxt = rb_r.wstrb[CQ_LOG2_BYTE] ? log2_written : log2_r[rb_index];
+    ctx_word_nxt.log2 = rb_r.wstrb[CQ_LOG2_BYTE] ? log2_written : rb_ctx_word.log2;
 
-    base_word = {16'b0, base_r[rb_index], 5'b0};
+    base_word = {16'b0, rb_ctx_word.base, 5'b0};
     for (int byte_index = 0; byte_index < 6; byte_index++) begin
       base_word[byte_index*8+:8] =
           merge_byte(base_word[byte_index*8+:8], CQ_BASE_BYTE + byte_index);
     end
-    ctx_base_nxt = base_word[VA_W-1:5];
-    ctx_enable_rise = ctx_enable_nxt && !enable_r[rb_index];
+    ctx_word_nxt.base = base_word[VA_W-1:5];
+    ctx_enable_rise   = rb_ctx_write && ctx_enable_nxt && !rb_enabled;
   end
 
-  // PER-VI STATE
-  logic [  VI_IDX_W-1:0] publish_index;
-  logic [  VI_IDX_W-1:0] teardown_index;
-  logic [CQ_SPACE_W-1:0] rsv_space;
-  logic [CQ_SPACE_W-1:0] credit_space;
-
-  assign publish_index = VI_IDX_W'(i_publish_vi);
-  assign teardown_index = VI_IDX_W'(i_teardown.vi);
-  assign credit_space = space_r[credit_index_r] + credit_diff_r;
-  assign rsv_space = space_r[rsv_index] - CQ_SPACE_W'(1) +
-      ((credit_valid_r && credit_index_r == rsv_index) ? credit_diff_r : '0);
+  // RECORD LOOKUP STAGE
+  logic                           rec_valid_r;
+  logic            [VI_IDX_W-1:0] rec_index_r;
+  logic                           rec_ctx_fwd;
+  logic                           rec_index_fwd;
+  logic                           rec_ctx_bad;
+  logic                           rec_index_bad;
+  logic                           rec_enabled;
+  logic                           rec_report;
+  kh_cq_ctx_word_t                rec_ctx_word;
+  logic                           rec_off;
+  last_t                          rb_off_r;  // VIs disabled for an error in the last cycle
+  last_t                          rec_off_r;
+  last_t                          vs_off_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int vi = 0; vi < NUM_VI; vi++) begin
-        enable_r[vi] <= 1'b0;
-        asid_r[vi]   <= '0;
-        base_r[vi]   <= '0;
-        log2_r[vi]   <= '0;
-        head_r[vi]   <= '0;
-        wtail_r[vi]  <= '0;
-        ptail_r[vi]  <= '0;
-        space_r[vi]  <= '0;
-        room_r[vi]   <= 1'b0;
+      rec_valid_r <= 1'b0;
+      rec_index_r <= '0;
+    end else begin
+      rec_valid_r <= i_rec_take;
+      rec_index_r <= rec_index;
+    end
+  end
+
+  assign rec_ctx_fwd = last_ctx_r.valid && last_ctx_r.index == rec_index_r;
+  assign rec_index_fwd = last_index_r.valid && last_index_r.index == rec_index_r;
+  assign rec_ctx_word = rec_ctx_fwd ? last_ctx_data_r : kh_cq_ctx_word_t'(ctx_rd_data);
+  assign rec_ctx_bad = rec_valid_r && !rec_ctx_fwd && ctx_bad;
+  assign rec_index_bad = rec_valid_r && !rec_index_fwd && index_bad;
+
+  // A VI torn down since the intake keeps its record, as one taken before the teardown.
+  // A bad word drops it, and only a VI still enabled reports, so it is reported once.
+  // A VI disabled for an error in the intake cycle drops the record, as a teardown
+  // pulse in that cycle would.
+  assign rec_enabled = enable_r[rec_index_r]
+      && !(i_teardown.valid && i_teardown.vi == VI_W'(rec_index_r));
+  assign rec_report = (rec_ctx_bad || rec_index_bad) && rec_enabled;
+  assign rec_off = (rb_off_r.valid && rb_off_r.index == rec_index_r)
+      || (rec_off_r.valid && rec_off_r.index == rec_index_r)
+      || (vs_off_r.valid && vs_off_r.index == rec_index_r);
+
+  assign o_rec_keep = rec_valid_r && !rec_ctx_bad && !rec_index_bad && !rec_off;
+  assign o_rec_asid = rec_ctx_word.asid;
+  assign o_rec_base = rec_ctx_word.base;
+  assign o_rec_log2 = rec_ctx_word.log2;
+  assign o_rec_index = rec_index_fwd ? last_index_data_r : index_rd_data;
+
+  // RESERVATION COUNT STAGE
+  // The count is read for every reservation taken. Room is then exact one cycle later,
+  // for the VI of that reservation and with a new reservation of it in this cycle.
+  logic                            vs_valid_r;
+  logic             [VI_IDX_W-1:0] vs_index_r;
+  logic                            vs_head_fwd;
+  logic                            vs_rsv_fwd;
+  logic                            vs_head_bad;
+  logic                            vs_rsv_bad;
+  logic                            vs_enabled;
+  logic                            vs_update;
+  logic                            vs_report;
+  kh_cq_head_word_t                vs_head_word;
+  logic             [   RSV_W-1:0] vs_count;
+  logic             [   RSV_W-1:0] vs_count_new;
+  logic             [   RSV_W-1:0] vs_used;
+  logic             [   RSV_W-1:0] vs_busy;
+  logic             [   RSV_W-1:0] vs_busy_next;
+  logic             [   RSV_W-1:0] vs_size_mask;
+  logic                            vs_same;
+  logic                            vs_room;
+  logic                            vs_room2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vs_valid_r <= 1'b0;
+      vs_index_r <= '0;
+    end else begin
+      vs_valid_r <= rsv_take;
+      vs_index_r <= rsv_index;
+    end
+  end
+
+  assign vs_head_fwd = last_head_r.valid && last_head_r.index == vs_index_r;
+  assign vs_rsv_fwd = last_rsv_r.valid && last_rsv_r.index == vs_index_r;
+  assign vs_head_word = vs_head_fwd ? last_head_data_r : kh_cq_head_word_t'(head_rsv_rd_data);
+  assign vs_count = vs_rsv_fwd ? last_rsv_data_r : rsv_rd_data;
+  assign vs_head_bad = vs_valid_r && !vs_head_fwd && head_rsv_bad;
+  assign vs_rsv_bad = vs_valid_r && !vs_rsv_fwd && rsv_bad;
+  assign vs_enabled = enable_r[vs_index_r]
+      && !(i_teardown.valid && i_teardown.vi == VI_W'(vs_index_r));
+  assign vs_update = vs_valid_r && vs_enabled && !vs_head_bad && !vs_rsv_bad;
+  assign vs_report = (vs_head_bad || vs_rsv_bad) && vs_enabled;
+
+  // Slots in use after this reservation and a new one of the same VI, then a test
+  // against the power-of-two ring size by mask instead of a compare
+  assign vs_count_new = vs_count + RSV_W'(1);
+  assign vs_used = vs_count_new - vs_head_word.head[RSV_W-1:0];
+  assign vs_same = rsv_take && rsv_index == vs_index_r;
+  assign vs_busy = vs_used + RSV_W'(vs_same);
+  assign vs_busy_next = vs_busy + RSV_W'(1);
+  assign vs_size_mask = ~((RSV_W'(1) << vs_head_word.log2) - RSV_W'(1));
+  assign vs_room = (vs_busy & vs_size_mask) == '0;
+  assign vs_room2 = (vs_busy_next & vs_size_mask) == '0;
+
+  // WRITE PORTS
+  // Context writes reach a VI only while it is disabled, so no record or reservation of
+  // the VI is in flight, and the blocked cycle before leaves the index and reservation
+  // write ports free.
+  assign ctx_wr_en = rb_ctx_write;
+  assign ctx_wr_index = rb_index;
+  assign ctx_wr_data = ctx_word_nxt;
+
+  assign head_wr_en = rb_ctx_write || head_commit;
+  assign head_wr_index = rb_index;
+  always_comb begin
+    head_wr_data = rb_head_word;
+    if (rb_ctx_write) begin
+      head_wr_data.log2 = ctx_word_nxt.log2;
+      if (ctx_enable_rise) begin
+        head_wr_data.head = '0;
       end
     end else begin
-      if (i_rec_take) begin
-        wtail_r[rec_index] <= wtail_r[rec_index] + 32'd1;
+      head_wr_data.head = head_new;
+    end
+  end
+
+  assign o_publish_block = rb_ctx_write;
+  assign tail_wr_en = rb_ctx_write || i_publish_valid;
+  assign tail_wr_index = rb_ctx_write ? rb_index : VI_IDX_W'(i_publish_vi);
+  assign tail_wr_data = rb_ctx_write ? (ctx_enable_rise ? '0 : rb_tail) : i_publish_index + 32'd1;
+
+  assign index_wr_en = ctx_enable_rise || o_rec_keep;
+  assign index_wr_index = ctx_enable_rise ? rb_index : rec_index_r;
+  assign index_wr_data = ctx_enable_rise ? '0 : o_rec_index + 32'd1;
+
+  assign rsv_wr_en = ctx_enable_rise || vs_update;
+  assign rsv_wr_index = ctx_enable_rise ? rb_index : vs_index_r;
+  assign rsv_wr_data = ctx_enable_rise ? '0 : vs_count_new;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_ctx_r   <= '0;
+      last_head_r  <= '0;
+      last_tail_r  <= '0;
+      last_index_r <= '0;
+      last_rsv_r   <= '0;
+    end else begin
+      last_ctx_r   <= '{valid: ctx_wr_en, index: ctx_wr_index};
+      last_head_r  <= '{valid: head_wr_en, index: head_wr_index};
+      last_tail_r  <= '{valid: tail_wr_en, index: tail_wr_index};
+      last_index_r <= '{valid: index_wr_en, index: index_wr_index};
+      last_rsv_r   <= '{valid: rsv_wr_en, index: rsv_wr_index};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_ctx_data_r   <= ctx_wr_data;
+    last_head_data_r  <= head_wr_data;
+    last_tail_data_r  <= tail_wr_data;
+    last_index_data_r <= index_wr_data;
+    last_rsv_data_r   <= rsv_wr_data;
+  end
+
+  // ECC REPORT
+  // Counts cover every read whose word is used. One uncorrectable read is named, the one
+  // of an enabled VI first. Other enabled VIs hit in the same cycle are disabled at once
+  // and marked, and a scan reports them one per cycle when no new error is named.
+  logic                rb_report;
+  logic                rb_any_bad;
+  logic [         2:0] corrected_now;
+  logic [         2:0] bad_now;
+  logic                scan_pending;
+  logic [VI_IDX_W-1:0] scan_r;
+  logic                scan_send;
+  logic                report_rb;
+  logic                report_rec;
+  logic                report_vs;
+  logic [         2:0] report_corrected_r;
+  logic [         2:0] report_bad_r;
+  logic [         2:0] report_ram_r;  // offset in the unit's range of RAM codes
+  logic [VI_IDX_W-1:0] report_index_r;
+  logic                report_disable_r;
+
+  assign rb_any_bad = rb_cq_bad || (rb_ctx_write && (rb_ctx_bad || rb_head_bad || rb_tail_bad));
+  assign rb_report = rb_cq_bad && rb_enabled
+      && !(i_teardown.valid && i_teardown.vi == VI_W'(rb_index));
+
+  always_comb begin
+    corrected_now = '0;
+    corrected_now += 3'(rb_valid_r && rb_written && !rb_head_fwd && head_corrected);
+    corrected_now += 3'(rb_valid_r && rb_written && !rb_tail_fwd && tail_corrected);
+    corrected_now += 3'(rb_ctx_write && rb_written && !rb_ctx_fwd && ctx_corrected);
+    corrected_now += 3'(rec_valid_r && !rec_ctx_fwd && ctx_corrected);
+    corrected_now += 3'(rec_valid_r && !rec_index_fwd && index_corrected);
+    corrected_now += 3'(vs_valid_r && !vs_head_fwd && head_rsv_corrected);
+    corrected_now += 3'(vs_valid_r && !vs_rsv_fwd && rsv_corrected);
+    // Reads of a VI disabled since its intake are not used and report nothing
+    bad_now = '0;
+    bad_now += 3'(rb_head_bad);
+    bad_now += 3'(rb_tail_bad);
+    bad_now += 3'(rb_ctx_bad);
+    bad_now += 3'(rec_ctx_bad && rec_enabled);
+    bad_now += 3'(rec_index_bad && rec_enabled);
+    bad_now += 3'(vs_head_bad && vs_enabled);
+    bad_now += 3'(vs_rsv_bad && vs_enabled);
+  end
+
+  // Named report: register path, then records, then reservations
+  assign report_rb = rb_report || (rb_any_bad && !rec_report && !vs_report);
+  assign report_rec = !rb_report && rec_report;
+  assign report_vs = !rb_report && !rec_report && vs_report;
+
+  assign scan_pending = !enable_r[scan_r] && room2_r[scan_r];
+  assign scan_send = scan_pending && bad_now == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_off_r  <= '0;
+      rec_off_r <= '0;
+      vs_off_r  <= '0;
+    end else begin
+      rb_off_r  <= '{valid: rb_report, index: rb_index};
+      rec_off_r <= '{valid: rec_report, index: rec_index_r};
+      vs_off_r  <= '{valid: vs_report, index: vs_index_r};
+    end
+  end
+
+  // Only the fields that change are registered, the constant bits of the RAM code and
+  // index are added after the register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_corrected_r <= '0;
+      report_bad_r       <= '0;
+      report_ram_r       <= '0;
+      report_index_r     <= '0;
+      report_disable_r   <= 1'b0;
+      scan_r             <= '0;
+    end else begin
+      report_corrected_r <= corrected_now;
+      report_bad_r       <= bad_now;
+      report_ram_r       <= '0;
+      report_index_r     <= '0;
+      report_disable_r   <= 1'b0;
+      if (report_rb) begin
+        report_ram_r <= rb_ctx_bad ? CQ_RAM_CTX[2:0] : (rb_head_bad ? CQ_RAM_HEAD[2:0] : CQ_RAM_TAIL[2:0]);
+        report_index_r <= rb_index;
+        report_disable_r <= rb_report;
+      end else if (report_rec) begin
+        report_ram_r <= rec_ctx_bad ? CQ_RAM_CTX[2:0] : CQ_RAM_INDEX[2:0];
+        report_index_r <= rec_index_r;
+        report_disable_r <= 1'b1;
+      end else if (report_vs) begin
+        report_ram_r <= vs_head_bad ? CQ_RAM_HEAD_RSV[2:0] : CQ_RAM_RSV[2:0];
+        report_index_r <= vs_index_r;
+        report_disable_r <= 1'b1;
+      end else if (scan_send) begin
+        report_ram_r <= CQ_RAM_CTX[2:0];
+        report_index_r <= scan_r;
+        report_disable_r <= 1'b1;
       end
-      if (i_publish_valid) begin
-        ptail_r[publish_index] <= ptail_r[publish_index] + 32'd1;
+      if (!scan_pending || scan_send) begin
+        scan_r <= (32'(scan_r) == NUM_VI - 1) ? '0 : scan_r + 1'b1;
       end
-      if (head_commit) begin
-        head_r[rb_index] <= head_new;
+    end
+  end
+
+  always_comb begin
+    o_ecc = '0;
+    o_ecc.corrected = report_corrected_r;
+    o_ecc.uncorrected = report_bad_r;
+    o_ecc.ram = {ECC_RAM_CQ_CTX[7:3], report_ram_r};
+    o_ecc.index = ECC_INDEX_W'(report_index_r);
+    o_ecc.disable_vi = report_disable_r;
+  end
+
+  // PER-VI FLOP UPDATE
+  // Later statements win: a plain reservation, a head credit, the count stage, a context
+  // write, then disabling.
+  logic [VI_IDX_W-1:0] teardown_index;
+
+  assign teardown_index = VI_IDX_W'(i_teardown.vi);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= '0;
+      room_r   <= '0;
+      room2_r  <= '0;
+    end else begin
+      if (rsv_take) begin
+        room_r[rsv_index]  <= room2_r[rsv_index];
+        room2_r[rsv_index] <= 1'b0;
       end
 
-      if (credit_valid_r) begin
-        space_r[credit_index_r] <= credit_space;
-        room_r[credit_index_r]  <= 1'b1;
+      if (credit_valid_r && enable_r[credit_index_r]) begin
+        room_r[credit_index_r] <= 1'b1;
+        if (rsv_take && rsv_index == credit_index_r) begin
+          room2_r[credit_index_r] <= credit_two_r || room2_r[credit_index_r];
+        end else begin
+          room2_r[credit_index_r] <= credit_two_r || room_r[credit_index_r];
+        end
       end
-      if (rsv_take) begin
-        space_r[rsv_index] <= rsv_space;
-        room_r[rsv_index]  <= rsv_space != '0;
+
+      if (vs_update) begin
+        room_r[vs_index_r]  <= vs_room;
+        room2_r[vs_index_r] <= vs_room2;
       end
 
       if (rb_ctx_write) begin
         enable_r[rb_index] <= ctx_enable_nxt;
-        asid_r[rb_index]   <= ctx_asid_nxt;
-        base_r[rb_index]   <= ctx_base_nxt;
-        log2_r[rb_index]   <= ctx_log2_nxt;
-        if (ctx_enable_rise) begin
-          head_r[rb_index]  <= '0;
-          wtail_r[rb_index] <= '0;
-          ptail_r[rb_index] <= '0;
-          space_r[rb_index] <= CQ_SPACE_W'(1) << ctx_log2_nxt;
-          room_r[rb_index]  <= 1'b1;
-        end
+        room_r[rb_index]   <= 1'b1;
+        room2_r[rb_index]  <= ctx_enable_rise && ctx_word_nxt.log2 != '0;
+      end
+
+      if (scan_send) begin
+        room2_r[scan_r] <= 1'b0;
+      end
+
+      // Errors of enabled VIs that this cycle's report does not name
+      if (rec_report && !report_rec) begin
+        enable_r[rec_index_r] <= 1'b0;
+        room_r[rec_index_r]   <= 1'b1;
+        room2_r[rec_index_r]  <= 1'b1;
+      end
+      if (vs_report && !report_vs) begin
+        enable_r[vs_index_r] <= 1'b0;
+        room_r[vs_index_r]   <= 1'b1;
+        room2_r[vs_index_r]  <= 1'b1;
+      end
+
+      // The named one is reported now
+      if (rb_report) begin
+        enable_r[rb_index] <= 1'b0;
+        room_r[rb_index]   <= 1'b1;
+        room2_r[rb_index]  <= 1'b0;
+      end
+      if (report_rec) begin
+        enable_r[rec_index_r] <= 1'b0;
+        room_r[rec_index_r]   <= 1'b1;
+        room2_r[rec_index_r]  <= 1'b0;
+      end
+      if (report_vs) begin
+        enable_r[vs_index_r] <= 1'b0;
+        room_r[vs_index_r]   <= 1'b1;
+        room2_r[vs_index_r]  <= 1'b0;
       end
 
       if (i_teardown.valid && in_range(i_teardown.vi)) begin
         enable_r[teardown_index] <= 1'b0;
+        room_r[teardown_index]   <= 1'b1;
+        room2_r[teardown_index]  <= 1'b0;
       end
     end
   end
 
   // ASSERTIONS
   a_ctx_write_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_ctx_write |-> !enable_r[rb_index]);
-  a_publish_behind_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_ctx_write |-> !rb_enabled);
+  a_index_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ctx_enable_rise && rec_valid_r));
+  a_rsv_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ctx_enable_rise && vs_valid_r));
+  a_ctx_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rb_ctx_write_now && i_rec_take));
+  a_tail_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rb_ctx_write && i_publish_valid));
+  a_reserve_within_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_publish_valid |-> ptail_r[publish_index] != wtail_r[publish_index]);
-  a_record_was_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rec_take |-> (wtail_r[rec_index] - head_r[rec_index]) <
-      ((32'd1 << log2_r[rec_index]) - 32'(space_r[rec_index])));
-  a_space_within_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsv_take |-> 32'(space_r[rsv_index]) <= (32'd1 << log2_r[rsv_index]));
-  a_room_matches_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsv_counted |-> room_r[rsv_index] == (space_r[rsv_index] != '0));
+      vs_update |-> vs_used <= (RSV_W'(1) << vs_head_word.log2));
   a_reserve_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rsv_ready);
+  a_one_report_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rb_report || rec_report || vs_report) |-> bad_now != '0);
 
 endmodule

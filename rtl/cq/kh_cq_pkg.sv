@@ -9,6 +9,26 @@ package kh_cq_pkg;
   localparam int unsigned CQ_SPACE_W = CQ_MAX_LOG2 + 1;
   localparam int unsigned CQ_RECORD_BITS = 256;
 
+  // Per-VI words, one RAM each (kh_cq_ctx)
+  typedef struct packed {
+    logic [4:0]           log2;
+    logic [CQ_BASE_W-1:0] base;
+    logic [ASID_W-1:0]    asid;
+  } kh_cq_ctx_word_t;
+
+  typedef struct packed {
+    logic [4:0]  log2;
+    logic [31:0] head;
+  } kh_cq_head_word_t;
+
+  // ECC RAM codes
+  localparam logic [7:0] CQ_RAM_CTX = ECC_RAM_CQ_CTX;  // context copy
+  localparam logic [7:0] CQ_RAM_HEAD = ECC_RAM_CQ_CTX + 8'd1;  // CQ_HEAD, register copy
+  localparam logic [7:0] CQ_RAM_HEAD_RSV = ECC_RAM_CQ_CTX + 8'd2;  // CQ_HEAD, reservation copy
+  localparam logic [7:0] CQ_RAM_TAIL = ECC_RAM_CQ_CTX + 8'd3;  // CQ_TAIL
+  localparam logic [7:0] CQ_RAM_INDEX = ECC_RAM_CQ_CTX + 8'd4;  // next record index
+  localparam logic [7:0] CQ_RAM_RSV = ECC_RAM_CQ_CTX + 8'd5;  // reservation count
+
   // Record write, kept until its B response
   typedef struct packed {
     logic [63:0]          cookie;

@@ -53,7 +53,10 @@ module kh_host_if
     input  kh_td_state_t              i_td_state,
     input  logic         [      15:0] i_path_status,
     input  logic                      i_mbx_quiet,
+    // The cause of a teardown does not matter here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kh_teardown_t              i_teardown,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // COUNTERS AND LOG
     output kh_ctr_vec_t o_ctr,
@@ -89,7 +92,8 @@ module kh_host_if
     RSN_CTX_LOCKED  = 4'd6,
     RSN_TD_REFUSED  = 4'd7,
     RSN_LAUNCH_STRB = 4'd8,
-    RSN_RING_RANGE  = 4'd9
+    RSN_RING_RANGE  = 4'd9,
+    RSN_ECC         = 4'd10
   } reason_e;
 
   // Privileged 4 KiB blocks, address bits 19:12
@@ -259,7 +263,7 @@ module kh_host_if
   end
 
   logic          [NUM_VI-1:0] enable_r;
-  logic                       td_wait_r;  // TD_START sent, busy not yet seen
+  logic                       td_wait_r;  // TD_START sent, busy for its VI not yet seen
   logic          [  VI_W-1:0] td_wait_vi_r;
   logic          [       7:0] block;
   logic          [       5:0] line;
@@ -392,7 +396,7 @@ module kh_host_if
         enable_r[td_vi[$clog2(NUM_VI)-1:0]] <= 1'b0;
         td_wait_r    <= 1'b1;
         td_wait_vi_r <= td_vi;
-      end else if (i_td_state.busy) begin
+      end else if (i_td_state.busy && i_td_state.vi == td_wait_vi_r) begin
         td_wait_r <= 1'b0;
       end
       if (i_teardown.valid && 32'(i_teardown.vi) < NUM_VI) begin
@@ -482,7 +486,8 @@ module kh_host_if
       .i_mbx_quiet  (i_mbx_quiet),
       .i_td_busy    (i_td_state.busy),
       .i_time       (time_r),
-      .o_cfg        (cfg)
+      .o_cfg        (cfg),
+      .o_ecc        (o_ecc)
   );
 
   assign o_cfg = cfg;
@@ -513,6 +518,8 @@ module kh_host_if
   always_comb begin
     if (resp_side.reason != RSN_NONE) begin
       resp_code = resp_side.reason;
+    end else if (own_rsp.err) begin
+      resp_code = RSN_ECC;
     end else if (resp_side.region == RB_PAYLOAD || resp_side.region == RB_COMMAND) begin
       resp_code = RSN_ONGOING;
     end else begin
@@ -648,9 +655,6 @@ module kh_host_if
 
   assign o_log_valid = log_valid && i_rst_n;
   assign o_log_lost  = log_lost_r;
-
-  // ECC (not yet built)
-  assign o_ecc = '0;
 
   // ASSERTIONS
   a_r_room :

@@ -7,16 +7,17 @@ module kh_host_regs
     parameter int unsigned NUM_PATH = LARGE_NUM_PATH,
     parameter int unsigned NUM_DEDUP = LARGE_NUM_DEDUP
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  kh_rb_req_t              i_rb_req,
-    output kh_rb_rsp_t              o_rb_rsp,
-    input  logic       [NUM_VI-1:0] i_enable,
-    input  logic       [      15:0] i_path_status,
-    input  logic                    i_mbx_quiet,
-    input  logic                    i_td_busy,
-    input  logic       [TIME_W-1:0] i_time,
-    output kh_cfg_t                 o_cfg
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  kh_rb_req_t               i_rb_req,
+    output kh_rb_rsp_t               o_rb_rsp,
+    input  logic        [NUM_VI-1:0] i_enable,
+    input  logic        [      15:0] i_path_status,
+    input  logic                     i_mbx_quiet,
+    input  logic                     i_td_busy,
+    input  logic        [TIME_W-1:0] i_time,
+    output kh_cfg_t                  o_cfg,
+    output kh_ecc_rpt_t              o_ecc
 );
 
   localparam int unsigned VI_IDX_W = $clog2(NUM_VI);
@@ -38,12 +39,33 @@ module kh_host_regs
     8'd0, 16'(NUM_DEDUP), 8'(NUM_PATH), 16'(NUM_TRACK), 16'(NUM_VI)
   };
 
+  // Widest context word or global register in each 64-bit slot of a line, BUILD aside.
+  // The bits above read zero and get no flop, and BUILD is a constant ORed in after the
+  // answer register.
+  localparam int unsigned SLOT_W[WORDS_PER_LINE] = '{48, 48, 24, 48, 48, 16, 32, 24};
+
+  function automatic logic [DATA_W-1:0] slot_mask();
+    logic [DATA_W-1:0] mask = '0;
+    for (int slot = 0; slot < WORDS_PER_LINE; slot++) begin
+      mask[slot*64+:64] = (64'd1 << SLOT_W[slot]) - 64'd1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [DATA_W-1:0] SLOT_MASK = slot_mask();
+
   // STAGE ONE
   /* verilator lint_off UNUSEDSIGNAL */
   kh_rb_req_t req_r;  // privilege and channel are already checked at decode
   /* verilator lint_on UNUSEDSIGNAL */
   logic ctx_access;
+  logic ctx_whole;
   logic ctx_read_en;
+  logic ctx_read_r;
+  logic ctx_corrected;
+  logic ctx_bad;
+  logic ctx_used;
+  logic ctx_error;
   logic [VI_IDX_W-1:0] ctx_index;
   logic [VI_IDX_W-1:0] ctx_index_r;
   logic [CTX_BITS-1:0] ram_data;
@@ -61,11 +83,12 @@ module kh_host_regs
   logic [NUM_GLOBAL_WORDS-1:0][63:0] global_words;
   logic [DATA_W-1:0] global_line;
   logic [DATA_W-1:0] ctx_line;
-  kh_rb_rsp_t rsp_r;
 
+  // A write of every byte of the line is blind, so a bad word cannot block a rewrite
   assign ctx_access  = i_rb_req.valid && i_rb_req.region == RB_CONTEXT;
+  assign ctx_whole   = i_rb_req.write && (&i_rb_req.wstrb[CTX_BYTES-1:0]);
   assign ctx_index   = VI_IDX_W'(i_rb_req.vi);
-  assign ctx_read_en = ctx_access;
+  assign ctx_read_en = ctx_access && !ctx_whole;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,28 +112,39 @@ module kh_host_regs
   end
 
   // CONTEXT LINES
-  kh_ram_1r1w #(
-      .DEPTH(NUM_VI),
-      .WIDTH(CTX_BITS)
+  kh_ram_ecc_1r1w #(
+      .DEPTH  (NUM_VI),
+      .DATA_W (CTX_BITS),
+      .OUT_REG(1'b0)
   ) u_ctx_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (ctx_write),
-      .i_wr_addr(ctx_index_r),
-      .i_wr_data(ctx_merged),
-      .i_rd_en  (ctx_read_en),
-      .i_rd_addr(ctx_index),
-      .o_rd_data(ram_data)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_en            (ctx_write),
+      .i_wr_addr          (ctx_index_r),
+      .i_wr_data          (ctx_merged),
+      .i_rd_en            (ctx_read_en),
+      .i_rd_addr          (ctx_index),
+      .o_rd_valid         (ctx_read_r),
+      .o_rd_data          (ram_data),
+      .o_err_corrected    (ctx_corrected),
+      .o_err_uncorrectable(ctx_bad)
   );
 
   // The RAM returns old data when the line was written in the read cycle, so
-  // the write of the previous beat is forwarded here.
+  // the write of the previous beat is forwarded here. An unwritten line and an
+  // uncorrectable one merge as zero, and a miscorrected word still sets no bit outside
+  // the fields.
+  assign ctx_used = ctx_read_r && written_r[ctx_index_r]
+      && !(bypass_valid_r && bypass_index_r == ctx_index_r);
+  assign ctx_error = ctx_used && ctx_bad;
+
   always_comb begin
-    if (!written_r[ctx_index_r]) begin
-      ctx_base = '0;
-    end else if (bypass_valid_r && bypass_index_r == ctx_index_r) begin
+    if (bypass_valid_r && bypass_index_r == ctx_index_r) begin
       ctx_base = bypass_data_r;
+    end else if (!written_r[ctx_index_r] || ctx_bad || !ctx_read_r) begin
+      ctx_base = '0;
     end else begin
-      ctx_base = ram_data;
+      ctx_base = ram_data & CTX_FIELDS;
     end
   end
 
@@ -168,7 +202,6 @@ module kh_host_regs
     global_words[G_PATH_ENABLE][15:0] = cfg_r.path_enable;
     global_words[G_PATH_STATUS][15:0] = i_path_status;
     global_words[G_STATUS][1:0] = {i_td_busy, i_mbx_quiet};
-    global_words[G_BUILD] = BUILD_WORD;
     global_words[G_TIME][TIME_W-1:0] = i_time;
     global_words[G_DRAIN][23:0] = cfg_r.drain;
   end
@@ -274,27 +307,91 @@ module kh_host_regs
   assign o_cfg = cfg_r;
 
   // ANSWER
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r <= '0;
-    end else begin
-      rsp_r.err <= 1'b0;
-      if (!req_r.valid || req_r.write) begin
-        rsp_r.rdata <= '0;
-      end else if (req_r.region == RB_CONTEXT) begin
-        rsp_r.rdata <= ctx_line;
-      end else begin
-        rsp_r.rdata <= global_line;
-      end
+  // A context read that meets an uncorrectable word answers err with zero data.
+  logic              rsp_err_r;
+  logic              rsp_build_r;
+  logic [DATA_W-1:0] rsp_line;
+  logic              rsp_read;
+
+  assign rsp_read = req_r.valid && !req_r.write;
+
+  always_comb begin
+    rsp_line = '0;
+    if (rsp_read && req_r.region == RB_CONTEXT) begin
+      rsp_line = ctx_error ? '0 : ctx_line;
+    end else if (rsp_read) begin
+      rsp_line = global_line;
     end
   end
 
-  assign o_rb_rsp = rsp_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_err_r   <= 1'b0;
+      rsp_build_r <= 1'b0;
+    end else begin
+      rsp_err_r <= rsp_read && req_r.region == RB_CONTEXT && ctx_error;
+      rsp_build_r <= rsp_read && req_r.region == RB_GLOBAL
+          && int'(req_r.line) == int'(G_BUILD) / WORDS_PER_LINE;
+    end
+  end
+
+  for (genvar slot = 0; slot < WORDS_PER_LINE; slot++) begin : g_slot
+    logic [SLOT_W[slot]-1:0] data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        data_r <= '0;
+      end else begin
+        data_r <= rsp_line[slot*64+:SLOT_W[slot]];
+      end
+    end
+
+    if (slot == int'(G_BUILD) % WORDS_PER_LINE) begin : g_build
+      assign o_rb_rsp.rdata[slot*64+:64] = 64'(data_r) | (rsp_build_r ? BUILD_WORD : '0);
+    end else begin : g_plain
+      assign o_rb_rsp.rdata[slot*64+:64] = 64'(data_r);
+    end
+  end
+
+  assign o_rb_rsp.err = rsp_err_r;
+
+  // ECC REPORT
+  // One context read per cycle, and the RAM code is a constant added after the register
+  logic                ecc_corrected_r;
+  logic                ecc_bad_r;
+  logic [VI_IDX_W-1:0] ecc_index_r;
+  logic                ecc_disable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_corrected_r <= 1'b0;
+      ecc_bad_r       <= 1'b0;
+      ecc_index_r     <= '0;
+      ecc_disable_r   <= 1'b0;
+    end else begin
+      ecc_corrected_r <= ctx_used && ctx_corrected;
+      ecc_bad_r       <= ctx_error;
+      ecc_index_r     <= ctx_error ? ctx_index_r : '0;
+      ecc_disable_r   <= ctx_error && i_enable[ctx_index_r];
+    end
+  end
+
+  always_comb begin
+    o_ecc = '0;
+    o_ecc.corrected = ECC_CNT_W'(ecc_corrected_r);
+    o_ecc.uncorrected = ECC_CNT_W'(ecc_bad_r);
+    o_ecc.ram = ecc_bad_r ? ECC_RAM_HOST_CTX : '0;
+    o_ecc.index = ECC_INDEX_W'(ecc_index_r);
+    o_ecc.disable_vi = ecc_disable_r;
+  end
 
   // ASSERTIONS
   a_ctx_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctx_access |-> 32'(i_rb_req.vi) < NUM_VI);
+
+  a_slot_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rsp_line & ~SLOT_MASK) == '0);
 
   a_global_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

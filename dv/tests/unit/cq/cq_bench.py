@@ -108,6 +108,8 @@ class Bench:
         self.rb_errors = []
         self.tail_reads = []
         self.observers = []
+        self.ecc_reports = []  # (cycle, corrected, uncorrected, ram, index, disable_vi)
+        self.inject = None  # callable run once before the next drive, for RAM faults
 
     # SET-UP
     def start(self):
@@ -228,6 +230,9 @@ class Bench:
 
     def drive(self):
         dut, rng, now = self.dut, self.rng, self.cycle
+        if self.inject is not None:
+            self.inject()
+            self.inject = None
         dut.i_time.value = now & M32
         dut.i_cfg.value = self.cfg()
 
@@ -283,11 +288,15 @@ class Bench:
         self.log_ready = int(rng.random() < self.log_ready_p)
         dut.i_log_ready.value = self.log_ready
 
+    def ctx_write_now(self):
+        """A context-line write on the bus holds both intake ports for the cycle."""
+        return self.rb_now is not None and self.rb_now[0] == "ctx" and self.rb_now[1] < self.num_vi
+
     def rb_encode(self, request):
         kind, vi = request[0], request[1]
         if kind == "ctx":
             return rb_value(1, RB_CONTEXT, vi, request[2], request[3], priv=1)
-        if kind == "read":
+        if kind in ("read", "read_bad"):
             return rb_value(0, RB_CQ, vi)
         if kind == "head":
             return rb_value(1, RB_CQ, vi, request[2], request[3])
@@ -311,9 +320,9 @@ class Bench:
 
         # Reservation ready follows the ring state, whether or not a request is up
         ready = int(dut.o_rsv_ready.value)
-        want = model.reserve_ready(self.rsv_vi, now)
+        want = model.reserve_ready(self.rsv_vi, now) and not self.ctx_write_now()
         assert ready == int(want), f"cycle {now}: o_rsv_ready {ready} for VI {self.rsv_vi}, model {want}"
-        if self.first_cycle:
+        if self.first_cycle and not self.ctx_write_now():
             assert ready and int(dut.o_rec_ready.value), "not ready in the first cycle after reset"
         if self.rsv_valid and ready:
             model.reserve(self.rsv_vi, now)
@@ -379,6 +388,11 @@ class Bench:
         if self.td_vi is not None and now > self.td_cycle:
             if model.outstanding(self.td_vi):
                 assert busy, f"cycle {now}: o_td_busy low with records of VI {self.td_vi} in flight"
+        # ECC reports
+        ecc = int(dut.o_ecc.value)
+        if ecc:
+            self.ecc_reports.append((now, ecc >> 28 & 7, ecc >> 25 & 7, ecc >> 17 & 0xFF, ecc >> 1 & 0xFFFF, ecc & 1))
+
         for observer in self.observers:
             observer(now)
 
@@ -424,6 +438,9 @@ class Bench:
         if kind == "read":
             ring = model.rings[vi]
             return (now, "read", vi, (ring.head, model.tail_allowed(vi, now), ring.tail_seen))
+        if kind == "read_bad":
+            model.ecc_disable(vi, now)
+            return (now, "bad", vi, None)
         if kind == "head":
             value, strobe = request[2], request[3]
             ring = model.rings[vi]
@@ -444,6 +461,8 @@ class Bench:
         _, kind, vi, value = expected
         if kind == "none":
             assert rsp["err"] == 0 and rsp["rdata"] == 0, f"cycle {now}: answer to a region kh_cq does not own"
+        elif kind == "bad":
+            assert rsp["err"] == 1 and rsp["rdata"] == 0, f"cycle {now}: VI {vi} read of a bad word answered {rsp}"
         elif kind == "read":
             head, tail_max, tail_min = value
             got_head = rsp["rdata"] & M32

@@ -127,6 +127,16 @@ class CqModel:
         ring.enable = False
         ring.disable_cycle = cycle
 
+    def ecc_disable(self, vi, event_cycle, record=None):
+        """Uncorrectable word met by an event taken in event_cycle: the VI is disabled as by a teardown in
+        the next cycle, and a record that read the word is dropped."""
+        self.teardown(vi, event_cycle + 1)
+        if record is not None:
+            ring = self.rings[vi]
+            assert ring.records and ring.records[-1] is record
+            ring.records.pop()
+            del self.by_cookie[record.cookie]
+
     # RESERVATION
     def reserve_ready(self, vi, cycle):
         """Ready for a reservation of this VI in this cycle."""

@@ -329,3 +329,214 @@ async def full_rate(dut):
     assert elapsed <= 245, f"240 records took {elapsed} cycles"
     dut._log.info("full_rate: 240 records accepted in %d cycles", elapsed)
     await drain(bench, vis)
+
+
+def one_shot(value):
+    """A source that offers value once, at the next drive."""
+    state = {"left": 1}
+
+    def source(now):
+        if state["left"]:
+            state["left"] -= 1
+            return value
+        return None
+
+    return source
+
+
+async def fill(bench, vi, reservations, records):
+    """Reserve back to back, then post records back to back into the reserved slots."""
+    model = bench.model
+    ring = model.rings[vi]
+    target = ring.reserved + reservations
+    bench.rsv_source = lambda now: vi if ring.reserved < target else None
+    await bench.wait_for(lambda: ring.reserved == target, 4 * reservations + 8, "reservations")
+    bench.rsv_source = None
+    wanted = len(ring.records) + records
+    bench.rec_source = lambda now: bench.new_record(vi) if len(ring.records) + (bench.rec_current is not None) < wanted \
+        else None
+    await bench.wait_for(lambda: len(ring.records) == wanted, 4 * records + 8, "records")
+    bench.rec_source = None
+    await bench.wait_for(lambda: not model.outstanding(vi) and not bench.b_pending, 400, "record writes")
+    await bench.run(4)
+    bench.read_cq(vi)
+    await bench.run(4)
+
+
+@cocotb.test()
+async def same_vi_meetings(dut):
+    """Back-to-back records of one VI, CQ_HEAD writes and a teardown meeting its reservations and records."""
+    bench = await setup(dut)
+    model = bench.model
+    vi = 3
+    ring = model.rings[vi]
+    await enable(bench, vi, 3)
+
+    # Reservations stop at exactly eight, records go in on consecutive cycles
+    bench.rsv_source = lambda now: vi
+    await bench.run(14)
+    assert ring.reserved == 8
+    bench.rsv_source = None
+    records = [bench.new_record(vi) for _ in range(8)]
+    bench.rec_source = lambda now: records.pop(0) if records else None
+    start = bench.cycle
+    await bench.wait_for(lambda: len(ring.records) == 8, 20, "eight records")
+    assert bench.cycle - start == 8, f"eight records took {bench.cycle - start} cycles"
+    bench.rec_source = None
+    await bench.wait_for(lambda: not model.outstanding(vi) and not bench.b_pending, 300, "record writes")
+    await bench.run(4)
+    bench.read_cq(vi)
+    await bench.run(4)
+    assert ring.tail_seen == 8
+
+    # A head write meeting a reservation and a record of the VI in one cycle
+    bench.write_head(vi, 2)
+    await bench.run(4)
+    bench.rsv_source = one_shot(vi)
+    await bench.step()
+    assert ring.reserved == 9
+    bench.write_head(vi, 5)
+    bench.rsv_source = one_shot(vi)
+    bench.rec_current = bench.new_record(vi)
+    await bench.step()
+    assert ring.reserved == 10 and len(ring.records) == 9 and ring.head == 5
+    # Ready for the VI is checked in every cycle while it keeps asking
+    bench.rsv_source = lambda now: vi
+    await bench.run(10)
+    assert ring.reserved == 13
+    bench.rsv_source = None
+    await bench.run(2)
+
+    # A head write in the cycle a record is taken and a reservation is counted, then drain
+    bench.write_head(vi, 7)
+    bench.rec_current = bench.new_record(vi)
+    await bench.step()
+    await bench.wait_for(lambda: not model.outstanding(vi) and not bench.b_pending, 300, "record writes")
+
+    # A teardown meeting a reservation and a record of the VI: the record is dropped
+    dropped = bench.rec_dropped
+    bench.teardown(vi)
+    bench.rsv_source = one_shot(vi)
+    bench.rec_current = bench.new_record(vi)
+    await bench.step()
+    assert bench.rec_dropped == dropped + 1 and len(ring.records) == 10
+    bench.rsv_source = lambda now: vi
+    await bench.run(6)
+    bench.rsv_source = None
+    await drain(bench, [vi])
+
+
+# ECC RAM codes and the path that reads each RAM
+ECC_RAMS = {
+    "u_ctx_ram": (0x30, "record"),
+    "u_head_ram": (0x31, "register"),
+    "u_head_rsv_ram": (0x32, "reservation"),
+    "u_tail_ram": (0x33, "register"),
+    "u_index_ram": (0x34, "record"),
+    "u_rsv_ram": (0x35, "reservation"),
+}
+
+
+def flip(dut, ram, vi, bits):
+    """Flip code bits of one word in the behavioural array behind the ECC wrapper."""
+    def inject():
+        word = getattr(dut.u_ctx, ram).u_ram.g_behav.mem_r[vi]
+        value = int(word.value)
+        for bit in bits:
+            value ^= 1 << bit
+        word.value = value
+    return inject
+
+
+async def trigger(bench, vi, path, bad=False):
+    """Start one event that reads the VI's word on the given path. Returns its cycle and record."""
+    record = None
+    if path == "record":
+        record = bench.new_record(vi)
+        bench.rec_current = record
+    elif path == "reservation":
+        bench.rsv_source = one_shot(vi)
+    else:
+        bench.rb_queue.append(("read_bad", vi) if bad else ("read", vi))
+    await bench.step()
+    if path == "record":
+        assert bench.rec_current is None
+    return bench.cycle, record
+
+
+@cocotb.test()
+async def ecc_single_and_double(dut):
+    """Per CQ RAM: a single-bit error is corrected and counted, a double-bit error disables the VI."""
+    bench = await setup(dut)
+    model = bench.model
+    for number, (ram, (code, path)) in enumerate(ECC_RAMS.items()):
+        vi = 4 + number
+        ring = model.rings[vi]
+        await enable(bench, vi, 3)
+        await fill(bench, vi, 4, 2)
+
+        # Single-bit error: corrected, counted, nothing else changes
+        bench.inject = flip(dut, ram, vi, [5])
+        when, _record = await trigger(bench, vi, path)
+        # Undone before any write of the word, after its read
+        bench.inject = flip(dut, ram, vi, [5])
+        await bench.run(3)
+        reports = [r for r in bench.ecc_reports if r[0] == when + 2]
+        assert reports and reports[0][1] >= 1 and reports[0][2] == 0, (ram, reports)
+        await fill(bench, vi, 1, 1)
+
+        # Double-bit error: reported with the RAM and VI, the VI is disabled, the event dropped
+        bench.inject = flip(dut, ram, vi, [3, 9])
+        when, record = await trigger(bench, vi, path, bad=True)
+        if path != "register":
+            model.ecc_disable(vi, when, record)
+        await bench.run(3)
+        reports = [r for r in bench.ecc_reports if r[0] == when + 2]
+        assert reports, ram
+        _cycle, corrected, uncorrected, got_code, index, disable = reports[0]
+        assert (uncorrected, got_code, index, disable) == (1, code, vi, 1), (ram, reports[0])
+        assert not any(r[5] for r in bench.ecc_reports if r[0] > when + 2), "VI reported twice"
+
+        # Afterwards the VI takes reservations without effect and drops records
+        dropped = bench.rec_dropped
+        bench.rsv_source = lambda now: vi
+        bench.rec_current = bench.new_record(vi)
+        await bench.run(6)
+        bench.rsv_source = None
+        assert bench.rec_dropped == dropped + 1 and not ring.enable
+        await drain(bench, [vi])
+    corrected = sum(r[1] for r in bench.ecc_reports)
+    uncorrected = sum(r[2] for r in bench.ecc_reports)
+    assert uncorrected == len(ECC_RAMS) and corrected >= len(ECC_RAMS)
+
+
+@cocotb.test()
+async def ecc_two_vis_at_once(dut):
+    """Double-bit errors of two VIs found in one cycle: one named now, the other reported by the scan."""
+    bench = await setup(dut)
+    model = bench.model
+    first, second = 11, 12
+    for vi in (first, second):
+        await enable(bench, vi, 3)
+        await fill(bench, vi, 3, 1)
+
+    def both():
+        flip(dut, "u_index_ram", first, [2, 7])()
+        flip(dut, "u_rsv_ram", second, [1, 4])()
+
+    bench.inject = both
+    record = bench.new_record(first)
+    bench.rec_current = record
+    bench.rsv_source = one_shot(second)
+    await bench.step()
+    when = bench.cycle
+    model.ecc_disable(first, when, record)
+    model.ecc_disable(second, when)
+    await bench.run(2 * bench.num_vi + 8)
+    named = [r for r in bench.ecc_reports if r[0] == when + 2]
+    assert named and named[0][2:] == (2, 0x34, first, 1), named
+    later = [r for r in bench.ecc_reports if r[0] > when + 2 and r[5]]
+    assert [(r[2], r[4]) for r in later] == [(0, second)], later
+    for vi in (first, second):
+        assert not model.rings[vi].enable
+    await drain(bench, [first, second])

@@ -13,6 +13,9 @@ HERE = Path(__file__).resolve().parent
 SOURCES = [
     RTL / "pkg" / "kh_pkg.sv",
     RTL / "common" / "kh_ram_1r1w.sv",
+    RTL / "common" / "kh_secded_enc.sv",
+    RTL / "common" / "kh_secded_dec.sv",
+    RTL / "common" / "kh_ram_ecc_1r1w.sv",
     RTL / "common" / "kh_fifo.sv",
     RTL / "common" / "kh_rr_arb.sv",
     RTL / "cq" / "kh_cq_pkg.sv",

@@ -13,12 +13,26 @@ TEARDOWN, ERRLOG, COUNTER = 9, 10, 11
 LOG_DEPTH = 32
 MAX32 = 2**32 - 1
 REC_W = 72
+NUM_ECC_SRC = 7
+ECC_RPT_W = 31
+LOG_ECC_UNCORR = 6
+ST_ECC = 9
+NODE_ID = 0x5A3C
 CLOCK_NS = 2.5
 WATCHDOG = 40000 * CLOCK_NS  # simulated time, so a stuck test fails on a cycle count
 
 
 def pack_rec(kind, vi, node, tag, code):
     return (kind << 64) | (vi << 56) | (node << 40) | (tag << 8) | code
+
+
+def pack_ecc(reports):
+    """Flatten {source: (corrected, uncorrected, ram, index, disable_vi)} into the i_ecc vector."""
+    value = 0
+    for src, (corr, unc, ram, index, dis) in reports.items():
+        word = (corr << 28) | (unc << 25) | (ram << 17) | (index << 1) | dis
+        value |= word << (src * ECC_RPT_W)
+    return value
 
 
 class Env:
@@ -43,14 +57,16 @@ class Env:
         self.td_trace = []
         self.grant_wait = [0] * self.sources
         self.issue_cycle = {}
+        self.ecc_plan = {}  # cycle: {source: report}
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         for name in ("rb_valid", "rb_write", "rb_region", "rb_line", "rb_wdata", "rb_wstrb", "ctr",
-                     "ecc_corrected", "ecc_uncorrected", "log_valid", "log_data", "log_lost",
+                     "ecc", "log_valid", "log_data", "log_lost",
                      "td_busy_in"):
             getattr(dut, name).value = 0
+        dut.node_id.value = NODE_ID
         dut.rst_n.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -83,7 +99,8 @@ class Env:
             if cyc in self.pending:
                 self.rsp[self.pending.pop(cyc)] = (int(dut.rsp_err.value), int(dut.rsp_rdata.value))
             self.td_trace.append((cyc, int(dut.td_pulse.value), int(dut.td_pulse_vi.value),
-                                  int(dut.td_busy.value), int(dut.td_vi.value)))
+                                  int(dut.td_busy.value), int(dut.td_vi.value),
+                                  int(dut.td_pulse_ecc.value)))
             self.cycle += 1
             cyc = self.cycle
             # drive the next cycle
@@ -93,14 +110,18 @@ class Env:
                     ctr |= 1 << n
                     self.events.append((cyc, n, 1))
             dut.ctr.value = ctr
-            corr = rng.getrandbits(8) if rng.random() < self.ecc_p else 0
-            unc = rng.getrandbits(8) if rng.random() < self.ecc_p else 0
-            dut.ecc_corrected.value = corr
-            dut.ecc_uncorrected.value = unc
+            reports = dict(self.ecc_plan.pop(cyc, {}))
+            for src in range(NUM_ECC_SRC):
+                if src not in reports and rng.random() < self.ecc_p:
+                    reports[src] = (rng.randrange(8), rng.randrange(8), rng.randrange(256),
+                                    rng.getrandbits(16), 0)
+            dut.ecc.value = pack_ecc(reports)
+            corr = sum(r[0] for r in reports.values())
+            unc = sum(r[1] for r in reports.values())
             if corr:
-                self.events.append((cyc, ECC_CORRECTED, bin(corr).count("1")))
+                self.events.append((cyc, ECC_CORRECTED, corr))
             if unc:
-                self.events.append((cyc, ECC_UNCORRECTED, bin(unc).count("1")))
+                self.events.append((cyc, ECC_UNCORRECTED, unc))
             data = int(dut.log_data.value)
             valid = 0
             for s in range(self.sources):
@@ -306,7 +327,7 @@ async def test_teardown(dut):
             q += 1
         done = q + 4
         await env.wait_for(lambda: env.cycle > done + 3, 200)
-        trace = {c: (p, pv, b, bv) for c, p, pv, b, bv in env.td_trace}
+        trace = {c: (p, pv, b, bv) for c, p, pv, b, bv, _e in env.td_trace}
         for c in range(issue, done + 2):
             p, pv, b, bv = trace[c]
             assert p == int(c == pulse), (trial, c, pulse, trace[c])
@@ -318,7 +339,7 @@ async def test_teardown(dut):
         env.bus(10 * trial + 2, 0, TEARDOWN, 0)
         await env.wait_for(lambda: 10 * trial + 2 in env.rsp)
         status = (env.rsp[10 * trial + 2][1] >> 64) & 0xFFFF
-        assert status == (vi << 8) | 0b10, hex(status)
+        assert status == (vi << 8) | 0b010, hex(status)
     # Status while busy
     env.td_busy_plan.update({env.cycle + k: 1 for k in range(2, 30)})
     env.bus(900, 1, TEARDOWN, 0, 7, 0x01)
@@ -359,3 +380,197 @@ async def test_reset_mid_traffic(dut):
     assert env.rsp[101][1] == 0
     assert env.rsp[102][1] == 0
     assert not int(dut.td_busy.value)
+
+
+async def drain_log(env, first_tag):
+    """Pop the log until it reads empty, returning (records, last overflow)."""
+    records = []
+    tag = first_tag
+    while True:
+        env.bus(tag, 0, ERRLOG, 0)
+        await env.wait_for(lambda: tag in env.rsp, 50)
+        data = env.rsp.pop(tag)[1]
+        tag += 1
+        overflow = (data >> 128) & MAX32
+        if not data >> 63 & 1:
+            return records, overflow, tag
+        records.append({
+            "kind": data & 0xFF, "vi": (data >> 24) & 0xFF, "node": (data >> 32) & 0xFFFF,
+            "code": (data >> 48) & 0xFF, "tag": (data >> 64) & MAX32,
+        })
+
+
+def ecc_record(ram, index, disable_vi):
+    return {"kind": LOG_ECC_UNCORR, "vi": index & 0xFF if disable_vi else 0, "node": NODE_ID,
+            "code": ST_ECC, "tag": (ram << 16) | index}
+
+
+@cocotb.test(timeout_time=WATCHDOG, timeout_unit="ns")
+async def test_ecc_log(dut):
+    """Uncorrectable reports logged with RAM and index, one pending per source, the rest lost."""
+    env = Env(dut, 35)
+    await env.start()
+    rng = env.rng
+    # Isolated reports are each logged, in report order
+    expected = []
+    base = env.cycle + 2
+    for n in range(12):
+        src = rng.randrange(NUM_ECC_SRC)
+        ram, index = rng.randrange(256), rng.randrange(2**16)
+        disable = int(n == 5)
+        if disable:
+            index = 17
+        env.ecc_plan[base + 3 * n] = {src: (rng.randrange(8), 1, ram, index, disable)}
+        expected.append(ecc_record(ram, index, disable))
+    await env.wait_for(lambda: env.cycle > base + 40, 100)
+    records, overflow, tag = await drain_log(env, 0)
+    assert records == expected
+    assert overflow == 0
+    # Three errors in one report: one logged, two lost
+    env.ecc_plan[env.cycle + 2] = {2: (0, 3, 0x31, 44, 0)}
+    await env.cycles(8)
+    records, overflow, tag = await drain_log(env, tag)
+    assert records == [ecc_record(0x31, 44, 0)]
+    assert overflow == 2
+    # Two sources in two cycles: the second report of the source not granted first is lost
+    start = env.cycle + 2
+    env.ecc_plan[start] = {1: (0, 1, 0x10, 1, 0), 4: (0, 1, 0x20, 1, 0)}
+    env.ecc_plan[start + 1] = {1: (0, 1, 0x10, 2, 0), 4: (0, 1, 0x20, 2, 0)}
+    await env.cycles(10)
+    records, overflow, tag = await drain_log(env, tag)
+    assert len(records) == 3 and overflow == 3
+    for ram in (0x10, 0x20):
+        tags = [r["tag"] & 0xFFFF for r in records if r["tag"] >> 16 == ram]
+        assert tags in ([1], [1, 2])
+    # Busy log: unit sources always valid, ECC reports every few cycles, pops in mid-traffic.
+    # Every record and loss is accounted for, and each source's records keep their order.
+    accepted_before = len(env.accepted)
+    reported = {src: [] for src in range(NUM_ECC_SRC)}
+    total_unc = 0
+    for n in range(300):
+        env.log_q[n % env.sources].append(pack_rec(3, n & 0xFF, 1, n, 2))
+    start = env.cycle + 2
+    for c in range(start, start + 200):
+        plan = {}
+        for src in range(NUM_ECC_SRC):
+            if rng.random() < 0.15:
+                unc = rng.choice((1, 1, 1, 2))
+                index = c & 0xFFFF
+                plan[src] = (0, unc, 0x30 + src, index, 0)
+                reported[src].append(((0x30 + src) << 16) | index)
+                total_unc += unc
+        env.ecc_plan[c] = plan
+    popped = []
+    for n in range(260):
+        if n % 3 == 0:
+            env.bus(tag, 0, ERRLOG, 0)
+            tag += 1
+        await env.cycles(1)
+        for t in list(env.rsp):
+            data = env.rsp.pop(t)[1]
+            if data >> 63 & 1:
+                popped.append(((data >> 64) & MAX32, data & 0xFF))
+    while any(env.log_q) or any(c is not None for c in env.log_cur):
+        await env.cycles(1)
+    await env.cycles(4)
+    for t in list(env.rsp):
+        data = env.rsp.pop(t)[1]
+        if data >> 63 & 1:
+            popped.append(((data >> 64) & MAX32, data & 0xFF))
+    rest, overflow_end, tag = await drain_log(env, tag)
+    popped += [(r["tag"], r["kind"]) for r in rest]
+    unit_in = len(env.accepted) - accepted_before
+    ecc_popped = [t for t, kind in popped if kind == LOG_ECC_UNCORR]
+    assert len(popped) + (overflow_end - overflow) == unit_in + total_unc
+    for src in range(NUM_ECC_SRC):
+        mine = [t for t in ecc_popped if t >> 16 == 0x30 + src]
+        it = iter(reported[src])
+        assert all(t in it for t in mine), src
+        assert mine, src
+
+
+def pulses(env, since):
+    return [(c, pv, e) for c, p, pv, _b, _bv, e in env.td_trace if p and c >= since]
+
+
+@cocotb.test(timeout_time=WATCHDOG, timeout_unit="ns")
+async def test_ecc_teardown(dut):
+    """Reports with disable_vi queue one teardown per VI, started like TD_START with ecc set."""
+    env = Env(dut, 36)
+    await env.start()
+    # One report on an idle block: pulse in the fourth cycle after it
+    t = env.cycle + 2
+    env.ecc_plan[t] = {6: (0, 1, 0x30, 9, 1)}
+    await env.wait_for(lambda: env.cycle > t + 20, 40)
+    assert pulses(env, t) == [(t + 4, 9, 1)]
+    env.bus(1, 0, TEARDOWN, 0)
+    await env.wait_for(lambda: 1 in env.rsp)
+    assert (env.rsp[1][1] >> 64) & 0xFFFF == (9 << 8) | 0b110
+    await drain_log(env, 2)
+
+    # Duplicates in one cycle, while queued and while being torn down: one teardown
+    t = env.cycle + 2
+    env.ecc_plan[t] = {1: (0, 1, 0x08, 4, 1), 3: (0, 1, 0x18, 4, 1), 5: (0, 1, 0x28, 4, 1)}
+    env.ecc_plan[t + 2] = {0: (0, 1, 0x01, 4, 1)}
+    env.td_busy_plan.update({t + 6 + k: 1 << 3 for k in range(20)})
+    env.ecc_plan[t + 10] = {2: (0, 1, 0x15, 4, 1)}
+    await env.wait_for(lambda: env.cycle > t + 60, 80)
+    assert pulses(env, t) == [(t + 4, 4, 1)]
+    await drain_log(env, 10)
+
+    # Requests wait behind a host teardown and are each issued once, with ecc set
+    t = env.cycle + 2
+    env.bus(20, 1, TEARDOWN, 0, 1, 0x01)
+    await env.wait_for(lambda: 20 in env.issue_cycle, 10)
+    issue = env.issue_cycle[20]
+    env.td_busy_plan.update({issue + 2 + k: 1 for k in range(30)})
+    wanted = [3, 7, 8, 20, 31, 3, 1]
+    for n, vi in enumerate(wanted):
+        env.ecc_plan[issue + 3 + 2 * n] = {n % NUM_ECC_SRC: (0, 1, 0x29, vi, 1)}
+    await env.wait_for(lambda: env.cycle > issue + 150, 200)
+    seen = pulses(env, issue)
+    assert seen[0] == (issue + 1, 1, 0)
+    assert sorted(vi for _c, vi, _e in seen[1:]) == [3, 7, 8, 20, 31]
+    assert all(e == 1 for _c, _vi, e in seen[1:])
+    trace = {c: b for c, _p, _pv, b, _bv, _e in env.td_trace}
+    for c, _vi, _e in seen:
+        assert not trace[c - 1], c
+    await drain_log(env, 30)
+
+    # A host start for a VI whose request is queued takes the request and its ecc flag
+    t = env.cycle + 2
+    env.ecc_plan[t] = {4: (0, 1, 0x20, 12, 1)}
+    await env.wait_for(lambda: env.cycle >= t, 10)
+    env.bus(40, 1, TEARDOWN, 0, 12, 0x01)
+    await env.wait_for(lambda: 40 in env.issue_cycle, 10)
+    issue = env.issue_cycle[40]
+    assert issue <= t + 3
+    await env.wait_for(lambda: env.cycle > t + 40, 60)
+    assert pulses(env, t) == [(issue + 1, 12, 1)]
+    await drain_log(env, 50)
+
+    # A host start that meets a busy ECC teardown waits and follows it with ecc clear
+    t = env.cycle + 2
+    env.ecc_plan[t] = {0: (0, 1, 0x01, 22, 1)}
+    env.td_busy_plan.update({t + 6 + k: 1 << 9 for k in range(10)})
+    await env.wait_for(lambda: env.cycle >= t + 4, 10)
+    env.bus(60, 1, TEARDOWN, 0, 23, 0x01)
+    await env.wait_for(lambda: env.cycle > t + 60, 80)
+    seen = pulses(env, t)
+    trace = {c: b for c, _p, _pv, b, _bv, _e in env.td_trace}
+    assert seen[0] == (t + 4, 22, 1)
+    assert len(seen) == 2 and seen[1][1:] == (23, 0)
+    first_idle = min(c for c in trace if c > t + 4 and not trace[c])
+    assert seen[1][0] == first_idle + 1
+    env.bus(61, 0, TEARDOWN, 0)
+    await env.wait_for(lambda: 61 in env.rsp)
+    assert (env.rsp[61][1] >> 64) & 0xFFFF == (23 << 8) | 0b010
+    await drain_log(env, 70)
+
+    # A teardown request without an error count asks for a teardown and logs nothing
+    t = env.cycle + 2
+    env.ecc_plan[t] = {6: (0, 0, 0x30, 14, 1)}
+    await env.wait_for(lambda: env.cycle > t + 30, 40)
+    assert pulses(env, t) == [(t + 4, 14, 1)]
+    records, _overflow, _tag = await drain_log(env, 80)
+    assert records == []

@@ -2,6 +2,7 @@
 module tb_err
   import kh_pkg::*;
 #(
+    parameter int unsigned NUM_VI      = 32,
     parameter int unsigned NUM_LOG_SRC = 8,
     parameter int unsigned NUM_TD_SRC  = 10
 ) (
@@ -16,8 +17,8 @@ module tb_err
     output logic                                       rsp_err,
     output logic [                         DATA_W-1:0] rsp_rdata,
     input  logic [                   NUM_COUNTERS-1:0] ctr,
-    input  logic [                                7:0] ecc_corrected,
-    input  logic [                                7:0] ecc_uncorrected,
+    input  logic [                         NODE_W-1:0] node_id,
+    input  logic [NUM_ECC_SRC*$bits(kh_ecc_rpt_t)-1:0] ecc,
     input  logic [                    NUM_LOG_SRC-1:0] log_valid,
     output logic [                    NUM_LOG_SRC-1:0] log_ready,
     input  logic [NUM_LOG_SRC*$bits(kh_log_rec_t)-1:0] log_data,
@@ -25,6 +26,7 @@ module tb_err
     input  logic [                     NUM_TD_SRC-1:0] td_busy_in,
     output logic                                       td_pulse,
     output logic [                           VI_W-1:0] td_pulse_vi,
+    output logic                                       td_pulse_ecc,
     output logic                                       td_busy,
     output logic [                           VI_W-1:0] td_vi
 );
@@ -50,6 +52,7 @@ module tb_err
   assign rsp_rdata = rb_rsp.rdata;
   assign td_pulse = teardown.valid;
   assign td_pulse_vi = teardown.vi;
+  assign td_pulse_ecc = teardown.ecc;
   assign td_busy = td_state.busy;
   assign td_vi = td_state.vi;
 
@@ -58,23 +61,24 @@ module tb_err
   end
 
   kh_err #(
+      .NUM_VI     (NUM_VI),
       .NUM_LOG_SRC(NUM_LOG_SRC),
       .NUM_TD_SRC (NUM_TD_SRC)
   ) u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_rb_req         (rb_req),
-      .o_rb_rsp         (rb_rsp),
-      .i_ctr            (ctr),
-      .i_ecc_corrected  (ecc_corrected),
-      .i_ecc_uncorrected(ecc_uncorrected),
-      .i_log_valid      (log_valid),
-      .o_log_ready      (log_ready),
-      .i_log            (log_rec),
-      .i_log_lost       (log_lost),
-      .i_td_busy        (td_busy_in),
-      .o_teardown       (teardown),
-      .o_td_state       (td_state)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_rb_req   (rb_req),
+      .o_rb_rsp   (rb_rsp),
+      .i_ctr      (ctr),
+      .i_node_id  (node_id),
+      .i_ecc      (ecc),
+      .i_log_valid(log_valid),
+      .o_log_ready(log_ready),
+      .i_log      (log_rec),
+      .i_log_lost (log_lost),
+      .i_td_busy  (td_busy_in),
+      .o_teardown (teardown),
+      .o_td_state (td_state)
   );
 
 endmodule

@@ -17,6 +17,6 @@ def test_err():
         module="tb_err",
         test_dir=HERE,
         build_name="hostif/err",
-        parameters={"NUM_LOG_SRC": 8, "NUM_TD_SRC": 10},
+        parameters={"NUM_VI": 32, "NUM_LOG_SRC": 8, "NUM_TD_SRC": 10},
         seed=4242,
     )

@@ -172,6 +172,10 @@ class HostModel:
         elif region == TEARDOWN and strb & 1:
             self.enabled.discard(data & 0xFF)
 
+    def ctx_lost(self, vi):
+        """An uncorrectable context line: a partial write merges into zero."""
+        self.ctx[vi] = [0] * 5
+
     def read_own(self, region, vi, line, path_status=0, status=0, time_now=None):
         """Line value this unit returns for its own regions, None where it does not own them."""
         if region == CONTEXT:

@@ -70,6 +70,7 @@ class Env:
         self.armed = False
         self.release_cycle = None
         self.raw = True
+        self.ecc_reports = []  # (cycle, corrected, uncorrected, ram, index, disable_vi)
 
     def release_with_access(self):
         """Leave reset with the queued AW and AR already valid in the first cycle."""
@@ -157,6 +158,10 @@ class Env:
                               (rec >> 8) & 0xFFFFFFFF, rec & 0xFF))
         if int(dut.log_lost.value):
             self.log_lost += 1
+        ecc = int(dut.ecc.value)
+        if ecc:
+            self.ecc_reports.append((self.cycle, ecc >> 28 & 7, ecc >> 25 & 7, ecc >> 17 & 0xFF,
+                                     ecc >> 1 & 0xFFFF, ecc & 1))
         # Register bus owners answer two cycles after the request
         err, data = self.rsp_next
         dut.rsp_err.value = err
@@ -784,3 +789,78 @@ async def test_axi_master(dut):
     await master.write(2 * USER_PAGE + 0x400, blob, prot=user)
     data = await master.read(2 * USER_PAGE + 0x400, 192, prot=user)
     assert data.data == blob
+
+
+ECC_RAM_HOST_CTX = 0x01
+RSN_ECC = 10
+LOG_HOST_SLVERR = 1
+CTX_ALL = (1 << 40) - 1  # strobes of the five context words
+
+
+def flip_ctx(dut, vi, bits):
+    """Flip code bits of a context line in the behavioural array behind the ECC wrapper."""
+    cell = dut.u_dut.u_regs.u_ctx_ram.u_ram.g_behav.mem_r[vi]
+    value = int(cell.value)
+    for bit in bits:
+        value ^= 1 << bit
+    cell.value = value
+
+
+@cocotb.test(timeout_time=WATCHDOG_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def test_context_ecc(dut):
+    """Context lines: single-bit errors corrected and counted, double-bit errors answered with SLVERR."""
+    env = await setup(dut, 17)
+    model = env.model
+    lines = [0xABCD_1234_5678_FFFE, 0x0000_1234_5678_9AC0, 0x1F_0A03, 0x0000_8765_4321_0FC0,
+             0x0000_0F0F_F0F0_0FE0]
+    data = sum(word(v, i) for i, v in enumerate(lines))
+    for vi in (5, 6, 7):
+        assert await env.write_sync(CTX + vi * 64, [(data, CTX_ALL)]) == OKAY
+        model.commit(CONTEXT, vi, 0, CTX_ALL, data)
+
+    # Single-bit error: the read returns the line and counts one correction
+    flip_ctx(dut, 5, [77])
+    start = len(env.ecc_reports)
+    got = (await env.read_sync(CTX + 5 * 64))[0]
+    assert got == (model.read_own(CONTEXT, 5, 0), OKAY)
+    assert [r[1:3] for r in env.ecc_reports[start:]] == [(1, 0)]
+    # A deposit shows in the array only after the time step, so the next flip waits for it
+    flip_ctx(dut, 5, [77])
+    await env.cycles(1)
+
+    # Double-bit error on a disabled VI: SLVERR with zero data, logged, no teardown request
+    pulses, logs = env.slverr_pulses, len(env.logs)
+    flip_ctx(dut, 5, [3, 200])
+    start = len(env.ecc_reports)
+    got = (await env.read_sync(CTX + 5 * 64))[0]
+    assert got == (0, SLVERR)
+    assert [r[2:] for r in env.ecc_reports[start:]] == [(1, ECC_RAM_HOST_CTX, 5, 0)]
+    await env.cycles(4)
+    assert env.slverr_pulses == pulses + 1
+    assert env.logs[logs:] == [(LOG_HOST_SLVERR, 5, 0, CTX + 5 * 64, RSN_ECC)]
+
+    # A partial write merges into zero and is never refused, and the line is whole again
+    start = len(env.ecc_reports)
+    assert await env.write_sync(CTX + 5 * 64, [(word(0x4444_0000_0040, 1), 0xFF00)]) == OKAY
+    model.ctx_lost(5)
+    model.commit(CONTEXT, 5, 0, 0xFF00, word(0x4444_0000_0040, 1))
+    assert [r[2:] for r in env.ecc_reports[start:]] == [(1, ECC_RAM_HOST_CTX, 5, 0)]
+    got = (await env.read_sync(CTX + 5 * 64))[0]
+    assert got == (model.read_own(CONTEXT, 5, 0), OKAY)
+
+    # A write of the whole line does not read it, so a bad line is simply replaced
+    flip_ctx(dut, 6, [10, 11])
+    start = len(env.ecc_reports)
+    assert await env.write_sync(CTX + 6 * 64, [(data ^ word(0x100, 3), CTX_ALL)]) == OKAY
+    model.commit(CONTEXT, 6, 0, CTX_ALL, data ^ word(0x100, 3))
+    got = (await env.read_sync(CTX + 6 * 64))[0]
+    assert got == (model.read_own(CONTEXT, 6, 0), OKAY)
+    assert env.ecc_reports[start:] == []
+
+    # Double-bit error on an enabled VI: SLVERR, and the report asks for its teardown
+    await enable_vi(env, 7)
+    flip_ctx(dut, 7, [0, 1])
+    start = len(env.ecc_reports)
+    got = (await env.read_sync(CTX + 7 * 64))[0]
+    assert got == (0, SLVERR)
+    assert [r[2:] for r in env.ecc_reports[start:]] == [(1, ECC_RAM_HOST_CTX, 7, 1)]

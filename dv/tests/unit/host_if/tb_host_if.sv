@@ -66,7 +66,8 @@ module tb_host_if
     output logic                           log_valid,
     input  logic                           log_ready,
     output logic [$bits(kh_log_rec_t)-1:0] log_rec,
-    output logic                           log_lost
+    output logic                           log_lost,
+    output logic [$bits(kh_ecc_rpt_t)-1:0] ecc
 );
 
   kh_rb_req_t   rb_req;
@@ -75,6 +76,7 @@ module tb_host_if
   kh_log_rec_t  log_struct;
   kh_td_state_t td_state;
   kh_teardown_t teardown;
+  kh_ecc_rpt_t  ecc_struct;
 
   assign rb_valid = rb_req.valid;
   assign rb_write = rb_req.write;
@@ -90,6 +92,7 @@ module tb_host_if
   assign log_rec = log_struct;
   assign td_state = '{busy: td_busy, vi: td_busy_vi};
   assign teardown = '{ecc: 1'b0, valid: td_valid, vi: td_vi};
+  assign ecc = ecc_struct;
 
   kh_host_if #(
       .NUM_VI   (NUM_VI),
@@ -142,7 +145,8 @@ module tb_host_if
       .o_log_valid  (log_valid),
       .i_log_ready  (log_ready),
       .o_log        (log_struct),
-      .o_log_lost   (log_lost)
+      .o_log_lost   (log_lost),
+      .o_ecc        (ecc_struct)
   );
 
 endmodule
