@@ -222,9 +222,12 @@ Flits of the two VCs may interleave at flit level in both directions. Within
 one VC the flits of a packet are contiguous.
 
 VC0 carries WRITE, MBX and READ_REQ. VC1 carries READ_RESP, READ_ERR, ACK and
-NACK. The NIC never makes VC1 input wait for VC1 output, and answers (ACK and
-NACK) are consumed at once on arrival, so acknowledgements never wait behind
-requests.
+NACK, so acknowledgements never wait behind requests. The NIC never makes VC1
+input wait for VC1 output. Answers (ACK and NACK) are taken from the VC1
+ingress buffer as they arrive, one per cycle, and none is dropped inside the
+NIC. While the NIC's answer queue is near full it takes no VC1 flit and so
+returns no VC1 credit. Processing an answer never waits on VC1 output, so
+the hold ends within a few cycles.
 
 Reset
 -----
@@ -511,7 +514,8 @@ Teardown, error log and counters
    * - ``0x109008``
      - ``TD_STATUS``
      - read
-     - bit 0 busy, bit 1 done, bits 15:8 VI of the last teardown
+     - bit 0 busy, bit 1 done, bit 2 the last teardown was started by an
+       uncorrectable ECC error, bits 15:8 VI of the last teardown
    * - ``0x10A000``
      - ``LOG_POP``
      - read
@@ -570,6 +574,9 @@ as its code.
      - a ring pointer write out of range (``DB_TAIL`` with ``TAIL - HEAD``
        over the ring size, ``MBX_HEAD`` or ``CQ_HEAD`` beyond the tail or
        behind the head, all modulo ``2^32``)
+   * - 10
+     - a read of a context line whose stored copy has an uncorrectable ECC
+       error (the read returns zero data)
 
 Privileged accesses to user pages of enabled or disabled VIs below
 ``NUM_VI`` are allowed and follow the same line rules (3, 4, 8, 9).
@@ -1043,7 +1050,13 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   of it may still be in the fabric, does not finish until ``D`` cycles after
   its last copy left, so no delayed copy can land or be enqueued after the
   operation's completion is reported. An ACK that arrives during this wait
-  turns a failure into OK.
+  turns the packet's failure into OK.
+- A packet failure of an RDMA message stops the message when the failure is
+  decided, also when the packet still waits out ``D``. From then no further
+  packet of the message is launched, beyond at most three already staged
+  for the fabric port. The message completes with the first error once every
+  launched packet has finished, even if an ACK during a drain turns the
+  failed packet into OK.
 - A mailbox packet that was sent more than once and fails on a NACK reports
   ``TIMEOUT``, not the NACK's code, because an earlier copy may have been
   enqueued.
@@ -1135,13 +1148,125 @@ the initiator's READ ends with ``PROT`` without waiting for its read timeout.
 done. No channel state changes and no CQ record is accepted for the VI after
 ``TD_START``. Records that the CQ had already accepted are still written.
 
+A mailbox message of the VI that was accepted but whose slot is not yet
+published gets NACK PROT once every slot write of the VI has its B response.
+Its slot is never published, so its sender never sees an ACK for a message
+that software cannot find.
+
+A teardown can also be started by an uncorrectable ECC error in a word that
+holds the VI's context or ring pointers (see Errors and counters). It runs as
+one started by ``TD_START`` and sets ``TD_STATUS`` bit 2, with these
+differences. Every channel of the VI that is ONGOING becomes NACKED with
+status ``ECC`` in the cycle the teardown takes effect, and a completion in
+that cycle is overridden. Open read chunks of the VI end with ``ECC``, and a
+served read job of the VI ends with a READ_ERR of status ``ECC``. Such a
+teardown starts when no other teardown is busy. A ``TD_START`` that meets it
+starts after it ends.
+
 Errors and counters
 -------------------
 
-Context and tracking RAMs carry SECDED. A corrected error is counted
-(``ECC_CORRECTED``). An uncorrectable one is counted
-(``ECC_UNCORRECTED``) and logged with the RAM and index in the tag field,
-and the operation that read it ends with status ``ECC``.
+Every RAM that holds control state carries SECDED. Payload and data
+buffers do not, because the packet CRC covers them end to end. A single-bit
+error is corrected in the data that is used and counted in
+``ECC_CORRECTED``. A double-bit error is counted in ``ECC_UNCORRECTED`` and
+logged as a record of type 6 with code ``ECC`` (9), ``NODE_ID`` as its node,
+the VI when the error tears the VI down and 0 otherwise, and in its tag the
+RAM code (bits 23:16) and the word index (bits 15:0). Only reads whose data
+is used are counted, so a word that has not been written since reset never
+reports an error. When one unit finds several uncorrectable errors in a
+cycle, or a second one before its first has entered the log, one record is
+kept and the others are counted in ``LOG_OVERFLOW``. A corrected word is not
+written back, so it is counted again at each read until it is rewritten.
+
+An uncorrectable error in a word that holds a VI's context copy or ring
+pointers tears the VI down (see Teardown). The event that read the word is
+handled as one for a disabled VI: an incoming packet gets NACK PROT, a
+launch sends nothing and ends its channel NACKED with ``ECC``, no descriptor
+is fetched, and a CQ record of the VI is dropped as after a teardown. A
+register access that reads such a word answers as the table below gives.
+After an error in a context word software must write the whole context line
+again before it sets ``ENABLE``, because bytes that a partial write does not
+cover may read as zero.
+
+.. list-table:: ECC RAM codes and actions
+   :header-rows: 1
+
+   * - Code
+     - RAM
+     - Index
+     - Action on an uncorrectable read
+   * - ``0x01``
+     - privileged context lines
+     - VI
+     - a read answers SLVERR (reason 10) with zero data and tears the VI down
+       if it is enabled. A context write is never refused. It merges into
+       zeros, and a write of the whole line does not read
+   * - ``0x08``
+     - packetizer PDID copy
+     - VI
+     - teardown. A launch sends nothing, its channel ends NACKED with ``ECC``
+   * - ``0x09``
+     - packetizer completion codes
+     - VI and channel
+     - ``CH_STATUS`` returns the correct state with code ``ECC``
+   * - ``0x0A``
+     - packetizer command lines
+     - VI and channel
+     - the launch sends nothing and its channel ends NACKED with ``ECC``
+   * - ``0x10`` to ``0x17``
+     - tracking table, departure times, free list, timer links, message
+       records and per-VI live counts
+     - entry, message or VI
+     - as the kh_rel rules in the microarchitecture notes give. A packet
+       whose entry is lost fails with ``ECC``, and so does its message
+   * - ``0x18``
+     - receive PDID and ASID copy
+     - VI
+     - teardown. The packet gets NACK PROT
+   * - ``0x19``
+     - read chunk table
+     - chunk
+     - the READ_RESP gets NACK STALE, the chunk ends with ``ECC`` once its
+       accepted writes have landed, and later READ_RESP get NACK STALE
+   * - ``0x20``
+     - descriptor ring context and pointers
+     - VI
+     - teardown. A ``DB_TAIL`` or ``DB_HEAD`` access that reads the word has
+       no effect: a write is not refused and changes nothing, a read returns
+       zero
+   * - ``0x21``
+     - RDMA message table
+     - message
+     - the message stops and completes with ``ECC`` and a zero cookie,
+       descriptor index and length once its launched packets have finished
+   * - ``0x22``
+     - served read jobs
+     - job
+     - the job ends, with a READ_ERR of status ``ECC`` where the initiator's
+       fields are readable
+   * - ``0x28``
+     - mailbox context copy
+     - VI
+     - teardown. The packet gets NACK PROT
+   * - ``0x29``
+     - mailbox ring pointers
+     - VI
+     - teardown. The packet gets NACK PROT, an ``MBX_HEAD`` or ``MBX_TAIL``
+       access answers SLVERR (reason 9) with zero data and writes nothing
+   * - ``0x2A`` to ``0x2D``
+     - dedup ways 0 to 3
+     - set
+     - the set is poisoned. Every message that maps to it gets NACK BUSY
+       until ``L + H`` after the error, when the bad way is cleared. Up to
+       four sets are held poisoned at once. A further bad set answers NACK
+       BUSY at each lookup until it can be held
+   * - ``0x30`` to ``0x35``
+     - CQ context, ``CQ_HEAD`` (two copies), ``CQ_TAIL``, next record index,
+       reservation count
+     - VI
+     - teardown. A ``CQ_HEAD`` or ``CQ_TAIL`` access answers SLVERR (reason
+       9) with zero data and changes nothing
 
 Event counters, at ``0x10B000 + 8 * N``:
 
@@ -1264,8 +1389,9 @@ Event counters, at ``0x10B000 + 8 * N``:
      - READ_REQ refused with NACK BUSY
    * - 40
      - ``ANSWER_DROPPED``
-     - answers dropped because the answer queue was full (the sender's timer
-       recovers them)
+     - never counts. No answer is dropped inside the NIC, because VC1 ingress
+       is held while the answer queue could fill. The counter keeps its
+       number so that software sees zero
 
 Error log record types: 1 host SLVERR, 2 receive drop, 3 NACK sent, 4
 packet failed, 5 mailbox slot fault, 6 uncorrectable ECC, 7 path failed, 8
