@@ -8,7 +8,7 @@ Design
 descriptors, keeps one table entry per active message or served read job,
 cuts each one into packets, reads the source into a landing buffer, rotates the
 bytes to destination alignment and streams descriptor and payload beats with
-no bubble between packets. It has five modules:
+no bubble between packets. It has six modules:
 
 .. list-table::
    :header-rows: 1
@@ -20,8 +20,11 @@ no bubble between packets. It has five modules:
        CQ slot reservation, descriptor reads retired in fetch order, ASID
        lookups for served jobs
    * - ``kh_tx_msg``
-     - entry table (``kh_ram_ecc_1r1w`` plus per-entry flops), free entry
-       picks, job intake, stop, done and final events, scheduler stage 0
+     - entry table (``kh_ram_ecc_1r1w`` plus per-entry flops), free message
+       entry pick, stop, done and final events, scheduler stage 0
+   * - ``kh_tx_job``
+     - served job intake and ASID lookup, free job entry pick, reply word
+       RAM
    * - ``kh_tx_plan``
      - scheduler stages 1 to 3 (packet geometry), plan and CQ record build,
        plan, record and log queues
@@ -125,7 +128,7 @@ commit with a zero context word). A word of a VI whose bit is clear reads as
 zero and its ECC verdict is ignored. ``ENABLE`` rising writes the pointer
 word as zero and clears the pending bit.
 
-Served jobs get their owner's ASID from the context RAM. ``kh_tx_msg`` holds
+Served jobs get their owner's ASID from the context RAM. ``kh_tx_job`` holds
 up to two taken jobs, issues one lookup per cycle and writes the job entry
 when the answer comes back a cycle later. ``o_job_ready`` stays high while
 the free job entries outnumber the jobs held.
@@ -191,10 +194,25 @@ SECDED
 ------
 
 ``o_ecc`` adds the corrected and uncorrectable reads of the context,
-pointer and table RAMs whose data is used. A read of an unwritten VI word, a
-forwarded word, a table read for a cancel and a table word already known to
-be bad are not counted. The RAM code and index are those of the context RAM
-(VI) when it failed in that cycle, otherwise those of the table (entry).
+pointer, table and reply RAMs whose data is used. A read of an unwritten VI
+word, a forwarded word, a table read for a cancel and a table word already
+known to be bad are not counted. The RAM code and index are those of the
+context RAM (VI) when it failed in that cycle, otherwise those of the table.
+The index is the entry for ``ECC_RAM_TX_MSG`` and the job (entry less
+``NUM_MSG``) for ``ECC_RAM_TX_JOB``.
+
+Every served job also has a reply word in ``kh_tx_job``, a second
+``kh_ram_ecc_1r1w`` with one 88-bit word per job (``NUM_SERVED`` words). It
+holds the fields that address a READ_ERR: the initiator's node, VI and
+incarnation, the PDID and the read tag. It is written with the table word
+when the job is taken and read only for a READ_ERR, in the same cycle as the
+table word. The READ_ERR is built from the reply word and the owner VI in
+the entry flops. The table word is checked for it, and used, only when the
+reply word fails, so one READ_ERR is lost only when both words of the job
+have failed. Both RAMs report under ``ECC_RAM_TX_JOB`` with the same job
+index, and a cycle in which both fail counts two uncorrectable reads. The
+request path of the job is not kept, because ``kh_net`` picks the path of
+every packet.
 
 .. list-table::
    :header-rows: 1
@@ -215,12 +233,25 @@ be bad are not counted. The RAM code and index are those of the context RAM
        ``ECC``, the VI and opcode from the entry flops and zero cookie,
        index and length.
    * - table, served job (``ECC_RAM_TX_JOB``)
-     - the job is halted. Its READ_ERR cannot be addressed from the bad
-       word, so it is not sent and the initiator's READ ends at its read
-       timeout.
+     - the job is halted like a message. Its final count is the launch
+       count, and the done event from ``kh_rel`` sends one READ_ERR with
+       status ``ECC`` from the reply word and frees the job
+   * - reply word (``ECC_RAM_TX_JOB``)
+     - the READ_ERR is built from the table word instead. If that word has
+       failed too, no READ_ERR is sent, it leaves the teardown count, and
+       the initiator's READ ends at its read timeout
 
 A served job of a VI torn down with ``ecc`` set ends with a READ_ERR of
 status ``ECC`` instead of ``PROT``.
+
+A halted job's slot is never reused while a source read of the job is
+outstanding. The final count goes out only when no new packet of the job
+is left inside the unit, and a plan leaves the unit only at the queue head
+after all its bursts have landed, including plans that are dropped there.
+``kh_rel`` sends the done event only after the final count, and plans built
+after the error carry no length, so they issue no source read. An assertion
+checks that a job entry is freed only with no new or resent packet of it
+inside the unit.
 
 Deviations and open points
 --------------------------
@@ -236,20 +267,25 @@ Deviations and open points
 - Plans already in the scheduler stages or the plan queue still issue their
   source reads after a stop or a teardown. They are dropped at the queue head
   once they land, and ``o_td_busy`` covers them.
-- A served job whose table word fails sends no READ_ERR. The initiator
-  fields would have to sit in a second protected word for that.
-- ``o_rsv_valid`` is decided from the decoded RAM word in the same cycle, so
-  the path from the RAM through the decoder to ``kh_cq`` is the longest one
-  of the fetch.
+- ``o_rsv_valid`` is decided in stage 1 from the decoded pointer word. The
+  longest path of the fetch runs from the pointer RAM output through the
+  SECDED decoder, the forward mux and the 32-bit ``DB_HEAD`` to ``DB_TAIL``
+  compare to ``o_rsv_valid``, then through the room check in ``kh_cq`` back
+  on ``i_rsv_ready`` to the ``DB_HEAD`` write enable of the same RAM. It has
+  not been timed. A register on ``o_rsv_valid`` would cost no latency
+  target, but the ``DB_HEAD`` write would move to a third stage and the
+  forward would have to cover two writes, so it is left for a change of the
+  read-modify-write path.
 
 Verification
 ------------
 
-``python3 -m pytest dv/tests/unit/tx`` runs seventeen cocotb tests on the
-small build in two modules (about 110 s with the Verilator build). ECC
+``python3 -m pytest dv/tests/unit/tx`` runs eighteen cocotb tests on the
+small build in two modules. ECC
 errors are injected by flipping bits of the RAM model's array
 (``u_ram.g_behav.mem_r``). Register outcomes come from a doorbell model of
-the specification. The bench
+the specification, and served job packets, READ_ERRs and ECC reports from a
+served job model. The bench
 models ``kh_rel`` (tag offers, final counts checked against the packets sent,
 done events), ``kh_cq`` (reservations with one VI full), ``kh_rx`` (chunk
 offers, jobs), the ``kh_fmt`` sink with random backpressure and a memory read
@@ -320,6 +356,15 @@ failed on ``o_msg_stop_ready`` before the reset gating.
      - one bit: one corrected read, record unchanged. Two bits mid-message:
        the message stops, the final count matches the packets sent and the
        record has status ``ECC``
+   * - ``ecc_job_table``
+     - one bit in every job word before a 5,000-byte job is scheduled: one
+       corrected read per packet, READ_RESP geometry, fields and payload
+       unchanged. Two bits in a 64 KiB job after three packets, with every
+       job slot busy, one more job waiting and source reads in flight: one
+       report with ``ECC_RAM_TX_JOB`` and the job index, one READ_ERR
+       ``ECC`` with the initiator's fields, the final count equal to the
+       packets sent, the slot taken again only after the last source beat of
+       the job returned, every other job complete and correct
 
 Measured goodput: 1,024 payload beats in 1,087 cycles (94.2% of the data
 channel, which is 16 beats per 17 cycles).

@@ -1,6 +1,7 @@
 tx/kh_tx_pkg.sv
 tx/kh_tx_db.sv
 tx/kh_tx_plan.sv
+tx/kh_tx_job.sv
 tx/kh_tx_msg.sv
 tx/kh_tx_src.sv
 tx/kh_tx.sv

@@ -26,9 +26,7 @@ module kh_tx_msg
 
     input  logic           i_job_valid,
     output logic           o_job_ready,
-    // verilator lint_off UNUSEDSIGNAL
-    input  kh_served_job_t i_job,        // the request path is not needed to serve it
-    // verilator lint_on UNUSEDSIGNAL
+    input  kh_served_job_t i_job,
 
     // Owner ASID of each served job, read from the context RAM
     output logic              o_look_valid,
@@ -73,7 +71,6 @@ module kh_tx_msg
   localparam int MSG_W = $clog2(NUM_MSG);
   localparam int JOB_W = NUM_SERVED > 1 ? $clog2(NUM_SERVED) : 1;
   localparam int RC_W = $clog2(NUM_RCHUNK);
-  localparam int VI_IDX_W = $clog2(NUM_VI);
   localparam int PIPE_W = 6;  // packets of one entry inside the unit
   localparam logic [PIPE_W-1:0] PIPE_MAX = PIPE_W'(48);
 
@@ -124,36 +121,24 @@ module kh_tx_msg
   assign o_stop = halted;
 
   // FREE ENTRY PICKS
-  logic                  msg_free_valid_r;
-  logic [     MSG_W-1:0] msg_free_r;
-  logic                  job_free_valid_r;
-  logic [     JOB_W-1:0] job_free_r;
-  logic                  fetch_alloc;
-  logic                  job_alloc;
-  logic [       MSG_W:0] free_count_r;
+  logic               msg_free_valid_r;
+  logic [  MSG_W-1:0] msg_free_r;
+  logic               fetch_alloc;
+  logic               job_alloc;
+  logic [    MSG_W:0] free_count_r;
 
-  logic [   NUM_MSG-1:0] msg_avail;
-  logic [NUM_SERVED-1:0] job_avail;
-  logic                  msg_avail_any;
-  logic [     MSG_W-1:0] msg_first;
-  logic                  job_avail_any;
-  logic [     JOB_W-1:0] job_first;
+  logic [NUM_MSG-1:0] msg_avail;
+  logic               msg_avail_any;
+  logic [  MSG_W-1:0] msg_first;
 
   // The entry taken this cycle is still marked free in alloc_r
   always_comb begin
     msg_avail = ~alloc_r[NUM_MSG-1:0];
     if (fetch_alloc) msg_avail[msg_free_r] = 1'b0;
-    job_avail = ~alloc_r[NUM_ENT-1:NUM_MSG];
-    if (job_alloc) job_avail[job_free_r] = 1'b0;
     msg_avail_any = |msg_avail;
     msg_first = '0;
     for (int m = NUM_MSG - 1; m >= 0; m--) begin
       if (msg_avail[m]) msg_first = MSG_W'(m);
-    end
-    job_avail_any = |job_avail;
-    job_first = '0;
-    for (int j = NUM_SERVED - 1; j >= 0; j--) begin
-      if (job_avail[j]) job_first = JOB_W'(j);
     end
   end
 
@@ -161,80 +146,71 @@ module kh_tx_msg
     if (!i_rst_n) begin
       msg_free_valid_r <= 1'b0;
       msg_free_r       <= '0;
-      job_free_valid_r <= 1'b0;
-      job_free_r       <= '0;
     end else begin
       msg_free_valid_r <= msg_avail_any;
       msg_free_r       <= msg_first;
-      job_free_valid_r <= job_avail_any;
-      job_free_r       <= job_first;
     end
   end
 
-  // JOB INTAKE
-  // A job waits for its ASID lookup, so o_job_ready counts the free job entries against the
-  // jobs already taken but not yet written.
-  localparam int HOLD_DEPTH = 2;
+  // SERVED JOBS
+  logic                     job_free;
+  kh_tx_entry_t             job_entry;
+  logic         [NUM_W-1:0] job_total;
+  logic         [ VI_W-1:0] job_vi;
+  logic                     job_td;
+  logic                     job_td_ecc;
+  logic                     job_busy;
+  logic         [JOB_W-1:0] job_free_r;
+  logic                     reply_rd_en;
+  logic         [JOB_W-1:0] reply_rd_job;
+  kh_tx_reply_t             reply;
+  logic                     reply_corrected;
+  logic                     reply_uncorrectable;
 
-  logic                                      job_take;
-  logic                                      hold_in_ready;
-  logic                                      hold_valid;
-  kh_served_job_t                            hold_job;
-  logic           [$clog2(HOLD_DEPTH+1)-1:0] hold_count;
-  logic                                      look_s1_valid_r;
-  // verilator lint_off UNUSEDSIGNAL
-  kh_served_job_t                            look_s1_job_r;  // the request path is not needed
-  // verilator lint_on UNUSEDSIGNAL
-  logic           [                 JOB_W:0] job_free_count_r;
-  logic           [                 JOB_W:0] jobs_held;
-
-  assign jobs_held = (JOB_W + 1)'(hold_count) + (JOB_W + 1)'(look_s1_valid_r);
-  assign o_job_ready = i_rst_n && hold_in_ready && job_free_count_r > jobs_held;
-  assign job_take = i_job_valid && o_job_ready;
-
-  kh_fifo #(
-      .WIDTH($bits(kh_served_job_t)),
-      .DEPTH(HOLD_DEPTH)
-  ) u_job_hold (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(job_take),
-      .o_ready(hold_in_ready),
-      .i_data (i_job),
-      .o_valid(hold_valid),
-      .i_ready(i_look_ready),
-      .o_data (hold_job),
-      .o_count(hold_count)
+  kh_tx_job #(
+      .NUM_VI    (NUM_VI),
+      .NUM_SERVED(NUM_SERVED)
+  ) u_job (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_teardown       (i_teardown),
+      .i_enable         (i_enable),
+      .i_job_valid      (i_job_valid),
+      .o_job_ready      (o_job_ready),
+      .i_job            (i_job),
+      .o_look_valid     (o_look_valid),
+      .i_look_ready     (i_look_ready),
+      .o_look_vi        (o_look_vi),
+      .i_look_done      (i_look_done),
+      .i_look_asid      (i_look_asid),
+      .i_look_bad       (i_look_bad),
+      .i_alloc          (alloc_r[NUM_ENT-1:NUM_MSG]),
+      .i_free           (job_free),
+      .o_alloc          (job_alloc),
+      .o_alloc_job      (job_free_r),
+      .o_entry          (job_entry),
+      .o_total          (job_total),
+      .o_vi             (job_vi),
+      .o_td             (job_td),
+      .o_td_ecc         (job_td_ecc),
+      .o_busy           (job_busy),
+      .i_reply_rd_en    (reply_rd_en),
+      .i_reply_rd_job   (reply_rd_job),
+      .o_reply          (reply),
+      .o_reply_corrected(reply_corrected),
+      .o_reply_bad      (reply_uncorrectable)
   );
 
-  assign o_look_valid = hold_valid;
-  assign o_look_vi = hold_job.vi;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      look_s1_valid_r <= 1'b0;
-    end else begin
-      look_s1_valid_r <= hold_valid && i_look_ready;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (hold_valid && i_look_ready) look_s1_job_r <= hold_job;
-  end
-
   // Jobs win the table write port because kh_rx is already answered
-  assign job_alloc = i_look_done;
   assign o_fetch_ready = msg_free_valid_r && !job_alloc;
-  assign fetch_alloc = i_fetch_valid && o_fetch_ready;
-  assign o_free_count = free_count_r;
+  assign fetch_alloc   = i_fetch_valid && o_fetch_ready;
+  assign o_free_count  = free_count_r;
 
   // New entry contents
   logic                     bad_desc;
   logic                     fetch_write;
   kh_tx_entry_t             fetch_entry;
-  kh_tx_entry_t             job_entry;
   logic         [NUM_W-1:0] fetch_total;
-  logic         [NUM_W-1:0] job_total;
   logic         [      7:0] fetch_status;
   logic         [ENT_W-1:0] fetch_ent;
   logic         [ENT_W-1:0] job_ent;
@@ -266,24 +242,8 @@ module kh_tx_msg
                              33'((1 << CHUNK_SHIFT) - 1)) >> CHUNK_SHIFT);
     end
 
-    job_entry.cut_va = look_s1_job_r.dst_va;
-    job_entry.other_va = look_s1_job_r.src_va;
-    job_entry.len = look_s1_job_r.len;
-    job_entry.node = look_s1_job_r.peer_node;
-    job_entry.dst_vi = look_s1_job_r.peer_vi;
-    job_entry.src_vi = look_s1_job_r.vi;
-    job_entry.pdid = look_s1_job_r.pdid;
-    job_entry.asid = i_look_asid;
-    job_entry.read_tag = look_s1_job_r.read_tag;
-    job_entry.peer_inc = look_s1_job_r.peer_inc;
-    job_entry.cookie = '0;
-    job_entry.desc_index = '0;
-    job_entry.opcode = OP_READ_RESP;
-    job_total = NUM_W'(({23'd0, look_s1_job_r.dst_va[PKT_SHIFT-1:0]} + 33'(look_s1_job_r.len) +
-                        33'((1 << PKT_SHIFT) - 1)) >> PKT_SHIFT);
-
     fetch_ent = ENT_W'(msg_free_r);
-    job_ent = ENT_W'(NUM_MSG) + ENT_W'(job_free_r);
+    job_ent   = ENT_W'(NUM_MSG) + ENT_W'(job_free_r);
   end
 
   // TABLE RAM
@@ -323,18 +283,44 @@ module kh_tx_msg
   );
 
   // Table ECC. A cancel does not use the word, and a word that failed once is not counted again.
-  logic             s1_check_r;
-  logic             s1_known_r;
-  logic [ENT_W-1:0] s1_entry_r;
-  logic             table_used;
-  logic             table_bad;
-  logic             table_fixed;
-  logic             entry_bad;
+  // A READ_ERR is built from the reply word and falls back to the table word only when the
+  // reply word fails, so the table word is checked for it only then.
+  logic                     s1_check_r;
+  logic                     s1_known_r;
+  logic                     s1_err_r;
+  logic         [ENT_W-1:0] s1_entry_r;
+  logic         [ VI_W-1:0] s1_vi_r;
+  logic                     reply_used;
+  logic                     reply_bad;
+  logic                     reply_fixed;
+  logic                     table_used;
+  logic                     table_bad;
+  logic                     table_fixed;
+  logic                     entry_bad;
+  kh_tx_entry_t             s1_entry;
 
-  assign table_used  = s1_check_r && !s1_known_r;
-  assign table_bad   = table_used && table_uncorrectable;
+  assign reply_used = s1_check_r && s1_err_r;
+  assign reply_bad = reply_used && reply_uncorrectable;
+  assign reply_fixed = reply_used && reply_corrected;
+  assign table_used = s1_check_r && !s1_known_r && (!s1_err_r || reply_uncorrectable);
+  assign table_bad = table_used && table_uncorrectable;
   assign table_fixed = table_used && table_corrected;
-  assign entry_bad   = s1_check_r && (s1_known_r || table_uncorrectable);
+  assign entry_bad   = s1_check_r && (s1_known_r || table_uncorrectable) &&
+      (!s1_err_r || reply_uncorrectable);
+
+  always_comb begin
+    s1_entry = table_rd_data;
+    if (s1_err_r && !reply_uncorrectable) begin
+      s1_entry          = '0;
+      s1_entry.node     = reply.node;
+      s1_entry.dst_vi   = reply.peer_vi;
+      s1_entry.src_vi   = s1_vi_r;
+      s1_entry.pdid     = reply.pdid;
+      s1_entry.read_tag = reply.read_tag;
+      s1_entry.peer_inc = reply.peer_inc;
+      s1_entry.opcode   = OP_READ_RESP;
+    end
+  end
 
   // SCHEDULER PICKS
   logic             work_valid;
@@ -483,9 +469,12 @@ module kh_tx_msg
     s0_item.ecc_known = ecc_r[ENT_W'(s0.entry)] || (table_bad && s1_entry_r == ENT_W'(s0.entry));
   end
 
+  assign job_free      = free_en && 32'(free_ent) >= NUM_MSG;
   assign o_err_issue   = s0_valid && s0.kind == IT_ERR;
   assign table_rd_en   = s0_valid;
   assign table_rd_addr = ENT_W'(s0.entry);
+  assign reply_rd_en   = s0_valid && s0.kind == IT_ERR;
+  assign reply_rd_job  = JOB_W'(ENT_W'(s0.entry) - ENT_W'(NUM_MSG));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -497,17 +486,28 @@ module kh_tx_msg
 
   always_ff @(posedge i_clk) begin
     s1_known_r <= s0_item.ecc_known;
+    s1_err_r   <= s0.kind == IT_ERR;
     s1_entry_r <= ENT_W'(s0.entry);
+    s1_vi_r    <= s0_item.vi;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ecc <= '0;
     end else begin
-      o_ecc.corrected <= ECC_CNT_W'(table_fixed);
-      o_ecc.uncorrected <= ECC_CNT_W'(table_bad);
-      o_ecc.ram <= !table_bad ? 8'd0 : 32'(s1_entry_r) < NUM_MSG ? ECC_RAM_TX_MSG : ECC_RAM_TX_JOB;
-      o_ecc.index <= table_bad ? ECC_INDEX_W'(s1_entry_r) : '0;
+      o_ecc.corrected <= ECC_CNT_W'(table_fixed) + ECC_CNT_W'(reply_fixed);
+      o_ecc.uncorrected <= ECC_CNT_W'(table_bad) + ECC_CNT_W'(reply_bad);
+      o_ecc.ram <= '0;
+      o_ecc.index <= '0;
+      if (table_bad || reply_bad) begin
+        if (32'(s1_entry_r) < NUM_MSG) begin
+          o_ecc.ram   <= ECC_RAM_TX_MSG;
+          o_ecc.index <= ECC_INDEX_W'(s1_entry_r);
+        end else begin
+          o_ecc.ram   <= ECC_RAM_TX_JOB;
+          o_ecc.index <= ECC_INDEX_W'(s1_entry_r - ENT_W'(NUM_MSG));
+        end
+      end
       o_ecc.disable_vi <= 1'b0;
     end
   end
@@ -546,17 +546,14 @@ module kh_tx_msg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_r          <= '0;
-      gen_r            <= '0;
-      new_pipe_r       <= '0;
-      resend_pipe_r    <= '0;
-      free_count_r     <= (MSG_W + 1)'(NUM_MSG);
-      job_free_count_r <= (JOB_W + 1)'(NUM_SERVED);
+      alloc_r       <= '0;
+      gen_r         <= '0;
+      new_pipe_r    <= '0;
+      resend_pipe_r <= '0;
+      free_count_r  <= (MSG_W + 1)'(NUM_MSG);
     end else begin
       free_count_r <= free_count_r - (MSG_W + 1)'(fetch_alloc) +
           (MSG_W + 1)'(free_en && 32'(free_ent) < NUM_MSG);
-      job_free_count_r <= job_free_count_r - (JOB_W + 1)'(job_alloc) +
-          (JOB_W + 1)'(free_en && 32'(free_ent) >= NUM_MSG);
       for (int e = 0; e < NUM_ENT; e++) begin
         new_pipe_r[e] <= new_pipe_r[e] +
             PIPE_W'(s0_valid && s0.kind == IT_NEW && ENT_W'(s0.entry) == ENT_W'(e)) -
@@ -624,10 +621,8 @@ module kh_tx_msg
         fault_r[job_ent] <= 1'b0;
         fault_first_r[job_ent] <= 1'b0;
         final_sent_r[job_ent] <= 1'b0;
-        td_r[job_ent] <= (td_now && i_teardown.vi == look_s1_job_r.vi) ||
-            !i_enable[VI_IDX_W'(look_s1_job_r.vi)] || i_look_bad;
-        td_ecc_r[job_ent] <= (td_now && i_teardown.ecc && i_teardown.vi == look_s1_job_r.vi) ||
-            i_look_bad;
+        td_r[job_ent] <= job_td;
+        td_ecc_r[job_ent] <= job_td_ecc;
         imm_r[job_ent] <= job_total == '0;
         ecc_r[job_ent] <= 1'b0;
       end
@@ -653,7 +648,7 @@ module kh_tx_msg
     end
     if (job_alloc) begin
       kind_r[job_ent]       <= EK_SERVED;
-      vi_r[job_ent]         <= look_s1_job_r.vi;
+      vi_r[job_ent]         <= job_vi;
       total_r[job_ent]      <= job_total;
       issued_r[job_ent]     <= '0;
       launched_r[job_ent]   <= '0;
@@ -672,7 +667,7 @@ module kh_tx_msg
       .i_enable    (i_enable),
       .i_item_valid(s0_valid),
       .i_item      (s0_item),
-      .i_entry     (table_rd_data),
+      .i_entry     (s1_entry),
       .i_entry_bad (entry_bad),
       .o_err_drop  (o_err_drop),
       .o_credit_ok (credit_ok),
@@ -691,7 +686,7 @@ module kh_tx_msg
 
   // TEARDOWN
   always_comb begin
-    o_td_busy = plan_busy || hold_valid || look_s1_valid_r;
+    o_td_busy = plan_busy || job_busy;
     for (int e = 0; e < NUM_ENT; e++) begin
       if (alloc_r[e] && vi_r[e] == i_td_vi) o_td_busy = 1'b1;
     end
@@ -708,11 +703,11 @@ module kh_tx_msg
       i_event_valid && i_event.kind != EV_RESENT |-> alloc_r[ev_ent] && new_pipe_r[ev_ent] != '0);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_alloc |-> !alloc_r[fetch_ent]);
-  a_look_paired :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look_done |-> look_s1_valid_r);
-  a_job_entry_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_alloc |-> job_free_valid_r);
-  a_job_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_alloc |-> !alloc_r[job_ent]);
+  a_job_freed_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_free |-> new_pipe_r[free_ent] == '0 && resend_pipe_r[free_ent] == '0);
+  a_err_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0_valid && s0.kind == IT_ERR |-> 32'(s0.entry) >= NUM_MSG);
 
 endmodule

@@ -41,6 +41,16 @@ package kh_tx_pkg;
     logic [7:0]        opcode;
   } kh_tx_entry_t;
 
+  // Initiator fields of a served job, kept apart from its table word so a READ_ERR can still be
+  // addressed when that word fails
+  typedef struct packed {
+    logic [NODE_W-1:0] node;
+    logic [VI_W-1:0]   peer_vi;
+    logic [PDID_W-1:0] pdid;
+    logic [INC_W-1:0]  peer_inc;
+    logic [31:0]       read_tag;
+  } kh_tx_reply_t;
+
   // Fetched descriptor handed from the doorbell block to the message table
   typedef struct packed {
     logic [VI_W-1:0]   vi;

@@ -206,7 +206,7 @@ module kh_tx_plan
       s3_rec.len = '0;
     end
 
-    // A READ_ERR cannot be addressed from a bad word
+    // A READ_ERR whose reply and table words both failed cannot be addressed
     s3_plan_push = s3_valid_r && s3_r.kind != IT_CQ && !(s3_r.kind == IT_ERR && s3_bad_r);
     s3_rec_push  = s3_valid_r && s3_r.kind == IT_CQ;
   end

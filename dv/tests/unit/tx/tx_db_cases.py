@@ -1,4 +1,4 @@
-"""kh_tx unit tests: doorbell writes that meet fetches and teardowns, SECDED on the per-VI RAMs."""
+"""kh_tx unit tests: doorbell writes that meet fetches and teardowns, SECDED on the per-VI RAMs and tables."""
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -334,3 +334,148 @@ async def ecc_message_table(dut):
     assert corrected == 0 and len(uncorrected) == 1, f"reports {bench.ecc}"
     rpt = uncorrected[0]
     assert (rpt["uncorrected"], rpt["ram"], rpt["index"], rpt["disable_vi"]) == (1, m.ECC_RAM_TX_MSG, slot, 0)
+
+
+NUM_MSG = 32
+NUM_SERVED = 16
+
+
+def job_fields(index, src_va, length, vi=5):
+    return dict(src_va=src_va, dst_va=0xA0_0000 + index * 0x2_0000 + (index * 0x44) % 0x400, len=length,
+                peer_node=0x300 + index, peer_vi=(index * 7) % 32, vi=vi, pdid=0x100 + vi,
+                peer_inc=0x50 + index, read_tag=(index << 8) | (index % 16), path=index % 4)
+
+
+def job_packets(bench, job):
+    return [p for p in bench.packets if p.desc["opcode"] == m.OP_READ_RESP and p.desc["read_tag"] == job["read_tag"]
+            and p.desc["dst_node"] == job["peer_node"]]
+
+
+def check_responses(bench, model, job, pkts, whole=True):
+    """READ_RESP packets of a job against the model, all of them or a prefix-free subset."""
+    want = {r["number"]: r for r in model.responses(job, bench.mem)}
+    numbers = [p.owner["number"] for p in pkts]
+    assert len(set(numbers)) == len(numbers), "packet sent twice"
+    if whole:
+        assert sorted(numbers) == sorted(want), f"packets {sorted(numbers)} of {len(want)}"
+    for pkt in pkts:
+        ref = want[pkt.owner["number"]]
+        assert (pkt.desc["va"], pkt.desc["len"]) == (ref["va"], ref["len"]), f"geometry {pkt.desc}"
+        assert pkt.payload()[0] == ref["payload"], f"payload of packet {ref['number']}"
+        for name, value in model.head(job).items():
+            assert pkt.desc[name] == value, f"{name} {pkt.desc[name]:#x} vs {value:#x}"
+        assert pkt.owner["kind"] == m.OWN_SERVED
+
+
+@cocotb.test()
+async def ecc_job_table(dut):
+    """Served jobs: one flipped bit is corrected on every read, two end the job with READ_ERR ECC."""
+    bench = await setup(dut, seed=37)
+    bench.mem.latency = 150
+    model = m.ServedJobModel(NUM_MSG)
+    array = dut.u_msg.u_table.u_ram.g_behav.mem_r
+    width = len(array[NUM_MSG].value)
+    assert width == m.secded_width(m.TABLE_ENTRY.width)
+    log2 = 4
+    bench.context(0, 0x100, 7, ring_base(0), log2)
+    bench.context(5, 0x105, 12, ring_base(5), log2)
+
+    # Single bit in every job word, while no tag is given out and a long WRITE fills the queues, so every
+    # table read of the job comes after the flip
+    bench.tag_p = 0.0
+    post(bench, 0, log2, 0, length=65536)
+    bench.tail(0, 1)
+    await idle(bench, 600)
+    job = job_fields(0, 0x70_0013, 5000)
+    bench.job_queue.append(m.JOB.pack(**job))
+    await bench.wait(lambda: bench.jobs_taken, 200, "job taken")
+    await idle(bench, 20)
+    await FallingEdge(dut.i_clk)
+    bit = bench.rng.randrange(width)
+    for entry in range(NUM_MSG, NUM_MSG + NUM_SERVED):
+        m.flip(array, entry, [bit])
+    since = bench.cycle
+    bench.tag_p = 1.0
+    want = model.responses(job, bench.mem)
+    await bench.wait(lambda: len(job_packets(bench, job)) == len(want) and all(p.done for p in bench.packets),
+                     20000, "READ_RESP packets")
+    check_responses(bench, model, job, job_packets(bench, job))
+    corrected, uncorrected = ecc_totals(bench, since)
+    assert corrected == len(want) and not uncorrected, f"{corrected} corrected for {len(want)} packets"
+    await bench.wait(lambda: len(records_of(bench, 0)) == 1, 40000, "WRITE record")
+
+    # Two bits in a long job with source reads in flight. Every job slot is busy and one more job waits,
+    # so the bad job's slot is taken again as soon as it is freed.
+    jobs = [job_fields(1, 0x60_0000 + 0x31, 65536)]
+    jobs += [job_fields(2 + i, 0x80_0000 + i * 0x1_0000 + i, 12288) for i in range(NUM_SERVED - 1)]
+    late = job_fields(20, 0xF0_0000 + 0x9, 3000)
+    for item in jobs + [late]:
+        bench.job_queue.append(m.JOB.pack(**item))
+    bad = jobs[0]
+    await bench.wait(lambda: len(job_packets(bench, bad)) >= 3, 20000, "first packets")
+    first = job_packets(bench, bad)[0]
+    slot, gen = first.owner["slot"], first.desc["msg_gen"]
+    await FallingEdge(dut.i_clk)
+    # Both bits hit the read tag, which a READ_ERR built from this word would carry wrong
+    m.flip(array, slot, bench.rng.sample(m.TABLE_ENTRY.bits("read_tag"), 2))
+    since = bench.cycle
+    await bench.wait(lambda: any(p.desc["opcode"] == m.OP_READ_ERR for p in bench.packets), 20000, "READ_ERR")
+    counts = [(item, len(model.responses(item, bench.mem))) for item in jobs[1:] + [late]]
+    await bench.wait(lambda: all(len(job_packets(bench, item)) == count for item, count in counts)
+                     and all(p.done for p in bench.packets), 40000, "remaining jobs")
+
+    # Report and READ_ERR
+    corrected, uncorrected = ecc_totals(bench, since)
+    assert corrected == 0 and len(uncorrected) == 1, f"reports {bench.ecc}"
+    rpt = uncorrected[0]
+    assert {k: rpt[k] for k in ("uncorrected", "ram", "index", "disable_vi")} == model.ecc_report(slot), rpt
+    errs = [p for p in bench.packets if p.desc["opcode"] == m.OP_READ_ERR]
+    assert len(errs) == 1, f"{len(errs)} READ_ERR"
+    for name, value in model.read_err(bad, m.ST_ECC).items():
+        assert errs[0].desc[name] == value, f"READ_ERR {name} {errs[0].desc[name]:#x} vs {value:#x}"
+    assert (errs[0].owner["kind"], errs[0].owner["slot"], errs[0].desc["msg_gen"]) == (m.OWN_SERVED, slot, gen)
+
+    # The bad job stopped early, and what it sent and every other job are intact
+    sent = job_packets(bench, bad)
+    assert len(sent) < len(model.responses(bad, bench.mem)), "the job was not halted"
+    check_responses(bench, model, bad, sent, whole=False)
+    for item in jobs[1:] + [late]:
+        check_responses(bench, model, item, job_packets(bench, item))
+    fin = [f for f in bench.finals if (f["slot"], f["gen"]) == (slot, gen)]
+    assert len(fin) == 1 and fin[0]["count"] == len(sent), f"final {fin} for {len(sent)} packets"
+
+    # The slot is taken again only after the last source beat of the bad job has returned
+    lines = set(model.source_lines(bad))
+    returned = [c for c, client, addr in bench.mem.returned if client == "sr" and addr in lines]
+    assert max(returned) > since, "no source read of the job was in flight at the error"
+    reuse = [p for p in bench.packets if p.owner["slot"] == slot and p.desc["msg_gen"] != gen and p.cycle > since]
+    assert reuse, "the slot was not taken again"
+    assert min(p.cycle for p in reuse) > max(returned), "slot reused before the job's reads returned"
+    assert bench.final_seen[(slot, gen)] > max(returned)
+    assert all(p.desc["read_tag"] == late["read_tag"] for p in reuse)
+
+    # Two bits in the reply word of a finished job that kh_rel fails: the READ_ERR comes from the table word
+    replies = dut.u_msg.u_job.u_reply.u_ram.g_behav.mem_r
+    assert len(replies[0].value) == m.secded_width(m.REPLY_WORD.width)
+    bench.auto_done = False
+    failed = job_fields(21, 0x50_0000 + 0x3, 2000)
+    bench.job_queue.append(m.JOB.pack(**failed))
+    count = len(model.responses(failed, bench.mem))
+    await bench.wait(lambda: len(job_packets(bench, failed)) == count and all(p.done for p in bench.packets),
+                     5000, "READ_RESP packets")
+    pkt = job_packets(bench, failed)[0]
+    slot, gen = pkt.owner["slot"], pkt.desc["msg_gen"]
+    await bench.wait(lambda: (slot, gen) in bench.final_seen, 2000, "final count")
+    await FallingEdge(dut.i_clk)
+    m.flip(replies, slot - NUM_MSG, bench.rng.sample(m.REPLY_WORD.bits("read_tag"), 2))
+    since = bench.cycle
+    bench.done_queue.append((bench.cycle + 2, m.MSG_DONE.pack(slot=slot, gen=gen, status=m.ST_PROT)))
+    await bench.wait(lambda: len([p for p in bench.packets if p.desc["opcode"] == m.OP_READ_ERR]) == 2, 2000,
+                     "second READ_ERR")
+    err = [p for p in bench.packets if p.desc["opcode"] == m.OP_READ_ERR][1]
+    for name, value in model.read_err(failed, m.ST_PROT).items():
+        assert err.desc[name] == value, f"READ_ERR {name} {err.desc[name]:#x} vs {value:#x}"
+    corrected, uncorrected = ecc_totals(bench, since)
+    assert corrected == 0 and len(uncorrected) == 1, f"reports {bench.ecc}"
+    rpt = uncorrected[0]
+    assert {k: rpt[k] for k in ("uncorrected", "ram", "index", "disable_vi")} == model.ecc_report(slot), rpt

@@ -19,6 +19,15 @@ class Struct:
             out = (out << width) | (values.get(name, 0) & ((1 << width) - 1))
         return out
 
+    def bits(self, name):
+        """Bit positions of one field in the packed value."""
+        low = 0
+        for field, width in reversed(self.fields):
+            if field == name:
+                return range(low, low + width)
+            low += width
+        raise KeyError(name)
+
     def unpack(self, value):
         out = {}
         for name, width in reversed(self.fields):
@@ -59,6 +68,11 @@ JOB = Struct(
     ("src_va", 48), ("dst_va", 48), ("len", 32), ("peer_node", 16), ("peer_vi", 8), ("vi", 8),
     ("pdid", 16), ("peer_inc", 16), ("read_tag", 32), ("path", 4),
 )
+TABLE_ENTRY = Struct(
+    ("cut_va", 48), ("other_va", 48), ("len", 32), ("node", 16), ("dst_vi", 8), ("src_vi", 8), ("pdid", 16),
+    ("asid", 16), ("read_tag", 32), ("peer_inc", 16), ("cookie", 64), ("desc_index", 32), ("opcode", 8),
+)
+REPLY_WORD = Struct(("node", 16), ("peer_vi", 8), ("pdid", 16), ("peer_inc", 16), ("read_tag", 32))
 CHUNK_OFFER = Struct(("index", 8), ("gen", 24))
 CHUNK_OPEN = Struct(
     ("index", 8), ("gen", 24), ("va", 48), ("len", 32), ("vi", 8), ("asid", 16), ("msg_slot", 8),
@@ -105,6 +119,7 @@ class Memory:
         self.faults = {}  # page -> [code, remaining count or None]
         self.pending = deque()  # (due, client, tag, addr, beats)
         self.reads = []  # (client, addr, beats)
+        self.returned = []  # (cycle, client, line address) of every R beat
         self.cycle = 0
         self.busy = None
 
@@ -150,10 +165,45 @@ class Memory:
         due, client, tag, addr, beats, code, index = self.busy
         data = int.from_bytes(self.line(addr + 64 * index), "little")
         last = index == beats - 1
+        self.returned.append((self.cycle, client, addr + 64 * index))
         self.busy[6] += 1
         if last:
             self.busy = None
         return client, RBEAT.pack(tag=tag, data=data, last=int(last), fault=code)
+
+
+class ServedJobModel:
+    """READ_RESP packets, READ_ERR and ECC report of a served read job, from the specification."""
+
+    def __init__(self, num_msg):
+        self.num_msg = num_msg
+
+    def head(self, job):
+        """Header fields of every packet to the job's initiator."""
+        return dict(dst_node=job["peer_node"], dst_vi=job["peer_vi"], src_vi=job["vi"], pdid=job["pdid"],
+                    read_tag=job["read_tag"], peer_inc=job["peer_inc"])
+
+    def responses(self, job, mem):
+        """Packet number, destination VA, length and payload of each READ_RESP."""
+        out = []
+        for number, (offset, size) in enumerate(split(job["dst_va"], job["len"], 1024)):
+            payload = bytes(mem.byte(job["src_va"] + offset + i) for i in range(size))
+            out.append(dict(number=number, va=job["dst_va"] + offset, len=size, payload=payload))
+        return out
+
+    def read_err(self, job, status):
+        """Descriptor fields of the READ_ERR that ends the job."""
+        fields = self.head(job)
+        fields.update(opcode=OP_READ_ERR, err_code=status, va=0, len=0, tag=0)
+        return fields
+
+    def ecc_report(self, slot):
+        """Report of an uncorrectable read of the job held in table entry `slot`."""
+        return dict(uncorrected=1, ram=ECC_RAM_TX_JOB, index=slot - self.num_msg, disable_vi=0)
+
+    def source_lines(self, job):
+        first = job["src_va"] & ~63
+        return range(first, job["src_va"] + job["len"], 64)
 
 
 class Packet:
@@ -195,6 +245,11 @@ class DoorbellModel:
         if strb & 0xF and not refused:
             self.tail = new
         return refused
+
+
+def secded_width(data_w):
+    """Stored width of a SECDED word (Hsiao code, check bits above the data)."""
+    return data_w + (data_w + (data_w - 1).bit_length() + 1 - 1).bit_length() + 1
 
 
 def flip(array, index, bits):
