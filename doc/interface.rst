@@ -1242,9 +1242,12 @@ cover may read as zero.
        descriptor index and length once its launched packets have finished
    * - ``0x22``
      - served read jobs
-     - job
-     - the job ends, with a READ_ERR of status ``ECC`` where the initiator's
-       fields are readable
+     - job (0 to ``NUM_SERVED - 1``)
+     - the job ends with one READ_ERR of status ``ECC`` to its initiator. Its
+       slot is reused only after every source read of the job has returned.
+       The initiator's fields are held in two separately protected words, and
+       only if both fail is no READ_ERR sent, so the READ ends at its read
+       timeout
    * - ``0x28``
      - mailbox context copy
      - VI
