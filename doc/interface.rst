@@ -385,7 +385,9 @@ teardown of it is in progress. Writing ``ENABLE`` as 1 enables the VI with
 the fields of the line as they stand after that write. Enabling sets the VI's
 ring counters (``DB_TAIL``, ``DB_HEAD``, ``MBX_HEAD``, ``MBX_TAIL``,
 ``CQ_HEAD``, ``CQ_TAIL``) to zero and every channel of the VI to IDLE with a
-launch count of zero. A VI is disabled only by a teardown.
+launch count of zero. It also sets ``CH_DST_VA`` and ``CH_LAUNCH`` of every
+channel of the VI to zero, and a write to a command line while its VI is
+disabled has no effect. A VI is disabled only by a teardown.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -615,6 +617,13 @@ bytes to memory at ``{node, VI, VA}`` or to the mailbox of ``{node, VI}``.
   not refused. It changes the stored line, but a launch on an ONGOING
   channel sends nothing. Privileged software must not change the payload of
   an ONGOING channel, because a retransmission reads it.
+- If the stored command line of a channel has an uncorrectable ECC error, a
+  launch sends nothing and the channel ends NACKED with code ``ECC``, or
+  ``BAD_DESC`` if the launch also fails the command checks. The command line
+  and the launch count become zero, the error is logged with RAM ``0x0A`` and
+  index ``VI * 4 + C``, and the VI stays enabled. A write to the line that
+  does not launch is dropped, and a retransmission is not sent. After such
+  an error software writes ``CH_DST_VA`` in full with the next launch.
 
 Channel states and codes:
 
@@ -635,7 +644,7 @@ Channel states and codes:
      - ``OK``
    * - NACKED
      - 3
-     - ``PROT``, ``FAULT``, ``FULL``, ``BUSY`` or ``BAD_DESC``
+     - ``PROT``, ``FAULT``, ``FULL``, ``BUSY``, ``BAD_DESC`` or ``ECC``
    * - TIMEOUT
      - 4
      - ``TIMEOUT``
@@ -1208,12 +1217,13 @@ cover may read as zero.
      - teardown. A launch sends nothing, its channel ends NACKED with ``ECC``
    * - ``0x09``
      - packetizer completion codes
-     - VI and channel
+     - VI
      - ``CH_STATUS`` returns the correct state with code ``ECC``
    * - ``0x0A``
      - packetizer command lines
-     - VI and channel
-     - the launch sends nothing and its channel ends NACKED with ``ECC``
+     - ``VI * 4 + C``
+     - the launch sends nothing, its channel ends NACKED with ``ECC`` and the
+       VI stays enabled (see Packetizer)
    * - ``0x10`` to ``0x17``
      - tracking table, departure times, free list, timer links, message
        records and per-VI live counts

@@ -2,10 +2,11 @@ kh_pkt packetizer
 =================
 
 The packetizer keeps four channels per VI. Each channel owns one line of a
-1R1W RAM (``NUM_VI * 4`` lines of 608 bits) that holds the 64-byte payload,
-``CH_DST_VA``, the last ``CH_LAUNCH`` word and the launch count. The PDID copy
-of each VI and the completion code of each channel sit in two small SECDED
-RAMs. Only the channel states and two bits per VI stay in flops.
+1R1W payload RAM (``NUM_VI * 4`` lines of 512 bits, no ECC, covered by the
+packet CRC) and one command word of 96 bits that holds ``CH_DST_VA``, the last
+``CH_LAUNCH`` word and the launch count. The command words, the PDID copy of
+each VI and the completion code of each channel sit in SECDED RAMs. Only the
+channel states and two bits per VI stay in flops.
 
 Register bus pipeline
 ---------------------
@@ -23,20 +24,21 @@ Every request goes through three stages.
      - request registered
    * - B
      - t+1
-     - region decode, reason 5 check, launch check, line read, PDID read and
-       tag taken for a direct launch, code read for a status read
+     - region decode, reason 5 check, launch check, payload and command word
+       read, PDID read and tag taken for a direct launch, code and command
+       word read for a status read
    * - C
      - t+2
-     - strobe merge and line write, PDID merge and write, response, direct
-       launch enters the send stage
+     - strobe merge and write, PDID merge and write, response, direct launch
+       enters the send stage
 
 The ASAP7 macros have no write mask, so every payload or command write is
-read-modify-write: the line is read in stage B and merged with the strobes in
-stage C. We chose this over byte-lane banks because 64 banks of 8 bits would
-each map onto a whole fakeregfile macro. A write and a read of the same line
-in one cycle return old data from the wrapper, so the written line is
-forwarded to the next read. A status read uses the same read to fetch the
-launch count.
+read-modify-write: the line or word is read in stage B and merged with the
+strobes in stage C. We chose this over byte-lane banks because 64 banks of 8
+bits would each map onto a whole fakeregfile macro. A write and a read of the
+same line in one cycle return old data from the wrapper, so the written line
+is forwarded to the next read. A status read fetches the launch count from
+the command word.
 
 Launch
 ------
@@ -84,6 +86,34 @@ ignores the code.
 The launch count is zero in the IDLE state, which only reset and ``ENABLE``
 rising enter. So ``ENABLE`` rising needs no RAM write.
 
+Command words
+-------------
+
+The command words sit in ``kh_pkt_cmd``, one ``kh_ram_ecc_1r1w`` per channel
+(``OUT_REG`` 0, ``NUM_VI`` words of 96 data bits and 8 check bits). The word
+holds the VA in bits 47:0, the ``CH_LAUNCH`` word in bits 79:48 and the launch
+count in bits 95:80. Stage B reads it for a command write of a live VI and for
+a status read, and the engine reads it with the payload line for a backlog
+launch or a resend. The decoded word is merged with the strobes in stage C,
+and a direct launch sends the merged word, so the latency stays at t+3.
+
+ENABLE rising writes zero into the four words of the VI in its stage C, using
+one write of all four RAMs at the VI address. A command write to a VI that is
+not live is dropped without a read. So every word that a used read can reach
+was written since reset, and no valid bits are needed:
+
+- a live VI has had ENABLE rise, which wrote its words,
+- a status read uses the count only when the channel is not IDLE, and a
+  channel leaves IDLE only by a launch, which writes the word.
+
+The write port has three users that never meet. Stage C writes merged words
+and the zeros of ENABLE rising, which come from different register beats. The
+engine writes zero into a word it finds uncorrectable, and it reads only in
+cycles whose stage B beat writes nothing in stage C (the ENABLE rising beat
+also holds the engine off). The read port goes to stage B first. The forward
+holds the last write, with a VI compare and a channel compare that the zeros
+of ENABLE rising skip.
+
 PDID copy
 ---------
 
@@ -109,7 +139,8 @@ before reset.
 Per-VI flops
 ~~~~~~~~~~~~
 
-These flops remain in the large build (256 VIs, 1,024 channels).
+These flops remain in the large build (256 VIs, 1,024 channels). The command
+words added no per-VI flops.
 
 .. list-table::
    :header-rows: 1
@@ -138,6 +169,9 @@ Port priorities
 - ``i_done`` has no ready and is the only writer of the code RAM. Status
   reads are its only reader.
 - Context writes are the only writer of the PDID RAM.
+- The command word RAMs follow the rules in Command words. The engine waits
+  for stage B on the read port and writes only the zero of an uncorrectable
+  word.
 
 ECC errors
 ----------
@@ -165,13 +199,41 @@ after the read.
        may belong to another domain
    * - code for a status read
      - the code field reads as ``ECC``. The state is in flops and is correct
+   * - command word for a launch in stage C, direct or queued
+     - nothing is sent, the channel ends NACKED with ``ECC`` in stage C (one
+       cycle after the launch decision, as a completion), the word is written
+       as zero, launch count included. A direct launch gives its tag to the
+       spare queue. A launch that fails the command checks still ends
+       ``BAD_DESC``
+   * - command word for a backlog launch
+     - as above, with the zero written by the engine in the send stage
+   * - command word for a resend
+     - the resend is cancelled and the word is written as zero. The channel
+       stays ONGOING until ``kh_rel`` completes it, which it does after the
+       cancel, so the zero word is never sent
+   * - command word for a write that does not launch
+     - the write is dropped and the word stays bad, so the next launch finds
+       it. Merging the bytes into zero would leave a good word with a wrong
+       VA
+   * - command word for a status read
+     - the count field reads as zero
 
-A launch or resend that finds an uncorrectable PDID for a VI that is no
-longer live ends as above but reports nothing, because the error that
-disabled the VI was reported already. ``ECC_RAM_PKT_CTX`` names the PDID RAM
-with the VI as index, and ``ECC_RAM_PKT_CODE`` (``0x09``) the code RAM with
-the channel line as index. When both fail in one cycle, the PDID error is the
-one logged and the count says two.
+A command word error never disables the VI. The line is written by the user
+through its own page, so a bad word says nothing about the privileged context,
+and the failure stays with the one channel. Software sees NACKED with ``ECC``
+and launches again, writing ``CH_DST_VA`` in full, because the word was set to
+zero.
+
+A launch or resend that finds an uncorrectable PDID or command word for a VI
+that is no longer live ends as above but reports nothing, because the error
+that disabled the VI was reported already or the VI is being torn down.
+``ECC_RAM_PKT_CTX`` names the PDID RAM with the VI as index,
+``ECC_RAM_PKT_CODE`` (``0x09``) the code RAM and ``ECC_RAM_PKT_CMD``
+(``0x0A``) the command words, both with the channel line (VI * 4 + channel)
+as index. When two RAMs fail in one cycle, the PDID error is logged ahead of
+the command word, and the command word ahead of the code. The count says
+two. A word that a non-launching write left bad is reported again by the
+launch that finds it.
 
 Resend, completion and teardown
 -------------------------------
@@ -228,6 +290,16 @@ the model knows which words are bad.
      - pass
    * - double-bit PDID error found by a launch, a resend and a byte write,
        ``ecc`` teardown, tag reuse
+     - pass
+   * - command words never written since reset read by status reads, writes
+       to a disabled VI and partial VA writes, no report. Single-bit command
+       word error corrected and counted on status reads, launches that take
+       the VA from the stored word, resends and a backlog launch, packets
+       unchanged
+     - pass
+   * - double-bit command word error found by a direct launch, a VA write, a
+       status read, a bad command, a resend and a backlog launch, reported
+       with ``0x0A`` and the line, no teardown, tag reuse, relaunch sent
      - pass
 
 kh_pkt writes no error log records.

@@ -1,4 +1,5 @@
 pkt/kh_pkt_pkg.sv
 pkt/kh_pkt_pdid.sv
+pkt/kh_pkt_cmd.sv
 pkt/kh_pkt_send.sv
 pkt/kh_pkt.sv

@@ -52,7 +52,6 @@ module kh_pkt
   localparam int unsigned SPARE_DEPTH = 2;
   localparam int unsigned BACKLOG_COUNT_W = $clog2(NUM_LINE + 1);
 
-  localparam int unsigned VA_BYTES = VA_W / 8;
   localparam int unsigned LAUNCH_BYTE = 8;  // CH_LAUNCH within the command line
 
   localparam logic [NODE_W-1:0] NODE_NONE = '1;
@@ -91,6 +90,8 @@ module kh_pkt
   logic b_in_range;
   logic b_pay_wr;
   logic b_cmd_wr;
+  logic b_cmd_live;  // command write of a live VI, merged into its command word
+  logic b_enable_rise;
   logic b_stat_rd;
   logic b_ctx_wr;
   logic b_read;
@@ -111,6 +112,8 @@ module kh_pkt
   logic c_launch_r;
   logic c_launch_ok_r;
   logic c_direct_r;
+  logic c_cmd_wr_r;
+  logic c_clear_r;
   logic c_stat_rd_r;
   logic c_err_r;
   logic [LINE_W-1:0] c_line_r;
@@ -128,17 +131,31 @@ module kh_pkt
   logic pdid_bad;  // reported uncorrectable PDID
   logic [LINE_W-1:0] code_rd_line_r;
 
-  logic [RAM_W-1:0] c_merged;
+  logic [DATA_W-1:0] c_merged;
   logic [COUNT_W-1:0] c_count;
   logic c_queue;
 
-  // RAM
+  // PAYLOAD RAM
   logic ram_rd_en;
   logic [LINE_W-1:0] ram_rd_addr;
-  logic [RAM_W-1:0] ram_rd_data;
-  logic [RAM_W-1:0] line_data;
+  logic [DATA_W-1:0] ram_rd_data;
+  logic [DATA_W-1:0] line_data;
+  logic pay_wr_en;
   logic fwd_hit_r;
-  logic [RAM_W-1:0] fwd_data_r;
+  logic [DATA_W-1:0] fwd_data_r;
+
+  // COMMAND WORDS
+  logic cmd_rd_en;
+  logic [LINE_W-1:0] cmd_rd_line;
+  kh_cmd_word_t cmd_word;
+  kh_cmd_word_t cmd_merged;
+  logic [LINE_W-1:0] cmd_line;
+  logic cmd_corrected;
+  logic cmd_uncorrectable;
+  logic cmd_count_used;  // status read of a channel that has launched
+  logic cmd_used;
+  logic cmd_bad;  // reported uncorrectable command word
+  logic c_launch_bad;  // launch in stage C found its command word uncorrectable
 
   // ENGINE
   logic backlog_valid;
@@ -190,12 +207,13 @@ module kh_pkt
 
   // SEND STAGE
   logic x_valid;
-  logic x_bad;  // uncorrectable PDID, nothing is sent
+  logic x_bad;  // uncorrectable PDID or command word, nothing is sent
+  logic x_pdid_bad;
   logic x_send;
   logic [VI_IDX_W-1:0] x_vi;
   send_t x_work;
   // verilator lint_off UNUSEDSIGNAL
-  logic [RAM_W-1:0] x_line;  // launch count is not sent
+  kh_cmd_word_t x_cmd;  // launch count is not sent
   // verilator lint_on UNUSEDSIGNAL
 
   // OUTPUT
@@ -261,6 +279,10 @@ module kh_pkt
       32'(b_word.dst_vi) >= NUM_VI || b_word.dst_node == NODE_NONE;
   assign b_launch_ok = b_launch && !b_bad;
 
+  // Command words of a disabled VI are not written, because ENABLE rising sets them to zero
+  assign b_cmd_live = b_cmd_wr && !b_err && vi_live(b_vi_r);
+  assign b_enable_rise = b_ctx_wr && b_wstrb_r[0] && b_wdata_r[0] && !enable_r[VI_IDX_W'(b_vi_r)];
+
   // A launch goes straight to the send stage whenever the queues have room, even past a backlog,
   // because the backlog gets the read port only between register requests.
   assign b_direct = b_launch_ok && tag_avail && out_room;
@@ -273,6 +295,8 @@ module kh_pkt
       c_launch_r    <= 1'b0;
       c_launch_ok_r <= 1'b0;
       c_direct_r    <= 1'b0;
+      c_cmd_wr_r    <= 1'b0;
+      c_clear_r     <= 1'b0;
       c_stat_rd_r   <= 1'b0;
       c_err_r       <= 1'b0;
     end else begin
@@ -280,6 +304,8 @@ module kh_pkt
       c_launch_r    <= b_launch;
       c_launch_ok_r <= b_launch_ok;
       c_direct_r    <= b_direct;
+      c_cmd_wr_r    <= b_cmd_live;
+      c_clear_r     <= b_enable_rise;
       c_stat_rd_r   <= b_stat_rd;
       c_err_r       <= b_err;
     end
@@ -298,31 +324,21 @@ module kh_pkt
     end
   end
 
-  // The launch count of a line reads as zero until its first launch after ENABLE rises
-  assign c_count = c_state_r == LINE_IDLE ? '0 : line_data[COUNT_LO+:COUNT_W];
+  // The launch count reads as zero in IDLE and when its word is uncorrectable
+  assign c_count = c_state_r == LINE_IDLE || cmd_uncorrectable ? '0 : cmd_word.count;
 
   always_comb begin
     c_merged = line_data;
     for (int byte_index = 0; byte_index < STRB_W; byte_index++) begin
-      if (c_pay_r && c_wstrb_r[byte_index]) begin
+      if (c_wstrb_r[byte_index]) begin
         c_merged[byte_index*8+:8] = c_wdata_r[byte_index*8+:8];
       end
     end
-    for (int byte_index = 0; byte_index < VA_BYTES; byte_index++) begin
-      if (!c_pay_r && c_wstrb_r[byte_index]) begin
-        c_merged[VA_LO+byte_index*8+:8] = c_wdata_r[byte_index*8+:8];
-      end
-    end
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      if (!c_pay_r && c_wstrb_r[LAUNCH_BYTE+byte_index]) begin
-        c_merged[LAUNCH_LO+byte_index*8+:8] = c_wdata_r[(LAUNCH_BYTE+byte_index)*8+:8];
-      end
-    end
-    c_merged[COUNT_LO+:COUNT_W] = c_launch_r ? c_count + 1'b1 : c_count;
   end
 
   // Launches that could not go straight out wait in the backlog
-  assign c_queue = c_launch_ok_r && !c_direct_r;
+  assign c_launch_bad = c_launch_ok_r && cmd_uncorrectable;
+  assign c_queue = c_launch_ok_r && !c_direct_r && !cmd_uncorrectable;
 
   // Status
   assign c_code_used = c_stat_rd_r &&
@@ -387,18 +403,20 @@ module kh_pkt
   end
 
   // ---------------------------------------------------------------------------
-  // PAYLOAD AND COMMAND RAM
-  // The macros have no write mask, so every line write is read-modify-write: the line is read in
-  // stage B and merged with the strobes in stage C. The read port is shared with the send engine.
+  // PAYLOAD RAM
+  // The macros have no write mask, so every payload write is read-modify-write: the line is read
+  // in stage B and merged with the strobes in stage C. A command write reads the line for a
+  // direct launch. The read port is shared with the send engine.
   assign ram_rd_en   = b_read || s0_read;
-  assign ram_rd_addr = b_read ? b_line_r : (s0_backlog_read ? backlog_line : resend_line);
+  assign ram_rd_addr = b_read ? b_line_r : s0_line;
+  assign pay_wr_en   = c_commit_r && c_pay_r;
 
   kh_ram_1r1w #(
       .DEPTH(NUM_LINE),
-      .WIDTH(RAM_W)
+      .WIDTH(DATA_W)
   ) u_line_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (c_commit_r),
+      .i_wr_en  (pay_wr_en),
       .i_wr_addr(c_line_r),
       .i_wr_data(c_merged),
       .i_rd_en  (ram_rd_en),
@@ -411,17 +429,50 @@ module kh_pkt
     if (!i_rst_n) begin
       fwd_hit_r <= 1'b0;
     end else begin
-      fwd_hit_r <= c_commit_r && ram_rd_en && c_line_r == ram_rd_addr;
+      fwd_hit_r <= pay_wr_en && ram_rd_en && c_line_r == ram_rd_addr;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (c_commit_r) begin
+    if (pay_wr_en) begin
       fwd_data_r <= c_merged;
     end
   end
 
-  assign line_data = fwd_hit_r ? fwd_data_r : ram_rd_data;
+  assign line_data   = fwd_hit_r ? fwd_data_r : ram_rd_data;
+
+  // ---------------------------------------------------------------------------
+  // COMMAND WORDS
+  // Stage B reads the word for a command write of a live VI and for a status read, and the
+  // engine reads it with the payload. Only stage C and ENABLE rising write it, except that the
+  // engine zeroes a word that it finds uncorrectable. The engine never reads in a cycle whose
+  // stage B beat writes in stage C, so the three writers never meet.
+  assign cmd_rd_en   = b_cmd_live || b_stat_rd || s0_read;
+  assign cmd_rd_line = b_read ? b_line_r : s0_line;
+
+  kh_pkt_cmd #(
+      .NUM_VI(NUM_VI)
+  ) u_cmd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd_valid      (cmd_rd_en),
+      .i_rd_line       (cmd_rd_line),
+      .i_rd_repair     (s0_read),
+      .o_word          (cmd_word),
+      .o_line          (cmd_line),
+      .o_corrected     (cmd_corrected),
+      .o_uncorrectable (cmd_uncorrectable),
+      .i_wr_valid      (c_cmd_wr_r),
+      .i_wr_launch     (c_launch_r),
+      .i_wr_idle       (c_state_r == LINE_IDLE),
+      .i_wr_va_strb    (c_wstrb_r[VA_BYTES-1:0]),
+      .i_wr_va         (c_wdata_r[VA_W-1:0]),
+      .i_wr_launch_strb(c_wstrb_r[LAUNCH_BYTE+:LAUNCH_BYTES]),
+      .i_wr_launch_word(c_wdata_r[LAUNCH_BYTE*8+:32]),
+      .o_merged        (cmd_merged),
+      .i_clear_valid   (c_clear_r),
+      .i_clear_vi      (line_vi(c_line_r))
+  );
 
   // ---------------------------------------------------------------------------
   // SEND ENGINE: BACKLOG AND RESENDS
@@ -442,7 +493,7 @@ module kh_pkt
 
   assign out_room = 32'(desc_count) + 32'(x_valid) < OUT_DEPTH &&
       32'(data_count) + 32'(x_valid) < OUT_DEPTH;
-  assign s0_free = i_rst_n && !b_read && !pdid_ctx_read && out_room;
+  assign s0_free = i_rst_n && !b_read && !pdid_ctx_read && !b_enable_rise && out_room;
 
   // Resends and backlog launches take turns when both wait. Every resend leaves the send stage
   // as a packet or a cancel, so room for a cancel is kept for the one ahead of it.
@@ -578,12 +629,13 @@ module kh_pkt
   assign x_valid = c_direct_r || s1_valid_r;
   assign x_work = c_direct_r ? c_work : s1_work_r;
   assign x_vi = line_vi(x_work.line);
-  assign x_bad = x_valid && pdid_uncorrectable;
+  assign x_pdid_bad = x_valid && pdid_uncorrectable;
+  assign x_bad = x_pdid_bad || (x_valid && cmd_uncorrectable);
   assign x_send = x_valid && !x_bad;
   assign cancel_push = s1_cancel_r || (x_bad && x_work.resend);
 
-  // A direct launch sends the line as just merged, with the command of the launching beat
-  assign x_line = c_direct_r ? c_merged : line_data;
+  // A direct launch sends the command as just merged with the launching beat
+  assign x_cmd = c_direct_r ? cmd_merged : cmd_word;
 
   kh_pkt_send #(
       .NUM_VI(NUM_VI)
@@ -597,7 +649,9 @@ module kh_pkt
       .i_tag       (x_work.tag),
       .i_avoid_path(x_work.avoid_path),
       .i_first_time(x_work.first_time),
-      .i_line      (x_line[COUNT_LO-1:0]),
+      .i_payload   (line_data),
+      .i_va        (x_cmd.va),
+      .i_word      (x_cmd.launch),
       .i_pdid      (pdid_word),
       .o_desc_valid(o_desc_valid),
       .i_desc_ready(i_desc_ready),
@@ -649,11 +703,15 @@ module kh_pkt
         end
       end
 
-      // Uncorrectable PDID: the launch ends here and the VI stops as in a teardown
-      if (x_bad) begin
-        if (!x_work.resend) begin
-          state_r[x_work.line] <= LINE_ECC;
-        end
+      // Uncorrectable PDID or command word: the launch ends here. A bad PDID also stops the VI
+      // as in a teardown, and a bad command word leaves it running.
+      if (c_launch_bad) begin
+        state_r[c_line_r] <= LINE_ECC;
+      end
+      if (x_bad && !x_work.resend) begin
+        state_r[x_work.line] <= LINE_ECC;
+      end
+      if (x_pdid_bad) begin
         enable_r[x_vi] <= 1'b0;
       end
 
@@ -743,21 +801,31 @@ module kh_pkt
   // ---------------------------------------------------------------------------
   // ECC REPORT
   // Every PDID read is used, by the send stage or by a byte merge, and a code read counts when
-  // the status shows it. An uncorrectable PDID found by a launch or resend of a VI that is no
-  // longer live ends that event quietly, because the error that disabled the VI was reported
-  // already. The PDID error is the one logged when both RAMs fail in one cycle.
+  // the status shows it. A command word read counts for a write, a send and a status read of a
+  // channel that has launched. An uncorrectable word found by a launch, resend or command write
+  // of a VI that is no longer live ends that event quietly, because the VI is being torn down.
+  // Log priority is PDID, command word, code.
   assign pdid_bad = pdid_uncorrectable && (pdid_merge || vi_live(VI_W'(x_vi)));
   assign code_bad = c_code_used && code_uncorrectable;
+  assign cmd_count_used = c_stat_rd_r && c_state_r != LINE_IDLE;
+  assign cmd_used = cmd_count_used || c_cmd_wr_r || s1_valid_r;
+  assign cmd_bad = cmd_uncorrectable && (cmd_count_used || ((c_cmd_wr_r || s1_valid_r) && vi_live(
+      VI_W'(line_vi(cmd_line))
+  )));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ecc_r <= '0;
     end else begin
-      ecc_r.corrected   <= ECC_CNT_W'(pdid_corrected) + ECC_CNT_W'(c_code_used && code_corrected);
-      ecc_r.uncorrected <= ECC_CNT_W'(pdid_bad) + ECC_CNT_W'(code_bad);
+      ecc_r.corrected <= ECC_CNT_W'(pdid_corrected) + ECC_CNT_W'(c_code_used && code_corrected) +
+          ECC_CNT_W'(cmd_used && cmd_corrected);
+      ecc_r.uncorrected <= ECC_CNT_W'(pdid_bad) + ECC_CNT_W'(code_bad) + ECC_CNT_W'(cmd_bad);
       if (pdid_bad) begin
         ecc_r.ram   <= ECC_RAM_PKT_CTX;
         ecc_r.index <= ECC_INDEX_W'(pdid_vi);
+      end else if (cmd_bad) begin
+        ecc_r.ram   <= ECC_RAM_PKT_CMD;
+        ecc_r.index <= ECC_INDEX_W'(cmd_line);
       end else if (code_bad) begin
         ecc_r.ram   <= ECC_RAM_PKT_CODE;
         ecc_r.index <= ECC_INDEX_W'(code_rd_line_r);
@@ -795,6 +863,10 @@ module kh_pkt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(x_valid && pdid_merge));
   a_pdid_same_vi :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> pdid_vi == x_vi);
+  a_cmd_same_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> cmd_line == x_work.line);
+  a_cmd_read_for_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_cmd_wr_r |-> cmd_line == c_line_r);
   a_queued_in_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_queue |-> state_r[c_line_r] == LINE_QUEUED);
 

@@ -2,16 +2,14 @@
 package kh_pkt_pkg;
   import kh_pkg::*;
 
-  // RAM line: payload, then the command line fields, then the launch count
-  localparam int unsigned VA_LO = DATA_W;
-  localparam int unsigned LAUNCH_LO = VA_LO + VA_W;
-  localparam int unsigned COUNT_LO = LAUNCH_LO + 32;
-  localparam int unsigned COUNT_W = 16;
-  localparam int unsigned RAM_W = COUNT_LO + COUNT_W;
+  localparam int unsigned COUNT_W = 16;  // launch count
+  localparam int unsigned VA_BYTES = VA_W / 8;
+  localparam int unsigned LAUNCH_BYTES = 4;
 
   localparam int unsigned OUT_DEPTH = 4;  // packets in each output queue
 
   localparam logic [7:0] ECC_RAM_PKT_CODE = ECC_RAM_PKT_CTX + 8'd1;  // completion codes
+  localparam logic [7:0] ECC_RAM_PKT_CMD = ECC_RAM_PKT_CTX + 8'd2;  // command lines
 
   // CH_LAUNCH word
   typedef struct packed {
@@ -20,6 +18,13 @@ package kh_pkt_pkg;
     logic [VI_W-1:0]   dst_vi;
     logic [NODE_W-1:0] dst_node;
   } kh_launch_word_t;
+
+  // Command word of one channel
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    kh_launch_word_t    launch;
+    logic [VA_W-1:0]    va;
+  } kh_cmd_word_t;
 
   // Payload and beats of one packet after rotation
   typedef struct packed {

@@ -9,15 +9,17 @@ module kh_pkt_send
     input logic i_rst_n,
 
     // Packet to send
-    input logic                         i_valid,
-    input logic                         i_resend,
-    input logic    [$clog2(NUM_VI)-1:0] i_vi,
-    input logic    [        CHAN_W-1:0] i_chan,
-    input kh_tag_t                      i_tag,
-    input logic    [        PATH_W-1:0] i_avoid_path,
-    input logic    [        TIME_W-1:0] i_first_time,
-    input logic    [      COUNT_LO-1:0] i_line,        // payload and command fields
-    input logic    [        PDID_W-1:0] i_pdid,
+    input logic                                 i_valid,
+    input logic                                 i_resend,
+    input logic            [$clog2(NUM_VI)-1:0] i_vi,
+    input logic            [        CHAN_W-1:0] i_chan,
+    input kh_tag_t                              i_tag,
+    input logic            [        PATH_W-1:0] i_avoid_path,
+    input logic            [        TIME_W-1:0] i_first_time,
+    input logic            [        DATA_W-1:0] i_payload,
+    input logic            [          VA_W-1:0] i_va,
+    input kh_launch_word_t                      i_word,
+    input logic            [        PDID_W-1:0] i_pdid,
 
     // Output queues
     output logic                                  o_desc_valid,
@@ -47,11 +49,11 @@ module kh_pkt_send
   logic                         beat_r;
 
   // MASK AND ROTATION
-  assign word = i_line[LAUNCH_LO+:32];
-  assign va   = word.mbx ? '0 : i_line[VA_LO+:VA_W];
+  assign word = i_word;
+  assign va   = word.mbx ? '0 : i_va;
 
   always_comb begin
-    payload = i_line[DATA_W-1:0];
+    payload = i_payload;
     for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
       if (7'(byte_index) >= word.size) begin
         payload[byte_index*8+:8] = 8'h00;

@@ -18,6 +18,7 @@ OK, BAD_DESC, ST_TIMEOUT, ST_FULL, ST_ECC = 0, 7, 4, 5, 9
 OP_WRITE, OP_MBX = 1, 2
 CTR_PKT_LAUNCH, CTR_PKT_BAD_CMD = 1, 2
 ECC_RAM_PKT_CTX = 0x08
+ECC_RAM_PKT_CMD = 0x0A
 
 DESC_FIELDS = (
     ("opcode", 8),
@@ -86,6 +87,8 @@ class Model:
         self.pdid = [0] * NUM_VI
         self.chan = {(vi, c): Channel() for vi in range(NUM_VI) for c in range(4)}
         self.fault = {}  # VI: "single" or "double" bit error injected in its PDID word
+        self.cmd_fault = {}  # (VI, channel): the same for its command word
+        self.finish = None  # channel whose launch ends with ECC after the next decision
         self.corrected = 0
         self.reports = []  # (RAM, index, disable_vi) of each uncorrectable error
 
@@ -98,6 +101,37 @@ class Model:
             self.reports.append((ECC_RAM_PKT_CTX, vi, int(launch)))
             return False
         return True
+
+    def read_cmd(self, vi, c, used=True):
+        """A read of a channel's command word. Returns False when it is uncorrectable."""
+        fault = self.cmd_fault.get((vi, c))
+        if fault == "single":
+            self.corrected += 1
+        elif fault == "double":
+            if used:
+                self.reports.append((ECC_RAM_PKT_CMD, vi * 4 + c, 0))
+            return False
+        return True
+
+    def clear_cmd(self, vi, c):
+        """An uncorrectable command word is set to zero, launch count included."""
+        ch = self.chan[(vi, c)]
+        ch.va, ch.launch, ch.count = 0, 0, 0
+        self.cmd_fault.pop((vi, c), None)
+
+    def send_read(self, vi, c):
+        """The command word read of a resend or of a launch sent from the backlog, which stays
+        ONGOING until then. Returns False when nothing is sent."""
+        if self.read_cmd(vi, c, used=self.enable[vi]):
+            return True
+        self.clear_cmd(vi, c)
+        return False
+
+    def backlog_send(self, vi, c):
+        """A launch waiting for a tag is sent from the backlog."""
+        if not self.send_read(vi, c):
+            ch = self.chan[(vi, c)]
+            ch.state, ch.code, ch.expected = NACKED, ST_ECC, None
 
     @staticmethod
     def merge(old, data, strobes, first, count):
@@ -150,6 +184,8 @@ class Model:
                     for chan in range(4):
                         ch = self.chan[(vi, chan)]
                         ch.state, ch.code, ch.count = IDLE, 0, 0
+                        ch.va, ch.launch = 0, 0
+                        self.cmd_fault.pop((vi, chan), None)
             strobes = (wstrb >> 2) & 3
             # A byte write merges into the old word, a whole-word write replaces it
             if strobes in (1, 2) and not self.read_pdid(vi, launch=False):
@@ -164,26 +200,48 @@ class Model:
             return (0, 0), None
         ch = self.chan[(vi, c)]
         if kind == RB_STATUS:
-            return (0, ch.state | (ch.code << 8) | (ch.count << 16)), None
+            # The launch count is read once the channel has left IDLE, and reads zero if bad
+            count = ch.count
+            if ch.state != IDLE and not self.read_cmd(vi, c):
+                count = 0
+            return (0, ch.state | (ch.code << 8) | (count << 16)), None
         if ch.state == ONGOING and not priv:
             return (1, 0), None
         if kind == RB_PAYLOAD:
             ch.payload = self.merge(ch.payload, wdata, wstrb, 0, 64)
             return (0, 0), None
-        va = self.merge(ch.va.to_bytes(6, "little"), wdata, wstrb, 0, 6)
-        ch.va = int.from_bytes(va, "little")
-        launching = (wstrb >> 8) & 0xF == 0xF
-        if launching:
-            ch.launch = (wdata >> 64) & 0xFFFFFFFF
-        if not launching or ch.state == ONGOING or not self.enable[vi] or vi == killed:
+        # Command lines of a disabled VI are not kept, as ENABLE rising sets them to zero
+        if not self.enable[vi] or vi == killed:
             return (0, 0), None
-        ch.count += 1
-        node = ch.launch & 0xFFFF
-        dst_vi = (ch.launch >> 16) & 0xFF
-        size = (ch.launch >> 24) & 0x7F
+        launch_strobes = (wstrb >> 8) & 0xF == 0xF
+        launching = launch_strobes and ch.state != ONGOING
+        word_ok = self.read_cmd(vi, c)
+        if word_ok:
+            self.cmd_fault.pop((vi, c), None)
+            va = self.merge(ch.va.to_bytes(6, "little"), wdata, wstrb, 0, 6)
+            ch.va = int.from_bytes(va, "little")
+            if launch_strobes:
+                ch.launch = (wdata >> 64) & 0xFFFFFFFF
+        elif launching:
+            self.clear_cmd(vi, c)
+        if not launching:
+            return (0, 0), None
+        if word_ok:
+            ch.count += 1
+        launch = (wdata >> 64) & 0xFFFFFFFF
+        node = launch & 0xFFFF
+        dst_vi = (launch >> 16) & 0xFF
+        size = (launch >> 24) & 0x7F
         if size == 0 or size > 64 or dst_vi >= NUM_VI or node == 0xFFFF:
             ch.state, ch.code = NACKED, BAD_DESC
             return (0, 0), "bad"
+        if not word_ok:
+            # Nothing is sent and the VI keeps running. The verdict comes a cycle after the
+            # decision, so the channel reads ONGOING to the next request.
+            ch.state, ch.code = ONGOING, 0
+            ch.expected = None
+            self.finish = (vi, c)
+            return (0, 0), "ecc"
         if not self.read_pdid(vi, launch=True):
             # Nothing is sent, and the VI stops until the teardown that the report asks for
             ch.state, ch.code = NACKED, ST_ECC
@@ -198,10 +256,11 @@ class Model:
         """A resend request: True when it is sent, False when it is cancelled."""
         if not self.enable[vi] or self.chan[(vi, c)].state != ONGOING:
             return False
-        if not self.read_pdid(vi, launch=True):
+        pdid_ok = self.read_pdid(vi, launch=True)
+        cmd_ok = self.send_read(vi, c)
+        if not pdid_ok:
             self.enable[vi] = False
-            return False
-        return True
+        return pdid_ok and cmd_ok
 
     def teardown(self, vi, ecc, ongoing):
         """Teardown pulse. With ecc set, every channel ongoing before the cycle ends with ECC."""
@@ -299,6 +358,7 @@ class Tb:
             dut.i_teardown.value = 0
         ongoing = [c for c in range(4) if killed is not None and self.model.chan[(killed, c)].state == ONGOING]
         # The request driven last cycle is decided now, ahead of this cycle's completion
+        finish, self.model.finish = self.model.finish, None
         if self.decide is not None:
             req, cycle = self.decide
             kind, vi, c = req[:3]
@@ -313,6 +373,9 @@ class Tb:
             self.pipe.append(expected)
         else:
             self.pipe.append(None)
+        if finish is not None:
+            ch = self.model.chan[finish]
+            ch.state, ch.code = NACKED, ST_ECC
         if self.dones:
             vi, c, state, code = self.dones.popleft()
             dut.i_done_valid.value = 1
@@ -408,6 +471,11 @@ class Tb:
     def flip(self, vi, mask):
         """Flip bits of the VI's stored PDID code word in the RAM model."""
         word = self.dut.u_pdid.u_ram.u_ram.g_behav.mem_r[vi]
+        word.value = int(word.value) ^ mask
+
+    def flip_cmd(self, vi, c, mask):
+        """Flip bits of a channel's stored command code word in the RAM model."""
+        word = self.dut.u_cmd.g_chan[c].u_ram.u_ram.g_behav.mem_r[vi]
         word.value = int(word.value) ^ mask
 
     def write_payload(self, vi, c, data, strobes=FULL, priv=False):
@@ -846,4 +914,197 @@ async def ecc_double_bit(dut):
     assert tb.ecc_corrected == tb.model.corrected == 0
     tags = sorted(desc["tag"] for desc, _, _ in tb.packets)
     assert tags == sorted(tb.taken_tags)
+    assert tb.ctr == tb.expected_ctr
+
+
+CMD_CODE_BITS = 104  # 96 data bits and 8 check bits
+
+
+async def launch_all(tb, vi, done_state=(ACKED, OK)):
+    """Launch every channel of the VI once and complete it, so its command words hold data."""
+    for c in range(4):
+        tb.write_payload(vi, c, random.getrandbits(512))
+        random_launch(tb, vi, c, size=random.randint(8, 64))
+    await settle(tb)
+    for c in range(4):
+        tb.dones.append((vi, c, *done_state))
+    await settle(tb)
+
+
+async def queue_launch(tb, vi, c, **fields):
+    """A launch with no tag on offer waits in the backlog."""
+    tb.tag_prob = 0.0
+    random_launch(tb, vi, c, **fields)
+    await settle(tb)
+    assert tb.model.chan[(vi, c)].state == ONGOING
+
+
+async def release_backlog(tb, vi, c):
+    count = len(tb.packets)
+    tb.model.backlog_send(vi, c)
+    tb.tag_prob = 1.0
+    await settle(tb)
+    return tb.packets[count:]
+
+
+@cocotb.test()
+async def ecc_cmd_single_bit(dut):
+    """A single-bit error in a command word is corrected and counted on every used read, packets unchanged."""
+    random.seed(30)
+    tb = Tb(dut)
+    await tb.start()
+    v, w, z = random.sample(range(NUM_VI), 3)
+
+    # Words never written since reset hold garbage: status reads, writes to a disabled VI, partial
+    # VA writes and launches that take the rest of the VA from the word set at ENABLE
+    for c in range(4):
+        for vi in range(NUM_VI):
+            dut.u_cmd.g_chan[c].u_ram.u_ram.g_behav.mem_r[vi].value = random.getrandbits(CMD_CODE_BITS)
+    for c in range(4):
+        tb.read_status(z, c)
+        tb.write_command(z, c, random.getrandbits(48), launch_word(1, 1, 8, False), priv=True)
+    tb.enable_vi(v, 0x1111)
+    tb.enable_vi(w, 0x2222)
+    for c in range(4):
+        tb.write_payload(w, c, random.getrandbits(512))
+        tb.read_status(v, c)
+        tb.write_command(w, c, random.getrandbits(48), 0, strobes=0x0C)
+        tb.read_status(w, c)
+    for c in range(4):
+        tb.write_command(w, c, 0, launch_word(5, 6, 64, False), strobes=0xF00)
+    await settle(tb)
+    assert sent_channels(tb, w) == [0, 1, 2, 3]
+    assert tb.ecc_corrected == 0 and not tb.ecc_reports
+    await launch_all(tb, v)
+
+    # Status read, then a launch that takes its VA from the stored word
+    tb.flip_cmd(v, 0, 1 << random.randrange(CMD_CODE_BITS))
+    tb.model.cmd_fault[(v, 0)] = "single"
+    tb.read_status(v, 0)
+    tb.write_command(v, 0, 0, launch_word(7, 3, 64, False), strobes=0xF00)
+    tb.read_status(v, 0)
+    await settle(tb)
+    assert tb.model.corrected == 2
+
+    # VA bytes written alone, then the launch
+    tb.flip_cmd(v, 1, 1 << random.randrange(CMD_CODE_BITS))
+    tb.model.cmd_fault[(v, 1)] = "single"
+    tb.write_command(v, 1, 0x5A5A, 0, strobes=0x03)
+    tb.write_command(v, 1, 0, launch_word(7, 3, 40, False), strobes=0xF00)
+    await settle(tb)
+    assert tb.model.corrected == 3
+
+    # Two resends of one packet
+    random_launch(tb, v, 2, size=64)
+    await settle(tb)
+    tb.flip_cmd(v, 2, 1 << random.randrange(CMD_CODE_BITS))
+    tb.model.cmd_fault[(v, 2)] = "single"
+    for index in range(2):
+        tb.resends.append({"word": resend_word(v, 2, (1 << 28) | (600 + index), 5, 77), "line": (v, 2)})
+    await settle(tb)
+    assert tb.model.corrected == 5
+
+    # A launch sent from the backlog
+    await queue_launch(tb, v, 3, va=0x1234_5678_9AFF)
+    tb.flip_cmd(v, 3, 1 << random.randrange(CMD_CODE_BITS))
+    tb.model.cmd_fault[(v, 3)] = "single"
+    sent = await release_backlog(tb, v, 3)
+    assert len(sent) == 1
+    assert tb.model.corrected == 6
+
+    assert tb.checked == len(tb.packets)
+    assert tb.ecc_corrected == tb.model.corrected
+    assert not tb.ecc_reports and not tb.model.reports
+    assert tb.ctr == tb.expected_ctr
+
+
+@cocotb.test()
+async def ecc_cmd_double_bit(dut):
+    """A double-bit error in a command word is reported, a launch on it ends NACKED with ECC and
+    sends nothing, and the VI keeps running."""
+    random.seed(31)
+    tb = Tb(dut)
+    await tb.start()
+    v, u = random.sample(range(NUM_VI), 2)
+    tb.enable_vi(v, 0x0ABC)
+    tb.enable_vi(u, 0x0DEF)
+    await launch_all(tb, v)
+    await launch_all(tb, u)
+
+    def double(c):
+        tb.flip_cmd(v, c, 0b11 << random.randrange(CMD_CODE_BITS - 1))
+        tb.model.cmd_fault[(v, c)] = "double"
+
+    # A direct launch that takes its VA from the bad word, then a full relaunch
+    double(0)
+    count = len(tb.packets)
+    tb.write_command(v, 0, 0, launch_word(9, 4, 32, False), strobes=0xF00)
+    tb.read_status(v, 0)
+    random_launch(tb, u, 0)
+    await settle(tb)
+    assert all(desc["owner_slot"] != v for desc, _, _ in tb.packets[count:]), "a launch on a bad word was sent"
+    assert tb.ecc_reports == [(ECC_RAM_PKT_CMD, v * 4, 0)]
+    random_launch(tb, v, 0)
+    tb.read_status(v, 0)
+    await settle(tb)
+    assert tb.model.chan[(v, 0)].state == ONGOING
+
+    # A VA write is dropped and reported, and the launch after it fails
+    double(1)
+    count = len(tb.packets)
+    tb.write_command(v, 1, 0x7777, 0, strobes=0x03)
+    tb.write_command(v, 1, 0, launch_word(9, 4, 32, False), strobes=0xF00)
+    tb.read_status(v, 1)
+    await settle(tb)
+    assert all(desc["owner_slot"] != v for desc, _, _ in tb.packets[count:])
+    assert tb.model.chan[(v, 1)].code == ST_ECC
+
+    # A status read reports the count as zero, and a bad command still ends BAD_DESC
+    double(2)
+    tb.read_status(v, 2)
+    tb.write_command(v, 2, 0, launch_word(0xFFFF, 4, 32, False), strobes=0xF00)
+    tb.read_status(v, 2)
+    await settle(tb)
+    assert tb.model.chan[(v, 2)].code == BAD_DESC
+
+    # A resend is cancelled and the channel waits for its completion
+    random_launch(tb, v, 3)
+    await settle(tb)
+    double(3)
+    tb.resends.append({"word": resend_word(v, 3, 0x900, 0, 0), "line": (v, 3)})
+    await settle(tb)
+    assert 0x900 in tb.cancels
+    tb.dones.append((v, 3, TIMEOUT, ST_TIMEOUT))
+    tb.read_status(v, 3)
+    await settle(tb)
+
+    # A launch sent from the backlog fails, and its tag goes to the next launch
+    tb.dones.append((v, 0, ACKED, OK))
+    await settle(tb)
+    await queue_launch(tb, v, 0)
+    double(0)
+    sent = await release_backlog(tb, v, 0)
+    assert sent == []
+    tb.read_status(v, 0)
+    random_launch(tb, v, 0)
+    random_launch(tb, u, 1)
+    await settle(tb)
+    assert tb.model.chan[(v, 0)].state == ONGOING and tb.model.enable[v]
+
+    for c in range(4):
+        tb.read_status(v, c)
+    await settle(tb)
+    assert tb.ecc_reports == tb.model.reports
+    assert [report[1] for report in tb.model.reports] == [
+        v * 4,
+        v * 4 + 1,
+        v * 4 + 1,
+        v * 4 + 2,
+        v * 4 + 2,
+        v * 4 + 3,
+        v * 4,
+    ]
+    assert tb.ecc_corrected == tb.model.corrected == 0
+    tags = sorted(desc["tag"] for desc, _, _ in tb.packets)
+    assert tags == sorted(tb.taken_tags), "the tag of the failed launch was not reused"
     assert tb.ctr == tb.expected_ctr
