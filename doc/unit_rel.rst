@@ -3,7 +3,7 @@ kh_rel reliability tracker
 
 ``kh_rel`` holds one tracking entry per packet in flight, matches ACKs and
 NACKs to entries, asks the launchers for retransmissions, and completes
-packetizer channels and RDMA messages. It is split into seven modules:
+packetizer channels and RDMA messages. It is split into eight modules:
 
 .. list-table::
    :header-rows: 1
@@ -26,6 +26,8 @@ packetizer channels and RDMA messages. It is split into seven modules:
      - stage 1 (RAM data, message record forwarding, time arithmetic)
    * - ``kh_rel_decide``
      - stage 2 decision and stage 3 write-back registers
+   * - ``kh_rel_count``
+     - per-VI live counts and the teardown busy flag
 
 Allocation and the free list
 ----------------------------
@@ -338,9 +340,90 @@ Each VI has an epoch bit, stored in every entry at allocation. A teardown
 flips the bit, which fences every entry of the VI with no search. A fenced
 entry is never retransmitted, its answers are counted stale and free it, a
 timer pop, departure or cancel frees it, and it produces no channel or
-message completion. A live count per VI drives ``o_td_busy`` from the
-teardown until the VI has no live entry. One bit is enough because a
-teardown is refused while another is busy.
+message completion. ``o_td_busy`` is high from the cycle after the teardown
+until the VI has no live entry. One bit is enough because a teardown is
+refused while another is busy.
+
+Per-VI live counts
+~~~~~~~~~~~~~~~~~~
+
+A launch and a free can hit different VIs in the same cycle, so the live
+count is kept as two counts in separate RAMs, each with one writer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Written by
+     - Read by
+   * - ``u_launched``
+     - allocation, one cycle after the launch
+     - the launch (read-modify-write)
+   * - ``u_freed``
+     - stage 3 when the event frees its entry
+     - every entry event in stage 2 (read-modify-write)
+   * - ``u_launched_td``, ``u_freed_td``
+     - the same writes as the two above
+     - the teardown pulse
+
+The live count is launched minus freed, modulo ``2^11`` in the large build.
+Both counts wrap. All four RAMs are ``kh_ram_ecc_1r1w`` with ``OUT_REG`` 0,
+one word per VI, and each word carries a ``lost`` bit beside the count. Each
+read-modify-write forwards the one write before it (a read in the cycle of a
+write returns the old word), with its own VI compare, so launches of one VI
+on consecutive cycles and frees of one VI on consecutive cycles are all
+counted. The teardown reads its own copies, so the two read-modify-write
+ports never wait and have no priority to settle.
+
+At the teardown pulse the VI's two counts are read from the copies. In the
+next cycle they are loaded into two flops, with the write of the pulse cycle
+and the write of the current cycle forwarded, and from then on every write of
+that VI updates the flops. Busy drops once the two flops are equal.
+
+RAM words are not cleared at reset, and no read of an unwritten word is used
+or reported:
+
+- A flop per VI (``fresh``, set by reset) makes the launched count read as
+  zero until the VI's first launch writes it.
+- That first launch holds the pipeline issue for one cycle. Three cycles
+  later stage 3 is empty, and the VI's freed count is written with zero in
+  that slot. No event of the new entry can issue before the cycle after the
+  launch, so no free of the VI reaches stage 3 first. A teardown in between
+  takes zero for the freed count.
+
+This costs at most one issue cycle per VI after each reset, and nothing else
+waits. Tags are offered from the first cycle after reset as before.
+
+An uncorrectable count read whose data is used (the launch read, the freed
+read of an event that frees its entry, or a teardown read) is reported with
+``ECC_RAM_REL_VI`` and the VI as index:
+
+- A read-modify-write read writes the word back with ``lost`` set. The report
+  has ``disable_vi`` set, so ``kh_err`` tears the VI down with ``ecc`` set.
+  ``lost`` stays in the word (both copies) until reset, so the error is
+  reported once.
+- A teardown copy read is reported without ``disable_vi``, because the VI is
+  already being torn down. The copy is rewritten by the VI's next update.
+
+A teardown that finds ``lost`` in either count, or an uncorrectable copy,
+cannot use the counts. Its busy flag instead stays up until every entry that
+was live at the pulse, of any VI, has been freed, tracked with one flop per
+entry. Every such entry ends within the retry bound plus ``DRAIN``, or at its
+next answer, pop, departure or cancel if it is fenced, so the wait is
+bounded. Entries of the VI allocated after the pulse are not waited for in
+this case.
+
+ECC report
+----------
+
+``o_ecc`` is registered and describes the reads of the cycle before. It
+carries the number of corrected and of uncorrectable reads whose data was
+used, and for one uncorrectable read its RAM code and index (zero when there
+is none). A read whose word is replaced by a forward, a read whose event does
+not use it, and a read of a word not written since reset report nothing. Only
+the live count RAMs report so far. When two uncorrectable count reads of
+different VIs fall in one cycle, both are counted and the launch read's VI is
+named, so the other VI is not torn down.
 
 Counters and log
 ----------------
@@ -550,8 +633,45 @@ posts, because it sees a message packet's completion only when the freed tag
 is offered again. A stop the model cannot explain is taken as that failure,
 with TIMEOUT, at the cycle it reaches the head of the stop queue.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the two modules (17 and 12
-tests) on one build, and all pass in about 60 seconds once it is built. We
+A third module (``tb_rel_ecc``) covers the live counts. The busy flag must be
+high while the model has an undecided entry of the VI (or, after a lost
+count, of the entries live at the teardown), and low within 16 cycles of the
+last one. ECC errors are made by flipping code bits in the RAM model's array
+(``u_ram.g_behav.mem_r``), never through a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``count_after_reset``
+     - six launches of one VI from the first cycle after reset, three ACKed
+       at once and a teardown four cycles in
+   * - ``count_back_to_back``
+     - three rounds of 120 launches of one VI, one per cycle, each ACKed 12
+       cycles after it left, so launches and frees of the VI meet in the same
+       cycles, with a teardown in the middle of the stream
+   * - ``count_ecc_single``
+     - one flipped bit in each of the four count words of a VI. Four
+       corrected reads are reported, no uncorrectable one, and the teardown
+       ends as the model says
+   * - ``count_ecc_double``
+     - two flipped bits in a launched count. One report with
+       ``ECC_RAM_REL_VI``, the VI and ``disable_vi``. The testbench answers
+       with a teardown that has ``ecc`` set, and busy waits for the entries
+       of another VI that were live then. A later teardown of the VI waits
+       the same way
+   * - ``count_ecc_teardown_copy``
+     - two flipped bits in a freed count copy. One report without
+       ``disable_vi``, busy waits for every entry live at the teardown, and
+       the next teardown of the VI counts again
+
+In ``count_back_to_back`` no answer is in flight around the teardown, because
+the model fences entries in the teardown cycle and the tracker fences an
+answer when it reaches stage 1.
+
+``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (17, 12 and
+5 tests) on one build, and all pass in about 60 seconds once it is built. We
 checked the directed tests against two broken copies of the RTL. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 With the drain limited to resent packets and no mailbox TIMEOUT rule, five

@@ -4,5 +4,6 @@ rel/kh_rel_wheel.sv
 rel/kh_rel_issue.sv
 rel/kh_rel_read.sv
 rel/kh_rel_decide.sv
+rel/kh_rel_count.sv
 rel/kh_rel_pipe.sv
 rel/kh_rel.sv

@@ -167,26 +167,32 @@ module kh_rel
   );
 
   // PIPELINE
-  logic            ans_dropped;
-  logic            msg_room;
-  logic            resend_room;
-  logic            resend_valid;
-  kh_resend_t      resend;
-  logic            stop_valid;
-  kh_msg_ref_t     stop;
-  logic            done_valid;
-  kh_msg_done_t    done;
-  logic            abort_room;
-  logic            abort_valid;
-  kh_chunk_abort_t abort;
-  logic            log_valid;
-  kh_log_rec_t     log_rec;
-  logic            ctr_ack;
-  logic            ctr_nack;
-  logic            ctr_stale;
-  logic            ctr_retransmit;
-  logic            ctr_timeout;
-  logic            ctr_exhausted;
+  logic                   ans_dropped;
+  logic                   msg_room;
+  logic                   resend_room;
+  logic                   resend_valid;
+  kh_resend_t             resend;
+  logic                   stop_valid;
+  kh_msg_ref_t            stop;
+  logic                   done_valid;
+  kh_msg_done_t           done;
+  logic                   abort_room;
+  logic                   abort_valid;
+  kh_chunk_abort_t        abort;
+  logic                   log_valid;
+  kh_log_rec_t            log_rec;
+  logic                   ctr_ack;
+  logic                   ctr_nack;
+  logic                   ctr_stale;
+  logic                   ctr_retransmit;
+  logic                   ctr_timeout;
+  logic                   ctr_exhausted;
+  logic            [ 2:0] ecc_corrected;
+  logic            [ 2:0] ecc_uncorrected;
+  logic                   ecc_valid;
+  logic            [ 7:0] ecc_ram;
+  logic            [15:0] ecc_index;
+  logic                   ecc_disable;
 
   kh_rel_pipe #(
       .NUM_VI    (NUM_VI),
@@ -253,7 +259,13 @@ module kh_rel
       .o_ctr_stale          (ctr_stale),
       .o_ctr_retransmit     (ctr_retransmit),
       .o_ctr_timeout        (ctr_timeout),
-      .o_ctr_exhausted      (ctr_exhausted)
+      .o_ctr_exhausted      (ctr_exhausted),
+      .o_ecc_corrected      (ecc_corrected),
+      .o_ecc_uncorrected    (ecc_uncorrected),
+      .o_ecc_valid          (ecc_valid),
+      .o_ecc_ram            (ecc_ram),
+      .o_ecc_index          (ecc_index),
+      .o_ecc_disable        (ecc_disable)
   );
 
   // OUTPUT QUEUES
@@ -396,8 +408,18 @@ module kh_rel
     end
   end
 
-  // ECC (not yet built)
-  assign o_ecc = '0;
+  // ECC REPORT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc <= '0;
+    end else begin
+      o_ecc.corrected   <= ecc_corrected;
+      o_ecc.uncorrected <= ecc_uncorrected;
+      o_ecc.ram         <= ecc_valid ? ecc_ram : '0;
+      o_ecc.index       <= ecc_valid ? ecc_index : '0;
+      o_ecc.disable_vi  <= ecc_valid && ecc_disable;
+    end
+  end
 
   // ASSERTIONS
   a_pkt_resend_room :

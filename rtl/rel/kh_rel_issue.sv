@@ -10,6 +10,7 @@ module kh_rel_issue
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_enable, // events issue only while set
 
     // Event sources
     input logic i_ans_valid,  // incarnation already checked
@@ -316,7 +317,7 @@ module kh_rel_issue
   assign sel_has_msg = cand_entry[sel] ?
       (cand_idx_ok[sel] && i_has_msg[cand_idx[sel]]) : cand_rec_ok[sel];
   assign o_rec = cand_entry[sel] ? i_msg_rec[cand_idx[sel]] : cand_rec[sel];
-  assign issue = sel_found;
+  assign issue = sel_found && i_enable;
   assign o_rd_entry = issue && cand_entry[sel];
   assign o_rd_msg = issue && sel_has_msg;
   assign o_idx = cand_idx[sel];
@@ -381,7 +382,7 @@ module kh_rel_issue
   a_ans_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ans_dropped);
   a_ans_issue_unless_entry_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_valid && !entry_busy(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable && ans_valid && !entry_busy(
       cand_idx[SRC_ANS], key_valid_r, key_entry_r, key_idx_r
   ) |-> ans_take);
   c_vc1_hold :

@@ -78,14 +78,21 @@ module kh_rel_pipe
     output logic            o_ctr_stale,
     output logic            o_ctr_retransmit,
     output logic            o_ctr_timeout,
-    output logic            o_ctr_exhausted
+    output logic            o_ctr_exhausted,
+
+    // ECC
+    output logic [ 2:0] o_ecc_corrected,
+    output logic [ 2:0] o_ecc_uncorrected,
+    output logic        o_ecc_valid,
+    output logic [ 7:0] o_ecc_ram,
+    output logic [15:0] o_ecc_index,
+    output logic        o_ecc_disable
 );
 
   // Message records: kh_tx messages first, then served jobs at NUM_MSG + job
   localparam int NUM_REC = NUM_MSG + NUM_SERVED;
   localparam int REC_W = $clog2(NUM_REC);
   localparam int VIX_W = $clog2(NUM_VI);
-  localparam int CNT_W = $clog2(NUM_TRACK + 1);
   localparam int STATIC_W = $bits(kh_rel_static_t);
   localparam int DYN_W = $bits(kh_rel_dyn_t);
   localparam int MSG_REC_W = $bits(kh_rel_msg_t);
@@ -108,10 +115,11 @@ module kh_rel_pipe
   logic [NUM_REC-1:0] rec_valid_r;
   logic [NUM_REC-1:0] owe_stop_r;
   logic [NUM_REC-1:0] owe_done_r;
+  logic [NUM_TRACK-1:0] live_nxt;
   logic [NUM_VI-1:0] epoch_r;
-  logic [CNT_W-1:0] live_count_r[NUM_VI];
 
   // ISSUE
+  logic count_hold;
   logic dep_blind;
   logic pop_drop;
   logic note_valid;
@@ -135,6 +143,7 @@ module kh_rel_pipe
   ) u_issue (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_enable          (!count_hold),
       .i_ans_valid       (i_ans_valid),
       .i_ans             (i_ans),
       .o_ans_dropped     (o_ans_dropped),
@@ -510,12 +519,17 @@ module kh_rel_pipe
       if (alloc_link) begin
         linked_r[alloc_idx] <= 1'b1;
       end
-      if (s3_free) begin
-        live_r[s3_idx] <= 1'b0;
-      end
-      if (alloc) begin
-        live_r[alloc_idx] <= 1'b1;
-      end
+      live_r <= live_nxt;
+    end
+  end
+
+  always_comb begin
+    live_nxt = live_r;
+    if (s3_free) begin
+      live_nxt[s3_idx] = 1'b0;
+    end
+    if (alloc) begin
+      live_nxt[alloc_idx] = 1'b1;
     end
   end
 
@@ -589,47 +603,57 @@ module kh_rel_pipe
   // TEARDOWN
   // Entries keep the VI epoch of their allocation, so a teardown fences them all by
   // flipping one bit. Only one teardown runs at a time, so one bit is enough.
-  logic             td_active_r;
-  logic [VIX_W-1:0] td_vi_r;
-  logic [VIX_W-1:0] free_vi;
+  logic             td_valid;
+  logic [VIX_W-1:0] td_vi;
   logic             free_vi_ok;
-  logic             count_up;
-  logic             count_down;
-  logic [CNT_W-1:0] count_up_value;
-  logic [CNT_W-1:0] count_down_value;
+  logic [      2:0] count_corrected;
+  logic [      2:0] count_uncorrected;
+  logic             count_ecc_valid;
+  logic [VIX_W-1:0] count_ecc_vi;
+  logic             count_ecc_disable;
 
-  assign free_vi = s3_sta.vi[VIX_W-1:0];
+  assign td_valid = i_teardown.valid && 32'(i_teardown.vi) < NUM_VI;
+  assign td_vi = i_teardown.vi[VIX_W-1:0];
   assign free_vi_ok = 32'(s3_sta.vi) < NUM_VI;
-  assign count_up = alloc && alloc_vi_ok && !(s3_free && free_vi_ok && free_vi == alloc_vi);
-  assign count_down = s3_free && free_vi_ok && !(alloc && alloc_vi_ok && free_vi == alloc_vi);
-  assign count_up_value = live_count_r[alloc_vi] + 1'b1;
-  assign count_down_value = live_count_r[free_vi] - 1'b1;
-  assign o_td_busy = td_active_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      td_active_r <= 1'b0;
-      td_vi_r     <= '0;
-      epoch_r     <= '0;
-      for (int vi = 0; vi < NUM_VI; vi++) begin
-        live_count_r[vi] <= '0;
-      end
-    end else begin
-      if (i_teardown.valid && 32'(i_teardown.vi) < NUM_VI) begin
-        td_active_r <= 1'b1;
-        td_vi_r <= i_teardown.vi[VIX_W-1:0];
-        epoch_r[i_teardown.vi[VIX_W-1:0]] <= !epoch_r[i_teardown.vi[VIX_W-1:0]];
-      end else if (live_count_r[td_vi_r] == '0) begin
-        td_active_r <= 1'b0;
-      end
-      if (count_up) begin
-        live_count_r[alloc_vi] <= count_up_value;
-      end
-      if (count_down) begin
-        live_count_r[free_vi] <= count_down_value;
-      end
+      epoch_r <= '0;
+    end else if (td_valid) begin
+      epoch_r[td_vi] <= !epoch_r[td_vi];
     end
   end
+
+  kh_rel_count #(
+      .NUM_VI   (NUM_VI),
+      .NUM_TRACK(NUM_TRACK)
+  ) u_count (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_hold           (count_hold),
+      .i_launch         (alloc && alloc_vi_ok),
+      .i_launch_vi      (alloc_vi),
+      .i_free_read      (s2_valid && s2_entry),
+      .i_free_read_vi   (s2_sta.vi[VIX_W-1:0]),
+      .i_free           (s3_free && free_vi_ok),
+      .i_live_nxt       (live_nxt),
+      .i_td_valid       (td_valid),
+      .i_td_vi          (td_vi),
+      .o_td_busy        (o_td_busy),
+      .o_ecc_corrected  (count_corrected),
+      .o_ecc_uncorrected(count_uncorrected),
+      .o_ecc_valid      (count_ecc_valid),
+      .o_ecc_vi         (count_ecc_vi),
+      .o_ecc_disable    (count_ecc_disable)
+  );
+
+  // ECC REPORT
+  assign o_ecc_corrected = count_corrected;
+  assign o_ecc_uncorrected = count_uncorrected;
+  assign o_ecc_valid = count_ecc_valid;
+  assign o_ecc_ram = ECC_RAM_REL_VI;
+  assign o_ecc_index = 16'(count_ecc_vi);
+  assign o_ecc_disable = count_ecc_disable;
 
   // ASSERTIONS
   a_alloc_free_entry :
@@ -650,9 +674,6 @@ module kh_rel_pipe
   a_single_link_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_link && alloc_link |-> s3_idx != alloc_idx);
-  a_count_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_down |-> live_count_r[free_vi] != '0);
   a_one_notice_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (owe_stop_r & owe_done_r) == '0);
   a_owed_not_doubled :

@@ -46,7 +46,9 @@ FINAL = [("slot", 8), ("gen", 16), ("count", 24)]
 MSG_REF = [("slot", 8), ("gen", 16)]
 MSG_DONE = [("slot", 8), ("gen", 16), ("status", 8)]
 CHUNK_ABORT = [("index", 8), ("msg_slot", 8), ("msg_gen", 16), ("status", 8)]
-TEARDOWN = [("valid", 1), ("vi", 8)]
+TEARDOWN = [("ecc", 1), ("valid", 1), ("vi", 8)]
+ECC_RPT = [("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1)]
+ECC_RAM_REL_VI = 0x15
 LOG = [("kind", 8), ("vi", 8), ("node", 16), ("tag", 32), ("code", 8)]
 CFG = [("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24),
        ("backoff_max", 4), ("retry_limit", 4), ("lifetime", 32), ("fabric_lat", 24),
@@ -227,6 +229,10 @@ class RelModel:
         for entry in self.live.values():
             if entry.vi == vi:
                 entry.fenced = True
+
+    def open_entries(self, vi=None):
+        """Live entries whose outcome is not yet decided, of one VI or of all."""
+        return [e for e in self.live.values() if e.expect is None and (vi is None or e.vi == vi)]
 
     def final_status(self, entry, status):
         """A resent mailbox packet that fails reports TIMEOUT, whatever ended it."""

@@ -30,3 +30,7 @@ def test_rel():
 
 def test_rel_cases():
     run_module("tb_rel_cases")
+
+
+def test_rel_ecc():
+    run_module("tb_rel_ecc")
