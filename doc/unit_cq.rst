@@ -4,7 +4,7 @@ kh_cq completion queue unit
 ``kh_cq`` owns the CQ rings. It hands ``kh_tx`` a slot reservation before each
 descriptor fetch, takes the finished operation's record, writes it as one
 32-byte half of a 64-byte line, and advances ``CQ_TAIL`` over records whose
-writes have their B responses. The unit is split into two modules, with its
+writes have their B responses. The unit is split into three modules, with its
 types in ``kh_cq_pkg``.
 
 .. list-table::
@@ -18,7 +18,11 @@ types in ``kh_cq_pkg``.
        drain, log and counter
    * - ``kh_cq_ctx``
      - per-VI flops and RAMs (context copy, ``CQ_HEAD``, ``CQ_TAIL``, record
-       index, reservation count), reservations, register bus, ECC report
+       index, reservation count) with their forwards, reservations, record
+       lookup, ECC report
+   * - ``kh_cq_regs``
+     - register bus path (``CQ_HEAD`` and ``CQ_TAIL`` accesses, head check,
+       response), head credits, context line snoop
 
 Ports
 -----

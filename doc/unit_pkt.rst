@@ -8,6 +8,26 @@ packet CRC) and one command word of 96 bits that holds ``CH_DST_VA``, the last
 each VI and the completion code of each channel sit in SECDED RAMs. Only the
 channel states and two bits per VI stay in flops.
 
+The unit is split into five modules, with its types in ``kh_pkt_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``kh_pkt``
+     - register bus stages B and C, channel state and ``ENABLE`` flops,
+       payload RAM and its forward, code RAM, counters, ECC report
+   * - ``kh_pkt_engine``
+     - backlog, resend and backlog turns, tags and spare queue, send stage,
+       cancel queue, teardown busy counting
+   * - ``kh_pkt_send``
+     - payload mask and rotation, descriptor and data output queues
+   * - ``kh_pkt_cmd``
+     - command words, one SECDED RAM per channel, strobe merge
+   * - ``kh_pkt_pdid``
+     - PDID copy of each VI and its written-since-reset flops
+
 Register bus pipeline
 ---------------------
 

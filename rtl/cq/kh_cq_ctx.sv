@@ -44,11 +44,6 @@ module kh_cq_ctx
   localparam int unsigned HEAD_W = $bits(kh_cq_head_word_t);
   localparam int unsigned RSV_W = CQ_SPACE_W;
 
-  // Byte offsets in the privileged context line
-  localparam int unsigned CTRL_BYTE = 0;
-  localparam int unsigned CQ_LOG2_BYTE = 18;
-  localparam int unsigned CQ_BASE_BYTE = 32;
-
   function automatic logic in_range(input logic [VI_W-1:0] vi);
     return 32'(vi) < NUM_VI;
   endfunction
@@ -121,23 +116,82 @@ module kh_cq_ctx
   logic             [         5:0] rd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // REGISTER PATH, REQUEST CYCLE
-  // Head and tail are read in the request cycle, so the range check has a whole cycle
-  // for its two subtractions. A context write takes the context RAM read port and the
-  // index and reservation write ports of the next cycle, so records and reservations
-  // wait for one cycle.
+  // REGISTER PATH
+  // A context write takes the context RAM read port and the index and reservation write
+  // ports of the next cycle, so records and reservations wait for one cycle.
   logic                            rb_hit;
   logic                            rb_ctx_write_now;
   logic             [VI_IDX_W-1:0] rb_now_index;
+  logic             [VI_IDX_W-1:0] rb_index;
+  logic                            rb_ctx_write;
+  logic                            rb_enabled;
+  logic                            rb_head_used;
+  logic                            rb_tail_used;
+  logic                            rb_ctx_used;
+  logic                            rb_head_bad;
+  logic                            rb_tail_bad;
+  logic                            rb_ctx_bad;
+  logic                            rb_cq_bad;
+  kh_cq_head_word_t                rb_head_word;
+  logic             [        31:0] rb_tail;
+  logic             [        31:0] head_new;
+  logic                            head_commit;
+  logic                            ctx_enable_nxt;
+  logic                            ctx_enable_rise;
+  kh_cq_ctx_word_t                 ctx_word_nxt;
+  logic                            credit_valid;
+  logic             [VI_IDX_W-1:0] credit_index;
+  logic                            credit_two;  // two or more slots freed
 
-  assign rb_ctx_write_now = i_rb_req.valid && i_rb_req.write && i_rb_req.region == RB_CONTEXT
-      && in_range(
-      i_rb_req.vi
+  kh_cq_regs #(
+      .NUM_VI(NUM_VI)
+  ) u_regs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rb_req         (i_rb_req),
+      .o_rb_rsp         (o_rb_rsp),
+      .i_enable         (enable_r),
+      .i_room           (room_r),
+      .o_hit            (rb_hit),
+      .o_ctx_write_now  (rb_ctx_write_now),
+      .o_now_index      (rb_now_index),
+      .i_head_data      (head_rd_data),
+      .i_head_bad       (head_bad),
+      .i_tail_data      (tail_rd_data),
+      .i_tail_bad       (tail_bad),
+      .i_ctx_data       (ctx_rd_data),
+      .i_ctx_bad        (ctx_bad),
+      .i_last_head_valid(last_head_r.valid),
+      .i_last_head_index(last_head_r.index),
+      .i_last_head_data (last_head_data_r),
+      .i_last_tail_valid(last_tail_r.valid),
+      .i_last_tail_index(last_tail_r.index),
+      .i_last_tail_data (last_tail_data_r),
+      .i_last_ctx_valid (last_ctx_r.valid),
+      .i_last_ctx_index (last_ctx_r.index),
+      .i_last_ctx_data  (last_ctx_data_r),
+      .o_index          (rb_index),
+      .o_ctx_write      (rb_ctx_write),
+      .o_enabled        (rb_enabled),
+      .o_head_used      (rb_head_used),
+      .o_tail_used      (rb_tail_used),
+      .o_ctx_used       (rb_ctx_used),
+      .o_head_bad       (rb_head_bad),
+      .o_tail_bad       (rb_tail_bad),
+      .o_ctx_bad        (rb_ctx_bad),
+      .o_cq_bad         (rb_cq_bad),
+      .o_head_word      (rb_head_word),
+      .o_tail           (rb_tail),
+      .o_head_new       (head_new),
+      .o_head_commit    (head_commit),
+      .o_ctx_enable     (ctx_enable_nxt),
+      .o_ctx_enable_rise(ctx_enable_rise),
+      .o_ctx_word       (ctx_word_nxt),
+      .o_credit_valid   (credit_valid),
+      .o_credit_index   (credit_index),
+      .o_credit_two     (credit_two)
   );
-  assign rb_hit = rb_ctx_write_now || (i_rb_req.valid && i_rb_req.region == RB_CQ && in_range(
-      i_rb_req.vi
-  ));
-  assign rb_now_index = VI_IDX_W'(i_rb_req.vi);
+
   assign o_rec_block = rb_ctx_write_now;
 
   // RESERVATION REQUEST
@@ -270,171 +324,6 @@ module kh_cq_ctx
       .o_err_corrected    (rsv_corrected),
       .o_err_uncorrectable(rsv_bad)
   );
-
-  // REGISTER PATH, MERGE STAGE
-  // Privilege, channel and line are decided by kh_host_if
-  /* verilator lint_off UNUSEDSIGNAL */
-  kh_rb_req_t                      rb_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                            rb_valid_r;
-  logic             [VI_IDX_W-1:0] rb_index;
-  logic                            rb_cq;
-  logic                            rb_ctx_write;
-  logic                            rb_written;
-  logic                            rb_enabled;
-  logic                            rb_head_fwd;
-  logic                            rb_tail_fwd;
-  logic                            rb_ctx_fwd;
-  logic                            rb_head_bad;
-  logic                            rb_tail_bad;
-  logic                            rb_ctx_bad;
-  logic                            rb_cq_bad;
-  kh_cq_head_word_t                rb_head_word;
-  logic             [        31:0] rb_tail;
-  kh_cq_ctx_word_t                 rb_ctx_word;
-  logic             [        31:0] head_new;
-  logic             [        31:0] head_diff;
-  logic             [        31:0] head_limit;
-  logic                            head_write_ok;
-  logic                            head_commit;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rb_valid_r <= 1'b0;
-    end else begin
-      rb_valid_r <= rb_hit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rb_r <= i_rb_req;
-  end
-
-  assign rb_index = VI_IDX_W'(rb_r.vi);
-  assign rb_cq = rb_valid_r && rb_r.region == RB_CQ;
-  assign rb_ctx_write = rb_valid_r && rb_r.write && rb_r.region == RB_CONTEXT;
-  assign rb_enabled = enable_r[rb_index];
-  assign rb_written = rb_enabled || room_r[rb_index];
-
-  // Words of a VI never written since reset read as zero, and their ECC verdict is ignored
-  assign rb_head_fwd = last_head_r.valid && last_head_r.index == rb_index;
-  assign rb_tail_fwd = last_tail_r.valid && last_tail_r.index == rb_index;
-  assign rb_ctx_fwd = last_ctx_r.valid && last_ctx_r.index == rb_index;
-  assign rb_head_bad = rb_valid_r && rb_written && !rb_head_fwd && head_bad;
-  assign rb_tail_bad = rb_valid_r && rb_written && !rb_tail_fwd && tail_bad;
-  assign rb_ctx_bad = rb_ctx_write && rb_written && !rb_ctx_fwd && ctx_bad;
-  assign rb_cq_bad = rb_cq && (rb_head_bad || rb_tail_bad);
-
-  // A context write merges an uncorrectable word into zero, because the VI is disabled
-  // and the line is rewritten by software.
-  always_comb begin
-    if (rb_head_fwd) begin
-      rb_head_word = last_head_data_r;
-    end else if (rb_written && !head_bad) begin
-      rb_head_word = kh_cq_head_word_t'(head_rd_data);
-    end else begin
-      rb_head_word = '0;
-    end
-
-    if (rb_tail_fwd) begin
-      rb_tail = last_tail_data_r;
-    end else if (rb_written && !tail_bad) begin
-      rb_tail = tail_rd_data;
-    end else begin
-      rb_tail = '0;
-    end
-
-    if (rb_ctx_fwd) begin
-      rb_ctx_word = last_ctx_data_r;
-    end else if (rb_written && !ctx_bad) begin
-      rb_ctx_word = kh_cq_ctx_word_t'(ctx_rd_data);
-    end else begin
-      rb_ctx_word = '0;
-    end
-  end
-
-  // HEAD WRITE CHECK
-  always_comb begin
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      head_new[byte_index*8+:8] = rb_r.wstrb[byte_index] ? rb_r.wdata[byte_index*8+:8]
-                                                         : rb_head_word.head[byte_index*8+:8];
-    end
-  end
-
-  // The new head must lie between the old head and the published tail
-  assign head_diff = head_new - rb_head_word.head;
-  assign head_limit = rb_tail - rb_head_word.head;
-  assign head_write_ok = head_diff <= head_limit;
-  assign head_commit = rb_cq && rb_r.write && head_write_ok && !rb_cq_bad && rb_written;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_rb_rsp <= '0;
-    end else begin
-      o_rb_rsp <= '0;
-      if (rb_cq) begin
-        if (rb_cq_bad) begin
-          o_rb_rsp.err <= 1'b1;
-        end else if (rb_r.write) begin
-          o_rb_rsp.err <= !head_write_ok;
-        end else begin
-          o_rb_rsp.rdata[31:0]  <= rb_head_word.head;
-          o_rb_rsp.rdata[95:64] <= rb_tail;
-        end
-      end
-    end
-  end
-
-  // Freed slots return to the room flops one cycle after the head moves
-  logic                credit_valid_r;
-  logic [VI_IDX_W-1:0] credit_index_r;
-  logic                credit_two_r;  // two or more slots freed
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      credit_valid_r <= 1'b0;
-      credit_index_r <= '0;
-      credit_two_r   <= 1'b0;
-    end else begin
-      credit_valid_r <= head_commit && head_diff != '0 && rb_enabled;
-      credit_index_r <= rb_index;
-      credit_two_r   <= head_diff > 32'd1;
-    end
-  end
-
-  // CONTEXT SNOOP
-  logic            ctx_enable_nxt;
-  logic            ctx_enable_rise;
-  kh_cq_ctx_word_t ctx_word_nxt;
-
-  function automatic logic [7:0] merge_byte(input logic [7:0] old_value, input int unsigned index);
-    return rb_r.wstrb[index] ? rb_r.wdata[index*8+:8] : old_value;
-  endfunction
-
-  always_comb begin
-    logic [63:0] base_word;
-    logic [ 4:0] log2_written;
-    ctx_enable_nxt = rb_r.wstrb[CTRL_BYTE] ? rb_r.wdata[CTRL_BYTE*8] : rb_enabled;
-    ctx_word_nxt.asid = {
-      merge_byte(rb_ctx_word.asid[15:8], CTRL_BYTE + 5),
-      merge_byte(rb_ctx_word.asid[7:0], CTRL_BYTE + 4)
-    };
-
-    // Sizes above the specified 16 are held at 16
-    log2_written = rb_r.wdata[CQ_LOG2_BYTE*8+:5];
-    if (32'(log2_written) > CQ_MAX_LOG2) begin
-      log2_written = 5'(CQ_MAX_LOG2);
-    end
-    ctx_word_nxt.log2 = rb_r.wstrb[CQ_LOG2_BYTE] ? log2_written : rb_ctx_word.log2;
-
-    base_word = {16'b0, rb_ctx_word.base, 5'b0};
-    for (int byte_index = 0; byte_index < 6; byte_index++) begin
-      base_word[byte_index*8+:8] =
-          merge_byte(base_word[byte_index*8+:8], CQ_BASE_BYTE + byte_index);
-    end
-    ctx_word_nxt.base = base_word[VA_W-1:5];
-    ctx_enable_rise   = rb_ctx_write && ctx_enable_nxt && !rb_enabled;
-  end
 
   // RECORD LOOKUP STAGE
   logic                           rec_valid_r;
@@ -624,9 +513,9 @@ module kh_cq_ctx
 
   always_comb begin
     corrected_now = '0;
-    corrected_now += 3'(rb_valid_r && rb_written && !rb_head_fwd && head_corrected);
-    corrected_now += 3'(rb_valid_r && rb_written && !rb_tail_fwd && tail_corrected);
-    corrected_now += 3'(rb_ctx_write && rb_written && !rb_ctx_fwd && ctx_corrected);
+    corrected_now += 3'(rb_head_used && head_corrected);
+    corrected_now += 3'(rb_tail_used && tail_corrected);
+    corrected_now += 3'(rb_ctx_used && ctx_corrected);
     corrected_now += 3'(rec_valid_r && !rec_ctx_fwd && ctx_corrected);
     corrected_now += 3'(rec_valid_r && !rec_index_fwd && index_corrected);
     corrected_now += 3'(vs_valid_r && !vs_head_fwd && head_rsv_corrected);
@@ -728,12 +617,12 @@ module kh_cq_ctx
         room2_r[rsv_index] <= 1'b0;
       end
 
-      if (credit_valid_r && enable_r[credit_index_r]) begin
-        room_r[credit_index_r] <= 1'b1;
-        if (rsv_take && rsv_index == credit_index_r) begin
-          room2_r[credit_index_r] <= credit_two_r || room2_r[credit_index_r];
+      if (credit_valid && enable_r[credit_index]) begin
+        room_r[credit_index] <= 1'b1;
+        if (rsv_take && rsv_index == credit_index) begin
+          room2_r[credit_index] <= credit_two || room2_r[credit_index];
         end else begin
-          room2_r[credit_index_r] <= credit_two_r || room_r[credit_index_r];
+          room2_r[credit_index] <= credit_two || room_r[credit_index];
         end
       end
 
@@ -790,8 +679,6 @@ module kh_cq_ctx
   end
 
   // ASSERTIONS
-  a_ctx_write_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_ctx_write |-> !rb_enabled);
   a_index_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ctx_enable_rise && rec_valid_r));
   a_rsv_port_free :

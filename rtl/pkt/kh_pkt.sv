@@ -47,23 +47,10 @@ module kh_pkt
   localparam int unsigned NUM_LINE = NUM_VI * NUM_CHAN;
   localparam int unsigned LINE_W = $clog2(NUM_LINE);
   localparam int unsigned CODE_W = 4;  // status codes stored per channel
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned TD_COUNT_W = 4;
-  localparam int unsigned SPARE_DEPTH = 2;
-  localparam int unsigned BACKLOG_COUNT_W = $clog2(NUM_LINE + 1);
 
   localparam int unsigned LAUNCH_BYTE = 8;  // CH_LAUNCH within the command line
 
   localparam logic [NODE_W-1:0] NODE_NONE = '1;
-  // Work in the send stage that follows a RAM read
-  typedef struct packed {
-    logic              resend;
-    logic [LINE_W-1:0] line;
-    kh_tag_t           tag;
-    logic [PATH_W-1:0] avoid_path;
-    logic [TIME_W-1:0] first_time;
-  } send_t;
-
   // verilator lint_off UNUSEDSIGNAL
   // The channel bits of the line are not needed for its VI
   function automatic logic [VI_IDX_W-1:0] line_vi(input logic [LINE_W-1:0] line);
@@ -119,7 +106,6 @@ module kh_pkt
   logic [LINE_W-1:0] c_line_r;
   logic [DATA_W-1:0] c_wdata_r;
   logic [STRB_W-1:0] c_wstrb_r;
-  kh_tag_t c_tag_r;
   kh_line_state_e c_state_r;
   logic [CODE_W-1:0] c_code;
   logic c_code_used;
@@ -158,42 +144,16 @@ module kh_pkt
   logic c_launch_bad;  // launch in stage C found its command word uncorrectable
 
   // ENGINE
-  logic backlog_valid;
-  logic [LINE_W-1:0] backlog_line;
-  logic backlog_pop;
   logic backlog_live;
-  logic backlog_ready;
-  logic backlog_push_ready;
-  logic [BACKLOG_COUNT_W-1:0] backlog_count;
-  logic turn_resend_r;
-  logic out_room;
-  logic s0_free;
-  logic resend_slot;
-  logic resend_take;
+  logic [LINE_W-1:0] backlog_line;
   logic resend_live;
   logic [LINE_W-1:0] resend_line;
+  logic tag_avail;
+  logic out_room;
   logic s0_backlog_read;
   logic s0_read;
-  logic s0_cancel;
   logic [LINE_W-1:0] s0_line;
-  logic s1_valid_r;
-  logic s1_cancel_r;  // resend of a disabled VI or a finished channel
-  send_t s1_work_r;
-  send_t c_work;
-  logic cancel_room;
-  logic cancel_push;
-  logic cancel_ready;
-  logic [1:0] cancel_count;
-
-  // TAGS
-  logic tag_take;
-  logic tag_avail;
-  kh_tag_t tag_next;
-  logic spare_push;
-  logic spare_ready;
-  logic spare_valid;
-  kh_tag_t spare_tag;
-  logic [$clog2(SPARE_DEPTH+1)-1:0] spare_count;
+  logic s1_valid;
 
   // PDID COPY
   logic pdid_ctx_read;
@@ -209,29 +169,9 @@ module kh_pkt
   logic x_valid;
   logic x_bad;  // uncorrectable PDID or command word, nothing is sent
   logic x_pdid_bad;
-  logic x_send;
+  logic x_resend;
+  logic [LINE_W-1:0] x_line;
   logic [VI_IDX_W-1:0] x_vi;
-  send_t x_work;
-  // verilator lint_off UNUSEDSIGNAL
-  kh_cmd_word_t x_cmd;  // launch count is not sent
-  // verilator lint_on UNUSEDSIGNAL
-
-  // OUTPUT
-  logic [OUT_COUNT_W-1:0] desc_count;
-  logic [OUT_COUNT_W-1:0] data_count;
-  logic data_pop;
-  logic desc_pop;
-
-  // TEARDOWN
-  logic [TD_COUNT_W-1:0] td_desc_r;
-  logic [TD_COUNT_W-1:0] td_data_r;
-  logic [TD_COUNT_W-1:0] td_cancel_r;
-  logic td_next_r;  // an item reaches the send stage in the cycle after the teardown
-  logic [BACKLOG_COUNT_W-1:0] td_backlog_r;
-  logic [TD_COUNT_W-1:0] td_desc_nxt;
-  logic [TD_COUNT_W-1:0] td_data_nxt;
-  logic [TD_COUNT_W-1:0] td_cancel_nxt;
-  logic td_inflight;
 
   function automatic logic vi_live(input logic [VI_W-1:0] vi);
     return enable_r[VI_IDX_W'(vi)] && !(i_teardown.valid && i_teardown.vi == vi);
@@ -318,9 +258,6 @@ module kh_pkt
       c_wdata_r <= b_wdata_r;
       c_wstrb_r <= b_wstrb_r;
       c_state_r <= state_r[b_line_r];
-    end
-    if (b_direct) begin
-      c_tag_r <= tag_next;
     end
   end
 
@@ -475,122 +412,66 @@ module kh_pkt
   );
 
   // ---------------------------------------------------------------------------
-  // SEND ENGINE: BACKLOG AND RESENDS
-  kh_fifo_ram #(
-      .WIDTH(LINE_W),
-      .DEPTH(NUM_LINE)
-  ) u_backlog (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(c_queue),
-      .o_ready(backlog_push_ready),
-      .i_data (c_line_r),
-      .o_valid(backlog_valid),
-      .i_ready(backlog_pop),
-      .o_data (backlog_line),
-      .o_count(backlog_count)
-  );
-
-  assign out_room = 32'(desc_count) + 32'(x_valid) < OUT_DEPTH &&
-      32'(data_count) + 32'(x_valid) < OUT_DEPTH;
-  assign s0_free = i_rst_n && !b_read && !pdid_ctx_read && !b_enable_rise && out_room;
-
-  // Resends and backlog launches take turns when both wait. Every resend leaves the send stage
-  // as a packet or a cancel, so room for a cancel is kept for the one ahead of it.
-  assign cancel_room = 32'(cancel_count) + 32'(s1_cancel_r || (s1_valid_r && s1_work_r.resend)) < 2;
-  assign resend_slot = turn_resend_r || !backlog_valid;
-  assign o_resend_ready = s0_free && cancel_room && resend_slot;
-  assign resend_take = i_resend_valid && o_resend_ready;
-  assign resend_line = {VI_IDX_W'(i_resend.owner.slot), CHAN_W'(i_resend.owner.number)};
+  // SEND ENGINE
+  // Liveness of the resend and the backlog head
   assign resend_live = vi_live(i_resend.owner.slot) && state_r[resend_line] == LINE_ONGOING;
-  assign s0_cancel = resend_take && !resend_live;
-
   assign backlog_live = state_r[backlog_line] == LINE_QUEUED && vi_live(
       VI_W'(line_vi(backlog_line))
   );
-  assign backlog_ready = backlog_valid && (!backlog_live || tag_avail);
-  assign backlog_pop = s0_free && !(i_resend_valid && resend_slot) && backlog_ready;
-  assign s0_backlog_read = backlog_pop && backlog_live;
-  assign s0_read = s0_backlog_read || (resend_take && resend_live);
-  assign s0_line = s0_backlog_read ? backlog_line : resend_line;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_resend_r <= 1'b1;
-      s1_valid_r    <= 1'b0;
-      s1_cancel_r   <= 1'b0;
-    end else begin
-      if (resend_take) begin
-        turn_resend_r <= 1'b0;
-      end else if (backlog_pop) begin
-        turn_resend_r <= 1'b1;
-      end
-      s1_valid_r  <= s0_read;
-      s1_cancel_r <= s0_cancel;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s0_backlog_read) begin
-      s1_work_r <= '{
-          resend: 1'b0,
-          line: backlog_line,
-          tag: tag_next,
-          avoid_path: '0,
-          first_time: '0
-      };
-    end else if (resend_take) begin
-      s1_work_r <= '{
-          resend: 1'b1,
-          line: resend_line,
-          tag: i_resend.tag,
-          avoid_path: i_resend.avoid_path,
-          first_time: i_resend.first_time
-      };
-    end
-  end
-
-  kh_fifo #(
-      .WIDTH($bits(kh_cancel_t)),
-      .DEPTH(2)
-  ) u_cancel (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(cancel_push),
-      .o_ready(cancel_ready),
-      .i_data (s1_work_r.tag),
-      .o_valid(o_cancel_valid),
-      .i_ready(i_cancel_ready),
-      .o_data (o_cancel),
-      .o_count(cancel_count)
+  kh_pkt_engine #(
+      .NUM_VI(NUM_VI)
+  ) u_engine (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_teardown_valid  (i_teardown.valid),
+      .i_reg_read        (b_read),
+      .i_ctx_read        (pdid_ctx_read),
+      .i_enable_rise     (b_enable_rise),
+      .i_direct          (b_direct),
+      .o_tag_avail       (tag_avail),
+      .o_out_room        (out_room),
+      .i_direct_send     (c_direct_r),
+      .i_queue           (c_queue),
+      .i_line            (c_line_r),
+      .o_read            (s0_read),
+      .o_backlog_read    (s0_backlog_read),
+      .o_read_line       (s0_line),
+      .o_read_stage_valid(s1_valid),
+      .o_resend_line     (resend_line),
+      .i_resend_live     (resend_live),
+      .o_backlog_line    (backlog_line),
+      .i_backlog_live    (backlog_live),
+      .i_line_data       (line_data),
+      .i_cmd_word        (cmd_word),
+      .i_cmd_merged      (cmd_merged),
+      .i_cmd_bad         (cmd_uncorrectable),
+      .i_pdid            (pdid_word),
+      .i_pdid_bad        (pdid_uncorrectable),
+      .o_send_valid      (x_valid),
+      .o_send_bad        (x_bad),
+      .o_send_resend     (x_resend),
+      .o_send_line       (x_line),
+      .o_send_vi         (x_vi),
+      .i_tag_valid       (i_tag_valid),
+      .o_tag_ready       (o_tag_ready),
+      .i_tag             (i_tag),
+      .i_resend_valid    (i_resend_valid),
+      .o_resend_ready    (o_resend_ready),
+      .i_resend          (i_resend),
+      .o_cancel_valid    (o_cancel_valid),
+      .i_cancel_ready    (i_cancel_ready),
+      .o_cancel          (o_cancel),
+      .o_desc_valid      (o_desc_valid),
+      .i_desc_ready      (i_desc_ready),
+      .o_desc            (o_desc),
+      .o_data_valid      (o_data_valid),
+      .i_data_ready      (i_data_ready),
+      .o_data            (o_data),
+      .o_td_busy         (o_td_busy)
   );
 
-  // ---------------------------------------------------------------------------
-  // TAGS
-  // A launch that finds its PDID word uncorrectable gives its tag back to a spare queue, and the
-  // next launch takes it ahead of a new offer. Two spares are enough, because a tag comes from
-  // kh_rel only while the spares are empty and at most one launch is between taking a tag and
-  // the send stage.
-  assign tag_take = b_direct || s0_backlog_read;
-  assign tag_avail = spare_valid || i_tag_valid;
-  assign tag_next = spare_valid ? spare_tag : '{attempt: '0, gen: i_tag.gen, index: i_tag.index};
-  assign o_tag_ready = tag_take && !spare_valid;
-  assign spare_push = x_bad && !x_work.resend;
-
-  kh_fifo #(
-      .WIDTH($bits(kh_tag_t)),
-      .DEPTH(SPARE_DEPTH)
-  ) u_spare (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(spare_push),
-      .o_ready(spare_ready),
-      .i_data (x_work.tag),
-      .o_valid(spare_valid),
-      .i_ready(tag_take),
-      .o_data (spare_tag),
-      .o_count(spare_count)
-  );
+  assign x_pdid_bad = x_valid && pdid_uncorrectable;
 
   // ---------------------------------------------------------------------------
   // PDID COPY
@@ -615,54 +496,6 @@ module kh_pkt
       .o_merge        (pdid_merge),
       .o_corrected    (pdid_corrected),
       .o_uncorrectable(pdid_uncorrectable)
-  );
-
-  // ---------------------------------------------------------------------------
-  // SEND STAGE
-  assign c_work = '{
-          resend: 1'b0,
-          line: c_line_r,
-          tag: c_tag_r,
-          avoid_path: '0,
-          first_time: '0
-      };
-  assign x_valid = c_direct_r || s1_valid_r;
-  assign x_work = c_direct_r ? c_work : s1_work_r;
-  assign x_vi = line_vi(x_work.line);
-  assign x_pdid_bad = x_valid && pdid_uncorrectable;
-  assign x_bad = x_pdid_bad || (x_valid && cmd_uncorrectable);
-  assign x_send = x_valid && !x_bad;
-  assign cancel_push = s1_cancel_r || (x_bad && x_work.resend);
-
-  // A direct launch sends the command as just merged with the launching beat
-  assign x_cmd = c_direct_r ? cmd_merged : cmd_word;
-
-  kh_pkt_send #(
-      .NUM_VI(NUM_VI)
-  ) u_send (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (x_send),
-      .i_resend    (x_work.resend),
-      .i_vi        (x_vi),
-      .i_chan      (x_work.line[CHAN_W-1:0]),
-      .i_tag       (x_work.tag),
-      .i_avoid_path(x_work.avoid_path),
-      .i_first_time(x_work.first_time),
-      .i_payload   (line_data),
-      .i_va        (x_cmd.va),
-      .i_word      (x_cmd.launch),
-      .i_pdid      (pdid_word),
-      .o_desc_valid(o_desc_valid),
-      .i_desc_ready(i_desc_ready),
-      .o_desc      (o_desc),
-      .o_data_valid(o_data_valid),
-      .i_data_ready(i_data_ready),
-      .o_data      (o_data),
-      .o_desc_count(desc_count),
-      .o_data_count(data_count),
-      .o_desc_pop  (desc_pop),
-      .o_data_pop  (data_pop)
   );
 
   // ---------------------------------------------------------------------------
@@ -708,8 +541,8 @@ module kh_pkt
       if (c_launch_bad) begin
         state_r[c_line_r] <= LINE_ECC;
       end
-      if (x_bad && !x_work.resend) begin
-        state_r[x_work.line] <= LINE_ECC;
+      if (x_bad && !x_resend) begin
+        state_r[x_line] <= LINE_ECC;
       end
       if (x_pdid_bad) begin
         enable_r[x_vi] <= 1'b0;
@@ -729,61 +562,6 @@ module kh_pkt
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // TEARDOWN
-  // Packets that already hold a tag are sent and fenced by kh_rel. Busy lasts until everything
-  // ahead of the teardown in the output queues and the backlog has left, so no stale backlog
-  // entry is left when the VI is enabled again. The item that enters the send stage in the next
-  // cycle is counted once it is known to be a packet, a cancel or neither.
-  assign td_inflight = b_direct || s0_read || s0_cancel;
-
-  always_comb begin
-    if (i_teardown.valid) begin
-      td_desc_nxt = TD_COUNT_W'(desc_count) + TD_COUNT_W'(x_send) - TD_COUNT_W'(desc_pop);
-      td_data_nxt = TD_COUNT_W'(data_count) + TD_COUNT_W'(x_send) - TD_COUNT_W'(data_pop);
-      td_cancel_nxt = TD_COUNT_W'(cancel_count) + TD_COUNT_W'(cancel_push) -
-          TD_COUNT_W'(o_cancel_valid && i_cancel_ready);
-    end else begin
-      td_desc_nxt = td_desc_r - TD_COUNT_W'(desc_pop && td_desc_r != '0) +
-          TD_COUNT_W'(td_next_r && x_send);
-      td_data_nxt = td_data_r - TD_COUNT_W'(data_pop && td_data_r != '0) +
-          TD_COUNT_W'(td_next_r && x_send);
-      td_cancel_nxt = td_cancel_r -
-          TD_COUNT_W'(o_cancel_valid && i_cancel_ready && td_cancel_r != '0) +
-          TD_COUNT_W'(td_next_r && cancel_push);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      td_desc_r   <= '0;
-      td_data_r   <= '0;
-      td_cancel_r <= '0;
-    end else begin
-      td_desc_r   <= td_desc_nxt;
-      td_data_r   <= td_data_nxt;
-      td_cancel_r <= td_cancel_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      td_next_r    <= 1'b0;
-      td_backlog_r <= '0;
-    end else if (i_teardown.valid) begin
-      td_next_r    <= td_inflight;
-      td_backlog_r <= backlog_count + BACKLOG_COUNT_W'(c_queue) - BACKLOG_COUNT_W'(backlog_pop);
-    end else begin
-      td_next_r <= 1'b0;
-      if (backlog_pop && td_backlog_r != '0) begin
-        td_backlog_r <= td_backlog_r - 1'b1;
-      end
-    end
-  end
-
-  assign o_td_busy = td_desc_r != '0 || td_data_r != '0 || td_cancel_r != '0 || td_next_r ||
-      td_backlog_r != '0;
 
   // ---------------------------------------------------------------------------
   // COUNTERS AND LOG
@@ -808,8 +586,8 @@ module kh_pkt
   assign pdid_bad = pdid_uncorrectable && (pdid_merge || vi_live(VI_W'(x_vi)));
   assign code_bad = c_code_used && code_uncorrectable;
   assign cmd_count_used = c_stat_rd_r && c_state_r != LINE_IDLE;
-  assign cmd_used = cmd_count_used || c_cmd_wr_r || s1_valid_r;
-  assign cmd_bad = cmd_uncorrectable && (cmd_count_used || ((c_cmd_wr_r || s1_valid_r) && vi_live(
+  assign cmd_used = cmd_count_used || c_cmd_wr_r || s1_valid;
+  assign cmd_bad = cmd_uncorrectable && (cmd_count_used || ((c_cmd_wr_r || s1_valid) && vi_live(
       VI_W'(line_vi(cmd_line))
   )));
 
@@ -840,23 +618,6 @@ module kh_pkt
   assign o_ecc = ecc_r;
 
   // ASSERTIONS
-  a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(b_read && s0_read));
-  a_one_send :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_direct_r && s1_valid_r));
-  a_backlog_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_queue |-> backlog_push_ready);
-  a_backlog_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(backlog_count) <= NUM_LINE);
-  a_tag_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_ready |-> i_tag_valid);
-  a_spare_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(spare_count) + 32'(x_valid && !x_work.resend) <= SPARE_DEPTH);
-  a_spare_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_push |-> spare_ready);
-  a_cancel_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_push |-> cancel_ready);
   a_code_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_stat_rd_r |-> code_rd_valid);
   a_pdid_owner :
@@ -864,7 +625,7 @@ module kh_pkt
   a_pdid_same_vi :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> pdid_vi == x_vi);
   a_cmd_same_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> cmd_line == x_work.line);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> cmd_line == x_line);
   a_cmd_read_for_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_cmd_wr_r |-> cmd_line == c_line_r);
   a_queued_in_backlog :

@@ -19,6 +19,7 @@ SOURCES = [
     RTL / "common" / "kh_fifo.sv",
     RTL / "common" / "kh_rr_arb.sv",
     RTL / "cq" / "kh_cq_pkg.sv",
+    RTL / "cq" / "kh_cq_regs.sv",
     RTL / "cq" / "kh_cq_ctx.sv",
     RTL / "cq" / "kh_cq.sv",
 ]
