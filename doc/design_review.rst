@@ -185,3 +185,186 @@ Second review
      - No entry is linked further ahead than the shorter of ``TIMEOUT`` and
        ``BACKOFF_BASE``, so an entry popped early is relinked.
      - kh_rel ``pipe_no_link_min``, ``backoff_and_limit`` and ``resend_timing_light``
+
+
+Per-VI state in RAM and SECDED
+------------------------------
+
+The change that moved per-VI state into SECDED RAMs and added SECDED to
+every control RAM was reviewed from the requirements and the microarchitecture
+notes alone, before its RTL. The first sixteen rows are the faults that review
+showed. The rest were found while the units were built, and the last rows
+come from the answer path and packetizer work that went with the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An uncorrectable departure time is replaced by the current time, which
+       restarts a mailbox message's age, so a retry can reach the receiver
+       after its dedup entry expired and be enqueued twice.
+     - high
+     - For the mailbox age the oldest possible time is used, so the copy
+       expires and reports TIMEOUT. The current time is used only for the
+       drain.
+     - not built yet (known issue: the kh_rel departure RAM has no SECDED)
+   * - R2
+     - A ``DB_TAIL`` write in the cycle the fetcher reads the tail is missed
+       by the head and tail compare, which then clears the pending bit, so
+       the new descriptors are never fetched.
+     - high
+     - The pick clears the pending bit, the fetch sets it again while
+       descriptors remain, and a ``DB_TAIL`` write sets it in any cycle. Head
+       and tail are written only by the one read-modify-write stage.
+     - kh_tx ``doorbell_meets_fetch``, ``doorbell_back_to_back``
+   * - R3
+     - A launch of one VI and a free of another in the same cycle both need
+       the write port of one live-count RAM, so an update is lost and a
+       teardown ends while a packet is live.
+     - high
+     - One RAM per event stream: launched and freed counts in kh_rel,
+       reserved and published tails in kh_mbx, reservation count and head in
+       kh_cq.
+     - kh_rel ``count_back_to_back``, kh_mbx ``same_vi_back_to_back``, kh_cq
+       ``same_vi_meetings``
+   * - R4
+     - RAMs hold random words after reset. The first lookup of a dedup set,
+       or of a count or pointer word, reads garbage that decodes as an
+       uncorrectable error or as a live entry.
+     - high
+     - Words are never trusted before their first write: written-since-reset
+       or fresh bits, zeroing at ``ENABLE`` rising, or entries read only after
+       allocation. A read of an unwritten word never reports an error.
+     - every unit test checks that no ECC report appears without an injected
+       error, kh_rel ``count_after_reset``, kh_pkt ``ecc_cmd_single_bit``
+   * - R5
+     - A served job whose word is lost frees its slot while its source reads
+       are outstanding, so a late beat leaves as another job's data.
+     - high
+     - The slot is freed only when no packet of the job is left in kh_tx,
+       and plans built after the error issue no read.
+     - kh_tx ``ecc_job_table``, assertion ``a_job_freed_drained``
+   * - R6
+     - A read chunk closed at once on an ECC error lets a late write land in
+       a buffer that software already reuses.
+     - high
+     - The chunk closes only after every accepted write has its B response.
+       The outstanding count stays in flops.
+     - kh_rx ``read_table_ecc``
+   * - R7
+     - A message-table error loses the count of assigned tags, so the final
+       count is wrong and the message completes early or never.
+     - medium
+     - The launch count is held in flops apart from the table word.
+     - kh_tx ``ecc_message_table``
+   * - R8
+     - A lost message record cannot tell when its packets have drained.
+     - medium
+     - The record is rewritten as poisoned and ends with ``ECC`` within a
+       stated bound.
+     - not built yet (known issue: the kh_rel message RAM has no SECDED)
+   * - R9
+     - A timer sweep with no reserved slots never runs under full load, and
+       one that pops entries still linked in a list cross-links the lists.
+     - high
+     - Reserved sweep slots and relinking only of entries armed in a cut
+       slot after it has been walked.
+     - not built yet (known issue: the timer next pointers have no SECDED)
+   * - R10
+     - ``o_rsv_ready`` must be answered in its request cycle, which a RAM read
+       cannot do.
+     - medium
+     - A per-VI room bit in flops, kept exact by the count stage.
+     - kh_cq ``same_vi_meetings``, ``reserve_to_full``
+   * - R11
+     - A context write refused for an error in the master copy has already
+       been merged by the units that snoop it, and every later partial write
+       is refused again.
+     - medium
+     - A context write is never refused. A partial write merges into zeros, a
+       full one does not read, and software rewrites the whole line.
+       kh_pkt drops a partial write onto an unreadable word instead, so the
+       next launch finds the error.
+     - kh_host_if ``test_context_ecc``, kh_rx ``context_ecc``, kh_pkt
+       ``ecc_cmd_double_bit``
+   * - R12
+     - Two events of one VI read the same bad word, both report it, and a
+       queued second teardown later tears down the re-enabled VI.
+     - medium
+     - The merge stage checks ``ENABLE`` again, so a disabled VI reports
+       nothing. kh_err keeps one request bit per VI.
+     - kh_err ``test_ecc_teardown``, kh_mbx ``ecc_double_bit_packet_path``,
+       kh_cq ``ecc_two_vis_at_once``
+   * - R13
+     - A mailbox message accepted before a teardown and not yet published
+       had no defined answer, so it could be ACKed and never appear.
+     - medium
+     - It gets NACK PROT once the VI's slot writes have their B responses.
+     - kh_mbx ``teardown_drain``, ``teardown_meets_accept_and_head``
+   * - R14
+     - Events with no ready and ``ENABLE``-rising pointer writes meet on one
+       write port, and register reads meet datapath reads on one read port.
+     - medium
+     - No-ready events take the ports first, register accesses next, and
+       stallable stages wait. Each unit note gives the priority.
+     - kh_cq assertions ``a_*_port_free``, kh_rx ``context_meets_heads``
+   * - R15
+     - With a two-cycle read, a one-word forward misses the write two
+       cycles back.
+     - low
+     - Every new RAM uses the one-cycle read (``OUT_REG`` 0) with a one-deep
+       forward.
+     - kh_pkt ``context_write_meets_launches``, kh_rx ``context_meets_heads``
+   * - R16
+     - The per-VI flops left in the plan added up to more than 8,192.
+     - low
+     - Per-unit allotments in the microarchitecture notes. Channel flags
+       folded into the state and codes moved to RAM in kh_pkt.
+     - per-VI flop count in the synthesis notes
+   * - U1
+     - A teardown busy bit of kh_pkt stays high for good when an output
+       queue pops in the pulse cycle.
+     - high
+     - Pops in the pulse cycle are subtracted.
+     - kh_pkt ``teardown_meets_launches``
+   * - U2
+     - A ``TD_START`` on its way through kh_host_if when kh_err starts an ECC
+       teardown is ignored.
+     - high
+     - kh_err holds it in a one-entry slot and starts it afterwards.
+     - kh_err ``test_ecc_teardown``
+   * - U3
+     - A flipped bit in a packetizer command line goes out with a good CRC
+       to a wrong address.
+     - high
+     - Command lines in their own SECDED RAMs. A launch on an unreadable
+       word sends nothing and ends NACKED ``ECC``.
+     - kh_pkt ``ecc_cmd_double_bit``
+   * - U4
+     - A delivery into a poisoned dedup set rewrites the bad way, and the
+       later clear of the poison wipes a live entry.
+     - high
+     - The delivery takes its way out of the clear.
+     - not covered by a directed test
+   * - A1
+     - A burst of more than 32 answers of one message overflows the kh_rel
+       answer queue (43 of 100 lost), and every lost ACK costs a timeout.
+     - high
+     - The message record is forwarded to every event behind its writer, so
+       answers issue one per cycle. kh_rel holds VC1 ingress in kh_net
+       while its answer queue could fill.
+     - kh_rel ``same_message_answers_200``, ``answer_mix_full_rate``,
+       ``vc1_hold_no_wait``, kh_net ``rx_vc1_hold``, top-level
+       ``test_b_hold_ack_burst``, pipeline model ``pipe_no_msg_fwd``
+   * - A2
+     - A packet failure that waits out its drain lets kh_tx launch packets of
+       the failing message for up to ``DRAIN`` cycles.
+     - medium
+     - The stop is sent when the failure is decided.
+     - kh_rel ``stop_at_failure``, top-level ``test_prot_stops_message``

@@ -327,7 +327,76 @@ checks. The timers are set for the small build (``TIMEOUT`` 1024,
        ``STALE_INCARNATION`` at the owner and matching nothing, the second
        READ complete with its data and the new incarnation
 
+SECDED error injection
+----------------------
+
+These tests share the recovery bench and run background traffic on VIs 1 to
+4 of both nodes throughout: RDMA WRITEs and READs, mailbox messages and
+packetizer writes, all checked against the model. Errors are injected by
+flipping bits of one word in the behavioural array of a RAM wrapper, never
+through a port of the design. Each RAM gets its own victim VI, so a
+teardown leaves the others untouched. The timers are those of the recovery
+tests except ``RETRY_LIMIT`` 4, ``FABRIC_LAT`` 200, ``RX_HOLD`` 200,
+``DRAIN`` 1,000 and ``LIFETIME`` 3,000.
+
+Where the specification leaves open which access reads a pointer word, the
+test tries the accesses in an order that cannot rewrite the word unread: a
+host read of the pointer, then the traffic, then a host write. The first
+one that meets the error must show the action in the table of ECC RAM codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``test_ecc_single``
+     - One data bit flipped in a word of each RAM with codes ``0x01``,
+       ``0x08``, ``0x09``, ``0x18`` to ``0x21`` and ``0x28`` to ``0x35``,
+       then the access or traffic that reads it
+     - ``ECC_CORRECTED`` rises, ``ECC_UNCORRECTED`` does not, no type 6
+       record, no teardown, every operation ends ``OK`` with its data
+   * - ``test_ecc_double_context``
+     - Two data bits flipped in the word of a VI in the context lines, the
+       packetizer PDID copy, the receive context, the descriptor ring
+       context and pointers, the mailbox context and each mailbox pointer
+       RAM
+     - one type 6 record with code ``ECC``, the RAM code and the VI as
+       index and VI, ``TD_STATUS`` done with bit 2 and the VI, user accesses
+       refused, a peer's message NACKed PROT, the action of the table
+       (SLVERR reason 9 or 10 with zero data, launch NACKED ``ECC``, NACK
+       PROT, no descriptor fetched), the context line usable again after a
+       whole-line write
+   * - ``test_ecc_double_cq``
+     - Two data bits flipped in the word of a VI in each of the six CQ RAMs
+     - as above, with SLVERR reason 9 for a ``CQ_HEAD`` or ``CQ_TAIL``
+       access that meets the error, and no CQ record after the teardown
+   * - ``test_ecc_double_tables``
+     - Two data bits flipped in a completion code word, the chunk of a READ
+       in flight, the message of a 64 KiB WRITE in flight and the set of a
+       mailbox message in each dedup way
+     - ``CH_STATUS`` with the right state and code ``ECC``, the READ ending
+       ``ECC`` with every later READ_RESP answered NACK STALE, the WRITE
+       ending ``ECC`` with zero cookie, index and length, each message
+       answered NACK BUSY until it ends ``TIMEOUT`` and never in its ring,
+       records with the right RAM code and index and VI 0, no teardown
+   * - ``test_ecc_single_rel``, ``test_ecc_double_rel``
+     - One or two bits flipped in a word of the kh_rel free list while no
+       packet is tracked, then more allocations than ``NUM_TRACK``
+     - counted, a record with a RAM code from ``0x10`` to ``0x17``, every
+       operation ends with its data or ``ECC`` or ``TIMEOUT``
+
+Every ECC test also checks that ``ECC_UNCORRECTED`` equals the type 6
+records plus ``LOG_OVERFLOW``, that the other node counts nothing, that no
+mailbox ring holds a message twice, and that the watchdog never fires.
+
 Not covered
 -----------
 
-- ECC, which is not built.
+- ECC in the packetizer command lines (``0x0A``) and the served read jobs
+  (``0x22``), which are not built yet.
+- ECC in the kh_rel RAMs other than the free list, and in its answer queue,
+  whose entries stay too briefly to be hit from the testbench.
+- The end of a poisoned dedup set after ``L + H``, because no test can
+  choose the set of a new message.

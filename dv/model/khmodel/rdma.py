@@ -84,6 +84,7 @@ class Op:
     record: dict = None
     record_cycle: int = None
     record_aw: int = None
+    fields: dict = field(default_factory=dict)  # record fields named by the test, None for unchecked
 
     @property
     def carries_data(self):
@@ -115,6 +116,7 @@ class RdmaModel:
         self.acked = set()  # (port, inc, index, gen) whose first ACK has arrived
         self.read_tags = {}  # (initiator port, read_tag) -> Op
         self.free_areas = []  # (port, asid, start, end) that other traffic may write, such as mailbox rings
+        self.launches = set()  # (port, dst node, dst VI, va, payload) of packetizer writes
 
     def error(self, text):
         self.errors.append(text)
@@ -138,6 +140,11 @@ class RdmaModel:
         op.record = {"status": R.ST_OK}
         op.old = bytes(len(data))
         self.regions.setdefault((port, asid), []).append((va, va + len(data), op))
+
+    def expect_launch(self, port, dst_port, dst_vi, asid, va, data):
+        """A packetizer write from port: its WRITE packet is no RDMA op, and its bytes are checked at the destination."""
+        self.launches.add((port, self.node_ids[dst_port], dst_vi, va, bytes(data)))
+        self.expect_data(dst_port, asid, va, data)
 
     def port_of(self, node_id):
         return self.node_ids.index(node_id) if node_id in self.node_ids else None
@@ -179,6 +186,10 @@ class RdmaModel:
     def expect_status(self, op, status):
         """A test that arranged faults names the outcome itself."""
         op.status = status
+
+    def expect_fields(self, op, **fields):
+        """Record fields that an error replaces, such as the zeros of a message lost to ECC."""
+        op.fields.update(fields)
 
     # FABRIC
 
@@ -227,6 +238,8 @@ class RdmaModel:
             if opcode == DESC_READ and head["aux_va"] != op.local_va + offset:
                 continue
             found.append((op, offset))
+        if not found and (port, head["dst_node"], head["dst_vi"], head["va"], bytes(payload)) in self.launches:
+            return None
         if not found:
             self.error(f"port{port} sent {pk.OPCODE_NAMES[head['opcode']]} va {head['va']:#x} len {head['len']} of no op")
             return None
@@ -355,8 +368,9 @@ class RdmaModel:
         }
         if op.status is not None:
             want["status"] = op.status
+        want.update(op.fields)
         for name, value in want.items():
-            if record[name] != value:
+            if value is not None and record[name] != value:
                 self.error(f"{op}: CQ record {name} = {record[name]:#x}, expected {value:#x}")
         if op.data_done >= 0 and event.aw_valid_cycle <= op.data_done:
             self.error(f"{op}: CQ record AW at cycle {event.aw_valid_cycle}, data visible only at {op.data_done}")

@@ -9,12 +9,7 @@ from test_recovery import run_case  # noqa: E402
 
 TESTS = [
     "test_mailbox_hold_drop",
-    pytest.param(
-        "test_b_hold_ack_burst",
-        marks=pytest.mark.xfail(
-            strict=False, reason="ACKs that arrive back to back are dropped at the sender (ANSWER_DROPPED) and resent"
-        ),
-    ),
+    "test_b_hold_ack_burst",
     "test_b_hold_reads_both_ways",
 ]
 

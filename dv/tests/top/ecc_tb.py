@@ -1,0 +1,986 @@
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import Lock
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
+from recovery_tb import RecoveryBench, Message, mbx_ring, tag_key
+from rdma_tb import DESC_BASE, MBX_LOG2, NODES, PDID, PRIV, RING_STRIDE, asid_of, data_va
+
+from env.harness import Watchdog
+from khmodel import packet as pk
+from khmodel import regs as R
+from khmodel.rdma import DESC_READ, DESC_WRITE
+
+SLVERR = 2
+NUM_VI = 32
+NUM_TRACK = 128
+NUM_SETS = 128  # NUM_DEDUP / 4 of the small build
+LOG_SLVERR = 1
+LOG_ECC = 6
+REASON_CONTEXT_ECC = 10
+TD_BUSY, TD_DONE, TD_ECC = 1, 2, 4
+
+# Short lifetime so the quiet period and a poisoned dedup set pass quickly.
+# TIMEOUT and BACKOFF_BASE stay at least 2 * NUM_TRACK, L > W + H and D > W + H + M.
+ECC_GLOBALS = {
+    "TIMEOUT": 1024,
+    "BACKOFF_BASE": 512,
+    "BACKOFF_MAX": 2,
+    "RETRY_LIMIT": 4,
+    "FABRIC_LAT": 200,
+    "RX_HOLD": 200,
+    "DRAIN": 1000,
+    "LIFETIME": 3000,
+    "READ_TIMEOUT": 20000,
+    "PATH_FAIL_CNT": 4,
+    "PATH_HOLDDOWN": (1 << 24) - 1,
+}
+
+# Background traffic: RDMA on VIs 1 and 2, mailbox on VI 3, packetizer writes on VI 4
+RDMA_VIS = (1, 2)
+MAILBOX_VI = 3
+WRITES_VI = 4
+BACKGROUND_VIS = RDMA_VIS + (MAILBOX_VI, WRITES_VI)
+VICTIM_VIS = tuple(range(8, 28))
+DISABLED_VI = 30
+WRITES_AREA = 0x1F_0000  # packetizer write buffers, above every RDMA buffer of a VI
+
+
+# RAMS
+
+
+@dataclass(frozen=True)
+class Ram:
+    code: int
+    path: str  # RAM instance under u_nic
+    name: str
+
+
+CONTEXT = Ram(0x01, "u_host_if.u_regs.u_ctx_ram", "privileged context lines")
+PKT_PDID = Ram(0x08, "u_pkt.u_pdid.u_ram", "packetizer PDID copy")
+PKT_CODE = Ram(0x09, "u_pkt.u_code", "packetizer completion codes")
+RX_CTX = Ram(0x18, "u_rx.u_ctx.u_ram", "receive PDID and ASID copy")
+RX_CHUNK = Ram(0x19, "u_rx.u_rtab.u_ram", "read chunk table")
+TX_CTX = Ram(0x20, "u_tx.u_db.u_ctx_ram", "descriptor ring context")
+TX_PTR = Ram(0x20, "u_tx.u_db.u_ptr_ram", "descriptor ring pointers")
+TX_MSG = Ram(0x21, "u_tx.u_msg.u_table", "RDMA message table")
+MBX_CTX = Ram(0x28, "u_mbx.u_ctx.u_ram", "mailbox context copy")
+MBX_PTRS = tuple(
+    Ram(0x29, f"u_mbx.u_ptr.u_{name}_ram", f"mailbox pointer {name}")
+    for name in ("head_rb", "head_look", "rtail", "ptail")
+)
+DEDUP_WAYS = tuple(Ram(0x2A + way, f"u_mbx.u_dedup.g_way[{way}].u_ram", f"dedup way {way}") for way in range(4))
+CQ_RAMS = tuple(
+    Ram(0x30 + n, f"u_cq.u_ctx.u_{name}_ram", f"CQ {name}")
+    for n, name in enumerate(("ctx", "head", "head_rsv", "tail", "index", "rsv"))
+)
+REL_FREE = Ram(None, "u_rel.u_free.u_fifo", "kh_rel free list")  # code 0x10 to 0x17, not assigned one by one
+REL_CODES = range(0x10, 0x18)
+
+
+def resolve(root, path):
+    handle = root
+    for part in path.split("."):
+        if "[" in part:
+            name, index = part[:-1].split("[")
+            handle = getattr(handle, name)[int(index)]
+        else:
+            handle = getattr(handle, part)
+    return handle
+
+
+def data_width(width):
+    """Data bits of a SECDED word of width bits: r Hamming bits with 2^r >= width, and one parity bit."""
+    hamming = (width - 1).bit_length()
+    return width - hamming - 1
+
+
+class Array:
+    """Behavioural array of one SECDED RAM, {check bits, data} per word."""
+
+    def __init__(self, nic, ram):
+        self.ram = ram
+        try:
+            self.handle = resolve(nic, ram.path + ".u_ram.g_behav.mem_r")
+            self.depth = len(self.handle)
+            self.width = len(self.handle[0].value)
+        except AttributeError as error:
+            raise AssertionError(f"{ram.name}: no array at {ram.path}.u_ram.g_behav.mem_r") from error
+        self.data_bits = data_width(self.width)
+
+    def word(self, index):
+        return self.handle[index].value.to_unsigned()
+
+    def data(self, index):
+        return self.word(index) & ((1 << self.data_bits) - 1)
+
+    def flip(self, index, count):
+        """Flip count data bits of one word: bit 0 for one, bits 0 and the top data bit for two."""
+        assert 0 <= index < self.depth, f"{self.ram.name}: index {index} outside {self.depth} words"
+        bits = (0,) if count == 1 else (0, self.data_bits - 1)
+        self.handle[index].value = self.word(index) ^ sum(1 << b for b in bits)
+
+    def find(self, value, bits=64):
+        """Words whose data bits hold value at any bit offset."""
+        mask = (1 << bits) - 1
+        found = []
+        for index in range(self.depth):
+            data = self.data(index)
+            if any((data >> shift) & mask == value for shift in range(self.data_bits - bits + 1)):
+                found.append(index)
+        return found
+
+
+def rel_arrays(nic):
+    """Paths of every SECDED array under kh_rel (mem_r under g_behav under u_ram)."""
+    found = []
+
+    def walk(handle, path):
+        for child in handle:
+            name = child._name.split(".")[-1]
+            if name == "mem_r" and path.endswith("u_ram.g_behav"):
+                found.append(path[: -len(".u_ram.g_behav")])
+            elif isinstance(child, (HierarchyObject, HierarchyArrayObject)):
+                walk(child, f"{path}.{name}" if path else name)
+
+    walk(nic.u_rel, "u_rel")
+    return found
+
+
+# ERROR LOG
+
+
+@dataclass
+class LogRecord:
+    type: int
+    code: int
+    node: int
+    vi: int
+    tag: int
+
+    @property
+    def ram(self):
+        return (self.tag >> 16) & 0xFF
+
+    @property
+    def index(self):
+        return self.tag & 0xFFFF
+
+    def __str__(self):
+        return f"type {self.type} code {self.code} node {self.node:#x} VI {self.vi} tag {self.tag:#x}"
+
+
+class ErrorLog:
+    """Every record popped from both logs, so a full log never drops one."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.records = ([], [])
+        self.running = True
+        self.locks = (Lock(), Lock())
+
+    async def pop(self, k):
+        async with self.locks[k]:
+            await self._pop(k)
+
+    async def _pop(self, k):
+        while True:
+            data, resp = await self.bench.host(k).read(R.LOG_POP, 16, PRIV)
+            assert resp == 0, f"nic{k} LOG_POP refused"
+            word = int.from_bytes(data[0:8], "little")
+            if not word >> 63:
+                return
+            record = LogRecord(
+                word & 0xFF, (word >> 48) & 0xFF, (word >> 32) & 0xFFFF, (word >> 24) & 0xFF, int.from_bytes(data[8:12], "little")
+            )
+            self.records[k].append(record)
+
+    async def poller(self, gap=400):
+        while self.running:
+            for k in range(2):
+                await self.pop(k)
+            await self.bench.h.cycles(gap)
+
+    def since(self, k, mark, kind=None):
+        return [r for r in self.records[k][mark:] if kind is None or r.type == kind]
+
+
+# BENCH
+
+
+class EccBench(RecoveryBench):
+    """Two NICs with background traffic, and one step per RAM that injects and checks."""
+
+    def __init__(self, dut, seed, watchdog):
+        super().__init__(dut, seed=seed, watchdog=watchdog)
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.log_records = ErrorLog(self)
+        self.intercepts = []
+        self.fabric.intercept = self._intercept
+        self.launch_counts = {}
+        self.failures = []
+        self.running = True
+        self.paused = False
+        self.tasks = []
+        self.write_messages = []
+        self.background_ops = []
+        self.torn_down = set()  # (k, vi)
+        self.taken = {}  # (k, vi) -> slots taken from a ring outside the background consumers
+
+    def nic(self, k):
+        return getattr(self.dut, f"g_n{k}").u_nic
+
+    def array(self, k, ram):
+        return Array(self.nic(k), ram)
+
+    def _intercept(self, packet):
+        for hook in list(self.intercepts):
+            action = hook(packet)
+            if action is not None:
+                return action
+        return None
+
+    async def setup(self):
+        await super().setup(vis=BACKGROUND_VIS + VICTIM_VIS, globals_=ECC_GLOBALS, odd_vi=None, wait_quiet=True)
+        self.tasks.append(cocotb.start_soon(self.log_records.poller()))
+
+    # HOST ACCESS
+
+    async def read64(self, k, addr, prot=PRIV):
+        return await self.host(k).read64(addr, prot)
+
+    async def counter(self, k, name):
+        value, resp = await self.read64(k, R.counter_addr(name))
+        assert resp == 0, f"nic{k} counter {name} refused"
+        return value & 0xFFFF_FFFF
+
+    async def ecc_counts(self, k):
+        return (
+            await self.counter(k, "ECC_CORRECTED"),
+            await self.counter(k, "ECC_UNCORRECTED"),
+            (await self.read64(k, R.LOG_OVERFLOW))[0] & 0xFFFF_FFFF,
+        )
+
+    async def td_status(self, k):
+        value, resp = await self.read64(k, R.TD_STATUS)
+        assert resp == 0
+        return value
+
+    def context_line(self, k, vi):
+        """The context line as enable_vi wrote it."""
+        line = bytearray(64)
+        line[0:8] = (1 | PDID << 16 | asid_of(k, vi) << 32).to_bytes(8, "little")
+        line[0x08:0x10] = (DESC_BASE + vi * RING_STRIDE).to_bytes(8, "little")
+        line[0x10:0x18] = (5 | MBX_LOG2 << 8 | 6 << 16).to_bytes(8, "little")
+        line[0x18:0x20] = mbx_ring(vi).to_bytes(8, "little")
+        line[0x20:0x28] = (0x2800_0000 + vi * RING_STRIDE).to_bytes(8, "little")
+        return bytes(line)
+
+    # PACKETIZER
+
+    async def launch(self, k, vi, chan, dst_vi, payload, va=None):
+        """One packetizer launch, to the mailbox when va is None. Returns a Message that settle() finishes."""
+        count = (self.launch_counts.get((k, vi, chan), 0) + 1) & 0xFFFF
+        self.launch_counts[(k, vi, chan)] = count
+        mailbox = va is None
+        line = payload + bytes(64 - len(payload))
+        command = (va or 0).to_bytes(8, "little") + R.launch_word(NODES[1 - k], dst_vi, len(payload), mailbox).to_bytes(
+            4, "little"
+        )
+        resp = await self.host(k).write(R.chan_addr(vi, chan, R.CH_PAYLOAD), line + command)
+        assert resp == 0, f"nic{k} launch on VI {vi} chan {chan} refused"
+        return Message(k, vi, chan, dst_vi, payload, count)
+
+    async def settle(self, message, timeout=20000):
+        """Privileged polls, so a VI that was torn down can still be read."""
+        if message.state is not None:
+            return message
+        deadline = self.cycle + timeout
+        while True:
+            value, resp = await self.read64(message.node, R.chan_addr(message.vi, message.chan, R.CH_STATUS))
+            assert resp == 0, f"{message}: CH_STATUS refused"
+            state, code, count = value & 7, (value >> 8) & 0xFF, value >> 16
+            if count == message.count and state != R.ONGOING:
+                message.state, message.code, message.final_cycle = state, code, self.cycle
+                return message
+            assert count == message.count, f"{message}: launch count {count}, expected {message.count}"
+            if self.cycle > deadline:
+                raise Watchdog(f"{message} still ONGOING at cycle {self.cycle}")
+            await self.h.cycles(32)
+
+    def unique(self, k, vi, size=40):
+        self.mailboxes.serial += 1
+        text = f"e{self.mailboxes.serial}:n{k}v{vi}:".encode()
+        return (text * (64 // len(text) + 1))[:size]
+
+    def ring_slots(self, k, vi):
+        """Raw slot contents of a mailbox ring, published or not."""
+        return [self.memory(k).read(asid_of(k, vi), mbx_ring(vi) + 64 * slot, 64) for slot in range(1 << MBX_LOG2)]
+
+    def in_ring(self, message):
+        return self.ring_slots(message.node ^ 1, message.dst_vi).count(message.slot)
+
+    async def drain_ring(self, k, vi, prot=0):
+        """Take every published slot and hand it back. Returns (MBX_TAIL resp, slots taken)."""
+        boxes = self.mailboxes
+        head = boxes.heads.get((k, vi), 0)
+        tail, resp = await self.host(k).read64(R.user_addr(vi, R.MBX_TAIL), prot)
+        if resp != 0:
+            return resp, tail, []
+        taken = []
+        while head != tail:
+            taken.append(self.memory(k).read(asid_of(k, vi), mbx_ring(vi) + (head % (1 << MBX_LOG2)) * 64, 64))
+            head = (head + 1) & 0xFFFF_FFFF
+        self.taken.setdefault((k, vi), []).extend(taken)
+        return resp, tail, taken
+
+    async def message_round(self, k, vi, dst_vi, chan=0):
+        """A mailbox message from (k, vi) to dst_vi of the other node, settled."""
+        message = await self.launch(k, vi, chan, dst_vi, self.unique(k, vi))
+        return await self.settle(message)
+
+    # BACKGROUND TRAFFIC
+
+    async def rdma_loop(self, k):
+        vi = RDMA_VIS[k]
+        n = 0
+        while self.running:
+            await self.unpaused()
+            opcode = DESC_WRITE if n % 2 == 0 else DESC_READ
+            op = self.post_pair(k, vi, vi, opcode, self.rng.choice((3000, 8192, 20000)), self.rng)
+            self.background_ops.append(op)
+            await self.ring(k, vi)
+            await self.wait_ops([op], 60000)
+            n += 1
+
+    async def mailbox_loop(self, k):
+        n = 0
+        while self.running:
+            await self.unpaused()
+            await self.mailboxes.send(k, MAILBOX_VI, n % 4, MAILBOX_VI, rng=self.rng)
+            await self.h.cycles(self.rng.randint(20, 200))
+            n += 1
+
+    async def writes_loop(self, k):
+        n = 0
+        dst = 1 - k
+        asid = asid_of(dst, WRITES_VI)
+        while self.running:
+            await self.unpaused()
+            size = self.rng.randint(1, 64)
+            va = data_va(WRITES_VI, WRITES_AREA + 64 * n + self.rng.randrange(64), half=1)
+            payload = self.rng.randbytes(size)
+            self.memory(dst).map(asid, va, size)
+            self.model.expect_launch(k, dst, WRITES_VI, asid, va, payload)
+            message = await self.launch(k, WRITES_VI, n % 4, WRITES_VI, payload, va=va)
+            self.write_messages.append(message)
+            await self.settle(message)
+            await self.h.cycles(self.rng.randint(20, 200))
+            n += 1
+
+    async def unpaused(self):
+        while self.paused:
+            await self.h.cycles(100)
+
+    async def quiesce(self):
+        """Pause the loops and wait until no operation of either node is open."""
+        self.paused = True
+        await self.h.wait_for(lambda: all(op.record is not None for op in self.background_ops), 60000, "background RDMA")
+        for message in self.write_messages + self.mailboxes.messages:
+            await self.settle(message)
+        await self.h.cycles(ECC_GLOBALS["DRAIN"] + 500)
+
+    def start_background(self, mailbox_from=(0, 1)):
+        self.mailboxes.start_consumers((MAILBOX_VI,))
+        for k in range(2):
+            self.tasks.append(cocotb.start_soon(self.rdma_loop(k)))
+            self.tasks.append(cocotb.start_soon(self.writes_loop(k)))
+        for k in mailbox_from:
+            self.tasks.append(cocotb.start_soon(self.mailbox_loop(k)))
+
+    async def stop_background(self, allowed=((R.ACKED, R.ST_OK),), statuses=(R.ST_OK,)):
+        """Stop the loops, let every operation finish, and check them."""
+        self.running = False
+        await self.h.wait_for(lambda: all(op.record is not None for op in self.background_ops), 60000, "background RDMA")
+        for message in self.write_messages:
+            await self.settle(message)
+        await self.mailboxes.finish([m for m in self.mailboxes.messages if m.vi == MAILBOX_VI])
+        self.mailboxes.running = False
+        for message in self.write_messages:
+            assert (message.state, message.code) in allowed, f"packetizer write {message}: {message.state}/{message.code}"
+        self.mailboxes.check([m for m in self.mailboxes.messages if m.vi == MAILBOX_VI], allowed=allowed)
+        for op in self.background_ops:
+            assert op.record["status"] in statuses, f"background {op}: status {op.record['status']}"
+
+    # STEPS
+
+    async def step(self, title, body):
+        """Run one injection. A failed check is kept and the next step runs."""
+        self.log.info("STEP %s at cycle %d", title, self.cycle)
+        try:
+            await body()
+        except AssertionError as error:
+            self.log.error("STEP %s failed: %s", title, error)
+            self.failures.append(f"{title}: {error}")
+
+    def raise_failures(self):
+        assert not self.failures, f"{len(self.failures)} steps failed:\n" + "\n".join(self.failures)
+
+
+# INJECTION CHECKS
+
+
+class Injection:
+    """Counters, log and teardown state of one node around one injection."""
+
+    def __init__(self, bench, k, ram, bits):
+        self.bench = bench
+        self.k = k
+        self.ram = ram
+        self.bits = bits
+        self.array = bench.array(k, ram)
+
+    async def __aenter__(self):
+        self.before = await self.bench.ecc_counts(self.k)
+        self.other_before = await self.bench.ecc_counts(1 - self.k)
+        self.td_before = await self.bench.td_status(self.k)
+        await self.bench.log_records.pop(self.k)
+        self.mark = len(self.bench.log_records.records[self.k])
+        return self
+
+    async def __aexit__(self, *exc):
+        return False
+
+    def flip(self, index):
+        self.index = index
+        self.array.flip(index, self.bits)
+        self.cycle = self.bench.cycle
+
+    async def counts(self):
+        after = await self.bench.ecc_counts(self.k)
+        return [a - b for a, b in zip(after, self.before)]
+
+    async def uncorrected_seen(self):
+        return (await self.counts())[1] > 0
+
+    async def check_single(self):
+        """Corrected and counted, nothing uncorrectable, no ECC record."""
+        corrected, uncorrected, _ = await self.counts()
+        await self.bench.log_records.pop(self.k)
+        records = self.bench.log_records.since(self.k, self.mark, LOG_ECC)
+        assert corrected >= 1, f"{self.ram.name}: ECC_CORRECTED did not rise"
+        assert uncorrected == 0, f"{self.ram.name}: ECC_UNCORRECTED rose by {uncorrected}"
+        assert not records, f"{self.ram.name}: ECC record after a single-bit error: {records[0]}"
+        td = await self.bench.td_status(self.k)
+        assert td == self.td_before, f"{self.ram.name}: TD_STATUS {self.td_before:#x} became {td:#x}"
+        self.bench.log.info("%s word %d: corrected %d times", self.ram.name, self.index, corrected)
+
+    async def check_double(self, vi=0, codes=None, index=None, once=True):
+        """Counted and logged as type 6 code ECC with the RAM code and index, VI when torn down."""
+        corrected, uncorrected, overflow = await self.counts()
+        await self.bench.log_records.pop(self.k)
+        records = self.bench.log_records.since(self.k, self.mark, LOG_ECC)
+        codes = codes or (self.ram.code,)
+        index = self.index if index is None else index
+        name = self.ram.name
+        assert uncorrected >= 1, f"{name}: ECC_UNCORRECTED did not rise"
+        assert records, f"{name}: no log record of type 6"
+        assert uncorrected == len(records) + overflow, f"{name}: {uncorrected} counted, {len(records)} logged, {overflow} lost"
+        if once:
+            assert len(records) == 1, f"{name}: {len(records)} records: " + "; ".join(map(str, records[:4]))
+        for record in records:
+            where = f"{name}: record {record}"
+            assert record.code == R.ST_ECC and record.node == NODES[self.k], where
+            assert record.ram in codes, f"{where}, RAM code {record.ram:#x}, expected {[hex(c) for c in codes]}"
+            if index is not False:
+                assert record.index == index, f"{where}, index {record.index}, expected {index}"
+            assert record.vi == vi, f"{where}, VI {record.vi}, expected {vi}"
+        _, other, _ = [a - b for a, b in zip(await self.bench.ecc_counts(1 - self.k), self.other_before)]
+        assert other == 0, f"{name}: nic{1 - self.k} counted {other} uncorrectable errors"
+        self.bench.log.info("%s word %d: %d uncorrectable, records %s", name, self.index, uncorrected, [str(r) for r in records])
+        return records
+
+    async def check_no_teardown(self):
+        td = await self.bench.td_status(self.k)
+        assert td == self.td_before, f"{self.ram.name}: TD_STATUS {self.td_before:#x} became {td:#x}"
+
+    async def check_teardown(self, vi, timeout=20000):
+        """An ECC teardown of vi runs to done, the VI refuses user accesses and NACKs a peer's message PROT."""
+        bench = self.bench
+        deadline = bench.cycle + timeout
+        while True:
+            td = await bench.td_status(self.k)
+            if not td & TD_BUSY and (td >> 8) & 0xFF == vi and td & TD_DONE:
+                break
+            if bench.cycle > deadline:
+                raise Watchdog(f"{self.ram.name}: no ECC teardown of VI {vi} done, TD_STATUS {td:#x}")
+            await bench.h.cycles(32)
+        assert td & TD_ECC, f"{self.ram.name}: TD_STATUS {td:#x} without the ECC bit"
+        bench.torn_down.add((self.k, vi))
+        bench.model.vis[(self.k, vi)].enabled = False
+        forget_ops(bench, self.k, vi)
+        _, resp = await bench.host(self.k).read64(R.chan_addr(vi, 0, R.CH_STATUS), 0)
+        assert resp == SLVERR, f"{self.ram.name}: user read of torn-down VI {vi} answered {resp}"
+        probe = await bench.message_round(1 - self.k, vi, vi, chan=3)
+        assert (probe.state, probe.code) == (R.NACKED, R.ST_PROT), f"{self.ram.name}: message to torn-down VI {vi} ended {probe.state}/{probe.code}"
+        assert bench.in_ring(probe) == 0, f"{self.ram.name}: message to torn-down VI {vi} is in its ring"
+
+
+def forget_ops(bench, k, vi):
+    """Ops of a VI torn down before their completion have no record to wait for."""
+    bench.model.ops = [op for op in bench.model.ops if (op.node, op.vi) != (k, vi) or op.record is not None]
+
+
+# STEPS PER RAM
+
+
+async def context_line(bench, bits, vi=8, k=0):
+    async with Injection(bench, k, CONTEXT, bits) as inj:
+        inj.flip(vi)
+        data, resp = await bench.host(k).read(R.ctx_addr(vi), 64, PRIV)
+        if bits == 1:
+            assert resp == 0 and data == bench.context_line(k, vi), f"context read {resp} {data[:16].hex()}"
+            await inj.check_single()
+            return
+        assert resp == SLVERR and data == bytes(64), f"context read answered {resp} with {data[:16].hex()}"
+        await inj.check_teardown(vi)
+
+        # A whole-line write enables the VI again
+        resp = await bench.host(k).write(R.ctx_addr(vi), bench.context_line(k, vi), PRIV)
+        assert resp == 0, "context line rewrite refused"
+        bench.torn_down.discard((k, vi))
+        message = await bench.message_round(1 - k, vi, vi, chan=2)
+        assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"message after re-enable ended {message.state}/{message.code}"
+        assert bench.in_ring(message) == 1
+        data, resp = await bench.host(k).read(R.ctx_addr(vi), 64, PRIV)
+        assert resp == 0 and data == bench.context_line(k, vi), "context line after rewrite"
+
+        await inj.check_double(vi=vi)
+        refused = [r for r in bench.log_records.since(k, inj.mark, LOG_SLVERR) if r.code == REASON_CONTEXT_ECC]
+        assert [r.vi for r in refused] == [vi], f"SLVERR records of reason 10 {[str(r) for r in refused]}"
+
+
+async def pkt_pdid(bench, bits, vi=9, k=0):
+    async with Injection(bench, k, PKT_PDID, bits) as inj:
+        inj.flip(vi)
+        message = await bench.message_round(k, vi, vi)
+        sent = bench.fabric.sent(src=k, after=inj.cycle, pred=lambda p: p.head["src_vi"] == vi)
+        if bits == 1:
+            assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"launch ended {message.state}/{message.code}"
+            assert all(p.head["pdid"] == PDID for p in sent) and bench.in_ring(message) == 1
+            await inj.check_single()
+            return
+        assert (message.state, message.code) == (R.NACKED, R.ST_ECC), f"launch ended {message.state}/{message.code}"
+        assert not sent, f"{len(sent)} packets left for the launch, first {sent[0]}"
+        await inj.check_teardown(vi)
+        await inj.check_double(vi=vi)
+
+
+async def pkt_code(bench, bits, vi=10, k=0, chan=1):
+    async with Injection(bench, k, PKT_CODE, bits) as inj:
+        # A message to a disabled VI ends NACKED PROT, which marks the word of the channel
+        before = [inj.array.data(i) for i in range(inj.array.depth)]
+        bad = await bench.launch(k, vi, chan, DISABLED_VI, bench.unique(k, vi))
+        bad = await bench.settle(bad)
+        assert (bad.state, bad.code) == (R.NACKED, R.ST_PROT), f"launch to a disabled VI ended {bad.state}/{bad.code}"
+        marked = [i for i in range(inj.array.depth) if inj.array.data(i) != before[i]]
+        if len(marked) > 1:
+            marked = [i for i in marked if inj.array.data(i) == R.ST_PROT]
+        assert len(marked) == 1, f"words changed by the completion: {marked}"
+        inj.flip(marked[0])
+        bench.log.info("completion code of VI %d channel %d in word %d", vi, chan, marked[0])
+        value, resp = await bench.read64(k, R.chan_addr(vi, chan, R.CH_STATUS), 0)
+        state, code, count = value & 7, (value >> 8) & 0xFF, value >> 16
+        assert resp == 0 and state == R.NACKED and count == bad.count, f"CH_STATUS {value:#x}"
+        if bits == 1:
+            assert code == R.ST_PROT, f"CH_STATUS code {code}"
+            await inj.check_single()
+        else:
+            assert code == R.ST_ECC, f"CH_STATUS code {code}, expected ECC"
+            await inj.check_double()
+            await inj.check_no_teardown()
+
+        # The next completion rewrites the word
+        message = await bench.message_round(k, vi, vi, chan=chan)
+        assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"next launch ended {message.state}/{message.code}"
+
+
+async def rx_context(bench, bits, vi=11, k=1):
+    async with Injection(bench, k, RX_CTX, bits) as inj:
+        inj.flip(vi)
+        op = bench.post_pair(1 - k, vi, vi, DESC_WRITE, 2500, bench.rng)
+        if bits == 2:
+            bench.model.expect_status(op, R.ST_PROT)
+        await bench.ring(1 - k, vi)
+        await bench.wait_ops([op], 20000)
+        if bits == 1:
+            await inj.check_single()
+            return
+        await inj.check_teardown(vi)
+        await inj.check_double(vi=vi)
+
+
+async def rx_chunk(bench, bits, vi=12, k=0):
+    async with Injection(bench, k, RX_CHUNK, bits) as inj:
+        armed = []
+
+        def hook(packet):
+            head = packet.head
+            if packet.src == k and head["opcode"] == pk.READ_REQ and head["src_vi"] == vi and not armed:
+                armed.append(head["read_tag"] & 0xFF)
+                cocotb.start_soon(later(head["read_tag"] & 0xFF))
+            return None
+
+        async def later(chunk):
+            # The READ_RESP comes after the owner's memory read, far behind this
+            await bench.h.cycles(16)
+            inj.flip(chunk)
+
+        bench.intercepts.append(hook)
+        op = bench.post_pair(k, vi, vi, DESC_READ, 6000, bench.rng)
+        if bits == 2:
+            bench.model.expect_status(op, R.ST_ECC)
+        await bench.ring(k, vi)
+        await bench.wait_ops([op], 30000)
+        bench.intercepts.remove(hook)
+        assert armed, "no READ_REQ seen"
+        if bits == 1:
+            await inj.check_single()
+            return
+        await inj.check_double(once=False)
+        await inj.check_no_teardown()
+        responses = bench.fabric.delivered(dst=k, opcode=pk.READ_RESP, pred=lambda p: p.head["dst_vi"] == vi)
+        answers = [a for a in bench.fabric.sent(src=k) if a.opcode in (pk.ACK, pk.NACK)]
+        for response in responses:
+            if response.delivered_head_cycle < inj.cycle:
+                continue
+            replies = [a for a in answers if a.head["tag"] == response.head["tag"] and a.head_cycle > response.delivered_head_cycle]
+            assert replies, f"{response} got no answer"
+            assert all(a.opcode == pk.NACK and a.head["nack"] == pk.N_STALE for a in replies), f"{response} answered {replies[0]}"
+
+
+async def tx_doorbell(bench, bits, ram, vi, k=0):
+    async with Injection(bench, k, ram, bits) as inj:
+        inj.flip(vi)
+        op = bench.post_pair(k, vi, vi, DESC_WRITE, 1500, bench.rng)
+        resp = await bench.host(k).write64(R.user_addr(vi, R.DB_TAIL), bench.model.vis[(k, vi)].db_tail)
+        assert resp == 0, f"DB_TAIL write answered {resp}"
+        if bits == 1:
+            await bench.wait_ops([op], 20000)
+            await inj.check_single()
+            return
+        await bench.h.wait_for(lambda: bench.cycle > inj.cycle + 1500, 2000)
+        await inj.check_teardown(vi)
+        await inj.check_double(vi=vi)
+        ring = (DESC_BASE + vi * RING_STRIDE, DESC_BASE + (vi + 1) * RING_STRIDE)
+        fetches = [r for r in bench.memory(k).requests if not r.write and r.asid == asid_of(k, vi) and ring[0] <= r.addr < ring[1]]
+        assert not fetches, f"descriptor fetched at {fetches[0].accept_cycle} after the error"
+        sent = bench.fabric.sent(src=k, after=inj.cycle, pred=lambda p: p.head["src_vi"] == vi and p.opcode == pk.WRITE)
+        assert not sent, f"{len(sent)} WRITE packets of the VI left"
+        assert op.record is None, f"record {op.record} for an op of a torn-down VI"
+        forget_ops(bench, k, vi)
+
+
+async def tx_message(bench, bits, vi=15, k=0):
+    async with Injection(bench, k, TX_MSG, bits) as inj:
+        op = bench.post_pair(k, vi, vi, DESC_WRITE, 1 << 16, bench.rng)
+        assert op.index == 0
+        armed = []
+
+        def hook(packet):
+            if packet.src == k and packet.opcode == pk.WRITE and packet.head["src_vi"] == vi and not armed:
+                found = inj.array.find(op.cookie)
+                armed.append(found)
+                if len(found) == 1:
+                    inj.flip(found[0])
+
+        bench.fabric.on_send.append(hook)
+        if bits == 2:
+            bench.model.expect_status(op, R.ST_ECC)
+            bench.model.expect_fields(op, cookie=0, index=0, length=0, opcode=None)
+        await bench.ring(k, vi)
+        await bench.h.wait_for(lambda: armed, 5000, "first packet of the message")
+        bench.fabric.on_send.remove(hook)
+        assert len(armed[0]) == 1, f"cookie found in message table words {armed[0]}"
+        await bench.wait_ops([op], 40000)
+        if bits == 1:
+            await inj.check_single()
+            return
+        await inj.check_double(once=False)
+        await inj.check_no_teardown()
+        sent = bench.fabric.sent(src=k, pred=lambda p: p.head["src_vi"] == vi and p.opcode == pk.WRITE)
+        bench.log.info("message lost to ECC: %d of 64 packets sent", len(sent))
+
+
+async def mbx_context(bench, bits, vi=16, k=1):
+    async with Injection(bench, k, MBX_CTX, bits) as inj:
+        inj.flip(vi)
+        message = await bench.message_round(1 - k, vi, vi)
+        if bits == 1:
+            assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"message ended {message.state}/{message.code}"
+            assert bench.in_ring(message) == 1
+            await inj.check_single()
+            return
+        assert (message.state, message.code) == (R.NACKED, R.ST_PROT), f"message ended {message.state}/{message.code}"
+        assert bench.in_ring(message) == 0
+        await inj.check_teardown(vi)
+        await inj.check_double(vi=vi)
+
+
+async def mbx_pointer(bench, bits, ram, vi, k=1):
+    """The word may be read by an MBX_TAIL read, a message arrival or an MBX_HEAD write, in that order.
+
+    A publication or an MBX_HEAD write may rewrite a pointer without reading it,
+    so each access comes only while the error is still unseen.
+    """
+    async with Injection(bench, k, ram, bits) as inj:
+        inj.flip(vi)
+        via = None
+        tail, resp = await bench.host(k).read64(R.user_addr(vi, R.MBX_TAIL))
+        if resp != 0:
+            via = "MBX_TAIL read"
+            assert tail == 0, f"refused MBX_TAIL read returned {tail:#x}"
+        else:
+            assert tail == 0, f"MBX_TAIL {tail}"
+            message = await bench.message_round(1 - k, vi, vi)
+            if await inj.uncorrected_seen():
+                via = "arrival"
+                assert (message.state, message.code) == (R.NACKED, R.ST_PROT), f"message ended {message.state}/{message.code}"
+                assert bench.in_ring(message) <= 1
+            else:
+                assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"message ended {message.state}/{message.code}"
+                assert bench.in_ring(message) == 1
+                resp = await bench.host(k).write64(R.user_addr(vi, R.MBX_HEAD), 1)
+                if resp != 0:
+                    via = "MBX_HEAD write"
+        if bits == 1:
+            assert via is None, f"{via} answered {resp}"
+            await inj.check_single()
+            return
+        if via in ("MBX_TAIL read", "MBX_HEAD write"):
+            assert resp == SLVERR, f"{via} answered {resp}"
+            await bench.log_records.pop(k)
+            refused = bench.log_records.since(k, inj.mark, LOG_SLVERR)
+            assert [(r.code, r.vi) for r in refused] == [(R.R_RING_RANGE, vi)], f"SLVERR records {[str(r) for r in refused]}"
+        bench.log.info("%s: read by the %s", ram.name, via)
+        await inj.check_teardown(vi)
+        await inj.check_double(vi=vi)
+
+
+async def dedup_ways(bench, bits, vi=21, k=1):
+    """One message per way, each set of its first copy damaged in that way."""
+    injections = [Injection(bench, k, ram, bits) for ram in DEDUP_WAYS]
+    for inj in injections:
+        await inj.__aenter__()
+    waiting = list(injections)
+    sets, keys = {}, {}
+
+    def hook(packet):
+        head = packet.head
+        if packet.src != 1 - k or head["opcode"] != pk.MBX or head["dst_vi"] != vi or head["tag_attempt"] or not waiting:
+            return None
+        number = (head["tag_index"] ^ head["tag_gen"] ^ head["src_node"] ^ head["inc"]) % NUM_SETS
+        inj = waiting.pop(0)
+        sets[inj.ram], keys[inj.ram] = number, tag_key(head)
+        inj.flip(number)
+        return None
+
+    bench.intercepts.append(hook)
+    messages = []
+    for chan, inj in enumerate(injections):
+        messages.append(await bench.launch(1 - k, vi, chan, vi, bench.unique(1 - k, vi)))
+        await bench.h.wait_for(lambda: inj.ram in sets, 2000, "first mailbox copy")
+        await bench.h.cycles(150)
+    bench.intercepts.remove(hook)
+    assert len(set(sets.values())) == 4, f"two messages share a set: {sets}"
+    for message in messages:
+        await bench.settle(message)
+    await bench.h.cycles(300)
+    for inj, message in zip(injections, messages):
+        name = inj.ram.name
+        if bits == 1:
+            assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"{name}: message ended {message.state}/{message.code}"
+            assert bench.in_ring(message) == 1
+            await inj.check_single()
+            continue
+        assert (message.state, message.code) == (R.TIMEOUT, R.ST_TIMEOUT), f"{name}: message ended {message.state}/{message.code}"
+        assert bench.in_ring(message) == 0
+        answers = bench.answers_to(1 - k, keys[inj.ram])
+        assert answers and all(a.opcode == pk.NACK and a.head["nack"] == pk.N_BUSY for a in answers), f"{name}: answers {[str(a) for a in answers]}"
+        bench.log.info("%s: set %d, %d copies answered NACK BUSY", name, sets[inj.ram], len(answers))
+    if bits == 2:
+        # The four windows overlap, so the records are checked together against the set of each way
+        first = injections[0]
+        _, uncorrected, overflow = await first.counts()
+        await bench.log_records.pop(k)
+        records = bench.log_records.since(k, first.mark, LOG_ECC)
+        bench.log.info("dedup ways: %d uncorrectable, records %s", uncorrected, [str(r) for r in records])
+        assert uncorrected == len(records) + overflow, f"{uncorrected} counted, {len(records)} logged, {overflow} lost"
+        for inj in injections:
+            mine = [r for r in records if r.ram == inj.ram.code]
+            assert mine, f"{inj.ram.name}: no log record of type 6"
+            assert all(r.code == R.ST_ECC and r.vi == 0 and r.node == NODES[k] and r.index == sets[inj.ram] for r in mine), f"{inj.ram.name}: records {[str(r) for r in mine]}"
+        assert all(r.ram in [inj.ram.code for inj in injections] for r in records), f"records {[str(r) for r in records]}"
+        await first.check_no_teardown()
+
+
+async def cq_ram(bench, bits, ram, vi, k=0):
+    """The word may be read by a CQ_TAIL read, the reservation, the record or a CQ_HEAD write, in that order."""
+    async with Injection(bench, k, ram, bits) as inj:
+        inj.flip(vi)
+        via = None
+        op = None
+        tail, resp = await bench.host(k).read64(R.user_addr(vi, R.CQ_TAIL))
+        if resp != 0:
+            via = "CQ_TAIL read"
+            assert tail == 0, f"refused CQ_TAIL read returned {tail:#x}"
+        else:
+            assert tail == 0, f"CQ_TAIL {tail}"
+            op = bench.post_pair(k, vi, vi, DESC_WRITE, 700, bench.rng)
+            await bench.ring(k, vi)
+            deadline = bench.cycle + 8000
+            while op.record is None and not await inj.uncorrected_seen():
+                assert bench.cycle < deadline, "neither a record nor an error"
+                await bench.h.cycles(64)
+            await bench.h.cycles(64)
+            if await inj.uncorrected_seen():
+                via = "reservation or record"
+            else:
+                resp = await bench.host(k).write64(R.user_addr(vi, R.CQ_HEAD), 1)
+                if resp != 0:
+                    via = "CQ_HEAD write"
+        if bits == 1:
+            assert via is None, f"{via} answered {resp}"
+            await bench.wait_ops([op], 20000)
+            await inj.check_single()
+            return
+        if via in ("CQ_TAIL read", "CQ_HEAD write"):
+            assert resp == SLVERR, f"{via} answered {resp}"
+            await bench.log_records.pop(k)
+            refused = bench.log_records.since(k, inj.mark, LOG_SLVERR)
+            assert [(r.code, r.vi) for r in refused] == [(R.R_RING_RANGE, vi)], f"SLVERR records {[str(r) for r in refused]}"
+        assert via is not None, f"{ram.name}: the word was read by no CQ_TAIL read, reservation, record or CQ_HEAD write"
+        bench.log.info("%s: read by the %s, record %s", ram.name, via, op.record if op else None)
+        await inj.check_teardown(vi)
+        await inj.check_double(vi=vi)
+        forget_ops(bench, k, vi)
+
+
+async def rel_free_list(bench, bits, k=0, vis=(24, 26)):
+    """With every tracking entry free, more allocations than NUM_TRACK pop each free list word once."""
+    found = rel_arrays(bench.nic(k))
+    bench.log.info("kh_rel SECDED arrays: %s", found)
+    assert REL_FREE.path in found, f"{REL_FREE.path} not among {found}"
+    await bench.quiesce()
+    async with Injection(bench, k, REL_FREE, bits) as inj:
+        inj.flip(5)
+        ops = [bench.post_pair(k, vi, vi, DESC_WRITE, 80 * 1024, bench.rng) for vi in vis]
+        for op in ops:
+            bench.model.expect_status(op, None)
+            await bench.ring(k, op.vi)
+        await bench.wait_ops(ops, 80000)
+        statuses = [op.record["status"] for op in ops]
+        if bits == 1:
+            assert statuses == [R.ST_OK] * len(ops), f"statuses {statuses}"
+            await inj.check_single()
+        else:
+            assert set(statuses) <= {R.ST_OK, R.ST_ECC, R.ST_TIMEOUT}, f"statuses {statuses}"
+            await inj.check_double(codes=REL_CODES, index=False, once=False)
+            for record in bench.log_records.since(k, inj.mark, LOG_ECC):
+                assert record.index < NUM_TRACK, f"kh_rel record index {record.index}"
+    bench.paused = False
+
+
+# TESTS
+
+
+async def run_steps(bench, steps, allowed=((R.ACKED, R.ST_OK),), statuses=(R.ST_OK,), mailbox_from=(0, 1)):
+    await bench.setup()
+    bench.start_background(mailbox_from)
+    await bench.h.cycles(600)
+    for title, body in steps:
+        await bench.step(title, body)
+    await bench.stop_background(allowed, statuses)
+    bench.log_records.running = False
+    await bench.finish(timeout=40000)
+    for (k, vi), entries in bench.mailboxes.entries.items():
+        assert len(entries) == len(set(entries)), f"nic{k} VI {vi}: a message is in its ring twice"
+    for k in range(2):
+        overflow, _ = await bench.read64(k, R.LOG_OVERFLOW)
+        assert overflow == 0, f"nic{k} LOG_OVERFLOW {overflow}"
+    bench.raise_failures()
+
+
+def single_steps(bench):
+    steps = [
+        ("0x01 context line", lambda: context_line(bench, 1)),
+        ("0x08 PDID copy", lambda: pkt_pdid(bench, 1)),
+        ("0x09 completion codes", lambda: pkt_code(bench, 1)),
+        ("0x18 receive context", lambda: rx_context(bench, 1)),
+        ("0x19 read chunk table", lambda: rx_chunk(bench, 1)),
+        ("0x20 descriptor context", lambda: tx_doorbell(bench, 1, TX_CTX, 13)),
+        ("0x20 descriptor pointers", lambda: tx_doorbell(bench, 1, TX_PTR, 14)),
+        ("0x21 message table", lambda: tx_message(bench, 1)),
+        ("0x28 mailbox context", lambda: mbx_context(bench, 1)),
+    ]
+    steps += [(f"0x29 {ram.name}", lambda ram=ram, vi=vi: mbx_pointer(bench, 1, ram, vi)) for ram, vi in zip(MBX_PTRS, range(17, 21))]
+    steps += [("0x2A-0x2D dedup ways", lambda: dedup_ways(bench, 1))]
+    steps += [(f"{ram.code:#04x} {ram.name}", lambda ram=ram, vi=vi: cq_ram(bench, 1, ram, vi)) for ram, vi in zip(CQ_RAMS, range(22, 28))]
+    return steps
+
+
+@cocotb.test()
+async def test_ecc_single(dut):
+    bench = EccBench(dut, seed=901, watchdog=200000)
+    await run_steps(bench, single_steps(bench))
+
+
+@cocotb.test()
+async def test_ecc_double_context(dut):
+    bench = EccBench(dut, seed=902, watchdog=200000)
+    steps = [
+        ("0x01 context line", lambda: context_line(bench, 2)),
+        ("0x08 PDID copy", lambda: pkt_pdid(bench, 2)),
+        ("0x18 receive context", lambda: rx_context(bench, 2)),
+        ("0x20 descriptor context", lambda: tx_doorbell(bench, 2, TX_CTX, 13)),
+        ("0x20 descriptor pointers", lambda: tx_doorbell(bench, 2, TX_PTR, 14)),
+        ("0x28 mailbox context", lambda: mbx_context(bench, 2)),
+    ]
+    steps += [(f"0x29 {ram.name}", lambda ram=ram, vi=vi: mbx_pointer(bench, 2, ram, vi)) for ram, vi in zip(MBX_PTRS, range(17, 21))]
+    await run_steps(bench, steps)
+
+
+@cocotb.test()
+async def test_ecc_double_cq(dut):
+    bench = EccBench(dut, seed=903, watchdog=200000)
+    steps = [(f"{ram.code:#04x} {ram.name}", lambda ram=ram, vi=vi: cq_ram(bench, 2, ram, vi)) for ram, vi in zip(CQ_RAMS, range(22, 28))]
+    await run_steps(bench, steps)
+
+
+@cocotb.test()
+async def test_ecc_double_tables(dut):
+    bench = EccBench(dut, seed=904, watchdog=200000)
+    steps = [
+        ("0x09 completion codes", lambda: pkt_code(bench, 2)),
+        ("0x19 read chunk table", lambda: rx_chunk(bench, 2)),
+        ("0x21 message table", lambda: tx_message(bench, 2)),
+        ("0x2A-0x2D dedup ways", lambda: dedup_ways(bench, 2)),
+    ]
+    # Node 0 sends no background mailbox traffic, so no other message meets a poisoned set of node 1
+    await run_steps(bench, steps, mailbox_from=(1,))
+
+
+@cocotb.test()
+async def test_ecc_single_rel(dut):
+    bench = EccBench(dut, seed=906, watchdog=200000)
+    await run_steps(bench, [("kh_rel free list", lambda: rel_free_list(bench, 1))])
+
+
+@cocotb.test()
+async def test_ecc_double_rel(dut):
+    bench = EccBench(dut, seed=905, watchdog=200000)
+    allowed = ((R.ACKED, R.ST_OK), (R.NACKED, R.ST_ECC), (R.TIMEOUT, R.ST_TIMEOUT))
+    statuses = (R.ST_OK, R.ST_ECC, R.ST_TIMEOUT)
+    await run_steps(bench, [("kh_rel free list", lambda: rel_free_list(bench, 2))], allowed, statuses)
