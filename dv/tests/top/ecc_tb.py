@@ -177,6 +177,7 @@ class ErrorLog:
     def __init__(self, bench):
         self.bench = bench
         self.records = ([], [])
+        self.overflow = [0, 0]
         self.running = True
         self.locks = (Lock(), Lock())
 
@@ -186,8 +187,10 @@ class ErrorLog:
 
     async def _pop(self, k):
         while True:
-            data, resp = await self.bench.host(k).read(R.LOG_POP, 16, PRIV)
+            # LOG_OVERFLOW shares the line, and any read of the line pops a record
+            data, resp = await self.bench.host(k).read(R.LOG_POP, 24, PRIV)
             assert resp == 0, f"nic{k} LOG_POP refused"
+            self.overflow[k] = int.from_bytes(data[16:20], "little")
             word = int.from_bytes(data[0:8], "little")
             if not word >> 63:
                 return
@@ -260,8 +263,12 @@ class EccBench(RecoveryBench):
         return (
             await self.counter(k, "ECC_CORRECTED"),
             await self.counter(k, "ECC_UNCORRECTED"),
-            (await self.read64(k, R.LOG_OVERFLOW))[0] & 0xFFFF_FFFF,
+            await self.overflow(k),
         )
+
+    async def overflow(self, k):
+        await self.log_records.pop(k)
+        return self.log_records.overflow[k]
 
     async def td_status(self, k):
         value, resp = await self.read64(k, R.TD_STATUS)
@@ -908,7 +915,7 @@ async def run_steps(bench, steps, allowed=((R.ACKED, R.ST_OK),), statuses=(R.ST_
     for (k, vi), entries in bench.mailboxes.entries.items():
         assert len(entries) == len(set(entries)), f"nic{k} VI {vi}: a message is in its ring twice"
     for k in range(2):
-        overflow, _ = await bench.read64(k, R.LOG_OVERFLOW)
+        overflow = await bench.overflow(k)
         assert overflow == 0, f"nic{k} LOG_OVERFLOW {overflow}"
     bench.raise_failures()
 

@@ -7,15 +7,14 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from test_recovery import run_case  # noqa: E402
 
-MISSING_RECORD = "a double-bit error found by traffic is counted in ECC_UNCORRECTED but leaves no type 6 record, with LOG_OVERFLOW 0"
 REL_NOT_CORRECTED = "a single-bit error in a kh_rel free list word is not counted in ECC_CORRECTED"
 REL_NOT_COUNTED = "a double-bit error in a kh_rel free list word is not counted in ECC_UNCORRECTED"
 
 TESTS = [
     pytest.param("test_ecc_single"),
     pytest.param("test_ecc_single_rel", marks=pytest.mark.xfail(strict=False, reason=REL_NOT_CORRECTED)),
-    pytest.param("test_ecc_double_context", marks=pytest.mark.xfail(strict=False, reason=MISSING_RECORD)),
-    pytest.param("test_ecc_double_cq", marks=pytest.mark.xfail(strict=False, reason=MISSING_RECORD)),
+    pytest.param("test_ecc_double_context"),
+    pytest.param("test_ecc_double_cq"),
     pytest.param("test_ecc_double_tables"),
     pytest.param("test_ecc_double_rel", marks=pytest.mark.xfail(strict=False, reason=REL_NOT_COUNTED)),
 ]
