@@ -3,7 +3,7 @@ kh_rel reliability tracker
 
 ``kh_rel`` holds one tracking entry per packet in flight, matches ACKs and
 NACKs to entries, asks the launchers for retransmissions, and completes
-packetizer channels and RDMA messages. It is split into eight modules:
+packetizer channels and RDMA messages. It is split into these modules:
 
 .. list-table::
    :header-rows: 1
@@ -11,21 +11,27 @@ packetizer channels and RDMA messages. It is split into eight modules:
    * - Module
      - Contents
    * - ``kh_rel``
-     - incarnation check, output queues, counters and log
-   * - ``kh_rel_free``
-     - free list and the two tag offers
+     - incarnation check, output queues, counters, log and the ECC report
+   * - ``kh_rel_free``, ``kh_rel_free_fifo``
+     - free list, the two tag offers and the freed-tag FIFO
    * - ``kh_rel_wheel``
      - lazy timer wheel
+   * - ``kh_rel_rescue``
+     - pops of timer entries cut off by a lost next pointer
    * - ``kh_rel_pipe``
-     - tracking RAMs, per-entry flops, message records, owed notices and
-       teardown, around the two modules below
+     - per-entry flops and teardown, around the modules below
+   * - ``kh_rel_store``
+     - tracking RAMs and message record RAMs
    * - ``kh_rel_issue``
      - answer and departure queues, VC1 hold, source priority, entry hazard
        key, resend cap
    * - ``kh_rel_read``
-     - stage 1 (RAM data, message record forwarding, time arithmetic)
+     - stage 1 (RAM data, ECC substitutes, message record forwarding, time
+       arithmetic)
    * - ``kh_rel_decide``
      - stage 2 decision and stage 3 write-back registers
+   * - ``kh_rel_notes``, ``kh_rel_poison``
+     - owed stop and done notices, and the end of poisoned message records
    * - ``kh_rel_count``
      - per-VI live counts and the teardown busy flag
 
@@ -60,10 +66,14 @@ Each RAM has exactly one writer, so no write port is shared.
    * - static RAM
      - allocation
      - generation, owner, message generation, mailbox, VI, epoch
+   * - owner copy RAM
+     - allocation
+     - generation, owner kind and slot, low 8 bits of the owner number,
+       message generation, mailbox, VI, epoch
    * - dynamic RAM
      - pipeline write-back
-     - state, attempt, ACK seen, resent, last copy NACKed, NACK count,
-       status, last departure, deadline
+     - state, attempt, ACK seen, resent, last copy NACKed, abort owed,
+       departure lost, NACK count, status, last departure, deadline
    * - departure RAM
      - first departure
      - departure time of attempt 0
@@ -73,7 +83,10 @@ Each RAM has exactly one writer, so no write port is shared.
    * - message RAM
      - pipeline write-back
      - generation, done, finished, final count and valid, first error,
-       stop sent (``NUM_MSG + NUM_SERVED`` records)
+       stop sent, poisoned (``NUM_MSG + NUM_SERVED`` records)
+   * - message generation RAM
+     - pipeline write-back, with every record write
+     - generation, done, stop sent
    * - flops per entry
      - several
      - live, linked, fresh, first copy departed, message slot
@@ -81,9 +94,9 @@ Each RAM has exactly one writer, so no write port is shared.
 ``fresh`` marks a dynamic word not written since allocation. The pipeline
 reads the defaults (state WAIT, attempt 0) in its place. The message slot sits
 in flops so that the pipeline knows an event's message key in the cycle it
-issues. The RAMs are ``kh_ram_1r1w``. The static, dynamic and message RAMs
-move to ``kh_ram_ecc_1r1w`` when ``kh_err`` takes their reports, and their
-instances are marked for that.
+issues. Every array is a ``kh_ram_ecc_1r1w`` with ``OUT_REG`` 0, so the
+corrected word arrives in stage 1 exactly as the plain RAM word did (see
+SECDED below).
 
 Entry states
 ------------
@@ -413,17 +426,198 @@ next answer, pop, departure or cancel if it is fenced, so the wait is
 bounded. Entries of the VI allocated after the pulse are not waited for in
 this case.
 
-ECC report
-----------
+SECDED
+------
 
-``o_ecc`` is registered and describes the reads of the cycle before. It
-carries the number of corrected and of uncorrectable reads whose data was
-used, and for one uncorrectable read its RAM code and index (zero when there
-is none). A read whose word is replaced by a forward, a read whose event does
-not use it, and a read of a word not written since reset report nothing. Only
-the live count RAMs report so far. When two uncorrectable count reads of
-different VIs fall in one cycle, both are counted and the launch read's VI is
-named, so the other VI is not torn down.
+Every kh_rel RAM sits behind ``kh_ram_ecc_1r1w`` with ``OUT_REG`` 0. A read
+is counted only when the event uses its data, and a single-bit error changes
+nothing else.
+
+No kh_rel RAM needs a reset sweep or a written-since-reset bit, because no
+word is used before it was written:
+
+- The tracking words are read at issue for every entry event, but used only
+  for an entry that ``live_r`` shows allocated. The allocation writes the
+  static word and its copy in the launch cycle, before the head flit leaves
+  ``kh_net``. The dynamic word is used only once ``fresh`` is clear and the
+  departure word only once ``departed`` is set.
+- A message record is used only once its ``rec_valid`` flop is set.
+- The free list FIFO pointers start together at reset, so it reads only words
+  it wrote. After reset the offers come from the counter of never-used
+  indices, so the list needs no fill.
+- A next pointer is read only for an entry taken from a list, and the link
+  wrote that word. The slot heads and their valid bits are flops.
+
+Every RAM has one writer and one reader, so no port has a priority to
+settle. Events with no ready (allocations, first departures, answers) write
+or read their RAMs in the cycle they arrive. The tracking words need no
+forward, since events of one entry are four cycles apart. The message record
+forward holds the three writes ahead of an event, more than the one write
+that ``OUT_REG`` 0 alone needs, because the record is read at issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Code
+     - Index
+     - Action on an uncorrectable read
+   * - static, dynamic
+     - ``ECC_RAM_REL_TRACK``
+     - entry
+     - the packet fails with ``ECC`` (below)
+   * - owner copy
+     - counted only
+     - none
+     - read only while the static word is lost
+   * - departure
+     - ``ECC_RAM_REL_DEPART``
+     - entry
+     - oldest age for the mailbox stop, current time for timeout and drain
+   * - path
+     - ``ECC_RAM_REL_PATH`` (0x16)
+     - entry
+     - the resend avoids the decoded path, no timeout report to ``kh_net``
+   * - message record
+     - ``ECC_RAM_REL_MSG``
+     - record
+     - the record is rebuilt as poisoned and ends with ``ECC`` (below)
+   * - message generation
+     - counted only
+     - none
+     - read only while the record is lost
+   * - free list
+     - ``ECC_RAM_REL_FREE``
+     - FIFO slot
+     - the word is dropped and its entry leaks until reset
+   * - next pointers
+     - ``ECC_RAM_REL_NEXT``
+     - entry
+     - the list ends there, and the entries behind are rescued (below)
+   * - live counts
+     - ``ECC_RAM_REL_VI``
+     - VI
+     - see Per-VI live counts
+
+A second error in the copy of a lost word (static and owner copy of one
+entry, or a record and its generation) is outside the single-error model. It
+is counted, and the decoded copy is used as it stands.
+
+Tracking words
+~~~~~~~~~~~~~~
+
+Stage 1 takes the owner fields, generation, VI and epoch from the owner copy
+when the static word is lost, so the failure still reaches the right owner
+and the freed tag still gets the next generation. An entry whose static or
+dynamic word is lost fails with ``ECC`` at whatever event reads it. An answer
+that meets it counts in ``STALE_ANSWER``, and a fenced entry is freed quietly
+as usual. The time its last copy left is unknown, so the failure is written
+back as DRAIN with status ``ECC`` and a deadline ``DRAIN`` cycles from now.
+From there the usual failure path runs:
+
+- the message takes ``ECC`` as its first error, with its stop, when the
+  failure is decided,
+- at the end of the drain an ``OWN_PKT`` channel ends NACKED with ``ECC``, a
+  message or served packet counts as finished with ``ECC``, and a READ_REQ
+  posts its chunk abort with ``ECC``.
+
+Two cases keep the drain counted from the last copy that left:
+
+- An answer that finds the entry in RESEND with a good dynamic word only sets
+  the status to ``ECC``. The entry then ends at the departure or cancel of
+  that copy, as after an ACK seen, and drains from the departure.
+- A later copy that leaves during an ``ECC`` drain moves the end to ``DRAIN``
+  after it, whatever its attempt, since a lost dynamic word forgets the
+  attempt.
+
+Any answer to an entry that failed with ``ECC`` is stale, because the tag it
+matched may come from a bad word. The mailbox TIMEOUT rule does not apply to
+``ECC``. A static word
+stays bad until the entry is allocated again, so later reads take the copy
+(counted as corrected reads of the copy) and report nothing new, because the
+dynamic word already shows DRAIN with ``ECC``.
+
+Departure and path
+~~~~~~~~~~~~~~~~~~
+
+A lost departure word gives a resend the first time ``now - (lifetime -
+fabric_lat - rx_hold) - 1``, one cycle past the mailbox retry stop. ``kh_net``
+then drops the copy as expired for the next 2^31 cycles, and the packet ends
+TIMEOUT after its drain. A mailbox message's age is therefore never made
+younger. For the timeout and the drain the current time stands in, which can
+only delay them. The same event writes the dynamic word with the departure
+lost bit and that time as the last departure, so the word is not used or
+reported again.
+
+A lost path only steers a retransmission. The resend carries the decoded
+value as the path to avoid, which ``kh_net`` takes as a hint, and a timeout in
+that event is not reported to the path health, so no path is charged with a
+timeout it may not have had. The next launch rewrites the word.
+
+Message records
+~~~~~~~~~~~~~~~
+
+A lost record is rebuilt in stage 1 from its generation copy: generation,
+done and stop sent from the copy, first error ``ECC``, no counts, and the
+poisoned bit. The write-back writes it whole, and posts a stop (or owes one)
+unless the copy shows the stop sent or the message done. A poisoned record
+takes no finished unit, final count or error, and an event is stale only if
+it is older or the record is done. A newer generation starts the record
+afresh as before.
+
+``kh_rel_poison`` walks the entry flops, one entry a cycle. A record poisoned
+before a walk starts owes its done once a whole walk has seen no live entry
+of its message and no allocation for it. The ``EV_NOTE`` that takes the owed
+done writes the record done and posts the done with ``ECC``. The done flag in
+the copy keeps a completed message from being completed again. The done
+follows the free of the message's last entry within two walks (``2 *
+(NUM_TRACK + 2)`` cycles) and the notice queue, and every entry ends within
+the retry bound plus ``DRAIN`` of ``kh_tx`` taking the stop. A packet that
+``kh_tx`` launched after the done, before it saw the stop, is stale when it
+finishes.
+
+Free list
+~~~~~~~~~
+
+``kh_rel_free_fifo`` is the freed-tag FIFO on ``kh_ram_ecc_1r1w``. A word
+that cannot be read is dropped, the FIFO count goes down as for a pop, and
+the report names the FIFO slot. The entry it held is lost to the free list
+until reset, which is safer than handing out an index that may be live. The
+report makes ``kh_err`` count and log it.
+
+Timer next pointers
+~~~~~~~~~~~~~~~~~~~
+
+A lost next pointer reads as the end of its list, so the entries behind it
+are cut off. ``kh_rel_rescue`` then works as follows:
+
+- At the cut every linked entry becomes suspect, and a suspect is cleared
+  when it is popped.
+- A link never goes more than ``NUM_SLOT - 2`` slots ahead, so after
+  ``NUM_SLOT`` cursor advances since the latest cut every reachable suspect
+  has been popped. The suspects still linked are exactly the entries cut off.
+- One scan over the entries then offers each of them to the pop port, ahead
+  of the wheel candidate, which is never rescued itself.
+
+A cut-off entry is in no list, so it is never popped twice and never linked
+twice. It is popped at most one turn (``NUM_SLOT * 32`` = 4,096 cycles while
+the wheel keeps up with time) plus ``NUM_TRACK`` scan cycles after the cut.
+For these entries the retry bound grows by that much. Rescues have no
+reserved pipeline slots and share the lowest issue priority with timer pops.
+
+ECC report
+~~~~~~~~~~
+
+``o_ecc`` is registered and merges the pipeline reads (reported from stage 3),
+the count RAMs, the free list and the wheel. Corrected and uncorrectable
+counts saturate at 7. One uncorrectable read is named with its RAM code and
+index (zero when there is none), in this order: a count error first, because
+it asks for a teardown, then the pipeline (tracking, departure, path,
+message), the free list and the wheel. A read whose word is replaced by a
+forward or whose event does not use it reports nothing. Only a count error
+sets ``disable_vi``. When two uncorrectable count reads of different VIs fall
+in one cycle, both are counted and the launch read's VI is named, so the
+other VI is not torn down.
 
 Counters and log
 ----------------
@@ -633,11 +827,13 @@ posts, because it sees a message packet's completion only when the freed tag
 is offered again. A stop the model cannot explain is taken as that failure,
 with TIMEOUT, at the cycle it reaches the head of the stop queue.
 
-A third module (``tb_rel_ecc``) covers the live counts. The busy flag must be
-high while the model has an undecided entry of the VI (or, after a lost
-count, of the entries live at the teardown), and low within 16 cycles of the
-last one. ECC errors are made by flipping code bits in the RAM model's array
-(``u_ram.g_behav.mem_r``), never through a port.
+A third module (``tb_rel_ecc``) covers the live counts and the SECDED
+actions. The busy flag must be high while the model has an undecided entry of
+the VI (or, after a lost count, of the entries live at the teardown), and low
+within 16 cycles of the last one. ECC errors are made by flipping code bits
+in the RAM model's array (``u_ram.g_behav.mem_r``), never through a port.
+Where a word is read a number of times that depends on the timer pops, the
+tests check that at least the expected reads were counted as corrected.
 
 .. list-table::
    :header-rows: 1
@@ -665,17 +861,67 @@ last one. ECC errors are made by flipping code bits in the RAM model's array
      - two flipped bits in a freed count copy. One report without
        ``disable_vi``, busy waits for every entry live at the teardown, and
        the next teardown of the VI counts again
+   * - ``track_ecc_single``
+     - one flipped bit in a static word, a dynamic word in BACKOFF and a
+       message record, and one in an owner copy that is not read. Every
+       packet and the message end OK, nothing uncorrectable is reported
+   * - ``track_ecc_double``
+     - two flipped bits in the static word of a channel packet (its owner
+       copy with one more), in the dynamic word of a channel packet in
+       BACKOFF, and in the static word of a message packet. Three reports
+       with ``ECC_RAM_REL_TRACK`` and the entry, both channels end with
+       ``ECC`` no earlier than ``DRAIN`` after the failure, the message stops
+       once and ends with ``ECC``, and every index comes back
+   * - ``track_ecc_resend``
+     - a static word lost while the entry's resend has not left, found by a
+       late ACK, and a dynamic word lost while a resend waits 300 cycles.
+       Both channels end with ``ECC``, the first no earlier than ``DRAIN``
+       after its resend left, the second no earlier than ``DRAIN`` after the
+       late copy left
+   * - ``msg_ecc_double``
+     - two flipped bits in an open message's record, one in its generation
+       copy. One report with ``ECC_RAM_REL_MSG`` and the record, one stop,
+       one done with ``ECC`` after its last packet was answered. The slot
+       then completes a new generation with OK
+   * - ``msg_ecc_owed``
+     - the same while ``kh_tx`` holds the stop and done ports low for 1,000
+       cycles. The message ends exactly once with ``ECC``
+   * - ``depart_path_ecc_single``
+     - one flipped bit in the departure word and in the path word of two lost
+       copies. Both resends are on time and avoid the right path
+   * - ``depart_path_ecc_double``
+     - two flipped bits in the departure word of a lost mailbox copy and in
+       the path word of another lost copy. The mailbox resend's age is past
+       the retry stop, the testbench drops it as ``kh_net`` would and the
+       channel ends TIMEOUT. The other resend is ACKed. One report each with
+       ``ECC_RAM_REL_DEPART`` and ``ECC_RAM_REL_PATH``
+   * - ``free_ecc_single``
+     - one flipped bit in a free list word. Corrected once, and all 128
+       indices come back
+   * - ``free_ecc_double``
+     - two flipped bits in a free list word. One report with
+       ``ECC_RAM_REL_FREE`` and the FIFO slot. That entry never comes back,
+       every other does
+   * - ``next_ecc_single``
+     - one flipped bit in the next pointer of the fourth of eight lost
+       copies. Every resend within the usual 200 cycles of slack
+   * - ``next_ecc_double``
+     - two flipped bits in the same pointer. One report with
+       ``ECC_RAM_REL_NEXT`` and the entry, and every packet is resent once,
+       within its deadline plus 4,096 + 200 cycles, then ACKed
 
 In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
 ``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (17, 12 and
-5 tests) on one build, and all pass in about 60 seconds once it is built. We
-checked the directed tests against two broken copies of the RTL. Without the
+16 tests) on one build, and all pass in about 110 seconds with two workers. We
+checked the directed tests against broken copies of the RTL. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 With the drain limited to resent packets and no mailbox TIMEOUT rule, five
-directed tests and seven random tests fail. The largest delay of a resend
+directed tests and seven random tests fail. With the rescue pops switched off,
+``next_ecc_double`` fails, and without the drain extension for a copy that
+leaves during an ``ECC`` drain, ``track_ecc_resend`` fails. The largest delay of a resend
 past its deadline, as each test logs it:
 
 .. list-table::
@@ -713,3 +959,18 @@ Known issues
   message's stop as it stood at the entry's deadline, and learns of a
   sibling's timer failure from the stop queue. A stop and a sibling's
   failure within the pop delay of each other can be judged either way.
+- Stage 1 now decodes SECDED on the tracking, departure and record words
+  ahead of the time arithmetic, with ``OUT_REG`` 0. Synthesis has not been
+  run on this path yet. If it misses 400 MHz, the decode moves to ``OUT_REG``
+  1 and the record forward grows by one write.
+- Rescue pops and timer pops have no reserved issue slots. A long run of
+  answers at one per cycle delays both.
+- A poisoned message ends once its tracking entries are free. A read chunk
+  that ``kh_rx`` closes after that is counted stale, and a packet that
+  ``kh_tx`` launched before it saw the stop finishes stale.
+- A second error in the copy of a lost word (owner copy, message generation)
+  is counted but not handled.
+- When the dynamic word is lost while a resend copy waits in ``kh_net``
+  longer than ``DRAIN``, the completion can come before that copy leaves.
+  ``kh_pkt`` cancels a resend of a finished channel only before it reaches
+  ``kh_net``.

@@ -97,8 +97,15 @@ module kh_rel
   assign stale_inc = i_ans_valid && !ans_ok;
 
   // FREE LIST
-  logic          free_valid;
-  kh_tag_offer_t free_tag;
+  logic                 free_valid;
+  kh_tag_offer_t        free_tag;
+
+  logic                 free_ecc_corrected;
+  logic                 free_ecc_lost;
+  logic          [15:0] free_ecc_addr;
+  logic                 wheel_ecc_corrected;
+  logic                 wheel_ecc_lost;
+  logic          [15:0] wheel_ecc_index;
 
   kh_rel_free #(
       .NUM_TRACK(NUM_TRACK)
@@ -112,26 +119,34 @@ module kh_rel
       .i_tx_tag_ready (i_tx_tag_ready),
       .o_tx_tag       (o_tx_tag),
       .i_free_valid   (free_valid),
-      .i_free         (free_tag)
+      .i_free         (free_tag),
+      .o_ecc_corrected(free_ecc_corrected),
+      .o_ecc_lost     (free_ecc_lost),
+      .o_ecc_addr     (free_ecc_addr)
   );
 
   // TIMER WHEEL
   // Links reach at most min(TIMEOUT, BACKOFF_BASE) ahead, so a deadline moved earlier
   // is still found in time by the lazy pops.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [       23:0] horizon;  // low bits are below one slot
+  logic [         23:0] horizon;  // low bits are below one slot
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [23-GRAN_W:0] horizon_slots;
-  logic [ SLOT_W-1:0] max_ahead_r;
-  logic               alloc_link_valid;
-  logic [  IDX_W-1:0] alloc_link_index;
-  logic [ TIME_W-1:0] alloc_link_deadline;
-  logic               pipe_link_valid;
-  logic [  IDX_W-1:0] pipe_link_index;
-  logic [ TIME_W-1:0] pipe_link_deadline;
-  logic               pop_valid;
-  logic [  IDX_W-1:0] pop_index;
-  logic               pop_take;
+  logic [  23-GRAN_W:0] horizon_slots;
+  logic [   SLOT_W-1:0] max_ahead_r;
+  logic                 alloc_link_valid;
+  logic [    IDX_W-1:0] alloc_link_index;
+  logic [   TIME_W-1:0] alloc_link_deadline;
+  logic                 pipe_link_valid;
+  logic [    IDX_W-1:0] pipe_link_index;
+  logic [   TIME_W-1:0] pipe_link_deadline;
+  logic                 pop_valid;
+  logic [    IDX_W-1:0] pop_index;
+  logic                 pop_take;
+  logic                 wheel_pop_valid;
+  logic [    IDX_W-1:0] wheel_pop_index;
+  logic                 wheel_pop_take;
+  logic                 wheel_advance;
+  logic [NUM_TRACK-1:0] linked;
 
   assign horizon = (i_cfg.timeout < i_cfg.backoff_base) ? i_cfg.timeout : i_cfg.backoff_base;
   assign horizon_slots = horizon[23:GRAN_W];
@@ -161,9 +176,29 @@ module kh_rel
       .i_pipe_link_valid    (pipe_link_valid),
       .i_pipe_link_index    (pipe_link_index),
       .i_pipe_link_deadline (pipe_link_deadline),
-      .o_pop_valid          (pop_valid),
-      .o_pop_index          (pop_index),
-      .i_pop_take           (pop_take)
+      .o_pop_valid          (wheel_pop_valid),
+      .o_pop_index          (wheel_pop_index),
+      .i_pop_take           (wheel_pop_take),
+      .o_advance            (wheel_advance),
+      .o_ecc_corrected      (wheel_ecc_corrected),
+      .o_ecc_lost           (wheel_ecc_lost),
+      .o_ecc_index          (wheel_ecc_index)
+  );
+
+  kh_rel_rescue #(
+      .NUM_TRACK(NUM_TRACK)
+  ) u_rescue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cut        (wheel_ecc_lost),
+      .i_advance    (wheel_advance),
+      .i_linked     (linked),
+      .i_wheel_valid(wheel_pop_valid),
+      .i_wheel_index(wheel_pop_index),
+      .o_wheel_take (wheel_pop_take),
+      .o_pop_valid  (pop_valid),
+      .o_pop_index  (pop_index),
+      .i_pop_take   (pop_take)
   );
 
   // PIPELINE
@@ -238,6 +273,7 @@ module kh_rel
       .i_pop_valid          (pop_valid),
       .i_pop_index          (pop_index),
       .o_pop_take           (pop_take),
+      .o_linked             (linked),
       .o_free_valid         (free_valid),
       .o_free               (free_tag),
       .o_resend_valid       (resend_valid),
@@ -409,15 +445,34 @@ module kh_rel
   end
 
   // ECC REPORT
+  // Counts saturate. The pipeline names its error first, since a count error asks for a
+  // teardown, then the free list, then the timer wheel.
+  logic [4:0] sum_corrected;
+  logic [4:0] sum_uncorrected;
+
+  assign sum_corrected   = 5'(ecc_corrected) + 5'(free_ecc_corrected) + 5'(wheel_ecc_corrected);
+  assign sum_uncorrected = 5'(ecc_uncorrected) + 5'(free_ecc_lost) + 5'(wheel_ecc_lost);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ecc <= '0;
     end else begin
-      o_ecc.corrected   <= ecc_corrected;
-      o_ecc.uncorrected <= ecc_uncorrected;
-      o_ecc.ram         <= ecc_valid ? ecc_ram : '0;
-      o_ecc.index       <= ecc_valid ? ecc_index : '0;
+      o_ecc.corrected   <= (sum_corrected > 5'd7) ? 3'd7 : sum_corrected[2:0];
+      o_ecc.uncorrected <= (sum_uncorrected > 5'd7) ? 3'd7 : sum_uncorrected[2:0];
       o_ecc.disable_vi  <= ecc_valid && ecc_disable;
+      if (ecc_valid) begin
+        o_ecc.ram   <= ecc_ram;
+        o_ecc.index <= ecc_index;
+      end else if (free_ecc_lost) begin
+        o_ecc.ram   <= ECC_RAM_REL_FREE;
+        o_ecc.index <= free_ecc_addr;
+      end else if (wheel_ecc_lost) begin
+        o_ecc.ram   <= ECC_RAM_REL_NEXT;
+        o_ecc.index <= wheel_ecc_index;
+      end else begin
+        o_ecc.ram   <= '0;
+        o_ecc.index <= '0;
+      end
     end
   end
 

@@ -40,6 +40,19 @@ module kh_rel_decide
     input logic [23:0] i_s2_fin_plus,
     input logic i_s2_eq_final_plus,
     input logic i_s2_eq_count_fin,
+    input logic i_s2_track_fail,
+    input logic i_s2_depart_lost,
+    input logic [TIME_W-1:0] i_s2_now,
+    input logic i_s2_depart_later,
+    input logic i_s2_path_corrected,
+    input logic i_s2_path_lost,
+    input logic [TIME_W-1:0] i_s2_ecc_deadline,
+    input logic [2:0] i_s2_track_corrected,
+    input logic [2:0] i_s2_track_uncorrected,
+    input logic i_s2_rec_lost,
+    input logic i_s2_poison_wait,
+    input logic [1:0] i_s2_rec_corrected,
+    input logic [1:0] i_s2_rec_uncorrected,
 
     // Stage 3: write-back
     output logic                        o_s3_valid,
@@ -54,9 +67,17 @@ module kh_rel_decide
     output logic                        o_s3_pop,
     output logic           [TIME_W-1:0] o_s3_deadline,
     output kh_rel_static_t              o_s3_sta,
-    output logic                        o_s3_owe_stop,  // stop due with no queue room
-    output logic                        o_s3_owe_done,  // done due with no queue room
-    output logic                        o_s3_drop_stop, // a done replaces an owed stop
+    output logic                        o_s3_owe_stop,   // stop due with no queue room
+    output logic                        o_s3_owe_done,   // done due with no queue room
+    output logic                        o_s3_drop_stop,  // a done replaces an owed stop
+    output logic                        o_s3_poison,     // record rebuilt as poisoned
+
+    // ECC report of the tracking and message reads
+    output logic [ 2:0] o_s3_ecc_corrected,
+    output logic [ 2:0] o_s3_ecc_uncorrected,
+    output logic        o_s3_ecc_valid,
+    output logic [ 7:0] o_s3_ecc_ram,
+    output logic [15:0] o_s3_ecc_index,
 
     // Results
     output logic            o_resend_valid,
@@ -119,6 +140,8 @@ module kh_rel_decide
   logic                       d_drop_stop;
   logic                       d_abort;
   kh_status_e                 d_status;
+  logic                       d_poison;
+  logic                       d_rec_used;
 
   always_comb begin
     logic fin;
@@ -162,6 +185,8 @@ module kh_rel_decide
     d_drop_stop = 1'b0;
     d_abort = 1'b0;
     d_status = ST_OK;
+    d_poison = 1'b0;
+    d_rec_used = 1'b0;
 
     fin = 1'b0;
     fin_now = 1'b0;
@@ -178,163 +203,193 @@ module kh_rel_decide
     code_status = nack_status(i_s2_ev.code);
 
     // EVENT
-    case (i_s2_ev.kind)
-      EV_ANS: begin
-        if (!i_s2_match) begin
-          d_stale = 1'b1;
-        end else if (i_s2_fenced) begin
-          d_stale = 1'b1;
-          fence_free = 1'b1;
-        end else if (i_s2_dyn.state == ES_DRAIN) begin
-          // An ACK of any copy during the drain turns a pending failure into OK
-          if (!i_s2_ev.nack && i_s2_dyn.status != ST_OK && !i_s2_dyn.abort_owed) begin
+    // An entry whose tracking word cannot be read fails with ECC whatever the event was.
+    if (i_s2_track_fail) begin
+      d_stale = i_s2_ev.kind == EV_ANS;
+      if (i_s2_fenced) begin
+        fence_free = 1'b1;
+      end
+    end else begin
+      case (i_s2_ev.kind)
+        EV_ANS: begin
+          if (!i_s2_match) begin
+            d_stale = 1'b1;
+          end else if (i_s2_fenced) begin
+            d_stale = 1'b1;
+            fence_free = 1'b1;
+          end else if (i_s2_dyn.status == ST_ECC) begin
+            // The tag match may come from a bad word, so an ECC failure stays one
+            d_stale = 1'b1;
+          end else if (i_s2_dyn.state == ES_DRAIN) begin
+            // An ACK of any copy during the drain turns a pending failure into OK
+            if (!i_s2_ev.nack && i_s2_dyn.status != ST_OK && i_s2_dyn.status != ST_ECC &&
+              !i_s2_dyn.abort_owed) begin
+              d_ack = 1'b1;
+              d_rpt_valid = 1'b1;
+              d_rpt = '{timeout: 1'b0, path: i_s2_ev.path};
+              d_dyn.status = ST_OK;
+              d_dyn_we = 1'b1;
+              d_hold = 1'b1;
+            end else begin
+              d_stale = 1'b1;
+            end
+          end else if (!i_s2_ev.nack) begin
             d_ack = 1'b1;
             d_rpt_valid = 1'b1;
             d_rpt = '{timeout: 1'b0, path: i_s2_ev.path};
-            d_dyn.status = ST_OK;
-            d_dyn_we = 1'b1;
-            d_hold = 1'b1;
-          end else begin
-            d_stale = 1'b1;
-          end
-        end else if (!i_s2_ev.nack) begin
-          d_ack = 1'b1;
-          d_rpt_valid = 1'b1;
-          d_rpt = '{timeout: 1'b0, path: i_s2_ev.path};
-          if (i_s2_dyn.state == ES_RESEND) begin
-            d_dyn.ack_seen = 1'b1;
-            d_dyn_we = 1'b1;
-          end else begin
-            fin = 1'b1;
-          end
-        end else if (i_s2_ev.tag.attempt != i_s2_dyn.attempt || i_s2_dyn.state != ES_WAIT) begin
-          d_stale = 1'b1;
-        end else begin
-          d_nack = 1'b1;
-          if (i_s2_ev.code == NACK_STALE) begin
-            fin = 1'b1;
-          end else if (i_s2_ev.code == NACK_FAULT || i_s2_ev.code == NACK_FULL ||
-                       i_s2_ev.code == NACK_BUSY) begin
-            if (stopped || i_s2_last_try) begin
-              d_exhausted = !stopped;
-              fin = 1'b1;
-              fin_status = code_status;
-            end else begin
-              d_dyn.state = ES_BACKOFF;
-              d_dyn.deadline = i_s2_backoff_deadline;
-              d_dyn.nacks = (i_s2_dyn.nacks == 4'hf) ? 4'hf : i_s2_dyn.nacks + 4'd1;
-              d_dyn.status = code_status;
-              d_dyn.answered = 1'b1;
+            if (i_s2_dyn.state == ES_RESEND) begin
+              d_dyn.ack_seen = 1'b1;
               d_dyn_we = 1'b1;
-              d_hold = 1'b1;
-              d_deadline = i_s2_backoff_deadline;
+            end else begin
+              fin = 1'b1;
             end
+          end else if (i_s2_ev.tag.attempt != i_s2_dyn.attempt || i_s2_dyn.state != ES_WAIT) begin
+            d_stale = 1'b1;
           end else begin
-            fin = 1'b1;
-            fin_status = ST_PROT;
+            d_nack = 1'b1;
+            if (i_s2_ev.code == NACK_STALE) begin
+              fin = 1'b1;
+            end else if (i_s2_ev.code == NACK_FAULT || i_s2_ev.code == NACK_FULL ||
+                       i_s2_ev.code == NACK_BUSY) begin
+              if (stopped || i_s2_last_try) begin
+                d_exhausted = !stopped;
+                fin = 1'b1;
+                fin_status = code_status;
+              end else begin
+                d_dyn.state = ES_BACKOFF;
+                d_dyn.deadline = i_s2_backoff_deadline;
+                d_dyn.nacks = (i_s2_dyn.nacks == 4'hf) ? 4'hf : i_s2_dyn.nacks + 4'd1;
+                d_dyn.status = code_status;
+                d_dyn.answered = 1'b1;
+                d_dyn_we = 1'b1;
+                d_hold = 1'b1;
+                d_deadline = i_s2_backoff_deadline;
+              end
+            end else begin
+              fin = 1'b1;
+              fin_status = ST_PROT;
+            end
           end
         end
-      end
 
-      EV_POP: begin
-        if (i_s2_fenced) begin
-          fence_free = 1'b1;
-        end else begin
-          case (i_s2_dyn.state)
-            ES_WAIT: begin
-              if (!i_s2_wait_expired) begin
-                d_hold = 1'b1;
-                d_deadline = i_s2_wait_deadline;
-              end else begin
-                d_timeout = 1'b1;
-                d_rpt_valid = 1'b1;
-                d_rpt = '{timeout: 1'b1, path: i_s2_path};
-                if (stopped || i_s2_last_try) begin
-                  d_exhausted = !stopped;
+        EV_POP: begin
+          if (i_s2_fenced) begin
+            fence_free = 1'b1;
+          end else begin
+            case (i_s2_dyn.state)
+              ES_WAIT: begin
+                if (!i_s2_wait_expired) begin
+                  d_hold = 1'b1;
+                  d_deadline = i_s2_wait_deadline;
+                end else begin
+                  d_timeout = 1'b1;
+                  d_rpt_valid = 1'b1;
+                  d_rpt = '{timeout: 1'b1, path: i_s2_path};
+                  if (stopped || i_s2_last_try) begin
+                    d_exhausted = !stopped;
+                    fin = 1'b1;
+                    fin_status = ST_TIMEOUT;
+                    copy_out = 1'b1;
+                  end else begin
+                    d_resend = 1'b1;
+                  end
+                end
+              end
+              ES_BACKOFF: begin
+                if (!i_s2_deadline_expired) begin
+                  d_hold = 1'b1;
+                end else if (stopped) begin
                   fin = 1'b1;
-                  fin_status = ST_TIMEOUT;
-                  copy_out = 1'b1;
+                  fin_status = i_s2_dyn.status;
                 end else begin
                   d_resend = 1'b1;
                 end
               end
-            end
-            ES_BACKOFF: begin
-              if (!i_s2_deadline_expired) begin
-                d_hold = 1'b1;
-              end else if (stopped) begin
-                fin = 1'b1;
-                fin_status = i_s2_dyn.status;
-              end else begin
-                d_resend = 1'b1;
+              ES_DRAIN: begin
+                if (!i_s2_deadline_expired) begin
+                  d_hold = 1'b1;
+                end else begin
+                  fin_now = 1'b1;
+                  fin_status = i_s2_dyn.status;
+                end
               end
-            end
-            ES_DRAIN: begin
-              if (!i_s2_deadline_expired) begin
-                d_hold = 1'b1;
-              end else begin
-                fin_now = 1'b1;
-                fin_status = i_s2_dyn.status;
-              end
-            end
-            default: ;
-          endcase
+              default: ;
+            endcase
+          end
         end
-      end
 
-      EV_DEPART: begin
-        if (i_s2_match && i_s2_dyn.state == ES_RESEND && i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-          if (i_s2_fenced) begin
-            fence_free = 1'b1;
-          end else if (i_s2_ev.expired) begin
-            fin = 1'b1;
-            fin_status = ST_TIMEOUT;
-            copy_out = !i_s2_dyn.answered;
-          end else begin
-            d_dyn.resent = 1'b1;
+        EV_DEPART: begin
+          if (i_s2_match && i_s2_dyn.state == ES_DRAIN && i_s2_dyn.status == ST_ECC &&
+              !i_s2_fenced && !i_s2_ev.expired && i_s2_depart_later) begin
+            // A copy of an ECC failure that leaves after the failure moves the drain end
             d_dyn.last_depart = i_s2_ev.time_stamp;
+            d_dyn.deadline = i_s2_drain_deadline;
             d_dyn_we = 1'b1;
-            if (i_s2_dyn.ack_seen) begin
+            d_hold = 1'b1;
+          end else if (i_s2_match && i_s2_dyn.state == ES_RESEND &&
+                       i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
+            if (i_s2_fenced) begin
+              fence_free = 1'b1;
+            end else if (i_s2_ev.expired) begin
               fin = 1'b1;
+              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC : ST_TIMEOUT;
+              copy_out = !i_s2_dyn.answered;
             end else begin
-              d_dyn.state = ES_WAIT;
-              d_hold = 1'b1;
-              d_deadline = i_s2_wait_deadline;
+              d_dyn.resent = 1'b1;
+              d_dyn.last_depart = i_s2_ev.time_stamp;
+              d_dyn_we = 1'b1;
+              if (i_s2_dyn.status == ST_ECC) begin
+                fin = 1'b1;
+                fin_status = ST_ECC;
+              end else if (i_s2_dyn.ack_seen) begin
+                fin = 1'b1;
+              end else begin
+                d_dyn.state = ES_WAIT;
+                d_hold = 1'b1;
+                d_deadline = i_s2_wait_deadline;
+              end
             end
           end
         end
-      end
 
-      EV_CANCEL: begin
-        if (i_s2_match && i_s2_dyn.state == ES_RESEND && i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-          if (i_s2_fenced) begin
-            fence_free = 1'b1;
-          end else begin
-            fin = 1'b1;
-            fin_status = i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
-            copy_out = !i_s2_dyn.answered;
+        EV_CANCEL: begin
+          if (i_s2_match && i_s2_dyn.state == ES_RESEND && i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
+            if (i_s2_fenced) begin
+              fence_free = 1'b1;
+            end else begin
+              fin = 1'b1;
+              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
+                  i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
+              copy_out = !i_s2_dyn.answered;
+            end
           end
         end
-      end
 
-      EV_CHUNK: begin
-        msg_count = 1'b1;
-        msg_err   = i_s2_ev.status;
-      end
-
-      EV_FINAL: begin
-        msg_final = 1'b1;
-      end
-
-      EV_NOTE: begin
-        if (i_s2_msg_same) begin
-          want_done = i_s2_base.done;
-          want_stop = !i_s2_base.done;
+        EV_CHUNK: begin
+          msg_count = 1'b1;
+          msg_err   = i_s2_ev.status;
         end
-      end
 
-      default: ;
-    endcase
+        EV_FINAL: begin
+          msg_final = 1'b1;
+        end
+
+        EV_NOTE: begin
+          if (i_s2_msg_same && i_s2_base.poison && !i_s2_base.done && !i_s2_poison_wait &&
+            !i_s2_rec_lost) begin
+            // The walk found no live entry of the poisoned message, so it ends now
+            d_msg_we   = 1'b1;
+            d_rec.done = 1'b1;
+            want_done  = 1'b1;
+          end else if (i_s2_msg_same) begin
+            want_done = i_s2_base.done;
+            want_stop = !i_s2_base.done;
+          end
+        end
+
+        default: ;
+      endcase
+    end
 
     // RESEND
     if (d_resend) begin
@@ -347,7 +402,7 @@ module kh_rel_decide
     end
 
     // An earlier mailbox copy may have been enqueued, so a NACK code is not the outcome
-    if (fin && i_s2_sta.mbx && d_dyn.resent && fin_status != ST_OK) begin
+    if (fin && i_s2_sta.mbx && d_dyn.resent && fin_status != ST_OK && fin_status != ST_ECC) begin
       fin_status = ST_TIMEOUT;
     end
 
@@ -355,7 +410,25 @@ module kh_rel_decide
     // A packet sent more than once, or failing with its last copy unanswered, completes only
     // DRAIN after that copy left. A failure stops its message now, and the message keeps that
     // error even if an ACK during the drain turns the packet into OK, since kh_tx has stopped.
-    if (fin && (d_dyn.resent || (fin_status != ST_OK && copy_out)) && !i_s2_drain_done) begin
+    // An ECC failure cannot tell when its last copy left, so it drains from now.
+    // An answer that finds a resend not yet left leaves the entry waiting for that copy, as for
+    // an ACK seen. A lost dynamic word reads as WAIT, so it always drains from now.
+    if (i_s2_track_fail && !i_s2_fenced && i_s2_ev.kind == EV_ANS &&
+        i_s2_dyn.state == ES_RESEND) begin
+      d_dyn.status = ST_ECC;
+      d_dyn_we = 1'b1;
+      msg_err = ST_ECC;
+    end else if (i_s2_track_fail && !i_s2_fenced) begin
+      d_dyn = '0;
+      d_dyn.state = ES_DRAIN;
+      d_dyn.status = ST_ECC;
+      d_dyn.last_depart = i_s2_now;
+      d_dyn.deadline = i_s2_ecc_deadline;
+      d_dyn_we = 1'b1;
+      d_hold = 1'b1;
+      d_deadline = i_s2_ecc_deadline;
+      msg_err = ST_ECC;
+    end else if (fin && (d_dyn.resent || (fin_status != ST_OK && copy_out)) && !i_s2_drain_done) begin
       d_dyn.state = ES_DRAIN;
       d_dyn.deadline = i_s2_drain_deadline;
       d_dyn.status = fin_status;
@@ -411,8 +484,30 @@ module kh_rel_decide
       d_abort  = 1'b0;
     end
 
+    // A lost departure word is replaced for good by the time in the dynamic word
+    if (i_s2_depart_lost) begin
+      d_dyn.first_lost = 1'b1;
+      if (!d_dyn.resent) begin
+        d_dyn.last_depart = i_s2_now;
+      end
+      d_dyn_we = !fence_free;
+    end
+
     // MESSAGE RECORD
-    if (i_s2_has_msg && (msg_count || msg_final || msg_err != ST_OK)) begin
+    // A lost record is written back whole as poisoned, and a poisoned one takes no count.
+    d_rec_used = (i_s2_has_msg && (msg_count || msg_final || msg_err != ST_OK)) ||
+        i_s2_ev.kind == EV_NOTE;
+    if (d_rec_used && i_s2_rec_lost && !i_s2_msg_newer) begin
+      d_msg_we = 1'b1;
+      d_stale  = d_stale || (i_s2_ev.kind != EV_NOTE && (!i_s2_msg_same || i_s2_base.done));
+      d_poison = !i_s2_base.done;
+      if (!i_s2_base.done && !i_s2_base.stop_sent) begin
+        d_rec.stop_sent = 1'b1;
+        want_stop = 1'b1;
+      end
+    end else if (d_rec_used && i_s2_msg_same && i_s2_base.poison) begin
+      d_stale = d_stale || (i_s2_ev.kind != EV_NOTE && i_s2_base.done);
+    end else if (i_s2_has_msg && (msg_count || msg_final || msg_err != ST_OK)) begin
       if ((i_s2_msg_same && i_s2_base.done) || (!i_s2_msg_same && !i_s2_msg_newer)) begin
         d_stale = 1'b1;
       end else begin
@@ -450,7 +545,51 @@ module kh_rel_decide
     d_drop_stop = want_done;
   end
 
+  // ECC REPORT
+  // Record and path verdicts count only when the event uses the word.
+  logic [2:0] rpt_corrected;
+  logic [2:0] rpt_uncorrected;
+  logic       path_used;
+  logic       path_lost;
+
+  assign path_used = d_resend || (d_rpt_valid && d_rpt.timeout);
+  assign path_lost = path_used && i_s2_path_lost;
+  assign rpt_corrected = i_s2_track_corrected + (d_rec_used ? 3'(i_s2_rec_corrected) : 3'd0) +
+      3'(path_used && i_s2_path_corrected);
+  assign rpt_uncorrected = i_s2_track_uncorrected +
+      (d_rec_used ? 3'(i_s2_rec_uncorrected) : 3'd0) + 3'(i_s2_depart_lost) + 3'(path_lost);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_s3_ecc_corrected   <= '0;
+      o_s3_ecc_uncorrected <= '0;
+      o_s3_ecc_valid       <= 1'b0;
+      o_s3_poison          <= 1'b0;
+    end else begin
+      o_s3_ecc_corrected   <= i_s2_valid ? rpt_corrected : 3'd0;
+      o_s3_ecc_uncorrected <= i_s2_valid ? rpt_uncorrected : 3'd0;
+      o_s3_ecc_valid       <= i_s2_valid && rpt_uncorrected != '0;
+      o_s3_poison          <= i_s2_valid && d_poison;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_s3_ecc_ram <= (i_s2_track_uncorrected != '0) ? ECC_RAM_REL_TRACK :
+        i_s2_depart_lost ? ECC_RAM_REL_DEPART : path_lost ? ECC_RAM_REL_PATH : ECC_RAM_REL_MSG;
+    o_s3_ecc_index <= (i_s2_track_uncorrected != '0 || i_s2_depart_lost || path_lost) ?
+        16'(i_s2_idx) : 16'(i_s2_msg);
+  end
+
   // STAGE 3: WRITE BACK
+  logic       [TAG_ATTEMPT_W-1:0] resend_attempt_r;
+  logic       [       PATH_W-1:0] resend_avoid_r;
+  logic       [       TIME_W-1:0] resend_first_r;
+  logic       [             15:0] msg_gen_r;
+  kh_status_e                     done_status_r;
+  kh_status_e                     status_r;  // chunk abort and log
+  logic       [TAG_ATTEMPT_W-1:0] log_attempt_r;
+  logic       [       NODE_W-1:0] log_node_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_s3_valid          <= 1'b0;
@@ -487,7 +626,7 @@ module kh_rel_decide
       o_s3_drop_stop      <= i_s2_valid && d_drop_stop;
       o_resend_valid      <= i_s2_valid && d_resend;
       o_chan_done_valid   <= i_s2_valid && d_chan_valid;
-      o_path_rpt_valid    <= i_s2_valid && d_rpt_valid;
+      o_path_rpt_valid    <= i_s2_valid && d_rpt_valid && !path_lost;
       o_msg_stop_valid    <= i_s2_valid && d_stop;
       o_msg_done_valid    <= i_s2_valid && d_done;
       o_chunk_abort_valid <= i_s2_valid && i_s2_entry && d_abort;
@@ -508,30 +647,41 @@ module kh_rel_decide
     o_s3_rec <= d_rec;
     o_s3_deadline <= d_deadline;
     o_s3_sta <= i_s2_sta;
-    o_resend <= '{
-        owner: i_s2_sta.owner,
-        tag: '{attempt: d_dyn.attempt, gen: i_s2_sta.gen, index: TAG_INDEX_W'(i_s2_idx)},
-        avoid_path: i_s2_path,
-        first_time: i_s2_first_time
-    };
     o_chan_done <= d_chan;
     o_path_rpt <= d_rpt;
-    o_msg_stop <= '{slot: 8'(i_s2_msg), gen: i_s2_base.gen};
-    o_msg_done <= '{slot: 8'(i_s2_msg), gen: i_s2_base.gen, status: d_rec.first_err};
-    o_chunk_abort <= '{
-        index: i_s2_sta.owner.number[RTAG_INDEX_W-1:0],
-        msg_slot: i_s2_sta.owner.slot,
-        msg_gen: i_s2_sta.msg_gen,
-        status: d_status
-    };
-    o_log <= '{
-        kind: LOG_PKT_FAILED,
-        vi: i_s2_sta.vi,
-        node: (i_s2_ev.kind == EV_ANS) ? i_s2_ev.node : '0,
-        tag: {i_s2_dyn.attempt, i_s2_sta.gen, TAG_INDEX_W'(i_s2_idx)},
-        code: d_status
-    };
+    resend_attempt_r <= d_dyn.attempt;
+    resend_avoid_r <= i_s2_path;
+    resend_first_r <= i_s2_first_time;
+    msg_gen_r <= i_s2_base.gen;
+    done_status_r <= d_rec.first_err;
+    status_r <= d_status;
+    log_attempt_r <= i_s2_dyn.attempt;
+    log_node_r <= (i_s2_ev.kind == EV_ANS) ? i_s2_ev.node : '0;
   end
+
+  // RESULT RECORDS
+  // Built from the write-back registers, so that no register holds a constant field.
+  assign o_resend = '{
+          owner: o_s3_sta.owner,
+          tag: '{attempt: resend_attempt_r, gen: o_s3_sta.gen, index: TAG_INDEX_W'(o_s3_idx)},
+          avoid_path: resend_avoid_r,
+          first_time: resend_first_r
+      };
+  assign o_msg_stop = '{slot: 8'(o_s3_rec_idx), gen: msg_gen_r};
+  assign o_msg_done = '{slot: 8'(o_s3_rec_idx), gen: msg_gen_r, status: done_status_r};
+  assign o_chunk_abort = '{
+          index: o_s3_sta.owner.number[RTAG_INDEX_W-1:0],
+          msg_slot: o_s3_sta.owner.slot,
+          msg_gen: o_s3_sta.msg_gen,
+          status: status_r
+      };
+  assign o_log = '{
+          kind: LOG_PKT_FAILED,
+          vi: o_s3_sta.vi,
+          node: log_node_r,
+          tag: {log_attempt_r, o_s3_sta.gen, TAG_INDEX_W'(o_s3_idx)},
+          code: status_r
+      };
 
   // ASSERTIONS
   a_resent_drained :
@@ -540,7 +690,10 @@ module kh_rel_decide
   a_resent_mbx_no_nack_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_valid && d_finish && i_s2_sta.mbx && d_dyn.resent
-      |-> d_status == ST_OK || d_status == ST_TIMEOUT);
+      |-> d_status == ST_OK || d_status == ST_TIMEOUT || d_status == ST_ECC);
+  a_poison_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && d_poison |-> d_msg_we && d_rec.poison);
   a_abort_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_valid && i_s2_entry && d_abort |-> i_s2_ev.abort_room && d_free);

@@ -13,7 +13,12 @@ module kh_rel_free
     input  logic          i_tx_tag_ready,
     output kh_tag_offer_t o_tx_tag,
     input  logic          i_free_valid,
-    input  kh_tag_offer_t i_free            // freed index with its next generation
+    input  kh_tag_offer_t i_free,           // freed index with its next generation
+
+    // A freed index whose FIFO word cannot be read is dropped and leaks until reset
+    output logic        o_ecc_corrected,
+    output logic        o_ecc_lost,
+    output logic [15:0] o_ecc_addr
 );
 
   localparam int IDX_W = $clog2(NUM_TRACK);
@@ -41,9 +46,7 @@ module kh_rel_free
   kh_tag_offer_t fifo_data;
   logic fifo_pop;
   logic [OFFER_W-1:0] fifo_out_bits;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(NUM_TRACK+1)-1:0] fifo_count;  // the FIFO holds every index, so it never fills
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [IDX_W-1:0] fifo_lost_addr;
 
   assign o_pkt_tag_valid = offer_valid_r[0] && i_rst_n;
   assign o_tx_tag_valid = offer_valid_r[1] && i_rst_n;
@@ -101,20 +104,25 @@ module kh_rel_free
   end
 
   // FREED ENTRIES
-  kh_fifo_ram #(
+  // The FIFO holds every index at most once, so it never fills.
+  kh_rel_free_fifo #(
       .WIDTH(OFFER_W),
       .DEPTH(NUM_TRACK)
   ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_free_valid),
-      .o_ready(fifo_in_ready),
-      .i_data (i_free),
-      .o_valid(fifo_valid),
-      .i_ready(fifo_pop),
-      .o_data (fifo_out_bits),
-      .o_count(fifo_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_free_valid),
+      .o_ready    (fifo_in_ready),
+      .i_data     (i_free),
+      .o_valid    (fifo_valid),
+      .i_ready    (fifo_pop),
+      .o_data     (fifo_out_bits),
+      .o_corrected(o_ecc_corrected),
+      .o_lost     (o_ecc_lost),
+      .o_lost_addr(fifo_lost_addr)
   );
+
+  assign o_ecc_addr = 16'(fifo_lost_addr);
 
   // ASSERTIONS
   a_free_never_full :

@@ -46,15 +46,16 @@ module kh_rel_pipe
     input  logic          i_abort_room,        // the chunk abort queue can take four more
 
     // Timer wheel
-    output logic              o_alloc_link_valid,
-    output logic [ IDX_W-1:0] o_alloc_link_index,
-    output logic [TIME_W-1:0] o_alloc_link_deadline,
-    output logic              o_pipe_link_valid,
-    output logic [ IDX_W-1:0] o_pipe_link_index,
-    output logic [TIME_W-1:0] o_pipe_link_deadline,
-    input  logic              i_pop_valid,
-    input  logic [ IDX_W-1:0] i_pop_index,
-    output logic              o_pop_take,
+    output logic                 o_alloc_link_valid,
+    output logic [    IDX_W-1:0] o_alloc_link_index,
+    output logic [   TIME_W-1:0] o_alloc_link_deadline,
+    output logic                 o_pipe_link_valid,
+    output logic [    IDX_W-1:0] o_pipe_link_index,
+    output logic [   TIME_W-1:0] o_pipe_link_deadline,
+    input  logic                 i_pop_valid,
+    input  logic [    IDX_W-1:0] i_pop_index,
+    output logic                 o_pop_take,
+    output logic [NUM_TRACK-1:0] o_linked,               // entry is in a timer list or about to be
 
     // Results
     output logic            o_free_valid,
@@ -93,11 +94,6 @@ module kh_rel_pipe
   localparam int NUM_REC = NUM_MSG + NUM_SERVED;
   localparam int REC_W = $clog2(NUM_REC);
   localparam int VIX_W = $clog2(NUM_VI);
-  localparam int STATIC_W = $bits(kh_rel_static_t);
-  localparam int DYN_W = $bits(kh_rel_dyn_t);
-  localparam int MSG_REC_W = $bits(kh_rel_msg_t);
-  localparam int NOTE_GROUP = 16;
-  localparam int NOTE_N = (NUM_REC + NOTE_GROUP - 1) / NOTE_GROUP * NOTE_GROUP;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [IDX_W-1:0] tag_idx(input kh_tag_t tag);
@@ -113,8 +109,7 @@ module kh_rel_pipe
   logic [NUM_TRACK-1:0] has_msg_r;
   logic [REC_W-1:0] msg_rec_r[NUM_TRACK];
   logic [NUM_REC-1:0] rec_valid_r;
-  logic [NUM_REC-1:0] owe_stop_r;
-  logic [NUM_REC-1:0] owe_done_r;
+  logic [NUM_REC-1:0] poison_wait;  // poisoned record, walk not yet clean
   logic [NUM_TRACK-1:0] live_nxt;
   logic [NUM_VI-1:0] epoch_r;
 
@@ -198,8 +193,12 @@ module kh_rel_pipe
   kh_rel_static_t             alloc_word;
   logic                       alloc_link;
   logic           [IDX_W-1:0] launch_idx;
+  logic                       alloc_has_msg;
+  logic           [REC_W-1:0] alloc_rec;
 
   assign alloc = i_launch_valid && i_launch.first;
+  assign alloc_has_msg = i_launch.owner.kind != OWN_PKT && 32'(i_launch.owner.slot) < NUM_REC;
+  assign alloc_rec = i_launch.owner.slot[REC_W-1:0];
   assign launch_idx = tag_idx(i_launch.tag);
   assign alloc_idx = launch_idx;
   assign alloc_vi = i_launch.vi[VIX_W-1:0];
@@ -229,85 +228,95 @@ module kh_rel_pipe
     o_alloc_link_deadline <= i_launch.time_stamp + TIME_W'(i_cfg.timeout);
   end
 
-  // TRACKING RAMS
-  // Four arrays with one writer each: allocation, pipeline, first departure and launch.
-  // SECDED wrappers go here once kh_err takes their reports.
-  logic        [ STATIC_W-1:0] static_rd_bits;
-  logic        [    DYN_W-1:0] dyn_rd_bits;
-  logic        [   TIME_W-1:0] depart_rd;
-  logic        [   PATH_W-1:0] path_rd;
-  logic        [MSG_REC_W-1:0] msg_rd_bits;
+  // TRACKING AND MESSAGE RAMS
+  kh_rel_owner_t                alloc_owner;
+  kh_rel_static_t               static_rd;
+  logic                         static_corrected;
+  logic                         static_uncorrectable;
+  kh_rel_owner_t                owner_rd;
+  logic                         owner_corrected;
+  logic                         owner_uncorrectable;
+  kh_rel_dyn_t                  dyn_rd;
+  logic                         dyn_corrected;
+  logic                         dyn_uncorrectable;
+  logic            [TIME_W-1:0] depart_rd;
+  logic                         depart_corrected;
+  logic                         depart_uncorrectable;
+  logic            [PATH_W-1:0] path_rd;
+  logic                         path_corrected;
+  logic                         path_uncorrectable;
+  kh_rel_msg_t                  msg_rd;
+  logic                         msg_corrected;
+  logic                         msg_uncorrectable;
+  kh_rel_msg_tag_t              msg_tag_rd;
+  logic                         msg_tag_corrected;
+  logic                         msg_tag_uncorrectable;
 
-  logic                        s3_dyn_we;
-  logic        [    IDX_W-1:0] s3_idx;
-  kh_rel_dyn_t                 s3_dyn;
-  logic                        s3_msg_we;
-  logic        [    REC_W-1:0] s3_rec_idx;
-  kh_rel_msg_t                 s3_rec;
+  logic                         s3_dyn_we;
+  logic            [ IDX_W-1:0] s3_idx;
+  kh_rel_dyn_t                  s3_dyn;
+  logic                         s3_msg_we;
+  logic            [ REC_W-1:0] s3_rec_idx;
+  kh_rel_msg_t                  s3_rec;
 
-  kh_ram_1r1w #(
-      .DEPTH(NUM_TRACK),
-      .WIDTH(STATIC_W)
-  ) u_static_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (alloc),
-      .i_wr_addr(alloc_idx),
-      .i_wr_data(alloc_word),
-      .i_rd_en  (rd_entry),
-      .i_rd_addr(rd_idx),
-      .o_rd_data(static_rd_bits)
-  );
+  assign alloc_owner = '{
+          gen: alloc_word.gen,
+          kind: alloc_word.owner.kind,
+          slot: alloc_word.owner.slot,
+          number: alloc_word.owner.number[RTAG_INDEX_W-1:0],
+          msg_gen: alloc_word.msg_gen,
+          mbx: alloc_word.mbx,
+          vi: alloc_word.vi,
+          epoch: alloc_word.epoch
+      };
 
-  kh_ram_1r1w #(
-      .DEPTH(NUM_TRACK),
-      .WIDTH(DYN_W)
-  ) u_dyn_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (s3_dyn_we),
-      .i_wr_addr(s3_idx),
-      .i_wr_data(s3_dyn),
-      .i_rd_en  (rd_entry),
-      .i_rd_addr(rd_idx),
-      .o_rd_data(dyn_rd_bits)
-  );
-
-  kh_ram_1r1w #(
-      .DEPTH(NUM_TRACK),
-      .WIDTH(TIME_W)
-  ) u_depart_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (dep_blind),
-      .i_wr_addr(tag_idx(i_depart.tag)),
-      .i_wr_data(i_depart.time_stamp),
-      .i_rd_en  (rd_entry),
-      .i_rd_addr(rd_idx),
-      .o_rd_data(depart_rd)
-  );
-
-  kh_ram_1r1w #(
-      .DEPTH(NUM_TRACK),
-      .WIDTH(PATH_W)
-  ) u_path_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_launch_valid),
-      .i_wr_addr(launch_idx),
-      .i_wr_data(i_launch.path),
-      .i_rd_en  (rd_entry),
-      .i_rd_addr(rd_idx),
-      .o_rd_data(path_rd)
-  );
-
-  kh_ram_1r1w #(
-      .DEPTH(NUM_REC),
-      .WIDTH(MSG_REC_W)
-  ) u_msg_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (s3_msg_we),
-      .i_wr_addr(s3_rec_idx),
-      .i_wr_data(s3_rec),
-      .i_rd_en  (rd_msg),
-      .i_rd_addr(rd_rec),
-      .o_rd_data(msg_rd_bits)
+  kh_rel_store #(
+      .NUM_TRACK(NUM_TRACK),
+      .NUM_REC  (NUM_REC)
+  ) u_store (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_alloc                (alloc),
+      .i_alloc_idx            (alloc_idx),
+      .i_alloc_static         (alloc_word),
+      .i_alloc_owner          (alloc_owner),
+      .i_dyn_we               (s3_dyn_we),
+      .i_dyn_idx              (s3_idx),
+      .i_dyn                  (s3_dyn),
+      .i_depart_we            (dep_blind),
+      .i_depart_idx           (tag_idx(i_depart.tag)),
+      .i_depart_time          (i_depart.time_stamp),
+      .i_path_we              (i_launch_valid),
+      .i_path_idx             (launch_idx),
+      .i_path                 (i_launch.path),
+      .i_msg_we               (s3_msg_we),
+      .i_msg_idx              (s3_rec_idx),
+      .i_msg                  (s3_rec),
+      .i_rd_entry             (rd_entry),
+      .i_rd_idx               (rd_idx),
+      .i_rd_msg               (rd_msg),
+      .i_rd_rec               (rd_rec),
+      .o_static               (static_rd),
+      .o_static_corrected     (static_corrected),
+      .o_static_uncorrectable (static_uncorrectable),
+      .o_owner                (owner_rd),
+      .o_owner_corrected      (owner_corrected),
+      .o_owner_uncorrectable  (owner_uncorrectable),
+      .o_dyn                  (dyn_rd),
+      .o_dyn_corrected        (dyn_corrected),
+      .o_dyn_uncorrectable    (dyn_uncorrectable),
+      .o_depart               (depart_rd),
+      .o_depart_corrected     (depart_corrected),
+      .o_depart_uncorrectable (depart_uncorrectable),
+      .o_path                 (path_rd),
+      .o_path_corrected       (path_corrected),
+      .o_path_uncorrectable   (path_uncorrectable),
+      .o_msg                  (msg_rd),
+      .o_msg_corrected        (msg_corrected),
+      .o_msg_uncorrectable    (msg_uncorrectable),
+      .o_msg_tag              (msg_tag_rd),
+      .o_msg_tag_corrected    (msg_tag_corrected),
+      .o_msg_tag_uncorrectable(msg_tag_uncorrectable)
   );
 
   // STAGE 1: READ
@@ -316,13 +325,15 @@ module kh_rel_pipe
   logic          s1_fresh;
   logic          s1_departed;
   logic          s1_rec_valid;
+  logic          s1_poison_wait;
 
   always_ff @(posedge i_clk) begin
-    s1_ev        <= issue_ev;
-    s1_live      <= rd_idx_ok && live_r[rd_idx];
-    s1_fresh     <= fresh_r[rd_idx];
-    s1_departed  <= departed_r[rd_idx];
-    s1_rec_valid <= rec_valid_r[rd_rec];
+    s1_poison_wait <= poison_wait[rd_rec];
+    s1_ev          <= issue_ev;
+    s1_live        <= rd_idx_ok && live_r[rd_idx];
+    s1_fresh       <= fresh_r[rd_idx];
+    s1_departed    <= departed_r[rd_idx];
+    s1_rec_valid   <= rec_valid_r[rd_rec];
   end
 
   // STAGE 2 OPERANDS
@@ -338,6 +349,12 @@ module kh_rel_pipe
   logic                        s3_owe_done;
   logic                        s3_drop_stop;
   logic                        s3_link;
+  logic                        s3_poison;
+  logic           [       2:0] pipe_corrected;
+  logic           [       2:0] pipe_uncorrected;
+  logic                        pipe_ecc_valid;
+  logic           [       7:0] pipe_ecc_ram;
+  logic           [      15:0] pipe_ecc_index;
 
   logic                        s2_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -367,134 +384,197 @@ module kh_rel_pipe
   logic           [      23:0] s2_fin_plus;
   logic                        s2_eq_final_plus;
   logic                        s2_eq_count_fin;
+  logic                        s2_track_fail;
+  logic                        s2_depart_lost;
+  logic           [TIME_W-1:0] s2_now;
+  logic                        s2_depart_later;
+  logic                        s2_path_corrected;
+  logic                        s2_path_lost;
+  logic           [TIME_W-1:0] s2_ecc_deadline;
+  logic           [       2:0] s2_track_corrected;
+  logic           [       2:0] s2_track_uncorrected;
+  logic                        s2_rec_lost;
+  logic                        s2_poison_wait;
+  logic           [       1:0] s2_rec_corrected;
+  logic           [       1:0] s2_rec_uncorrected;
 
   kh_rel_read #(
       .NUM_VI   (NUM_VI),
       .NUM_TRACK(NUM_TRACK),
       .NUM_REC  (NUM_REC)
   ) u_read (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_cfg                (i_cfg),
-      .i_time               (i_time),
-      .i_epoch              (epoch_r),
-      .i_s1_valid           (s1_valid),
-      .i_s1_ev              (s1_ev),
-      .i_s1_idx             (s1_idx),
-      .i_s1_entry           (s1_entry),
-      .i_s1_has_msg         (s1_has_msg),
-      .i_s1_rec_idx         (s1_rec_idx),
-      .i_s1_live            (s1_live),
-      .i_s1_fresh           (s1_fresh),
-      .i_s1_departed        (s1_departed),
-      .i_s1_rec_valid       (s1_rec_valid),
-      .i_static_rd          (static_rd_bits),
-      .i_dyn_rd             (dyn_rd_bits),
-      .i_depart_rd          (depart_rd),
-      .i_path_rd            (path_rd),
-      .i_msg_rd             (msg_rd_bits),
-      .i_wb_msg_we          (s3_msg_we),
-      .i_wb_rec_idx         (s3_rec_idx),
-      .i_wb_rec             (s3_rec),
-      .o_s2_valid           (s2_valid),
-      .o_s2_ev              (s2_ev),
-      .o_s2_idx             (s2_idx),
-      .o_s2_entry           (s2_entry),
-      .o_s2_has_msg         (s2_has_msg),
-      .o_s2_msg             (s2_msg),
-      .o_s2_match           (s2_match),
-      .o_s2_fenced          (s2_fenced),
-      .o_s2_sta             (s2_sta),
-      .o_s2_dyn             (s2_dyn),
-      .o_s2_path            (s2_path),
-      .o_s2_first_time      (s2_first_time),
-      .o_s2_wait_expired    (s2_wait_expired),
-      .o_s2_deadline_expired(s2_deadline_expired),
-      .o_s2_drain_done      (s2_drain_done),
-      .o_s2_wait_deadline   (s2_wait_deadline),
-      .o_s2_drain_deadline  (s2_drain_deadline),
-      .o_s2_backoff_deadline(s2_backoff_deadline),
-      .o_s2_retry_deadline  (s2_retry_deadline),
-      .o_s2_last_try        (s2_last_try),
-      .o_s2_msg_same        (s2_msg_same),
-      .o_s2_msg_newer       (s2_msg_newer),
-      .o_s2_base            (s2_base),
-      .o_s2_fin_plus        (s2_fin_plus),
-      .o_s2_eq_final_plus   (s2_eq_final_plus),
-      .o_s2_eq_count_fin    (s2_eq_count_fin)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_cfg                  (i_cfg),
+      .i_time                 (i_time),
+      .i_epoch                (epoch_r),
+      .i_s1_valid             (s1_valid),
+      .i_s1_ev                (s1_ev),
+      .i_s1_idx               (s1_idx),
+      .i_s1_entry             (s1_entry),
+      .i_s1_has_msg           (s1_has_msg),
+      .i_s1_rec_idx           (s1_rec_idx),
+      .i_s1_live              (s1_live),
+      .i_s1_fresh             (s1_fresh),
+      .i_s1_departed          (s1_departed),
+      .i_s1_rec_valid         (s1_rec_valid),
+      .i_s1_poison_wait       (s1_poison_wait),
+      .i_static_rd            (static_rd),
+      .i_static_corrected     (static_corrected),
+      .i_static_uncorrectable (static_uncorrectable),
+      .i_owner_rd             (owner_rd),
+      .i_owner_corrected      (owner_corrected),
+      .i_owner_uncorrectable  (owner_uncorrectable),
+      .i_dyn_rd               (dyn_rd),
+      .i_dyn_corrected        (dyn_corrected),
+      .i_dyn_uncorrectable    (dyn_uncorrectable),
+      .i_depart_rd            (depart_rd),
+      .i_depart_corrected     (depart_corrected),
+      .i_depart_uncorrectable (depart_uncorrectable),
+      .i_path_rd              (path_rd),
+      .i_path_corrected       (path_corrected),
+      .i_path_uncorrectable   (path_uncorrectable),
+      .i_msg_rd               (msg_rd),
+      .i_msg_corrected        (msg_corrected),
+      .i_msg_uncorrectable    (msg_uncorrectable),
+      .i_msg_tag_rd           (msg_tag_rd),
+      .i_msg_tag_corrected    (msg_tag_corrected),
+      .i_msg_tag_uncorrectable(msg_tag_uncorrectable),
+      .i_wb_msg_we            (s3_msg_we),
+      .i_wb_rec_idx           (s3_rec_idx),
+      .i_wb_rec               (s3_rec),
+      .o_s2_valid             (s2_valid),
+      .o_s2_ev                (s2_ev),
+      .o_s2_idx               (s2_idx),
+      .o_s2_entry             (s2_entry),
+      .o_s2_has_msg           (s2_has_msg),
+      .o_s2_msg               (s2_msg),
+      .o_s2_match             (s2_match),
+      .o_s2_fenced            (s2_fenced),
+      .o_s2_sta               (s2_sta),
+      .o_s2_dyn               (s2_dyn),
+      .o_s2_path              (s2_path),
+      .o_s2_first_time        (s2_first_time),
+      .o_s2_wait_expired      (s2_wait_expired),
+      .o_s2_deadline_expired  (s2_deadline_expired),
+      .o_s2_drain_done        (s2_drain_done),
+      .o_s2_wait_deadline     (s2_wait_deadline),
+      .o_s2_drain_deadline    (s2_drain_deadline),
+      .o_s2_backoff_deadline  (s2_backoff_deadline),
+      .o_s2_retry_deadline    (s2_retry_deadline),
+      .o_s2_last_try          (s2_last_try),
+      .o_s2_msg_same          (s2_msg_same),
+      .o_s2_msg_newer         (s2_msg_newer),
+      .o_s2_base              (s2_base),
+      .o_s2_fin_plus          (s2_fin_plus),
+      .o_s2_eq_final_plus     (s2_eq_final_plus),
+      .o_s2_eq_count_fin      (s2_eq_count_fin),
+      .o_s2_track_fail        (s2_track_fail),
+      .o_s2_depart_lost       (s2_depart_lost),
+      .o_s2_now               (s2_now),
+      .o_s2_depart_later      (s2_depart_later),
+      .o_s2_path_corrected    (s2_path_corrected),
+      .o_s2_path_lost         (s2_path_lost),
+      .o_s2_ecc_deadline      (s2_ecc_deadline),
+      .o_s2_track_corrected   (s2_track_corrected),
+      .o_s2_track_uncorrected (s2_track_uncorrected),
+      .o_s2_rec_lost          (s2_rec_lost),
+      .o_s2_poison_wait       (s2_poison_wait),
+      .o_s2_rec_corrected     (s2_rec_corrected),
+      .o_s2_rec_uncorrected   (s2_rec_uncorrected)
   );
 
   kh_rel_decide #(
       .NUM_TRACK(NUM_TRACK),
       .NUM_REC  (NUM_REC)
   ) u_decide (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_s2_valid           (s2_valid),
-      .i_s2_ev              (s2_ev),
-      .i_s2_idx             (s2_idx),
-      .i_s2_entry           (s2_entry),
-      .i_s2_has_msg         (s2_has_msg),
-      .i_s2_msg             (s2_msg),
-      .i_s2_match           (s2_match),
-      .i_s2_fenced          (s2_fenced),
-      .i_s2_sta             (s2_sta),
-      .i_s2_dyn             (s2_dyn),
-      .i_s2_path            (s2_path),
-      .i_s2_first_time      (s2_first_time),
-      .i_s2_wait_expired    (s2_wait_expired),
-      .i_s2_deadline_expired(s2_deadline_expired),
-      .i_s2_drain_done      (s2_drain_done),
-      .i_s2_wait_deadline   (s2_wait_deadline),
-      .i_s2_drain_deadline  (s2_drain_deadline),
-      .i_s2_backoff_deadline(s2_backoff_deadline),
-      .i_s2_retry_deadline  (s2_retry_deadline),
-      .i_s2_last_try        (s2_last_try),
-      .i_s2_msg_same        (s2_msg_same),
-      .i_s2_msg_newer       (s2_msg_newer),
-      .i_s2_base            (s2_base),
-      .i_s2_fin_plus        (s2_fin_plus),
-      .i_s2_eq_final_plus   (s2_eq_final_plus),
-      .i_s2_eq_count_fin    (s2_eq_count_fin),
-      .o_s3_valid           (s3_valid),
-      .o_s3_dyn_we          (s3_dyn_we),
-      .o_s3_idx             (s3_idx),
-      .o_s3_dyn             (s3_dyn),
-      .o_s3_msg_we          (s3_msg_we),
-      .o_s3_rec_idx         (s3_rec_idx),
-      .o_s3_rec             (s3_rec),
-      .o_s3_free            (s3_free),
-      .o_s3_hold            (s3_hold),
-      .o_s3_pop             (s3_pop),
-      .o_s3_deadline        (s3_deadline),
-      .o_s3_sta             (s3_sta),
-      .o_s3_owe_stop        (s3_owe_stop),
-      .o_s3_owe_done        (s3_owe_done),
-      .o_s3_drop_stop       (s3_drop_stop),
-      .o_resend_valid       (o_resend_valid),
-      .o_resend             (o_resend),
-      .o_chan_done_valid    (o_chan_done_valid),
-      .o_chan_done          (o_chan_done),
-      .o_path_rpt_valid     (o_path_rpt_valid),
-      .o_path_rpt           (o_path_rpt),
-      .o_msg_stop_valid     (o_msg_stop_valid),
-      .o_msg_stop           (o_msg_stop),
-      .o_msg_done_valid     (o_msg_done_valid),
-      .o_msg_done           (o_msg_done),
-      .o_chunk_abort_valid  (o_chunk_abort_valid),
-      .o_chunk_abort        (o_chunk_abort),
-      .o_log_valid          (o_log_valid),
-      .o_log                (o_log),
-      .o_ctr_ack            (o_ctr_ack),
-      .o_ctr_nack           (o_ctr_nack),
-      .o_ctr_stale          (o_ctr_stale),
-      .o_ctr_retransmit     (o_ctr_retransmit),
-      .o_ctr_timeout        (o_ctr_timeout),
-      .o_ctr_exhausted      (o_ctr_exhausted)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_s2_valid            (s2_valid),
+      .i_s2_ev               (s2_ev),
+      .i_s2_idx              (s2_idx),
+      .i_s2_entry            (s2_entry),
+      .i_s2_has_msg          (s2_has_msg),
+      .i_s2_msg              (s2_msg),
+      .i_s2_match            (s2_match),
+      .i_s2_fenced           (s2_fenced),
+      .i_s2_sta              (s2_sta),
+      .i_s2_dyn              (s2_dyn),
+      .i_s2_path             (s2_path),
+      .i_s2_first_time       (s2_first_time),
+      .i_s2_wait_expired     (s2_wait_expired),
+      .i_s2_deadline_expired (s2_deadline_expired),
+      .i_s2_drain_done       (s2_drain_done),
+      .i_s2_wait_deadline    (s2_wait_deadline),
+      .i_s2_drain_deadline   (s2_drain_deadline),
+      .i_s2_backoff_deadline (s2_backoff_deadline),
+      .i_s2_retry_deadline   (s2_retry_deadline),
+      .i_s2_last_try         (s2_last_try),
+      .i_s2_msg_same         (s2_msg_same),
+      .i_s2_msg_newer        (s2_msg_newer),
+      .i_s2_base             (s2_base),
+      .i_s2_fin_plus         (s2_fin_plus),
+      .i_s2_eq_final_plus    (s2_eq_final_plus),
+      .i_s2_eq_count_fin     (s2_eq_count_fin),
+      .i_s2_track_fail       (s2_track_fail),
+      .i_s2_depart_lost      (s2_depart_lost),
+      .i_s2_now              (s2_now),
+      .i_s2_depart_later     (s2_depart_later),
+      .i_s2_path_corrected   (s2_path_corrected),
+      .i_s2_path_lost        (s2_path_lost),
+      .i_s2_ecc_deadline     (s2_ecc_deadline),
+      .i_s2_track_corrected  (s2_track_corrected),
+      .i_s2_track_uncorrected(s2_track_uncorrected),
+      .i_s2_rec_lost         (s2_rec_lost),
+      .i_s2_poison_wait      (s2_poison_wait),
+      .i_s2_rec_corrected    (s2_rec_corrected),
+      .i_s2_rec_uncorrected  (s2_rec_uncorrected),
+      .o_s3_valid            (s3_valid),
+      .o_s3_dyn_we           (s3_dyn_we),
+      .o_s3_idx              (s3_idx),
+      .o_s3_dyn              (s3_dyn),
+      .o_s3_msg_we           (s3_msg_we),
+      .o_s3_rec_idx          (s3_rec_idx),
+      .o_s3_rec              (s3_rec),
+      .o_s3_free             (s3_free),
+      .o_s3_hold             (s3_hold),
+      .o_s3_pop              (s3_pop),
+      .o_s3_deadline         (s3_deadline),
+      .o_s3_sta              (s3_sta),
+      .o_s3_owe_stop         (s3_owe_stop),
+      .o_s3_owe_done         (s3_owe_done),
+      .o_s3_drop_stop        (s3_drop_stop),
+      .o_s3_poison           (s3_poison),
+      .o_s3_ecc_corrected    (pipe_corrected),
+      .o_s3_ecc_uncorrected  (pipe_uncorrected),
+      .o_s3_ecc_valid        (pipe_ecc_valid),
+      .o_s3_ecc_ram          (pipe_ecc_ram),
+      .o_s3_ecc_index        (pipe_ecc_index),
+      .o_resend_valid        (o_resend_valid),
+      .o_resend              (o_resend),
+      .o_chan_done_valid     (o_chan_done_valid),
+      .o_chan_done           (o_chan_done),
+      .o_path_rpt_valid      (o_path_rpt_valid),
+      .o_path_rpt            (o_path_rpt),
+      .o_msg_stop_valid      (o_msg_stop_valid),
+      .o_msg_stop            (o_msg_stop),
+      .o_msg_done_valid      (o_msg_done_valid),
+      .o_msg_done            (o_msg_done),
+      .o_chunk_abort_valid   (o_chunk_abort_valid),
+      .o_chunk_abort         (o_chunk_abort),
+      .o_log_valid           (o_log_valid),
+      .o_log                 (o_log),
+      .o_ctr_ack             (o_ctr_ack),
+      .o_ctr_nack            (o_ctr_nack),
+      .o_ctr_stale           (o_ctr_stale),
+      .o_ctr_retransmit      (o_ctr_retransmit),
+      .o_ctr_timeout         (o_ctr_timeout),
+      .o_ctr_exhausted       (o_ctr_exhausted)
   );
 
   // A popped entry is out of its list, so it is relinked whenever it still needs a timer.
   assign s3_link = s3_hold && (s3_pop || !linked_r[s3_idx]);
+  assign o_linked = linked_r;
   assign o_pipe_link_valid = s3_link;
   assign o_pipe_link_index = s3_idx;
   assign o_pipe_link_deadline = s3_deadline;
@@ -540,8 +620,8 @@ module kh_rel_pipe
     if (alloc) begin
       fresh_r[alloc_idx]    <= 1'b1;
       departed_r[alloc_idx] <= 1'b0;
-      has_msg_r[alloc_idx]  <= i_launch.owner.kind != OWN_PKT && 32'(i_launch.owner.slot) < NUM_REC;
-      msg_rec_r[alloc_idx]  <= i_launch.owner.slot[REC_W-1:0];
+      has_msg_r[alloc_idx]  <= alloc_has_msg;
+      msg_rec_r[alloc_idx]  <= alloc_rec;
     end
     if (dep_blind) begin
       departed_r[tag_idx(i_depart.tag)] <= 1'b1;
@@ -556,49 +636,29 @@ module kh_rel_pipe
     end
   end
 
-  // OWED NOTICES
-  // A record owes at most one notice, because a done replaces an owed stop and kh_tx reuses
-  // a slot only after taking its done. The flags cannot overflow whatever kh_tx holds back.
-  logic [        NOTE_N-1:0] owe_any;
-  logic                      pick_valid;
-  logic [$clog2(NOTE_N)-1:0] pick_index;
-
-  assign owe_any = NOTE_N'(owe_stop_r | owe_done_r);
-  assign note_rec = REC_W'(pick_index);
-  assign note_valid = pick_valid && 32'(pick_index) < NUM_REC && owe_any[pick_index];
-
-  kh_prio_enc2 #(
-      .N    (NOTE_N),
-      .GROUP(NOTE_GROUP)
-  ) u_note_pick (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (owe_any),
-      .i_accept(note_take),
-      .o_valid (pick_valid),
-      .o_index (pick_index)
+  // OWED NOTICES AND POISONED RECORDS
+  kh_rel_notes #(
+      .NUM_TRACK(NUM_TRACK),
+      .NUM_REC  (NUM_REC)
+  ) u_notes (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_owe_stop     (s3_owe_stop),
+      .i_owe_done     (s3_owe_done),
+      .i_drop_stop    (s3_drop_stop),
+      .i_poison       (s3_poison),
+      .i_rec          (s3_rec_idx),
+      .o_note_valid   (note_valid),
+      .o_note_rec     (note_rec),
+      .i_note_take    (note_take),
+      .o_poison_wait  (poison_wait),
+      .i_live         (live_r),
+      .i_has_msg      (has_msg_r),
+      .i_msg_rec      (msg_rec_r),
+      .i_alloc        (alloc),
+      .i_alloc_has_msg(alloc_has_msg),
+      .i_alloc_rec    (alloc_rec)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owe_stop_r <= '0;
-      owe_done_r <= '0;
-    end else begin
-      if (note_take) begin
-        owe_stop_r[note_rec] <= 1'b0;
-        owe_done_r[note_rec] <= 1'b0;
-      end
-      if (s3_drop_stop) begin
-        owe_stop_r[s3_rec_idx] <= 1'b0;
-      end
-      if (s3_owe_stop) begin
-        owe_stop_r[s3_rec_idx] <= 1'b1;
-      end
-      if (s3_owe_done) begin
-        owe_done_r[s3_rec_idx] <= 1'b1;
-      end
-    end
-  end
 
   // TEARDOWN
   // Entries keep the VI epoch of their allocation, so a teardown fences them all by
@@ -648,12 +708,18 @@ module kh_rel_pipe
   );
 
   // ECC REPORT
-  assign o_ecc_corrected = count_corrected;
-  assign o_ecc_uncorrected = count_uncorrected;
-  assign o_ecc_valid = count_ecc_valid;
-  assign o_ecc_ram = ECC_RAM_REL_VI;
-  assign o_ecc_index = 16'(count_ecc_vi);
-  assign o_ecc_disable = count_ecc_disable;
+  // Counts saturate. A count error is named first, because it asks for a teardown.
+  logic [3:0] sum_corrected;
+  logic [3:0] sum_uncorrected;
+
+  assign sum_corrected = {1'b0, count_corrected} + {1'b0, pipe_corrected};
+  assign sum_uncorrected = {1'b0, count_uncorrected} + {1'b0, pipe_uncorrected};
+  assign o_ecc_corrected = sum_corrected[3] ? 3'd7 : sum_corrected[2:0];
+  assign o_ecc_uncorrected = sum_uncorrected[3] ? 3'd7 : sum_uncorrected[2:0];
+  assign o_ecc_valid = count_ecc_valid || pipe_ecc_valid;
+  assign o_ecc_ram = count_ecc_valid ? ECC_RAM_REL_VI : pipe_ecc_ram;
+  assign o_ecc_index = count_ecc_valid ? 16'(count_ecc_vi) : pipe_ecc_index;
+  assign o_ecc_disable = count_ecc_valid && count_ecc_disable;
 
   // ASSERTIONS
   a_alloc_free_entry :
@@ -674,10 +740,6 @@ module kh_rel_pipe
   a_single_link_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_link && alloc_link |-> s3_idx != alloc_idx);
-  a_one_notice_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (owe_stop_r & owe_done_r) == '0);
-  a_owed_not_doubled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_owe_done |-> !owe_done_r[s3_rec_idx]);
   a_finished_not_past_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_msg_we && s3_rec.final_valid |-> s3_rec.finished <= s3_rec.final_count);

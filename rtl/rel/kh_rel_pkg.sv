@@ -8,6 +8,9 @@ package kh_rel_pkg;
   localparam int unsigned GRAN_W = 5;  // 32 cycles per slot
   localparam int unsigned WAIT_CAP_W = 30;  // longest wait is 2^30 cycles
 
+  // ECC RAM CODES
+  localparam logic [7:0] ECC_RAM_REL_PATH = 8'h16;  // path of the latest copy
+
   // ENTRY STATE
   typedef enum logic [1:0] {
     ES_WAIT    = 2'd0,  // copy out, answer or timeout expected
@@ -26,6 +29,18 @@ package kh_rel_pkg;
     logic                 epoch;
   } kh_rel_static_t;
 
+  // Owner copy, written with the static word so that one bad word still names the owner
+  typedef struct packed {
+    logic [TAG_GEN_W-1:0]    gen;
+    kh_owner_kind_e          kind;
+    logic [7:0]              slot;
+    logic [RTAG_INDEX_W-1:0] number;   // channel or read table index
+    logic [15:0]             msg_gen;
+    logic                    mbx;
+    logic [VI_W-1:0]         vi;
+    logic                    epoch;
+  } kh_rel_owner_t;
+
   // Written by the read-modify-write pipeline
   typedef struct packed {
     kh_rel_state_e            state;
@@ -34,6 +49,7 @@ package kh_rel_pkg;
     logic                     resent;
     logic                     answered;     // the copy that left last was NACKed
     logic                     abort_owed;   // failed READ_REQ waiting for room to post its abort
+    logic                     first_lost;   // departure word lost, last_depart holds the time
     logic [3:0]               nacks;
     kh_status_e               status;
     logic [TIME_W-1:0]        last_depart;
@@ -48,7 +64,15 @@ package kh_rel_pkg;
     logic [23:0] final_count;
     kh_status_e  first_err;
     logic        stop_sent;
+    logic        poison;       // rebuilt after an uncorrectable read, ends with ECC
   } kh_rel_msg_t;
+
+  // Generation copy, written with every record
+  typedef struct packed {
+    logic [15:0] gen;
+    logic        done;
+    logic        stop_sent;
+  } kh_rel_msg_tag_t;
 
   // PIPELINE EVENTS
   typedef enum logic [2:0] {

@@ -7,10 +7,7 @@ module kh_rel_read
     parameter int NUM_TRACK = LARGE_NUM_TRACK,
     parameter int NUM_REC = LARGE_NUM_MSG + LARGE_NUM_SERVED,
     localparam int IDX_W = $clog2(NUM_TRACK),
-    localparam int REC_W = $clog2(NUM_REC),
-    localparam int STATIC_W = $bits(kh_rel_static_t),
-    localparam int DYN_W = $bits(kh_rel_dyn_t),
-    localparam int MSG_REC_W = $bits(kh_rel_msg_t)
+    localparam int REC_W = $clog2(NUM_REC)
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
@@ -21,21 +18,38 @@ module kh_rel_read
     input logic    [NUM_VI-1:0] i_epoch,
 
     // Stage 1: event, key and RAM read data
-    input logic                          i_s1_valid,
-    input kh_rel_event_t                 i_s1_ev,
-    input logic          [    IDX_W-1:0] i_s1_idx,
-    input logic                          i_s1_entry,
-    input logic                          i_s1_has_msg,
-    input logic          [    REC_W-1:0] i_s1_rec_idx,
-    input logic                          i_s1_live,
-    input logic                          i_s1_fresh,
-    input logic                          i_s1_departed,
-    input logic                          i_s1_rec_valid,
-    input logic          [ STATIC_W-1:0] i_static_rd,
-    input logic          [    DYN_W-1:0] i_dyn_rd,
-    input logic          [   TIME_W-1:0] i_depart_rd,
-    input logic          [   PATH_W-1:0] i_path_rd,
-    input logic          [MSG_REC_W-1:0] i_msg_rd,
+    input logic                         i_s1_valid,
+    input kh_rel_event_t                i_s1_ev,
+    input logic            [ IDX_W-1:0] i_s1_idx,
+    input logic                         i_s1_entry,
+    input logic                         i_s1_has_msg,
+    input logic            [ REC_W-1:0] i_s1_rec_idx,
+    input logic                         i_s1_live,
+    input logic                         i_s1_fresh,
+    input logic                         i_s1_departed,
+    input logic                         i_s1_rec_valid,
+    input logic                         i_s1_poison_wait,
+    input kh_rel_static_t               i_static_rd,
+    input logic                         i_static_corrected,
+    input logic                         i_static_uncorrectable,
+    input kh_rel_owner_t                i_owner_rd,
+    input logic                         i_owner_corrected,
+    input logic                         i_owner_uncorrectable,
+    input kh_rel_dyn_t                  i_dyn_rd,
+    input logic                         i_dyn_corrected,
+    input logic                         i_dyn_uncorrectable,
+    input logic            [TIME_W-1:0] i_depart_rd,
+    input logic                         i_depart_corrected,
+    input logic                         i_depart_uncorrectable,
+    input logic            [PATH_W-1:0] i_path_rd,
+    input logic                         i_path_corrected,
+    input logic                         i_path_uncorrectable,
+    input kh_rel_msg_t                  i_msg_rd,
+    input logic                         i_msg_corrected,
+    input logic                         i_msg_uncorrectable,
+    input kh_rel_msg_tag_t              i_msg_tag_rd,
+    input logic                         i_msg_tag_corrected,
+    input logic                         i_msg_tag_uncorrectable,
 
     // Message record write-back, forwarded to the events behind it
     input logic                    i_wb_msg_we,
@@ -68,7 +82,22 @@ module kh_rel_read
     output kh_rel_msg_t                 o_s2_base,
     output logic           [      23:0] o_s2_fin_plus,
     output logic                        o_s2_eq_final_plus,
-    output logic                        o_s2_eq_count_fin
+    output logic                        o_s2_eq_count_fin,
+
+    // Stage 2 ECC verdicts
+    output logic              o_s2_track_fail,         // fail the entry with ECC now
+    output logic              o_s2_depart_lost,        // departure word lost just now
+    output logic [TIME_W-1:0] o_s2_now,
+    output logic              o_s2_depart_later,       // the copy left after the last one known
+    output logic              o_s2_path_corrected,
+    output logic              o_s2_path_lost,
+    output logic [TIME_W-1:0] o_s2_ecc_deadline,       // drain end counted from now
+    output logic [       2:0] o_s2_track_corrected,
+    output logic [       2:0] o_s2_track_uncorrected,
+    output logic              o_s2_rec_lost,           // record read uncorrectable
+    output logic              o_s2_poison_wait,
+    output logic [       1:0] o_s2_rec_corrected,
+    output logic [       1:0] o_s2_rec_uncorrected
 );
 
   localparam int VIX_W = $clog2(NUM_VI);
@@ -80,6 +109,7 @@ module kh_rel_read
       resent: 1'b0,
       answered: 1'b0,
       abort_owed: 1'b0,
+      first_lost: 1'b0,
       nacks: '0,
       status: ST_OK,
       last_depart: '0,
@@ -126,6 +156,16 @@ module kh_rel_read
   logic [TIME_W-1:0] timeout_base_r;
   logic [TIME_W-1:0] drain_base_r;
 
+  // A lost departure word gives the mailbox age one cycle past the retry stop, the oldest time
+  // that kh_net still sees as expired for the next 2^31 cycles.
+  logic [TIME_W-1:0] age_limit_r;
+  logic [TIME_W-1:0] oldest_r;
+
+  always_ff @(posedge i_clk) begin
+    age_limit_r <= i_cfg.lifetime - TIME_W'(i_cfg.fabric_lat) - TIME_W'(i_cfg.rx_hold) + 1'b1;
+    oldest_r    <= i_time - age_limit_r;
+  end
+
   always_ff @(posedge i_clk) begin
     now_r          <= i_time;
     timeout_base_r <= i_time - TIME_W'(i_cfg.timeout);
@@ -159,8 +199,59 @@ module kh_rel_read
 
   assign s1_fwd_wb = i_wb_msg_we && i_wb_rec_idx == i_s1_rec_idx;
   assign s1_fwd_wb1 = wb1_we_r && wb1_idx_r == i_s1_rec_idx;
-  assign s1_rec = s1_fwd_wb ? i_wb_rec : s1_fwd_wb1 ? wb1_rec_r : kh_rel_msg_t'(i_msg_rd);
   assign s1_rec_valid = s1_fwd_wb || s1_fwd_wb1 || i_s1_rec_valid;
+
+  // POISONED RECORD
+  // A record that cannot be read is rebuilt from its generation copy. It keeps no count and
+  // ends with ECC once no live entry of its message remains.
+  logic        s1_rec_read;
+  logic        s1_rec_lost;
+  kh_rel_msg_t s1_poisoned;
+
+  assign s1_rec_read = i_s1_valid && !s1_fwd_wb && !s1_fwd_wb1 && i_s1_rec_valid;
+  assign s1_rec_lost = s1_rec_read && i_msg_uncorrectable;
+
+  always_comb begin
+    s1_poisoned           = '0;
+    s1_poisoned.gen       = i_msg_tag_rd.gen;
+    s1_poisoned.done      = i_msg_tag_rd.done;
+    s1_poisoned.stop_sent = i_msg_tag_rd.stop_sent;
+    s1_poisoned.first_err = ST_ECC;
+    s1_poisoned.poison    = 1'b1;
+  end
+
+  assign s1_rec = s1_fwd_wb ? i_wb_rec : s1_fwd_wb1 ? wb1_rec_r :
+      s1_rec_lost ? s1_poisoned : i_msg_rd;
+
+  // TRACKING WORD CHECK
+  // An entry already failed with ECC keeps that status, and a static word that is still bad is
+  // then read through its copy without a second report.
+  logic           s1_used;
+  logic           s1_dyn_used;
+  logic           s1_ecc_failed;
+  logic           s1_static_lost;
+  logic           s1_dyn_lost;
+  logic           s1_track_fail;
+  kh_rel_static_t s1_from_owner;
+
+  assign s1_used = i_s1_valid && i_s1_entry && i_s1_live;
+  assign s1_dyn_used = s1_used && !i_s1_fresh;
+  assign s1_ecc_failed = s1_dyn_used && !i_dyn_uncorrectable && i_dyn_rd.status == ST_ECC;
+  assign s1_static_lost = s1_used && i_static_uncorrectable;
+  assign s1_dyn_lost = s1_dyn_used && i_dyn_uncorrectable;
+  assign s1_track_fail = (s1_static_lost || s1_dyn_lost) && !s1_ecc_failed;
+
+  always_comb begin
+    s1_from_owner              = '0;
+    s1_from_owner.gen          = i_owner_rd.gen;
+    s1_from_owner.owner.kind   = i_owner_rd.kind;
+    s1_from_owner.owner.slot   = i_owner_rd.slot;
+    s1_from_owner.owner.number = 24'(i_owner_rd.number);
+    s1_from_owner.msg_gen      = i_owner_rd.msg_gen;
+    s1_from_owner.mbx          = i_owner_rd.mbx;
+    s1_from_owner.vi           = i_owner_rd.vi;
+    s1_from_owner.epoch        = i_owner_rd.epoch;
+  end
 
   // STAGE 1: ARITHMETIC
   kh_rel_event_t               s1_ev;
@@ -170,17 +261,28 @@ module kh_rel_read
   logic           [TIME_W-1:0] s1_last;
   logic                        s1_sent;
   logic           [      15:0] s1_gen;
+  logic                        s1_depart_used;
+  logic                        s1_depart_lost;
 
   assign s1_ev = i_s1_ev;
-  assign s1_sta = kh_rel_static_t'(i_static_rd);
-  assign s1_dyn = i_s1_fresh ? DYN_FRESH : kh_rel_dyn_t'(i_dyn_rd);
-  // An expired copy never left, so the copy before it is the last one out
+  assign s1_sta = i_static_uncorrectable ? s1_from_owner : i_static_rd;
+  assign s1_dyn = (i_s1_fresh || i_dyn_uncorrectable) ? DYN_FRESH : i_dyn_rd;
+  // An expired copy never left, so the copy before it is the last one out. A lost departure
+  // word counts from now for the timeout and the drain, which can only delay them.
+  assign s1_depart_used = s1_used && i_s1_departed && !s1_dyn.first_lost;
+  assign s1_depart_lost = s1_depart_used && i_depart_uncorrectable;
   assign s1_last = (s1_ev.kind == EV_DEPART && !s1_ev.expired) ? s1_ev.time_stamp :
-      (s1_dyn.resent ? s1_dyn.last_depart : i_depart_rd);
+      (s1_dyn.resent || s1_dyn.first_lost) ? s1_dyn.last_depart :
+      s1_depart_lost ? now_r : i_depart_rd;
   assign s1_sent = s1_dyn.resent || i_s1_departed || s1_ev.kind == EV_DEPART;
   // An owed notice reads the record as it stands
   assign s1_gen = i_s1_entry ? s1_sta.msg_gen : (s1_ev.kind == EV_NOTE) ? s1_rec.gen : s1_ev.gen;
-  assign s1_base = msg_base(s1_rec_valid, s1_rec, s1_gen);
+  // A lost record seen by an older event stays poisoned, so that the write-back keeps it
+  assign s1_base = (s1_rec_lost && !msg_newer(
+      1'b1, s1_rec.gen, s1_gen
+  )) ? s1_rec : msg_base(
+      s1_rec_valid, s1_rec, s1_gen
+  );
 
   // STAGE 2 REGISTERS
   logic               s2_rd_same;
@@ -190,6 +292,9 @@ module kh_rel_read
   logic               s2_rd_eq_final_plus;
   logic               s2_rd_eq_count_fin;
   logic        [15:0] s2_gen;
+  logic               s2_rd_rec_lost;
+  logic        [ 1:0] s2_rd_rec_corrected;
+  logic        [ 1:0] s2_rd_rec_uncorrected;
 
   always_ff @(posedge i_clk) begin
     o_s2_ev <= s1_ev;
@@ -198,7 +303,7 @@ module kh_rel_read
     o_s2_sta <= s1_sta;
     o_s2_dyn <= s1_dyn;
     o_s2_path <= i_path_rd;
-    o_s2_first_time <= i_depart_rd;
+    o_s2_first_time <= (s1_dyn.first_lost || s1_depart_lost) ? oldest_r : i_depart_rd;
     o_s2_wait_expired <= s1_sent && is_late(timeout_base_r - s1_last);
     o_s2_deadline_expired <= is_late(now_r - s1_dyn.deadline);
     o_s2_drain_done <= is_late(drain_base_r - s1_last);
@@ -217,6 +322,30 @@ module kh_rel_read
     s2_rd_fin_plus <= s1_base.finished + 24'd1;
     s2_rd_eq_final_plus <= s1_base.final_count == s1_base.finished + 24'd1;
     s2_rd_eq_count_fin <= s1_ev.count == s1_base.finished;
+    o_s2_ecc_deadline <= now_r + TIME_W'(i_cfg.drain);
+    o_s2_depart_later <= is_late(s1_ev.time_stamp - s1_dyn.last_depart);
+    o_s2_now <= now_r;
+    o_s2_depart_lost <= s1_depart_lost;
+    o_s2_path_corrected <= s1_used && i_path_corrected;
+    o_s2_path_lost <= s1_used && i_path_uncorrectable;
+    o_s2_track_corrected <= 3'(s1_used && i_static_corrected) +
+        3'(s1_static_lost && i_owner_corrected) + 3'(s1_dyn_used && i_dyn_corrected) +
+        3'(s1_depart_used && i_depart_corrected);
+    o_s2_track_uncorrected <= 3'(s1_static_lost && !s1_ecc_failed) +
+        3'(s1_static_lost && !s1_ecc_failed && i_owner_uncorrectable) + 3'(s1_dyn_lost);
+    s2_rd_rec_lost <= s1_rec_lost;
+    s2_rd_rec_corrected <= {1'b0, s1_rec_read && i_msg_corrected} +
+        {1'b0, s1_rec_lost && i_msg_tag_corrected};
+    s2_rd_rec_uncorrected <= {1'b0, s1_rec_lost} + {1'b0, s1_rec_lost && i_msg_tag_uncorrectable};
+    o_s2_poison_wait <= i_s1_poison_wait;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_s2_track_fail <= 1'b0;
+    end else begin
+      o_s2_track_fail <= s1_track_fail;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -242,6 +371,11 @@ module kh_rel_read
 
   assign s2_fwd = i_wb_msg_we && i_wb_rec_idx == o_s2_msg;
   assign s2_fwd_base = msg_base(1'b1, i_wb_rec, s2_gen);
+
+  // A record forwarded from the write stage replaces the read, which then reports nothing
+  assign o_s2_rec_lost = s2_rd_rec_lost && !s2_fwd;
+  assign o_s2_rec_corrected = s2_fwd ? 2'd0 : s2_rd_rec_corrected;
+  assign o_s2_rec_uncorrected = s2_fwd ? 2'd0 : s2_rd_rec_uncorrected;
 
   always_comb begin
     if (s2_fwd) begin

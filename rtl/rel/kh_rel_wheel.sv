@@ -18,7 +18,13 @@ module kh_rel_wheel
     input  logic [TIME_W-1:0] i_pipe_link_deadline,
     output logic              o_pop_valid,
     output logic [ IDX_W-1:0] o_pop_index,
-    input  logic              i_pop_take
+    input  logic              i_pop_take,
+    output logic              o_advance,
+
+    // A next pointer that cannot be read ends its list there
+    output logic        o_ecc_corrected,
+    output logic        o_ecc_lost,
+    output logic [15:0] o_ecc_index
 );
 
   // Allocation links and pipeline links each own a list set and a next-pointer RAM, so
@@ -63,6 +69,9 @@ module kh_rel_wheel
   logic [IDX_W-1:0] load_index;
   logic [NUM_LIST-1:0] next_rd_en;
   logic [NEXT_W-1:0] next_rd_data[NUM_LIST];
+  logic [NEXT_W-1:0] next_rd_code[NUM_LIST];
+  logic [NUM_LIST-1:0] next_corrected;
+  logic [NUM_LIST-1:0] next_lost;
   logic [NEXT_W-1:0] next_wr_data[NUM_LIST];
 
   assign link_in_valid = {i_pipe_link_valid, i_alloc_link_valid};
@@ -201,19 +210,39 @@ module kh_rel_wheel
     assign next_wr_data[list] = (insert_cursor[list] && rd_pending_r && rd_list_r == 1'(list)) ?
         next_rd_data[list] : {head_valid_r[list][insert_slot[list]], head_r[list][insert_slot[list]]};
 
-    kh_ram_1r1w #(
-        .DEPTH(NUM_TRACK),
-        .WIDTH(NEXT_W)
+    // Only linked entries are read, and a link writes the word first, so no reset is needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic rd_valid;  // same as rd_pending_r for this list
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    kh_ram_ecc_1r1w #(
+        .DEPTH  (NUM_TRACK),
+        .DATA_W (NEXT_W),
+        .OUT_REG(1'b0)
     ) u_next (
-        .i_clk    (i_clk),
-        .i_wr_en  (link_valid_r[list]),
-        .i_wr_addr(link_index_r[list]),
-        .i_wr_data(next_wr_data[list]),
-        .i_rd_en  (next_rd_en[list]),
-        .i_rd_addr(load_index),
-        .o_rd_data(next_rd_data[list])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_wr_en            (link_valid_r[list]),
+        .i_wr_addr          (link_index_r[list]),
+        .i_wr_data          (next_wr_data[list]),
+        .i_rd_en            (next_rd_en[list]),
+        .i_rd_addr          (load_index),
+        .o_rd_valid         (rd_valid),
+        .o_rd_data          (next_rd_code[list]),
+        .o_err_corrected    (next_corrected[list]),
+        .o_err_uncorrectable(next_lost[list])
     );
+
+    // A lost pointer reads as the end of the list, and the entries behind it are rescued
+    assign next_rd_data[list] = next_lost[list] ? '0 : next_rd_code[list];
   end
+
+  // ECC REPORT
+  // Every next pointer read is used, by the pop engine or by an insert into the cursor slot.
+  assign o_ecc_corrected = rd_pending_r && next_corrected[rd_list_r];
+  assign o_ecc_lost = rd_pending_r && next_lost[rd_list_r];
+  assign o_ecc_index = 16'(cand_index_r);
+  assign o_advance = advance;
 
   // ASSERTIONS
   for (genvar list = 0; list < NUM_LIST; list++) begin : g_check

@@ -4,7 +4,7 @@ import random
 
 # kh_pkg codes
 NACK_PROT, NACK_FAULT, NACK_FULL, NACK_BUSY, NACK_STALE = 1, 2, 3, 4, 5
-ST_OK, ST_PROT, ST_FAULT, ST_TIMEOUT, ST_FULL, ST_BUSY = 0, 1, 2, 4, 5, 6
+ST_OK, ST_PROT, ST_FAULT, ST_TIMEOUT, ST_FULL, ST_BUSY, ST_ECC = 0, 1, 2, 4, 5, 6, 9
 CH_ACKED, CH_NACKED, CH_TIMEOUT = 2, 3, 4
 OWN_PKT, OWN_MSG, OWN_SERVED, OWN_CHUNK = 0, 1, 2, 3
 CTR_ACK_RX, CTR_NACK_RX, CTR_STALE_ANSWER = 12, 13, 14
@@ -48,7 +48,8 @@ MSG_DONE = [("slot", 8), ("gen", 16), ("status", 8)]
 CHUNK_ABORT = [("index", 8), ("msg_slot", 8), ("msg_gen", 16), ("status", 8)]
 TEARDOWN = [("ecc", 1), ("valid", 1), ("vi", 8)]
 ECC_RPT = [("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1)]
-ECC_RAM_REL_VI = 0x15
+ECC_RAM_REL_TRACK, ECC_RAM_REL_DEPART, ECC_RAM_REL_MSG, ECC_RAM_REL_VI = 0x10, 0x11, 0x14, 0x15
+ECC_RAM_REL_FREE, ECC_RAM_REL_NEXT, ECC_RAM_REL_PATH = 0x12, 0x13, 0x16
 LOG = [("kind", 8), ("vi", 8), ("node", 16), ("tag", 32), ("code", 8)]
 CFG = [("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24),
        ("backoff_max", 4), ("retry_limit", 4), ("lifetime", 32), ("fabric_lat", 24),
@@ -82,6 +83,9 @@ class Entry:
         self.path = path
         self.launch_time = launch_time
         self.fenced = False
+        self.lost = None  # "static" or "dynamic": a tracking word of the entry cannot be read
+        self.ecc_wait = False  # failed with ECC, waits for its resend to leave
+        self.path_lost = False  # the path word cannot be read, so the resend avoids any path
         self.done = False
         self.done_time = None
         self.status = None
@@ -104,6 +108,7 @@ class RelModel:
         self.messages = {}  # (slot, gen) -> dict
         self.max_late = 0
         self.aborts = []  # (index, msg slot, msg gen, status) owed by failed READ_REQs
+        self.path_rpt_missing = 0  # timeouts whose path could not be read
 
     def check(self, cond, text):
         if not cond:
@@ -142,9 +147,59 @@ class RelModel:
         return {"launched": 0, "statuses": [], "first_err": None, "final": None, "done": [],
                 "stops": 0}
 
+    def track_lost(self, index, word="static"):
+        """A tracking word of a live entry is uncorrectable from now on."""
+        self.live[index].lost = word
+
+    def msg_lost(self, key):
+        """The record of an open message is uncorrectable from now on."""
+        self.messages[key]["lost"] = True
+
+    def lost_read(self, entry, time, answer=False):
+        """An event reads an entry whose tracking word is lost: the packet fails with ECC and
+        drains from now, because the time its last copy left is unknown. An answer that finds a
+        known resend not yet left makes the entry wait for that copy instead."""
+        if not entry.lost or entry.expect is not None or entry.ecc_wait:
+            return False
+        if entry.fenced:
+            self.finish(entry, None, time, fenced=True)
+            return True
+        if answer and entry.lost == "static" and entry.state == "RESEND":
+            entry.ecc_wait = True
+        else:
+            entry.expect = (ST_ECC, time + self.cfg["drain"])
+            entry.draining = True
+            entry.state = "FIN"
+        if entry.msg is not None:
+            rec = self.messages[entry.msg]
+            if rec["first_err"] is None and not self.msg_complete(rec):
+                rec["first_err"] = ST_ECC
+                rec["stop_time"] = rec["stop_at"] = time
+        return True
+
+    def msg_status(self, key):
+        """Status of a message's done: ECC once its record was lost."""
+        rec = self.messages[key]
+        if rec.get("lost"):
+            return ST_ECC
+        return rec["first_err"] if rec["first_err"] is not None else ST_OK
+
     def depart(self, index, gen, attempt, time, expired):
         entry = self.live.get(index)
+        if attempt > 0 and entry is not None and self.lost_read(entry, time):
+            return
         if entry is None or entry.gen != gen:
+            return
+        if (attempt > 0 and not expired and entry.expect is not None and
+                entry.expect[0] == ST_ECC and entry.draining):
+            # A copy that leaves during an ECC drain moves its end
+            entry.expect = (ST_ECC, max(entry.expect[1], time + self.cfg["drain"]))
+            return
+        if entry.ecc_wait and entry.state == "RESEND" and attempt == entry.attempt:
+            if not expired:
+                entry.resent = True
+                entry.last_depart = time
+            self.finish(entry, ST_ECC, time, copy_out=expired and not entry.answered)
             return
         if attempt == 0:
             entry.departed = True
@@ -168,7 +223,12 @@ class RelModel:
 
     def cancel(self, index, gen, attempt, time):
         entry = self.live.get(index)
+        if entry is not None and self.lost_read(entry, time):
+            return
         if entry is None or entry.gen != gen or entry.state != "RESEND" or attempt != entry.attempt:
+            return
+        if entry.ecc_wait:
+            self.finish(entry, ST_ECC, time, copy_out=not entry.answered)
             return
         if entry.fenced:
             self.finish(entry, None, time, fenced=True)
@@ -181,6 +241,9 @@ class RelModel:
             self.ctr[CTR_STALE_INCARNATION] += 1
             return
         entry = self.live.get(index)
+        if entry is not None and (self.lost_read(entry, time, answer=True) or entry.ecc_wait):
+            self.ctr[CTR_STALE_ANSWER] += 1
+            return
         if entry is None or entry.gen != gen:
             self.ctr[CTR_STALE_ANSWER] += 1
             return
@@ -190,7 +253,7 @@ class RelModel:
             return
         if entry.expect is not None:
             # An ACK while the completion waits out DRAIN turns a pending failure into OK
-            if entry.draining and not nack and entry.expect[0] != ST_OK:
+            if entry.draining and not nack and entry.expect[0] not in (ST_OK, ST_ECC):
                 self.ctr[CTR_ACK_RX] += 1
                 entry.expect = (ST_OK, entry.expect[1])
             else:
@@ -236,7 +299,7 @@ class RelModel:
 
     def final_status(self, entry, status):
         """A resent mailbox packet that fails reports TIMEOUT, whatever ended it."""
-        if entry.mbx and entry.resent and status != ST_OK:
+        if entry.mbx and entry.resent and status not in (ST_OK, ST_ECC):
             return ST_TIMEOUT
         return status
 
@@ -284,12 +347,14 @@ class RelModel:
             stop_time = self.messages[entry.msg].get("stop_time", time)
             self.check(time < stop_time + 10, f"resend of stopped message entry {index}")
         self.check(attempt == entry.attempt + 1, f"resend attempt {attempt} for {index}")
-        self.check(avoid_path == entry.path, f"resend avoid path {avoid_path} != {entry.path}")
+        self.check(entry.path_lost or avoid_path == entry.path,
+                   f"resend avoid path {avoid_path} != {entry.path}")
         entry.answered = entry.state == "BACKOFF"
         if entry.state == "WAIT":
             self.check(entry.departed, f"resend of {index} before its copy left")
             deadline = entry.last_depart + self.cfg["timeout"]
             self.ctr[CTR_TIMEOUT] += 1
+            self.path_rpt_missing += int(entry.path_lost)
         elif entry.state == "BACKOFF":
             deadline = entry.backoff_deadline
         else:
@@ -303,6 +368,7 @@ class RelModel:
         entry.attempt = attempt
         entry.state = "RESEND"
         entry.ack_seen = False
+        entry.path_lost = False
         return entry
 
     def complete(self, index, status, time, slack):

@@ -12,7 +12,7 @@ from rel_model import (ANSWER, CFG, CHAN_DONE, CHUNK_ABORT, CTR_ANSWER_DROPPED, 
                        LAUNCH, MSG_DONE,
                        MSG_REF, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE,
                        NUM_COUNTERS, OFFER, OWN_CHUNK, OWN_MSG,
-                       OWN_PKT, OWN_SERVED, OWNER, PATH_RPT, RESEND, ST_FAULT, ST_OK, ST_PROT,
+                       OWN_PKT, OWN_SERVED, OWNER, PATH_RPT, RESEND, ST_ECC, ST_FAULT, ST_OK, ST_PROT,
                        ST_TIMEOUT, TAG, TEARDOWN, CH_ACKED, CH_NACKED, CH_TIMEOUT, Entry, RelModel,
                        pack, tag_word, unpack, weighted)
 
@@ -359,7 +359,7 @@ class Env:
         decided at the pop and seen here when it reaches the head of the stop queue."""
         rec = self.model.messages.get((ref["slot"], ref["gen"]))
         if rec is not None and rec["first_err"] is None:
-            rec["first_err"] = ST_TIMEOUT
+            rec["first_err"] = ST_ECC if rec.get("lost") else ST_TIMEOUT
             rec["stop_time"] = rec["stop_at"] = self.now()
 
     def apply_depart(self, index, gen, attempt, t, expired):
@@ -481,7 +481,8 @@ class Env:
             got = self.ctr.get(bit, 0)
             model.check(got == want, f"counter {bit}: {got}, model {want}")
         model.check(self.path_rpt[0] == model.ctr[12], "ACK path reports")
-        model.check(self.path_rpt[1] == model.ctr[16], "timeout path reports")
+        model.check(self.path_rpt[1] == model.ctr[16] - model.path_rpt_missing,
+                    "timeout path reports")
         got = sorted(item[1:] for item in self.aborts)
         model.check(got == sorted(model.aborts), f"chunk aborts {got}, model {sorted(model.aborts)}")
         assert not model.errors, "\n".join(model.errors[:20])

@@ -1,9 +1,11 @@
-"""Per-VI live counts of kh_rel: back-to-back updates, teardown busy and SECDED errors."""
+"""SECDED errors in kh_rel: per-VI live counts, tracking words and message records."""
 
 import cocotb
 
-from rel_model import ECC_RAM_REL_VI, ECC_RPT, OWN_MSG, TEARDOWN, pack, unpack
-from tb_rel import NUM_VI, Env
+from rel_model import (ECC_RAM_REL_DEPART, ECC_RAM_REL_FREE, ECC_RAM_REL_MSG, ECC_RAM_REL_NEXT,
+                       ECC_RAM_REL_PATH, ECC_RAM_REL_TRACK, ECC_RAM_REL_VI, ECC_RPT, NACK_FAULT, OWN_MSG, OWN_PKT, ST_ECC, ST_OK,
+                       ST_TIMEOUT, TAG, TEARDOWN, pack, unpack)
+from tb_rel import NUM_TRACK, NUM_VI, Env
 
 BUSY_LATENCY = 16  # an answer driven into kh_rel has freed its entry and cleared busy by then
 COUNT_RAMS = ("u_launched", "u_freed", "u_launched_td", "u_freed_td")
@@ -239,4 +241,406 @@ async def count_ecc_teardown_copy(dut):
     ack_all(env, more, spacing=4, start=10)
     await watch_busy(env, lambda: env.model.open_entries(vi))
     assert env.totals() == (0, 1), f"ECC reports {env.reports}"
+    await finish(env)
+
+
+# TRACKING WORDS AND MESSAGE RECORDS
+def flip_store(dut, ram, index, bits):
+    """Flip code bits of one word in the behavioural array behind a tracking or record RAM."""
+    word = getattr(dut.u_pipe.u_store, ram).u_ram.g_behav.mem_r[index]
+    value = int(word.value)
+    for bit in bits:
+        value ^= 1 << bit
+    word.value = value
+
+
+async def launch_pkts(env, vi, chans, mbx=0):
+    """One packetizer packet per channel, waited for until every first copy has left."""
+    out = []
+    for chan in chans:
+        def take(index, gen, chan=chan):
+            env.launch(index, gen, OWN_PKT, vi, chan, mbx=mbx, delay=1)
+            out.append((index, gen))
+        env.tag_want["pkt"].append(take)
+    await env.run_until(lambda: len(out) == len(chans) and not env.launch_q and not env.depart_q,
+                        100)
+    await env.run(2)
+    return out
+
+
+def uncorrected_reports(env):
+    return [(r["ram"], r["index"], r["disable_vi"]) for _, r in env.reports if r["uncorrected"]]
+
+
+async def resend_departed(env, index, gen, limit=1500):
+    """Wait for the second copy of an entry to leave, then ACK it."""
+    await env.run_until(lambda: (index, gen, 1) in env.departed, limit)
+    env.answer(4, index, gen, 1)
+
+
+@cocotb.test()
+async def track_ecc_single(dut):
+    """One flipped bit in a static word, a dynamic word and a message record: each read is
+    corrected and counted, and every packet and message ends as the model says. A bad owner copy
+    is not read while its static word is good, so it reports nothing."""
+    env = EccEnv(dut, seed=45)
+    await env.start()
+    pkts = await launch_pkts(env, 3, [0, 1, 2])
+    msg = await launch_wait(env, 1, 4, 2)
+
+    flip_store(dut, "u_static_ram", pkts[0][0], [5])
+    flip_store(dut, "u_owner_ram", pkts[1][0], [3])
+    ack_all(env, pkts[:2], spacing=3, start=2)
+    env.answer(2, *pkts[2], 0, nack=1, code=NACK_FAULT)
+    await env.run(12)
+    flip_store(dut, "u_dyn_ram", pkts[2][0], [7])
+
+    env.answer(2, *msg[0], 0)
+    await env.run(20)
+    flip_store(dut, "u_msg_ram", 4, [2])
+    env.answer(2, *msg[1], 0)
+    env.push(env.final_q, 20, {"slot": 4, "gen": 1, "count": 2})
+    await resend_departed(env, *pkts[2])
+    await env.run_until(lambda: env.msg_done, 500)
+
+    corrected, uncorrected = env.totals()
+    assert uncorrected == 0 and corrected >= 3, f"ECC reports {env.reports}"
+    assert env.msg_done == [(4, 1, ST_OK)], env.msg_done
+    assert all(code == ST_OK for _, code, _ in env.chan_done), env.chan_done
+    await finish(env)
+    assert len(env.chan_done) == 3
+
+
+@cocotb.test()
+async def track_ecc_double(dut):
+    """Two flipped bits in a static word, in a dynamic word and in a message packet's static
+    word. Each is reported once with ECC_RAM_REL_TRACK and its index, the packet fails with ECC
+    after DRAIN from the failure, its channel or message ends with ECC, and every index comes
+    back to the free list."""
+    env = EccEnv(dut, seed=46)
+    await env.start()
+    pkts = await launch_pkts(env, 3, [0, 1, 2])
+    msg = await launch_wait(env, 1, 5, 4)
+    (a_idx, a_gen), (b_idx, b_gen), (c_idx, c_gen) = pkts
+
+    # Static word lost, owner copy corrected
+    flip_store(dut, "u_static_ram", a_idx, [1, 9])
+    flip_store(dut, "u_owner_ram", a_idx, [4])
+    env.model.track_lost(a_idx)
+    env.answer(2, a_idx, a_gen, 0)
+    env.answer(3, b_idx, b_gen, 0)
+
+    # Dynamic word lost while the entry backs off
+    env.answer(2, c_idx, c_gen, 0, nack=1, code=NACK_FAULT)
+    await env.run(12)
+    flip_store(dut, "u_dyn_ram", c_idx, [0, 30])
+    env.model.track_lost(c_idx, "dynamic")
+    env.answer(2, c_idx, c_gen, 0)
+
+    # A message packet lost: the message stops and ends with ECC
+    flip_store(dut, "u_static_ram", msg[1][0], [2, 40])
+    env.model.track_lost(msg[1][0])
+    ack_all(env, msg, spacing=2, start=2)
+    env.push(env.final_q, 20, {"slot": 5, "gen": 1, "count": 4})
+    await env.run_until(lambda: env.msg_done, 2000)
+
+    bad = uncorrected_reports(env)
+    want = [(ECC_RAM_REL_TRACK, a_idx, 0), (ECC_RAM_REL_TRACK, c_idx, 0),
+            (ECC_RAM_REL_TRACK, msg[1][0], 0)]
+    assert bad == want, f"ECC reports {env.reports}"
+    # The owner copy stands in for the static word at every later read of the entry
+    corrected, uncorrected = env.totals()
+    assert uncorrected == 3 and corrected >= 1, f"ECC reports {env.reports}"
+    assert env.msg_done == [(5, 1, env.model.msg_status((5, 1)))], env.msg_done
+    assert env.msg_done[0][2] == ST_ECC
+    assert env.msg_stop == [(5, 1)], env.msg_stop
+    await finish(env)
+    codes = sorted((key[1], code) for key, code, _ in env.chan_done)
+    assert codes == [(0, ST_ECC), (1, ST_OK), (2, ST_ECC)], codes
+
+
+@cocotb.test()
+async def track_ecc_resend(dut):
+    """A static word lost while the entry's resend has not left: the late ACK that finds it is
+    stale, and the packet ends with ECC no earlier than DRAIN after the resend leaves. A dynamic
+    word lost while a resend waits: the entry drains from the failure, and the resend that
+    leaves later moves the end of the drain."""
+    env = EccEnv(dut, seed=55)
+    env.expire_share = 0.0
+    await env.start()
+    (wait_idx, wait_gen), (lost_idx, lost_gen) = await launch_pkts(env, 4, [0, 1])
+    held = {}
+    resend = env.on_resend
+    env.on_resend = lambda port, fields: held.setdefault(unpack(TAG, fields["tag"])["index"],
+                                                         (port, fields))
+    await env.run_until(lambda: len(held) == 2, 1500)
+
+    # Static word lost: the launcher takes the resend, and the late ACK comes before it leaves
+    flip_store(dut, "u_static_ram", wait_idx, [6, 20])
+    env.model.track_lost(wait_idx)
+    resend(*held[wait_idx])
+    env.answer(1, wait_idx, wait_gen, 0)
+
+    # Dynamic word lost: the failure drains from now, and the resend leaves 300 cycles later
+    env.model.resend(lost_idx, lost_gen, 1, held[lost_idx][1]["avoid_path"], env.now(), env.slack)
+    flip_store(dut, "u_dyn_ram", lost_idx, [3, 8])
+    env.model.track_lost(lost_idx, "dynamic")
+    env.answer(1, lost_idx, lost_gen, 0)
+    fields = {"tag": held[lost_idx][1]["tag"], "first": 0, "path": 0,
+              "owner": held[lost_idx][1]["owner"], "vi": 4}
+    env.push(env.launch_q, 300, (fields, lambda t: env.push(env.depart_q, 2,
+                                                            (lost_idx, lost_gen, 1, 0))))
+    await env.run_until(lambda: len(env.chan_done) == 2, 3000)
+    bad = sorted(uncorrected_reports(env))
+    assert bad == sorted([(ECC_RAM_REL_TRACK, wait_idx, 0), (ECC_RAM_REL_TRACK, lost_idx, 0)]), \
+        f"ECC reports {env.reports}"
+    assert sorted(code for _, code, _ in env.chan_done) == [ST_ECC, ST_ECC], env.chan_done
+    await finish(env)
+
+
+@cocotb.test()
+async def msg_ecc_double(dut):
+    """Two flipped bits in an open message's record, one in its generation copy. The record is
+    reported once with ECC_RAM_REL_MSG, rebuilt as poisoned with one stop, and the message ends
+    once with ECC after its last packet is answered. The slot then takes a new generation."""
+    env = EccEnv(dut, seed=47)
+    await env.start()
+    slot = 6
+    msg = await launch_wait(env, 1, slot, 4)
+    entries = [env.model.live[index] for index, _ in msg]
+    env.answer(2, *msg[0], 0)
+    await env.run(20)
+    flip_store(dut, "u_msg_ram", slot, [0, 11])
+    flip_store(dut, "u_msg_tag_ram", slot, [2])
+    env.model.msg_lost((slot, 1))
+    env.answer(2, *msg[1], 0)
+    env.answer(100, *msg[2], 0)
+    env.answer(300, *msg[3], 0)
+    env.push(env.final_q, 150, {"slot": slot, "gen": 1, "count": 4})
+    await env.run_until(lambda: env.msg_done, 1500)
+    await env.run(600)
+
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_MSG, slot, 0)], f"ECC reports {env.reports}"
+    assert env.totals() == (1, 1), f"ECC reports {env.reports}"
+    assert env.msg_done == [(slot, 1, env.model.msg_status((slot, 1)))], env.msg_done
+    assert env.msg_done[0][2] == ST_ECC
+    assert env.msg_stop == [(slot, 1)], env.msg_stop
+    done_at = env.msg_done_at[(slot, 1)]
+    decided = [entry.expect[1] for entry in entries]
+    assert all(done_at > t for t in decided), f"done at {done_at}, packets decided at {decided}"
+
+    # The slot is reused with a new generation
+    again = []
+    for _ in range(2):
+        def take(index, gen):
+            env.launch(index, gen, OWN_MSG, 1, len(again), msg=(slot, 2), delay=1)
+            again.append((index, gen))
+        env.tag_want["pkt"].append(take)
+    await env.run_until(lambda: len(again) == 2 and not env.launch_q and not env.depart_q, 100)
+    ack_all(env, again, spacing=2, start=3)
+    env.push(env.final_q, 10, {"slot": slot, "gen": 2, "count": 2})
+    await env.run_until(lambda: len(env.msg_done) == 2, 500)
+    assert env.msg_done[1] == (slot, 2, ST_OK), env.msg_done
+    await finish(env)
+
+
+@cocotb.test()
+async def depart_path_ecc_single(dut):
+    """One flipped bit in a departure word and in a path word of two lost copies: both resends
+    come on time with the right path to avoid, and the reads are counted as corrected."""
+    env = EccEnv(dut, seed=48)
+    await env.start()
+    pkts = await launch_pkts(env, 2, [0, 1])
+    flip_store(dut, "u_depart_ram", pkts[0][0], [4])
+    flip_store(dut, "u_path_ram", pkts[1][0], [1])
+    await resend_departed(env, *pkts[0])
+    await resend_departed(env, *pkts[1])
+    await env.run(100)
+    corrected, uncorrected = env.totals()
+    assert uncorrected == 0 and corrected >= 2, f"ECC reports {env.reports}"
+    await finish(env)
+    assert sorted(code for _, code, _ in env.chan_done) == [ST_OK, ST_OK], env.chan_done
+
+
+@cocotb.test()
+async def depart_path_ecc_double(dut):
+    """Two flipped bits in the departure word of a lost mailbox copy and in the path word of a
+    lost packet. The mailbox resend carries an age that is already past the retry stop, so the
+    copy is dropped as expired and the channel ends TIMEOUT after the drain. The other resend
+    avoids any path and is ACKed. Each word is reported once with its RAM code and index."""
+    env = EccEnv(dut, seed=49)
+    await env.start()
+    (mbx_idx, mbx_gen), = await launch_pkts(env, 2, [0], mbx=1)
+    (path_idx, path_gen), = await launch_pkts(env, 2, [1])
+    flip_store(dut, "u_depart_ram", mbx_idx, [3, 17])
+    flip_store(dut, "u_path_ram", path_idx, [0, 2])
+    env.model.live[path_idx].path_lost = True
+
+    cfg = env.cfg
+    limit = cfg["lifetime"] - cfg["fabric_lat"] - cfg["rx_hold"]
+    ages = []
+    resend = env.on_resend
+
+    def on_resend(port, fields):
+        tag = unpack(TAG, fields["tag"])
+        if tag["index"] == mbx_idx:
+            # kh_net drops a mailbox copy once first_time + limit is not in the future
+            late = (env.now() - fields["first_time"] - limit) & 0xFFFFFFFF
+            ages.append(late)
+            env.model.live[mbx_idx].first_time = fields["first_time"]
+            env.expire_share = 1.0 if late < (1 << 31) else 0.0
+        resend(port, fields)
+
+    env.on_resend = on_resend
+    await resend_departed(env, path_idx, path_gen)
+    await env.run_until(lambda: env.chan_done and len(env.chan_done) == 2, 4000)
+
+    assert len(ages) == 1 and ages[0] < (1 << 31), f"mailbox resend age {ages}"
+    bad = sorted(uncorrected_reports(env))
+    assert bad == [(ECC_RAM_REL_DEPART, mbx_idx, 0), (ECC_RAM_REL_PATH, path_idx, 0)], \
+        f"ECC reports {env.reports}"
+    await finish(env)
+    codes = sorted((key[1], code) for key, code, _ in env.chan_done)
+    assert codes == [(0, ST_TIMEOUT), (1, ST_OK)], codes
+
+
+@cocotb.test()
+async def msg_ecc_owed(dut):
+    """A record lost while kh_tx holds the stop and done ports low: the stop is owed, the done
+    that follows replaces it, and once the ports open the message ends exactly once with ECC."""
+    env = EccEnv(dut, seed=54)
+    await env.start()
+    slot = 7
+    msg = await launch_wait(env, 1, slot, 3)
+    env.answer(2, *msg[0], 0)
+    await env.run(20)
+    env.hold_msg = True
+    flip_store(dut, "u_msg_ram", slot, [4, 9])
+    env.model.msg_lost((slot, 1))
+    env.answer(2, *msg[1], 0)
+    env.answer(40, *msg[2], 0)
+    env.push(env.final_q, 10, {"slot": slot, "gen": 1, "count": 3})
+    await env.run(1000)
+    assert not env.msg_done and not env.msg_stop
+    env.hold_msg = False
+    await env.run_until(lambda: env.msg_done, 200)
+    await env.run(300)
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_MSG, slot, 0)], f"ECC reports {env.reports}"
+    assert env.msg_done == [(slot, 1, env.model.msg_status((slot, 1)))], env.msg_done
+    assert env.msg_done[0][2] == ST_ECC
+    assert len(env.msg_stop) <= 1, env.msg_stop
+    await finish(env)
+
+
+# FREE LIST AND TIMER NEXT POINTERS
+async def take_tags(env, count, limit=4000):
+    """Take count tags from both offers and return the indices."""
+    got = []
+
+    def take(index, gen):
+        got.append(index)
+
+    for _ in range(count):
+        env.tag_want["pkt"].append(take)
+        env.tag_want["tx"].append(take)
+    await env.run_until(lambda: len(got) >= count, limit)
+    await env.run(20)
+    env.tag_want["pkt"].clear()
+    env.tag_want["tx"].clear()
+    return got
+
+
+async def free_ecc(env, bits):
+    """Free four packetizer entries, flip bits in the free list word that holds the third, and
+    take every tag. Returns the index of the third entry and the list slot flipped."""
+    dut = env.dut
+    await env.start()
+    pkts = await launch_pkts(env, 1, [0, 1, 2, 3])
+    ack_all(env, pkts[:2], spacing=5, start=2)
+    await env.run(30)
+    # The two first frees wait in the output buffer, later ones go to the RAM in order
+    slot = int(dut.u_free.u_fifo.wr_ptr_r.value)
+    ack_all(env, pkts[2:], spacing=10, start=2)
+    await env.run(40)
+    word = dut.u_free.u_fifo.u_ram.u_ram.g_behav.mem_r[slot]
+    value = int(word.value)
+    for bit in bits:
+        value ^= 1 << bit
+    word.value = value
+    return pkts[2][0], slot
+
+
+@cocotb.test()
+async def free_ecc_single(dut):
+    """One flipped bit in a free list word: corrected once, and every index comes back with its
+    next generation."""
+    env = EccEnv(dut, seed=50)
+    await free_ecc(env, [6])
+    got = await take_tags(env, NUM_TRACK)
+    assert sorted(got) == list(range(NUM_TRACK)), "free list lost an index"
+    assert env.totals() == (1, 0), f"ECC reports {env.reports}"
+    env.check_counters()
+
+
+@cocotb.test()
+async def free_ecc_double(dut):
+    """Two flipped bits in a free list word: the word is dropped and reported with
+    ECC_RAM_REL_FREE and its list slot, the entry never comes back, and every other does."""
+    env = EccEnv(dut, seed=51)
+    leaked, slot = await free_ecc(env, [2, 13])
+    got = await take_tags(env, NUM_TRACK - 1)
+    await env.run(200)
+    assert sorted(got) == [index for index in range(NUM_TRACK) if index != leaked], \
+        "free list offered the dropped index or lost another"
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_FREE, slot, 0)], f"ECC reports {env.reports}"
+    assert env.totals() == (0, 1), f"ECC reports {env.reports}"
+    env.check_counters()
+
+
+async def next_ecc(env, bits):
+    """Eight packets launched together and never answered, so their entries share a timer list.
+    Bits are flipped in the next pointer of the fourth, and every packet must still be resent
+    within its deadline plus the slack, then ACKed."""
+    dut = env.dut
+    await env.start()
+    pkts = await launch_pkts(env, 1, [0, 1, 2, 3], mbx=0)
+    pkts += await launch_pkts(env, 2, [0, 1, 2, 3], mbx=0)
+    target = pkts[3][0]
+    word = dut.u_wheel.g_next[0].u_next.u_ram.g_behav.mem_r[target]
+    value = int(word.value)
+    for bit in bits:
+        value ^= 1 << bit
+    word.value = value
+    acked = set()
+    while len(acked) < len(pkts):
+        for index, gen, attempt in env.departed:
+            if attempt == 1 and (index, gen) not in acked:
+                acked.add((index, gen))
+                env.answer(4, index, gen, 1)
+        await env.step()
+        assert env.cycle < 12_000, f"resends missing, ECC reports {env.reports}"
+    await env.run(100)
+    return target
+
+
+@cocotb.test()
+async def next_ecc_single(dut):
+    """One flipped bit in a next pointer: corrected, and every resend comes within the usual
+    bound."""
+    env = EccEnv(dut, seed=52, slack=200)
+    await next_ecc(env, [1])
+    corrected, uncorrected = env.totals()
+    assert uncorrected == 0 and corrected >= 1, f"ECC reports {env.reports}"
+    await finish(env)
+
+
+@cocotb.test()
+async def next_ecc_double(dut):
+    """Two flipped bits in a next pointer: reported once with ECC_RAM_REL_NEXT and the entry,
+    the entries behind it are popped again after one turn of the wheel, and each is resent
+    once, no later than its deadline plus one turn (4,096 cycles) and the usual bound."""
+    env = EccEnv(dut, seed=53, slack=4096 + 200)
+    target = await next_ecc(env, [1, 5])
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_NEXT, target, 0)], \
+        f"ECC reports {env.reports}"
     await finish(env)
