@@ -213,7 +213,7 @@ come from the answer path and packetizer work that went with the change.
      - For the mailbox age the oldest possible time is used, so the copy
        expires and reports TIMEOUT. The current time is used only for the
        drain.
-     - not built yet (known issue: the kh_rel departure RAM has no SECDED)
+     - kh_rel ``depart_path_ecc_double``
    * - R2
      - A ``DB_TAIL`` write in the cycle the fetcher reads the tail is missed
        by the head and tail compare, which then clears the pending bit, so
@@ -266,16 +266,21 @@ come from the answer path and packetizer work that went with the change.
    * - R8
      - A lost message record cannot tell when its packets have drained.
      - medium
-     - The record is rewritten as poisoned and ends with ``ECC`` within a
-       stated bound.
-     - not built yet (known issue: the kh_rel message RAM has no SECDED)
+     - The record is rebuilt as poisoned from a separate generation copy, and
+       a walk over the entries ends the message with ``ECC`` within two walks
+       of its last free. A done bit in the copy keeps it from completing
+       twice.
+     - kh_rel ``msg_ecc_double``, ``msg_ecc_owed``
    * - R9
      - A timer sweep with no reserved slots never runs under full load, and
        one that pops entries still linked in a list cross-links the lists.
      - high
-     - Reserved sweep slots and relinking only of entries armed in a cut
-       slot after it has been walked.
-     - not built yet (known issue: the timer next pointers have no SECDED)
+     - At a cut every linked entry is marked suspect and each is cleared when
+       popped. After one full turn of the wheel the suspects still marked are
+       exactly the cut-off entries, and one scan pops each once, so nothing is
+       linked twice. The delay is at most 4,096 + ``NUM_TRACK`` cycles on top
+       of the retry bound.
+     - kh_rel ``next_ecc_double``
    * - R10
      - ``o_rsv_ready`` must be answered in its request cycle, which a RAM read
        cannot do.
@@ -346,6 +351,13 @@ come from the answer path and packetizer work that went with the change.
      - Command lines in their own SECDED RAMs. A launch on an unreadable
        word sends nothing and ends NACKED ``ECC``.
      - kh_pkt ``ecc_cmd_double_bit``
+   * - U5
+     - A lost tracking word leaves nothing that names the packet's owner, so
+       its message never ends.
+     - high
+     - An owner copy in a separate RAM, written at allocation. The packet
+       fails with ``ECC`` through the normal failure path.
+     - kh_rel ``track_ecc_double``, ``track_ecc_resend``
    * - U4
      - A delivery into a poisoned dedup set rewrites the bad way, and the
        later clear of the poison wipes a live entry.

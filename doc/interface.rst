@@ -1224,12 +1224,41 @@ cover may read as zero.
      - ``VI * 4 + C``
      - the launch sends nothing, its channel ends NACKED with ``ECC`` and the
        VI stays enabled (see Packetizer)
-   * - ``0x10`` to ``0x17``
-     - tracking table, departure times, free list, timer links, message
-       records and per-VI live counts
-     - entry, message or VI
-     - as the kh_rel rules in the microarchitecture notes give. A packet
-       whose entry is lost fails with ``ECC``, and so does its message
+   * - ``0x10``
+     - tracking words and their owner copy
+     - entry
+     - the packet fails with ``ECC`` and its channel or message ends with
+       ``ECC``, no earlier than ``D`` after the failure or after its last copy
+       left
+   * - ``0x11``
+     - departure times
+     - entry
+     - a mailbox copy waiting for a resend expires, so its channel reports
+       ``TIMEOUT``. Timeouts and drains use the current time
+   * - ``0x12``
+     - free list
+     - list slot
+     - one tag is lost until reset
+   * - ``0x13``
+     - timer links
+     - entry
+     - a retransmission or timeout can be delayed by up to ``4096 + NUM_TRACK``
+       cycles
+   * - ``0x14``
+     - message records
+     - message
+     - the message ends once with ``ECC`` after its last tracked packet is
+       freed. Its stop may come first
+   * - ``0x15``
+     - per-VI launched and freed counts
+     - VI
+     - teardown. The teardown stays busy until every entry that was live at
+       its start is free
+   * - ``0x16``
+     - path of the last copy
+     - entry
+     - the resend avoids the path read from the bad word, and that timeout is
+       not counted against a path
    * - ``0x18``
      - receive PDID and ASID copy
      - VI
