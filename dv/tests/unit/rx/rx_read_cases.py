@@ -269,6 +269,44 @@ async def read_teardown(dut):
 
 
 @cocotb.test()
+async def open_meets_teardown(dut):
+    """A chunk opened in the cycle of a teardown pulse, for another VI and then for its own."""
+    bench = await bring_up(dut, b_latency=(4, 20))
+    bench.limit = 8000
+    await wait_for(bench, lambda: len(bench.offers) >= 2, 100, "no offers")
+
+    # Teardown of another VI
+    keep = bench.open_chunk(3, chunk_va(bench, 3, 4, 0x10), 0x900)
+    bench.teardown_at(bench.cycle + 1, 2)
+    await bench.run(12)
+    assert not any(bench.td_busy[-8:]), "teardown busy held by an open chunk of another VI"
+    await send_chunk(bench, keep)
+    await bench.drain(3000)
+    await wait_for(bench, lambda: keep.reported, 200, "chunk of another VI not reported")
+
+    # Teardown of its own VI
+    # The done record is held back so that busy has to cover it for many cycles.
+    bench.done_ready_p = 0.0
+    dead = bench.open_chunk(1, chunk_va(bench, 1, 4, 0x200), 0x600)
+    bench.teardown_at(bench.cycle + 1, 1)
+    mark = len(bench.td_busy)
+    await bench.run(20)
+    late = bench.read_resp(dead, *bench.chunk_pieces(dead)[0])
+    await bench.drain(2000)
+    assert not dead.reported
+    assert all(bench.td_busy[mark + 1:]), "teardown busy fell before the done record was taken"
+
+    # Done record taken
+    bench.done_ready_p = 1.0
+    await wait_for(bench, lambda: dead.reported, 20, "open for a torn-down VI not reported")
+    await bench.run(3)
+    assert bench.td_busy[-1] == 0
+    bench.finish()
+    assert late.answer == (1, Nack.PROT)
+    assert dead.reported_status == Status.FLUSHED and keep.reported_status == Status.OK
+
+
+@cocotb.test()
 async def read_resp_disabled_vi(dut):
     """A READ_RESP for a torn-down VI gets PROT before any chunk check, after the incarnation check."""
     bench = await bring_up(dut, b_latency=(4, 40))
