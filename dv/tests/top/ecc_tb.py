@@ -75,7 +75,7 @@ CQ_RAMS = tuple(
     Ram(0x30 + n, f"u_cq.u_ctx.u_{name}_ram", f"CQ {name}")
     for n, name in enumerate(("ctx", "head", "head_rsv", "tail", "index", "rsv"))
 )
-REL_FREE = Ram(None, "u_rel.u_free.u_fifo", "kh_rel free list")  # code 0x10 to 0x17, not assigned one by one
+REL_FREE = Ram(0x12, "u_rel.u_free.u_fifo.u_ram", "kh_rel free list")
 REL_CODES = range(0x10, 0x18)
 
 
@@ -401,15 +401,20 @@ class EccBench(RecoveryBench):
 
     def start_background(self, mailbox_from=(0, 1)):
         self.mailboxes.start_consumers((MAILBOX_VI,))
+        self.loops = []
         for k in range(2):
-            self.tasks.append(cocotb.start_soon(self.rdma_loop(k)))
-            self.tasks.append(cocotb.start_soon(self.writes_loop(k)))
+            self.loops.append(cocotb.start_soon(self.rdma_loop(k)))
+            self.loops.append(cocotb.start_soon(self.writes_loop(k)))
         for k in mailbox_from:
-            self.tasks.append(cocotb.start_soon(self.mailbox_loop(k)))
+            self.loops.append(cocotb.start_soon(self.mailbox_loop(k)))
+        self.tasks += self.loops
 
     async def stop_background(self, allowed=((R.ACKED, R.ST_OK),), statuses=(R.ST_OK,)):
         """Stop the loops, let every operation finish, and check them."""
         self.running = False
+        # A loop caught inside a send still launches once, so the lists are taken after every loop ends
+        for loop in self.loops:
+            await loop
         await self.h.wait_for(lambda: all(op.record is not None for op in self.background_ops), 60000, "background RDMA")
         for message in self.write_messages:
             await self.settle(message)
@@ -880,6 +885,11 @@ async def rel_free_list(bench, bits, k=0, vis=(24, 26)):
     found = rel_arrays(bench.nic(k))
     bench.log.info("kh_rel SECDED arrays: %s", found)
     assert REL_FREE.path in found, f"{REL_FREE.path} not among {found}"
+    # Tags come from unused indices first, so the list holds every index only after NUM_TRACK frees
+    warm = [bench.post_pair(k, vi, vi, DESC_WRITE, 80 * 1024, bench.rng) for vi in vis]
+    for op in warm:
+        await bench.ring(k, op.vi)
+    await bench.wait_ops(warm, 80000)
     await bench.quiesce()
     async with Injection(bench, k, REL_FREE, bits) as inj:
         inj.flip(5)

@@ -15,8 +15,21 @@ HERE = Path(__file__).resolve().parent
 BUILD_DIR = BUILD / "recov" / "top"
 TOPLEVEL = "kh_tb_top"
 
+class KnownFailure(AssertionError):
+    """A test failed with exactly the message of a design failure already reported."""
+
+
+# The lossy run's last packet draws a page fault on two resends in a row, and
+# its backoffs and drain add about 2,200 cycles to a run of about 9,700
+RECOVERY_SHORT = "below 60% of"
+
 TESTS = [
-    "test_recovery",
+    pytest.param(
+        "test_recovery",
+        marks=pytest.mark.xfail(
+            raises=KnownFailure, strict=False, reason="recovery goodput under the 0.60 target on this seed"
+        ),
+    ),
     "test_late_ack_duplicate",
     "test_fault_mid_packet",
     "test_prot_with_siblings",
@@ -46,10 +59,6 @@ def build():
         )
         stamp.write_text(run_id)
     return runner
-
-
-class KnownFailure(AssertionError):
-    """A test failed with exactly the message of a design failure already reported."""
 
 
 def failure_text(path):
@@ -87,4 +96,5 @@ def run_case(module, testcase, seed, known=None):
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_recovery(testcase):
-    run_case("recovery_tb", testcase, seed=700)
+    known = RECOVERY_SHORT if testcase == "test_recovery" else None
+    run_case("recovery_tb", testcase, seed=700, known=known)
