@@ -139,11 +139,10 @@ Run times and state counts
 
 These were measured on an 8-core machine with ``make model`` (that is,
 ``dv/murphi/run.sh``), rumur 2025.02.02 and gcc 12 at ``-O2 -mcx16``. The
-time is the model run alone, taken while other jobs loaded the machine. The
-whole ``make model`` took 9 minutes 21 seconds, most of it compiling the 24
-generated verifiers at once. With the script limited to one compile per core,
-a later ``make model`` passed every check in 4 minutes 55 seconds, with the
-same state counts (the largest run, ``pipe``, took 100 seconds).
+time is the model run alone, taken while synthesis runs loaded the machine.
+The last ``make model``, after the kh_rel message record became a forwarded
+value instead of a hazard key, passed every check in 5 minutes 27 seconds
+(the largest run, ``pipe``, took 100 seconds).
 
 .. list-table::
    :header-rows: 1
@@ -157,121 +156,121 @@ same state counts (the largest run, ``pipe``, took 100 seconds).
      - pass
      - pass
      - 485,122
-     - 34
+     - 21
    * - ``proto_dedup``
      - pass
      - pass
      - 315,678
-     - 23
+     - 16
    * - ``proto_write``
      - pass
      - pass
      - 560,738
-     - 35
+     - 24
    * - ``proto_read``
      - pass
      - pass
      - 1,166,500
-     - 64
+     - 43
    * - ``proto_write_no_drain``
      - fail
      - newer write data overwritten
-     - 18,539
+     - 14,177
      - 0
    * - ``proto_mbx_no_drain``
      - fail
      - mailbox message enqueued after its completion
-     - 593
+     - 1,833
      - 0
    * - ``proto_mbx_short_drain``
      - fail
      - mailbox message enqueued after its completion
-     - 5,724
+     - 2,161
      - 0
    * - ``proto_write_no_hold_drop``
      - fail
      - newer write data overwritten
-     - 8,190
+     - 5,625
      - 0
    * - ``proto_write_no_resend_hold``
      - fail
      - resend read the source after completion
-     - 444
+     - 491
      - 0
    * - ``proto_dedup_no_pending_way``
      - fail
      - no free dedup way for a delivered message
-     - 1,438
+     - 546
      - 0
    * - ``proto_dedup_no_way_margin``
      - fail
      - mailbox message enqueued twice
-     - 222,609
+     - 197,941
      - 2
    * - ``proto_mbx_no_pending_keep``
      - fail
      - no free dedup way for a delivered message
-     - 20,122
-     - 0
+     - 32,498
+     - 1
    * - ``proto_mbx_no_sweep_margin``
      - fail
      - mailbox message enqueued twice
-     - 66,885
+     - 102,800
      - 1
    * - ``proto_mbx_no_stop_at_depart``
      - fail
      - mailbox message enqueued twice
-     - 10,549
-     - 0
+     - 85,016
+     - 1
    * - ``proto_mbx_no_inc_echo``
      - fail
      - answer for an entry that never sent
-     - 10,664
+     - 10,259
      - 0
    * - ``proto_read_one_inc``
      - fail
      - stale READ_RESP placed in a newer read
-     - 352
+     - 563
      - 0
    * - ``proto_read_no_close_drained``
      - fail
      - stale READ_RESP placed in a newer read
-     - 1,875
+     - 586
      - 0
    * - ``proto_mbx_no_rx_quiet``
      - fail
      - mailbox message enqueued twice
-     - 49,959
+     - 42,907
      - 1
    * - ``proto_write_no_tx_quiet``
      - fail
      - newer write data overwritten
-     - 13,645
+     - 13,374
      - 0
    * - ``proto_mbx_no_nack_unknown``
      - fail
      - NACK status for a message that was enqueued
-     - 59,191
-     - 0
+     - 101,212
+     - 1
    * - ``pipe``
      - pass
      - pass
      - 2,383,640
-     - 211
+     - 100
    * - ``pipe_no_msg_fwd``
      - fail
      - message counter update lost
-     - 190
+     - 501
      - 0
    * - ``pipe_no_link_min``
      - fail
      - timer popped an entry after its deadline
-     - 6,597
-     - 1
+     - 4,444
+     - 0
    * - ``pipe_no_drop_first``
      - fail
      - busy entry off the timer wheel
-     - 3,184
+     - 1,479
      - 0
 
 What the models leave out

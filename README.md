@@ -44,6 +44,13 @@ one 400 MHz clock on ASAP7.
   retransmission, exponential backoff on NACK, retry limit, a drain wait after
   resent packets, multipath spray with path failure and probes, and
   incarnation checks across resets.
+- Answers taken one per cycle, none dropped inside the NIC: VC1 ingress is
+  held, and its credits with it, while the answer queue could fill.
+- Per-VI context copies and ring pointers in 1R1W RAMs with their own
+  read-modify-write paths, and SECDED on every RAM that holds control state.
+  A corrected error is counted, and an uncorrectable one is logged with its
+  RAM and index and handled as the specification gives for that RAM (for a
+  context word, the VI is torn down).
 - CRC-32 over every packet, receive checks with drop counters, 41 event
   counters, an error log and VI teardown.
 
