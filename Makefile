@@ -36,7 +36,7 @@ PNR_UNITS ?= host_if err pkt fmt net rel rx mbx cq tx axi_m
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: synth pnr flow_home
+.PHONY: synth pnr flops flow_home
 
 flow_home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set: point it at the OpenROAD flow"; exit 1; }
@@ -52,6 +52,10 @@ synth: flow_home
 	KH_REPORT_DIR=$(CURDIR)/build/syn/$(SYN_BUILD) $(SYN_FLOW) \
 		WORK_HOME=$(CURDIR)/build/syn/$(SYN_BUILD) KH_BUILD=$(SYN_BUILD) \
 		run RUN_SCRIPT=$(CURDIR)/syn/scripts/check_netlist.tcl RUN_LOG_NAME_STEM=check_netlist
+
+# Per-VI flops of the large build by unit (Yosys only, no flow needed)
+flops:
+	syn/scripts/vi_flops.sh
 
 pnr: flow_home
 	for unit in $(PNR_UNITS); do \

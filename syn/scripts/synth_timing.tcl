@@ -3,6 +3,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# The reset net is one unbuffered net with a load on every flop until the flow
+# buffers it after placement, so its paths are left out here and timed in pnr.
+set_false_path -from [get_ports i_rst_n]
+
 set out_dir $::env(KH_REPORT_DIR)
 set path_limit 20
 set endpoint_limit 200000
