@@ -256,8 +256,10 @@ Storage and reset
 - RAM arrays are not reset, and a read of a word that holds no written data
   never counts as an ECC error. Each RAM states how it avoids such reads:
   context words are trusted only while ``ENABLE`` is set, which needs a
-  context write first. Pointer words are marked fresh when ``ENABLE`` rises
-  and read as zero until they are rewritten. RAMs read by hash or by slot
+  context write first. Pointer words are either marked fresh when ``ENABLE``
+  rises and read as zero until they are rewritten (kh_rel counts), or
+  written as zero in the cycle of the enabling context write while the
+  datapath waits (kh_mbx, kh_cq, kh_pkt command lines). RAMs read by hash or by slot
   (dedup ways, free list, timer slot heads) are cleared by a sweep after
   reset, and their unit refuses or quietly drops the events that need them
   until the sweep has finished.
@@ -303,9 +305,11 @@ with ``OUT_REG`` 1 a cycle later.
 Doorbells
 ~~~~~~~~~
 
-A ``DB_TAIL`` write stores the tail in its own RAM and sets the VI's pending
-bit. ``kh_tx`` picks among pending VIs whose ``ENABLE`` is set, clears the
-pending bit at the pick, and reads the head and tail words. When the
+A ``DB_TAIL`` write stores the tail and sets the VI's pending bit. Head and
+tail share one pointer word, because both pass the one read-modify-write
+stage of ``kh_tx_db`` and so are never written in the same cycle. ``kh_tx``
+picks among pending VIs whose ``ENABLE`` is set, clears the pending bit at
+the pick, and reads the pointer word. When the
 forwarded head still differs from the forwarded tail it sets the pending bit
 again and fetches. A ``DB_TAIL`` write in any cycle from the pick on sets the
 bit too, so a tail written while the fetcher compares is never lost. The
