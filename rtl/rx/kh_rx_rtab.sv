@@ -333,11 +333,33 @@ module kh_rx_rtab
   // ====================================================================
   // ENTRY UPDATE
   // ====================================================================
-  logic [IDX_W-1:0] wdone_index;
-  logic [IDX_W-1:0] abort_index;
-  logic             abort_hit;
+  logic         [IDX_W-1:0] wdone_index;
+  logic         [IDX_W-1:0] abort_index;
+  logic                     abort_hit;
 
-  assign wdone_index = IDX_W'(i_wdone_cover.index);
+  // Finished writes are applied a cycle late, because the finish can come from a decision of
+  // the same cycle and the bitmap and count updates then miss the clock. The count only stays
+  // one higher for that cycle, which delays a close by one cycle.
+  logic                     wdone_valid_r;
+  logic                     wdone_ok_r;
+  kh_rx_cover_t             wdone_cover_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdone_valid_r <= 1'b0;
+    end else begin
+      wdone_valid_r <= i_wdone_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wdone_valid) begin
+      wdone_ok_r    <= i_wdone_ok;
+      wdone_cover_r <= i_wdone_cover;
+    end
+  end
+
+  assign wdone_index = IDX_W'(wdone_cover_r.index);
 
   // An abort names the entry by index and its message, so one for an entry that has since
   // closed and reopened for another message is ignored
@@ -359,10 +381,10 @@ module kh_rx_rtab
       for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
         // Outstanding writes
         if (i_accept && dec_index == IDX_W'(entry)) begin
-          if (!(i_wdone_valid && wdone_index == IDX_W'(entry))) begin
+          if (!(wdone_valid_r && wdone_index == IDX_W'(entry))) begin
             left_r[entry] <= left_r[entry] + 1'b1;
           end
-        end else if (i_wdone_valid && wdone_index == IDX_W'(entry)) begin
+        end else if (wdone_valid_r && wdone_index == IDX_W'(entry)) begin
           left_r[entry] <= left_r[entry] - 1'b1;
         end
 
@@ -425,9 +447,9 @@ module kh_rx_rtab
         open_time_r[entry] <= i_time;
         msg_slot_r[entry]  <= i_open.msg_slot;
         msg_gen_r[entry]   <= i_open.msg_gen;
-      end else if (i_wdone_valid && i_wdone_ok && wdone_index == IDX_W'(entry)) begin
-        bitmap_r[entry][i_wdone_cover.first] <= 1'b1;
-        bitmap_r[entry][i_wdone_cover.last]  <= 1'b1;
+      end else if (wdone_valid_r && wdone_ok_r && wdone_index == IDX_W'(entry)) begin
+        bitmap_r[entry][wdone_cover_r.first] <= 1'b1;
+        bitmap_r[entry][wdone_cover_r.last]  <= 1'b1;
       end
     end
   end
@@ -450,7 +472,7 @@ module kh_rx_rtab
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_valid |-> i_abort.status != ST_OK);
   a_wdone_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wdone_valid |-> left_r[wdone_index] != '0);
+      wdone_valid_r |-> left_r[wdone_index] != '0);
   a_left_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_accept |-> 32'(left_r[dec_index]) < RX_NUM_ENTRY);
