@@ -40,12 +40,8 @@ README with the date of the tree it ran on.
 Survivors
 ---------
 
-Three rows survive their tests, one more than the two that may be waived.
-Rows 1 and 19 are waived with the reasons below. Row 31 is a known issue. A
-SymbiYosys miter of row 31 against the original module (abc pdr) was tried
-and failed at its first step on datapath registers without reset, which take
-different values in the two copies, so it proves nothing either way. No eqy
-or mcy run was made.
+One row survives its test and is waived with the reason below. No eqy or mcy
+run was made for it.
 
 .. list-table::
    :header-rows: 1
@@ -61,18 +57,32 @@ or mcy run was made.
      - A context line reaches this write only for a VI below ``NUM_VI``, so the
        two extra index bits are always zero and the write goes to the same
        flop.
-   * - 19
-     - kh_mbx
-     - the reset value of ``slot_accept_r`` becomes all ones
-     - Every buffer slot clears its accept bit when a head flit is written
-       into it, before the bit is read, so the reset value is never observed.
-   * - 31
-     - kh_rx
-     - ``slot_match_r`` is set instead of cleared when a head flit takes a
-       VC1 buffer slot
-     - The chunk lookup overwrites the bit in the next cycle, and the bit is
-       read only at the decision, which waits for the CRC verdict at least
-       two cycles after the head.
 
-Row 20 left the table because its line in ``kh_rx_vc1.sv`` was rewritten,
-and row 31 was drawn for kh_rx in its place.
+Rows that left the table
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Why
+     - Replaced by
+   * - 20
+     - its line in ``kh_rx_vc1.sv`` was rewritten
+     - 31
+   * - 17, 18, 19
+     - their lines in ``kh_mbx.sv`` were rewritten when the ring pointers
+       moved into RAM and the unit was split
+     - 32, 33, 34
+   * - 21, 31
+     - their lines in ``kh_rx_vc1.sv`` were rewritten when the two receive
+       intakes were merged
+     - 35, 36
+   * - 28
+     - its line in ``kh_tx_msg.sv`` was rewritten when the scheduler was split
+     - 37
+
+Rows 7, 8, 22, 29 and 30 kept their text when their lines moved into
+``kh_pkt_engine.sv``, ``kh_rx_intake.sv`` and ``kh_tx_plan.sv``, and their file
+column follows them. Row 36 survived its first run, and the kh_rx unit test
+``open_meets_teardown`` was added for it.

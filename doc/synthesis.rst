@@ -57,12 +57,16 @@ Settings
   the flow maps the logic with its own ABC script afterwards.
 - ``CORNERS = WC BC``. Synthesis and the reported setup figures use the slow
   corner (``WC``), and hold is checked at both.
-- The flow refuses an inferred memory over 4,096 bits. Some flop arrays are
-  inferred as memories above that size: the per-VI ring pointers of kh_cq and
-  kh_mbx (up to 256 x 43 in the large build) and two FIFOs
-  (``u_host_if.u_r_fifo``, 8 x 523, and ``u_pkt.u_data``, 4 x 1,025). We raise
+- The flow refuses an inferred memory over 4,096 bits. Two FIFOs are inferred
+  as memories just above that size (``u_host_if.u_r_fifo``, 8 x 523, and
+  ``u_pkt.u_engine.u_send.u_data``, 4 x 1,025). We raise
   ``SYNTH_MEMORY_MAX_BITS`` to 16,384 so that they map to flops as written.
   Every RAM array above 4,096 bits is already on macros through the wrappers.
+- Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``,
+  ``SYNTH_MINIMUM_KEEP_SIZE = 2000``), so ABC maps one module at a time.
+  Flat synthesis of the whole block did not finish. Note that constants are
+  not propagated across a kept module boundary, so a field that is constant
+  in one build must be cut in the RTL of the module that registers it.
 - The macros that the wrappers place are listed in ``ADDITIONAL_LEFS`` and
   ``ADDITIONAL_LIBS``, and the flow treats them as black boxes in synthesis.
   A wrapper that picks another size makes synthesis stop on an unknown module.
@@ -70,7 +74,10 @@ Settings
 Constraints
 -----------
 
-There is one clock and no timing exception.
+There is one clock and no timing exception in the constraints.
+``synth_timing.tcl`` leaves out paths from ``i_rst_n``, because before
+placement the reset is one unbuffered net with a load on every flop. Its
+paths are timed after placement by ``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -116,118 +123,126 @@ by hand.
 Results
 -------
 
-The full ``kh_nic`` netlist was not finished within the time we had. Yosys
-took 25 minutes to reach the memory check on the large build, and ABC then
-ran for more than 45 minutes on the 503,000 generic gates of the small build
-without finishing. Both runs were left going in ``build/syn/large`` and
-``build/syn/small``. The figures below come from synthesizing units one at a
-time at the large build's sizes with the same configuration and constraints
-(``KH_UNIT``), which took 1 to 17 minutes per unit. They are pre-placement
-figures with no wire load and no buffering of high-fanout nets.
+All figures are pre-placement, at the slow corner (``WC``) for setup and at
+both corners for hold, with ideal clocks and no wire load.
 
-.. list-table:: Units at the large build, WC corner
+.. list-table:: Full-chip synthesis (``make synth``)
+   :header-rows: 1
+
+   * - Figure
+     - Small build, per-VI state in flops
+     - Small build, per-VI state in RAM
+   * - cells
+     - 843,049
+     - 1,000,283
+   * - flops
+     - 132,986
+     - 160,744
+   * - area (um2)
+     - 141,249
+     - 162,989
+   * - macros (fakeregfile 128x64, 64x64, 32x46)
+     - 38, 58, 23
+     - 36, 58, 24
+   * - setup WNS (ps)
+     - -594.9
+     - -125.6
+   * - setup TNS (ps)
+     - -2,447,626
+     - -89,022
+   * - failing endpoints
+     - 11,151
+     - 1,599
+   * - hold WNS (ps)
+     - -2.3
+     - -2.3
+
+The first column is the tree before the per-VI state moved into RAM, the
+second the tree after it, before the kh_rel SECDED work and the two fixes
+below. In the small build most per-VI RAMs hold 4,096 bits or fewer, so the
+wrappers keep them as flops, and the ECC logic adds to that. This is why the
+small build grew. The large build moves them onto macros.
+
+In the second run every failing endpoint is in kh_rx. All 20 worst paths
+start at the VC1 intake (``u_rx/u_vc1/u_intake``), pass the read table
+lookup, the READ_RESP decision and the write issue in ``u_rx/u_wr``, and end
+at the read chunk bitmap (``u_rx/u_rtab/bitmap_r``), the worst at -125.6 ps.
+The finished-write update of the bitmap and the outstanding count now take
+a register first, so this path ends one cycle earlier. A close comes a
+cycle later, which no latency target counts.
+
+The worst hold path, -2.3 ps at the fast corner, runs from a kh_rel flop
+straight into the write data pin of a fakeregfile macro, whose hold time is
+50 ps. With ideal clocks no hold is fixed yet, and the flow repairs hold
+after clock tree synthesis.
+
+The netlist check of the second run found no latch and no self-held flop,
+and 8 flops fed by a tie cell, all in kh_tx: report bits of ``o_ecc`` above
+the entry index width, and bits of the scheduler stage register
+``u_plan/s1_r`` that carry the entry and chunk index above their widths in
+the small build. They come from constants that hierarchical synthesis does
+not carry across module ports. Both are now cut in the RTL (the report
+holds only the index width, and the stage clears the unused bits before its
+register). ``constant_flops.sh`` lists no constant register bit in either
+build since the kh_rel log and resend records are built from the write-back
+registers.
+
+The large build did not finish. Its run spent over 45 minutes in ABC on
+``kh_pkt``, whose 1,024 channel states (3 bits each, in flops) have eleven
+indexed writers, and had not finished when the session ended. Neither
+build has been synthesized again after the kh_rx and kh_tx fixes above.
+
+Per-VI flops
+------------
+
+``make flops`` elaborates the large build with Yosys at 256 and at 128 VIs,
+counts the flop bits outside the RAM wrappers by source folder, and doubles
+the difference. Register arrays that Yosys keeps as memories count as flops.
+
+.. list-table:: Per-VI flops, large build (``make flops``)
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Flops
-     - Macros
-     - Area (um2)
-     - Setup WNS (ps)
-     - Setup TNS (ps)
-     - Hold WNS (ps)
+     - Per-VI flops
+     - What they are
+   * - kh_pkt
+     - 3,600
+     - channel states (3 x 1,024), ``ENABLE``, PDID written-since-reset
+   * - kh_cq
+     - 794
+     - ``ENABLE``, room and second-room bits
+   * - kh_tx
+     - 780
+     - ``ENABLE``, doorbell pending, written-since-reset
+   * - kh_rel
+     - 528
+     - count epoch and fresh bits
+   * - kh_rx
+     - 528
+     - ``ENABLE``, written-since-reset
    * - kh_host_if
-     - 41,592
-     - 8,110
-     - 10
-     - 8,665
-     - 1,237
-     - 0
-     - 23
+     - 518
+     - ``ENABLE``, written-since-reset
+   * - kh_mbx
+     - 516
+     - ``ENABLE``, written-since-reset
+   * - common blocks
+     - 308
+     - registers of the two-stage VI pickers in kh_tx and kh_err
    * - kh_err
-     - 24,202
-     - 4,092
-     - 0
-     - 3,298
-     - 1,096
-     - 0
-     - 23
-   * - kh_fmt
-     - 60,542
-     - 6,466
-     - 18
-     - 12,670
-     - 832
-     - 0
-     - 19
-   * - kh_net
-     - 37,111
-     - 7,410
-     - 18
-     - 9,659
-     - 591
-     - 0
-     - 2
-   * - kh_axi_m
-     - 14,294
-     - 2,637
-     - 0
-     - 2,012
-     - 1,160
-     - 0
-     - 23
+     - 256
+     - ECC teardown requests
+   * - total
+     - 7,828
+     - budget 8,192
 
-No endpoint fails setup or hold in these units. The worst path of each runs
-from a unit input to a unit output through logic only, so it spends the two
-500 ps port budgets of the constraints and is really a cross-unit path:
-
-.. list-table:: Worst path per unit
-   :header-rows: 1
-
-   * - Unit
-     - Start
-     - End
-     - Slack (ps)
-   * - kh_net
-     - ``i_path_avoid[1]``
-     - ``o_path_id[2]``
-     - 591
-   * - kh_fmt
-     - ``i_tx_desc[348]``
-     - ``o_launch[100]``
-     - 832
-   * - kh_err
-     - ``i_rst_n``
-     - ``o_log_ready[3]``
-     - 1,096
-   * - kh_axi_m
-     - ``i_w_valid[0]``
-     - ``o_aw_ready[0]``
-     - 1,160
-   * - kh_host_if
-     - ``i_rst_n``
-     - ``o_s_bvalid``
-     - 1,237
-
-The RAM wrappers place 330 fakeregfile tiles in the large build (262 of
-128x64, 52 of 64x64, 16 of 32x46) and 119 in the small one (38, 58 and 23).
-No fakeram7 macro is used, so only the three fakeregfile sizes are listed in
-the configuration.
-
-The netlist check passed on kh_err, kh_fmt, kh_net and kh_axi_m. It fails on
-kh_host_if, where read data bit 510 of the register-bus response register
-(``u_regs.o_rb_rsp``) is a flop fed by a tie cell because
-no line that it returns drives that bit. ``constant_flops.sh`` lists 12
-constant register bits in the large build and 22 in the small one, all in
-``u_rel.u_pipe.u_decide``: the log record kind (always the packet-failed
-kind), and the upper bits of the tag index in the log and resend records,
-which are wider than the tracking index.
+Counters and indexes whose width grows with the VI count add a few bits to
+some units, which is why several figures sit a little above a multiple of
+256.
 
 Not run
 -------
 
-- The full-chip netlist of either build, and so the chip-level WNS, TNS and
-  20 worst paths. ``make synth`` produces them when the run completes.
-- The units kh_pkt, kh_rel, kh_rx, kh_mbx, kh_cq and kh_tx, whose synthesis
-  did not finish in the time available.
+- The large build to the end of ``make synth``, and either build again after
+  the kh_rx and kh_tx fixes.
 - ``make pnr``.

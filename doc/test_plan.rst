@@ -382,8 +382,9 @@ one that meets the error must show the action in the table of ECC RAM codes.
        answered NACK BUSY until it ends ``TIMEOUT`` and never in its ring,
        records with the right RAM code and index and VI 0, no teardown
    * - ``test_ecc_single_rel``, ``test_ecc_double_rel``
-     - One or two bits flipped in a word of the kh_rel free list while no
-       packet is tracked, then more allocations than ``NUM_TRACK``
+     - After more allocations than ``NUM_TRACK``, so that the kh_rel free list
+       holds every index, one or two bits flipped in one of its words while no
+       packet is tracked, then more allocations than ``NUM_TRACK`` again
      - counted, a record with a RAM code from ``0x10`` to ``0x17``, every
        operation ends with its data or ``ECC`` or ``TIMEOUT``
 
@@ -395,8 +396,9 @@ Not covered
 -----------
 
 - ECC in the packetizer command lines (``0x0A``) and the served read jobs
-  (``0x22``), which are not built yet.
-- ECC in the kh_rel RAMs other than the free list, and in its answer queue,
-  whose entries stay too briefly to be hit from the testbench.
+  (``0x22``) at the top level. Their kh_pkt and kh_tx unit tests inject both
+  kinds of error.
+- ECC in the kh_rel RAMs other than the free list at the top level. The kh_rel
+  unit tests inject both kinds of error into each of them.
 - The end of a poisoned dedup set after ``L + H``, because no test can
   choose the set of a new message.

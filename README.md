@@ -86,7 +86,8 @@ test, elab and mutants.
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a loop, an undriven or multiply driven net, or an initial value |
 | `make mutants` | the 30 one-line RTL mutants against their unit tests |
 | `make model` | the two Murphi models under rumur (outside CI) |
-| `make synth` | OpenROAD synthesis and timing of the large build (outside CI) |
+| `make synth` | OpenROAD synthesis and timing of the large build, `SYN_BUILD=small` for the small one (outside CI) |
+| `make flops` | per-VI flops of the large build by unit (Yosys, outside CI) |
 
 ## Measured results
 
@@ -97,53 +98,70 @@ round trip.
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | TX latency, launching store to head flit | at most 12 cycles | 12 cycles worst over 354 launches on an idle port | `test_sizes_alignments` |
-| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 7 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
+| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
 | Goodput, 64 KiB RDMA writes one way | at least 85% | 94.1% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
-| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 72% (57.2% against 79.1% clean, same workload) | `test_recovery` |
+| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 54% (43.1% against 79.2% clean, same workload), missed | `test_recovery` |
 
-`make mutants` kills 27 of the 30 mutants. The three survivors are explained
-in the mutation notes. `make model` passes both protocol models
-(run times and state counts are in the protocol check notes).
+`make mutants` kills 29 of the 30 mutants. The survivor (row 1) is waived
+with its reason in the mutation notes. `make model` passes both protocol
+models in 5 minutes 27 seconds (state counts are in the protocol check
+notes). `make flops` counts 7,828 per-VI flops in the large build against a
+budget of 8,192.
+
+Synthesis (`make synth SYN_BUILD=small`, before the last kh_rx and kh_tx
+fixes) gives 1,000,283 cells, 160,744 flops and 162,989 um2, with setup WNS
+-125.6 ps and TNS -89,022 ps at the slow corner over 1,599 endpoints, all on
+one kh_rx path that the RTL now breaks with a register, and hold WNS -2.3 ps
+before clock tree synthesis. The synthesis notes give the tables.
 
 ## Known issues
 
-- Timing at 400 MHz has not been closed. Five units synthesized alone at the
-  large sizes meet 2,500 ps before placement (`make synth` with `KH_UNIT`),
-  but full-chip synthesis of either build did not finish here (the small
-  build maps to about 500,000 gates), so there are no chip-level figures.
-  Layout has to go unit by unit. `make pnr` has not been run.
-- The synthesis netlist check fails on kh_host_if, where one read-data bit of
-  the register-bus response is a flop tied to a constant.
-- SECDED on the context and tracking RAMs, and ECC reporting into the error
-  log, are not built. `kh_err` has the counters and its ECC inputs are tied
-  off.
-- kh_pkt leaves the data channel idle for about 6 cycles when launches come
-  one per cycle and each packet needs two payload beats (cocotb test
-  `back_to_back_stream_two_beats`, expected to fail). Alternating payload and
-  command stores stream with no bubble.
-- A burst of more than about 32 answers to one RDMA message overflows the
-  kh_rel answer queue. The extra answers are dropped and counted in
-  `ANSWER_DROPPED`, and the sender's timer recovers each one with a resend.
-- A packet failure that is still waiting out its drain stops its message only
-  when the drain ends, so kh_tx may launch packets of a failing message for up
-  to `DRAIN` cycles.
+- Timing at 400 MHz is not closed. The small build's full-chip synthesis
+  failed setup by 125.6 ps on one kh_rx path (read chunk bitmap update behind
+  the READ_RESP decision). The RTL now registers that update, but neither
+  build has been synthesized again. The large build's `make synth` did not
+  finish: ABC ran for over 45 minutes on kh_pkt, whose 1,024 channel states
+  sit in flops behind eleven indexed writers. `make pnr` has not been run.
+- The netlist check of the small build's synthesis found 8 kh_tx flops tied
+  to a constant (report index and stage-register bits above their widths,
+  left by hierarchical synthesis). The RTL now cuts them, not yet checked by
+  a new synthesis run.
+- Recovery goodput is 54% of clean on the test's seed, under the 60% target
+  (`test_recovery`, kept as an expected failure on that assertion only). The
+  lossy run's last packet draws a page fault on two resends in a row, and
+  the two backoffs and the drain add about 2,200 cycles to a run of about
+  9,700. Debug runs outside the suite, with the kh_rel answer-path change
+  undone and at other seeds, found no RTL cause (they are not make targets
+  and their figures are not results). An RDMA resend also takes about 250
+  cycles from request to departure, because it reads the source again.
+- Files with more than 600 lines of logic are gone, but several top modules
+  pass 600 lines with their port lists and instance wiring (`kh_rx.sv`,
+  `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`, `kh_rel_pipe.sv`).
+- A corrected ECC error is not written back, so a word with a stuck bit is
+  counted at every read until it is rewritten.
+- A served read job whose two protected words both fail sends no READ_ERR,
+  so the initiator's READ ends at its read timeout.
+- A second uncorrectable error in the owner copy of a lost kh_rel tracking
+  word, or in the generation copy of a lost message record, is counted but
+  not handled.
+- If kh_rel loses a dynamic tracking word while a resend copy waits in
+  kh_net longer than `DRAIN`, the completion can come before that copy
+  leaves.
+- A delivery into a poisoned dedup set takes its way out of the later clear.
+  This has no directed test.
+- Timer-link rescue in kh_rel has no reserved pipeline slot. It shares the
+  lowest priority with timer pops, so its delay bound (4,096 + `NUM_TRACK`
+  cycles beyond the retry bound) assumes spare slots.
 - A retransmission leaves up to 38 cycles after its deadline at light load,
   and several hundred cycles late when many entries expire together.
-- Several files pass the 600-line split point: `kh_rx.sv`, `kh_tx_msg.sv`,
-  `kh_mbx.sv` and `kh_rel_decide.sv`.
-- Per-VI context copies and ring pointers sit in flops in kh_cq, kh_tx and
-  kh_rx (tens of thousands of flops in the large build).
 - A failed CQ record write leaves the old record in its slot, so software that
   polls the phase bit stops there and must read the error log.
 - The protocol model leaves out two own mailbox messages at once, a fabric
   that duplicates packets, teardown, paths and the served-read table (see the
   protocol check notes).
-- Not provoked by any top-level test: framing errors, the receive hold bound
-  H, and an RDMA READ across a reset of the owner (second review case S5).
-- Three mutants survive, one more than the two that may be waived: rows 1,
-  19 and 31. Each has a reason it cannot be seen at the ports, but no
-  equivalence proof (a SymbiYosys miter of row 31 was inconclusive).
-- CI takes about 16 minutes on 8 cores, over its 10-minute aim, mostly in
+- One mutant survives (row 1) and is waived with its reason. No eqy or mcy
+  proof was made.
+- CI takes about 21 minutes on 8 cores, over its 10-minute aim, mostly in
   the top-level tests and the mutant runs.
 - Formal proofs and line and branch coverage are not set up yet.
