@@ -491,24 +491,36 @@ module kh_tx_msg
     s1_vi_r    <= s0_item.vi;
   end
 
+  // Only the fields that can change are registered, so no report flop holds a constant
+  localparam int REPORT_IDX_W = MSG_W > JOB_W ? MSG_W : JOB_W;
+
+  logic [   ECC_CNT_W-1:0] report_corrected_r;
+  logic [   ECC_CNT_W-1:0] report_uncorrected_r;
+  logic                    report_job_r;
+  logic [REPORT_IDX_W-1:0] report_index_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ecc <= '0;
+      report_corrected_r   <= '0;
+      report_uncorrected_r <= '0;
+      report_job_r         <= 1'b0;
+      report_index_r       <= '0;
     end else begin
-      o_ecc.corrected <= ECC_CNT_W'(table_fixed) + ECC_CNT_W'(reply_fixed);
-      o_ecc.uncorrected <= ECC_CNT_W'(table_bad) + ECC_CNT_W'(reply_bad);
-      o_ecc.ram <= '0;
-      o_ecc.index <= '0;
-      if (table_bad || reply_bad) begin
-        if (32'(s1_entry_r) < NUM_MSG) begin
-          o_ecc.ram   <= ECC_RAM_TX_MSG;
-          o_ecc.index <= ECC_INDEX_W'(s1_entry_r);
-        end else begin
-          o_ecc.ram   <= ECC_RAM_TX_JOB;
-          o_ecc.index <= ECC_INDEX_W'(s1_entry_r - ENT_W'(NUM_MSG));
-        end
-      end
-      o_ecc.disable_vi <= 1'b0;
+      report_corrected_r <= ECC_CNT_W'(table_fixed) + ECC_CNT_W'(reply_fixed);
+      report_uncorrected_r <= ECC_CNT_W'(table_bad) + ECC_CNT_W'(reply_bad);
+      report_job_r <= 32'(s1_entry_r) >= NUM_MSG;
+      report_index_r       <= 32'(s1_entry_r) < NUM_MSG ? REPORT_IDX_W'(s1_entry_r) :
+          REPORT_IDX_W'(s1_entry_r - ENT_W'(NUM_MSG));
+    end
+  end
+
+  always_comb begin
+    o_ecc             = '0;
+    o_ecc.corrected   = report_corrected_r;
+    o_ecc.uncorrected = report_uncorrected_r;
+    if (report_uncorrected_r != '0) begin
+      o_ecc.ram   = report_job_r ? ECC_RAM_TX_JOB : ECC_RAM_TX_MSG;
+      o_ecc.index = ECC_INDEX_W'(report_index_r);
     end
   end
 
@@ -660,7 +672,9 @@ module kh_tx_msg
   logic plan_busy;
 
   kh_tx_plan #(
-      .NUM_VI(NUM_VI)
+      .NUM_VI    (NUM_VI),
+      .NUM_ENT   (NUM_ENT),
+      .NUM_RCHUNK(NUM_RCHUNK)
   ) u_plan (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -3,7 +3,9 @@ module kh_tx_plan
   import kh_pkg::*;
   import kh_tx_pkg::*;
 #(
-    parameter int NUM_VI = LARGE_NUM_VI
+    parameter int NUM_VI     = LARGE_NUM_VI,
+    parameter int NUM_ENT    = LARGE_NUM_MSG + LARGE_NUM_SERVED,
+    parameter int NUM_RCHUNK = LARGE_NUM_RCHUNK
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,6 +34,8 @@ module kh_tx_plan
 );
 
   localparam int VI_IDX_W = $clog2(NUM_VI);
+  localparam int ENT_W = $clog2(NUM_ENT);
+  localparam int RC_W = $clog2(NUM_RCHUNK);
   localparam int PLAN_DEPTH = 8;
   localparam int REC_DEPTH = 8;
 
@@ -99,8 +103,18 @@ module kh_tx_plan
     end
   end
 
+  // Bits above the entry and chunk index widths are zero, and are cleared here so that no flop
+  // of the stage holds a constant.
+  kh_tx_item_t item;
+
+  always_comb begin
+    item = i_item;
+    item.entry = 8'(i_item.entry[ENT_W-1:0]);
+    item.read_tag[7:0] = 8'(i_item.read_tag[RC_W-1:0]);
+  end
+
   always_ff @(posedge i_clk) begin
-    s1_r        <= i_item;
+    s1_r        <= item;
     s2_r        <= s1_r;
     s2_data_r   <= i_entry;
     s2_bad_r    <= i_entry_bad;
