@@ -140,7 +140,16 @@ that FIFO or when the packet ends without an answer. A READ_RESP that finds
 no free slot is still taken, so VC1 input never waits for VC1 output, and is
 dropped at its decision. In the cycle after the head, the read tag, VA and
 length are checked against the table (entry open, same generation, the VA
-range inside the chunk). The decision then checks the entry again.
+range inside the chunk). The entry must still be open at the decision.
+
+We keep the table lookup by tag out of the READ_RESP decision, because the
+decision drives the write engine in the same cycle. The match bit of each
+slot is instead cleared in every cycle in which its entry is not open or its
+VI is torn down, and the decision reads the slot's bit together with the
+entry's open flag of its own cycle. A closed entry passes through free before
+its generation advances, so this gives the same result as comparing the
+state and generation at the decision. A READ_ERR has no head check, so its
+close still reads the entry by tag at the decision.
 
 .. list-table::
    :header-rows: 1

@@ -292,6 +292,7 @@ module kh_rx
   kh_rx_cover_t                     look_cover;
   logic         [             31:0] vc1_dec_tag;
   logic                             vc1_dec_open;
+  logic         [   NUM_RCHUNK-1:0] rtab_live;
   logic                             vc1_err_valid;
   kh_status_e                       vc1_err_status;
   logic                             vc1_job_valid;
@@ -310,7 +311,9 @@ module kh_rx
   logic                             wr_td_busy;
   logic                             rtab_td_busy;
 
-  kh_rx_vc1 u_vc1 (
+  kh_rx_vc1 #(
+      .NUM_RCHUNK(NUM_RCHUNK)
+  ) u_vc1 (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_time             (i_time),
@@ -335,6 +338,7 @@ module kh_rx
       .i_look_cover       (look_cover),
       .o_dec_tag          (vc1_dec_tag),
       .i_dec_open         (vc1_dec_open),
+      .i_live             (rtab_live),
       .o_dec_vi           (vc1_dec_vi),
       .i_dec_enable       (vc1_dec_enable),
       .o_err_valid        (vc1_err_valid),
@@ -390,6 +394,7 @@ module kh_rx
       .o_look_cover       (look_cover),
       .i_dec_tag          (vc1_dec_tag),
       .o_dec_open         (vc1_dec_open),
+      .o_live             (rtab_live),
       .i_accept           (vc1_job_valid),
       .i_err_valid        (vc1_err_valid),
       .i_err_status       (vc1_err_status),

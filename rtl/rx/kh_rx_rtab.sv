@@ -6,51 +6,52 @@ module kh_rx_rtab
     parameter int unsigned NUM_RCHUNK = LARGE_NUM_RCHUNK,
     localparam int unsigned IDX_W = $clog2(NUM_RCHUNK)
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic            [  TIME_W-1:0] i_time,
-    input  logic            [  TIME_W-1:0] i_read_timeout,
-    input  kh_teardown_t                   i_teardown,
-    output logic                           o_td_busy,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic            [    TIME_W-1:0] i_time,
+    input  logic            [    TIME_W-1:0] i_read_timeout,
+    input  kh_teardown_t                     i_teardown,
+    output logic                             o_td_busy,
     // Free entries offered to kh_tx
-    output logic                           o_chunk_valid,
-    input  logic                           i_chunk_ready,
-    output kh_chunk_offer_t                o_chunk,
+    output logic                             o_chunk_valid,
+    input  logic                             i_chunk_ready,
+    output kh_chunk_offer_t                  o_chunk,
     // kh_tx opens an offered entry
-    input  logic                           i_open_valid,
-    output logic                           o_open_ready,
-    input  kh_chunk_open_t                 i_open,
-    input  logic                           i_open_enable,        // VI enabled and not torn down now
+    input  logic                             i_open_valid,
+    output logic                             o_open_ready,
+    input  kh_chunk_open_t                   i_open,
+    input  logic                             i_open_enable,        // VI enabled, not torn down now
     // READ_RESP head check, asked at the head and answered one cycle later
-    input  logic                           i_look_valid,
-    input  logic            [        31:0] i_look_tag,
-    input  logic            [    VA_W-1:0] i_look_va,
-    input  logic            [RX_LEN_W-1:0] i_look_len,
-    output logic                           o_look_match,
-    output logic            [    VI_W-1:0] o_look_vi,
-    output logic            [  ASID_W-1:0] o_look_asid,
-    output kh_rx_cover_t                   o_look_cover,
+    input  logic                             i_look_valid,
+    input  logic            [          31:0] i_look_tag,
+    input  logic            [      VA_W-1:0] i_look_va,
+    input  logic            [  RX_LEN_W-1:0] i_look_len,
+    output logic                             o_look_match,
+    output logic            [      VI_W-1:0] o_look_vi,
+    output logic            [    ASID_W-1:0] o_look_asid,
+    output kh_rx_cover_t                     o_look_cover,
     // Decision of a READ_RESP or READ_ERR
-    input  logic            [        31:0] i_dec_tag,
-    output logic                           o_dec_open,
-    input  logic                           i_accept,             // READ_RESP taken for writing
-    input  logic                           i_err_valid,          // READ_ERR for an open chunk
-    input  kh_status_e                     i_err_status,
+    input  logic            [          31:0] i_dec_tag,
+    output logic                             o_dec_open,
+    output logic            [NUM_RCHUNK-1:0] o_live,               // open and not torn down now
+    input  logic                             i_accept,             // READ_RESP taken for writing
+    input  logic                             i_err_valid,          // READ_ERR for an open chunk
+    input  kh_status_e                       i_err_status,
     // READ_RESP with every B response in
-    input  logic                           i_wdone_valid,
-    input  logic                           i_wdone_ok,
-    input  kh_rx_cover_t                   i_wdone_cover,
+    input  logic                             i_wdone_valid,
+    input  logic                             i_wdone_ok,
+    input  kh_rx_cover_t                     i_wdone_cover,
     // Failed READ_REQ from kh_rel, taken every cycle
-    input  logic                           i_abort_valid,
-    input  kh_chunk_abort_t                i_abort,
+    input  logic                             i_abort_valid,
+    input  kh_chunk_abort_t                  i_abort,
     // Closed chunks to kh_rel
-    output logic                           o_chunk_done_valid,
-    input  logic                           i_chunk_done_ready,
-    output kh_msg_done_t                   o_chunk_done,
+    output logic                             o_chunk_done_valid,
+    input  logic                             i_chunk_done_ready,
+    output kh_msg_done_t                     o_chunk_done,
     // ECC report of the chunk RAM
-    output logic                           o_ecc_corrected,
-    output logic                           o_ecc_uncorrectable,
-    output logic            [   IDX_W-1:0] o_ecc_index
+    output logic                             o_ecc_corrected,
+    output logic                             o_ecc_uncorrectable,
+    output logic            [     IDX_W-1:0] o_ecc_index
 );
 
   localparam int unsigned LEFT_W = $clog2(RX_NUM_ENTRY + 1);
@@ -323,6 +324,14 @@ module kh_rx_rtab
   assign o_look_cover.index = look_tag_r[RTAG_INDEX_W-1:0];
   assign o_look_cover.first = look_start[CHUNK_OFS_W-1-:BLOCK_W];
   assign o_look_cover.last = last_block(look_start, look_len_r);
+
+  // Per-entry form of the open check, which the VC1 decision applies per slot
+  always_comb begin
+    for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
+      o_live[entry] = state_r[entry] == RT_OPEN
+          && !(i_teardown.valid && i_teardown.vi == vi_r[entry]);
+    end
+  end
 
   assign dec_index = IDX_W'(i_dec_tag[RTAG_INDEX_W-1:0]);
   assign o_dec_open = tag_in_table(

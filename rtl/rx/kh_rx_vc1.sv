@@ -2,7 +2,10 @@
 module kh_rx_vc1
   import kh_pkg::*;
   import kh_rx_pkg::*;
-(
+#(
+    parameter int unsigned NUM_RCHUNK = LARGE_NUM_RCHUNK,
+    localparam int unsigned IDX_W = $clog2(NUM_RCHUNK)
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic [TIME_W-1:0] i_time,
@@ -30,7 +33,8 @@ module kh_rx_vc1
     input kh_rx_cover_t i_look_cover,
     // Decision against the read table
     output logic [31:0] o_dec_tag,
-    input logic i_dec_open,
+    input logic i_dec_open,  // READ_ERR only
+    input logic [NUM_RCHUNK-1:0] i_live,
     output logic [VI_W-1:0] o_dec_vi,
     input logic i_dec_enable,  // destination VI enabled, cleared by a teardown of this cycle
     output logic o_err_valid,
@@ -60,14 +64,14 @@ module kh_rx_vc1
   localparam int unsigned RESV_W = $clog2(RX_ANS1_DEPTH + 1);
 
   typedef enum logic [2:0] {
-    V1_DISCARD,    // bad CRC, unknown opcode, or READ_ERR for no open chunk
+    V1_DISCARD,    // bad CRC, unknown opcode, or READ_ERR of another incarnation
     V1_HOLD,
     V1_NO_SLOT,
     V1_WRONG_INC,
     V1_PROT,
     V1_STALE,
     V1_ACCEPT,
-    V1_CLOSE
+    V1_CLOSE       // READ_ERR, closes its chunk if that is open
   } outcome_e;
 
   // ====================================================================
@@ -124,7 +128,8 @@ module kh_rx_vc1
   logic [VI_W-1:0] slot_vi_r[RX_NUM_SLOT];
   logic [ASID_W-1:0] slot_asid_r[RX_NUM_SLOT];
   kh_rx_cover_t slot_cover_r[RX_NUM_SLOT];
-  logic [RX_NUM_SLOT-1:0] slot_match_r;
+  logic [RX_NUM_SLOT-1:0] slot_match_r;  // matched at the check and open since
+  logic [RX_NUM_SLOT-1:0] slot_live;
   logic [RX_NUM_SLOT-1:0] slot_resv_r;  // holds an answer slot
   logic check_r;
   logic [RX_SLOT_W-1:0] check_slot_r;
@@ -156,11 +161,21 @@ module kh_rx_vc1
     end
   end
 
+  // The entry of a matched slot is checked every cycle up to the decision, rather than by tag
+  // at the decision, to keep the table lookup off the path into the write engine. A closed
+  // entry must pass through free before its generation changes, so this gives the same result.
+  always_comb begin
+    for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
+      slot_live[slot] = slot_match_r[slot] && i_live[IDX_W'(slot_cover_r[slot].index)];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_resv_r  <= '0;
       slot_match_r <= '0;
     end else begin
+      slot_match_r <= slot_live;
       if (head_take) begin
         slot_resv_r[head_slot]  <= reserve;
         slot_match_r[head_slot] <= 1'b0;
@@ -193,13 +208,13 @@ module kh_rx_vc1
         outcome = V1_WRONG_INC;
       end else if (!i_dec_enable) begin
         outcome = V1_PROT;
-      end else if (!(slot_match_r[dec_slot] && i_dec_open)) begin
+      end else if (!slot_live[dec_slot]) begin
         outcome = V1_STALE;
       end else begin
         outcome = V1_ACCEPT;
       end
     end else if (dec_pkt.opcode == OP_READ_ERR) begin
-      outcome = (dec_pkt.peer_inc == i_incarnation && i_dec_open) ? V1_CLOSE : V1_DISCARD;
+      outcome = (dec_pkt.peer_inc == i_incarnation) ? V1_CLOSE : V1_DISCARD;
     end else begin
       outcome = V1_DISCARD;
     end
@@ -209,7 +224,7 @@ module kh_rx_vc1
   assign dec_fire = dec_valid && (outcome != V1_ACCEPT || i_job_ready);
   assign dec_release = dec_fire && outcome != V1_ACCEPT;
   assign o_busy = dec_fire && outcome inside {V1_HOLD, V1_NO_SLOT, V1_PROT, V1_STALE, V1_ACCEPT};
-  assign o_err_valid = dec_fire && outcome == V1_CLOSE;
+  assign o_err_valid = dec_fire && outcome == V1_CLOSE && i_dec_open;
   assign o_err_status = kh_status_e'(dec_pkt.nack);
 
   kh_answer_t dec_ans;
@@ -317,6 +332,9 @@ module kh_rx_vc1
   a_checked_before_decision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_valid |-> !(check_r && check_slot_r == dec_slot));
+  a_live_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_valid && dec_pkt.opcode == OP_READ_RESP && slot_live[dec_slot] |-> i_dec_open);
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_push && i_done_valid));
   a_push_room :
