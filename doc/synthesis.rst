@@ -167,9 +167,31 @@ In the second run every failing endpoint is in kh_rx. All 20 worst paths
 start at the VC1 intake (``u_rx/u_vc1/u_intake``), pass the read table
 lookup, the READ_RESP decision and the write issue in ``u_rx/u_wr``, and end
 at the read chunk bitmap (``u_rx/u_rtab/bitmap_r``), the worst at -125.6 ps.
-The finished-write update of the bitmap and the outstanding count now take
-a register first, so this path ends one cycle earlier. A close comes a
-cycle later, which no latency target counts.
+We fixed it in two steps and checked each with a synthesis of kh_rx alone at
+the small build's sizes, from the same configuration and constraints
+(``KH_UNIT=rx``, ``KH_BUILD=small``):
+
+.. list-table:: kh_rx alone, small build
+   :header-rows: 1
+
+   * - RTL
+     - Setup WNS (ps)
+     - Setup TNS (ps)
+     - Failing endpoints
+   * - finished writes update the bitmap and count a cycle later
+     - -56.1
+     - -11,065
+     - 427
+   * - the READ_RESP decision reads a per-slot live bit instead of the tag
+       lookup
+     - 21.2
+     - 0
+     - 0
+
+The first step took the bitmap off the path, which then ended at the write
+issue entries of ``u_wr``. The second takes the read table lookup off it. The
+new worst path of kh_rx starts at the teardown input and has 21 ps of slack,
+which placement can still take.
 
 The worst hold path, -2.3 ps at the fast corner, runs from a kh_rel flop
 straight into the write data pin of a fakeregfile macro, whose hold time is

@@ -112,15 +112,16 @@ budget of 8,192.
 Synthesis (`make synth SYN_BUILD=small`, before the last kh_rx and kh_tx
 fixes) gives 1,000,283 cells, 160,744 flops and 162,989 um2, with setup WNS
 -125.6 ps and TNS -89,022 ps at the slow corner over 1,599 endpoints, all on
-one kh_rx path that the RTL now breaks with a register, and hold WNS -2.3 ps
-before clock tree synthesis. The synthesis notes give the tables.
+one kh_rx path, and hold WNS -2.3 ps before clock tree synthesis. kh_rx alone
+now meets the clock with 21 ps of slack. The synthesis notes give the tables.
 
 ## Known issues
 
-- Timing at 400 MHz is not closed. The small build's full-chip synthesis
-  failed setup by 125.6 ps on one kh_rx path (read chunk bitmap update behind
-  the READ_RESP decision). The RTL now registers that update, but neither
-  build has been synthesized again. The large build's `make synth` did not
+- Timing at 400 MHz is not closed at the chip level. The small build's
+  full-chip synthesis failed setup by 125.6 ps on one kh_rx path (READ_RESP
+  decision into the read chunk bitmap). After two RTL changes kh_rx alone
+  meets 2,500 ps with 21 ps of slack, but neither build has been synthesized
+  whole again. The large build's `make synth` did not
   finish: ABC ran for over 45 minutes on kh_pkt, whose 1,024 channel states
   sit in flops behind eleven indexed writers. `make pnr` has not been run.
 - The netlist check of the small build's synthesis found 8 kh_tx flops tied
