@@ -209,10 +209,11 @@ register). ``constant_flops.sh`` lists no constant register bit in either
 build since the kh_rel log and resend records are built from the write-back
 registers.
 
-The large build did not finish. Its run spent over 45 minutes in ABC on
+The large build's ``make synth`` did not finish. After 2 hours 25 minutes it
+was still in ABC, mapping ``kh_tx_msg``, having spent about 50 minutes on
 ``kh_pkt``, whose 1,024 channel states (3 bits each, in flops) have eleven
-indexed writers, and had not finished when the session ended. Neither
-build has been synthesized again after the kh_rx and kh_tx fixes above.
+indexed writers. Neither build has been synthesized whole again after the
+kh_rx and kh_tx fixes above.
 
 Per-VI flops
 ------------

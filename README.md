@@ -122,8 +122,9 @@ now meets the clock with 21 ps of slack. The synthesis notes give the tables.
   decision into the read chunk bitmap). After two RTL changes kh_rx alone
   meets 2,500 ps with 21 ps of slack, but neither build has been synthesized
   whole again. The large build's `make synth` did not
-  finish: ABC ran for over 45 minutes on kh_pkt, whose 1,024 channel states
-  sit in flops behind eleven indexed writers. `make pnr` has not been run.
+  finish: after 2 hours 25 minutes ABC was still mapping kh_tx_msg, having
+  spent about 50 minutes on kh_pkt, whose 1,024 channel states sit in flops
+  behind eleven indexed writers. `make pnr` has not been run.
 - The netlist check of the small build's synthesis found 8 kh_tx flops tied
   to a constant (report index and stage-register bits above their widths,
   left by hierarchical synthesis). The RTL now cuts them, not yet checked by
