@@ -175,6 +175,49 @@ blocked answer lets a different entry's event through. Answers and departures
 have no ready. First departures are blind writes to the departure RAM and
 never use a slot, and later departures wait in a queue of 8.
 
+Priority boost
+~~~~~~~~~~~~~~
+
+Answers can arrive on every cycle for as long as the fabric delivers them.
+With the fixed order alone, no timer pop would then issue, so neither a
+retransmission nor a rescue would ever happen. ``kh_rel_issue`` bounds the
+wait with a counter of refused cycles. After ``BOOST_AFTER`` (15) refused
+cycles a source is boosted:
+
+- A timer pop of a live entry goes first once boosted, and the boost holds
+  until the pop issues. While it holds, departures and cancels also go ahead
+  of answers, because the pop may be waiting for the resend cap and only they
+  release it. The cap bounds them to 8.
+- With no pop waiting, a boost lets the highest other waiting source issue
+  ahead of answers once.
+- A rescue pop is boosted as soon as it is offered. A lost pointer cuts off
+  at most ``NUM_TRACK`` entries, so this costs answers at most that many
+  slots per uncorrectable read.
+
+A boost only reorders the events that can issue in that cycle, so it never
+leaves a slot empty, and an answer is passed only by an event that issues.
+Answers therefore still depend on nothing outside the pipeline. A refused
+source keeps its event in its queue (answers, departures) or holds it through
+its ready (cancels, chunk completions, final counts). None of them must be
+answered in its request cycle, since allocations and first departures never
+use a slot.
+
+Under any load, a timer pop issues at most 18 cycles after it is offered (15
+refused cycles and up to three while an event of its own entry is in the
+stages), once the resend queues and the resend cap allow it. Under a stream
+of answers at one per cycle the pops get one slot in 16, which is two per
+wheel slot. The wheel keeps up with time while no more than that falls due.
+Beyond it the wheel falls behind until the stream eases, and the deadlines
+that it passes meanwhile are late by the backlog. Answers keep 15 slots in 16
+apart from those passed by departures and cancels while a pop waits for the
+cap, and by rescues.
+
+We chose 15 because a smaller value costs the answer rate. In ``line_rate``
+(one allocation and one ACK every cycle) the lazy wheel finds a reallocated
+entry live at about one cycle in eight. With 15 the test keeps its launch
+rate and completion order, and with 7 the answers fall so far behind that a
+channel is reused before its completion.
+
 Message record forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -211,8 +254,9 @@ Answer queue and VC1 hold
 
 Answers wait in a queue of 32 (``kh_fifo_ram``). An answer issues in the
 cycle after it reaches the head unless its own entry is in the stages, which
-only duplicates of one answer within three cycles can cause. Answers of one
-message, and any mix of entries, issue one per cycle.
+only duplicates of one answer within three cycles can cause, or a boosted
+event goes first. Answers of one message, and any mix of entries, issue one
+per cycle apart from the boosted slots.
 
 ``o_vc1_hold`` is a flop, set when the queue holds more than 28 answers. While
 it is high ``kh_net`` offers no new VC1 flit to ``kh_fmt``, so no VC1 credit
@@ -231,7 +275,8 @@ is dropped.
 Processing an answer never waits on VC1 output, directly or through another
 unit:
 
-- Answers have the highest priority and wait only for their own entry.
+- Answers have the highest priority and wait only for their own entry and
+  for boosted events that issue in their place.
 - An answer never posts a resend, so it does not wait for the resend queues.
 - A stop, done or chunk abort without room is owed to the record or entry
   (see Messages), so answers do not wait for ``kh_tx`` or ``kh_rx``.
@@ -239,7 +284,8 @@ unit:
   record without room is dropped and counted.
 
 The hold is released after at most four answers issue, and those depend only
-on the pipeline. VC1 output of this node (answers from ``kh_rx`` and
+on the pipeline, because a boost passes an answer only with an event that
+issues. VC1 output of this node (answers from ``kh_rx`` and
 ``kh_mbx``, READ_RESP from ``kh_tx``) can wait on the fabric, which can wait
 on another node's hold, but no hold waits on VC1 output, so no cycle of
 waits forms.
@@ -600,10 +646,14 @@ are cut off. ``kh_rel_rescue`` then works as follows:
   of the wheel candidate, which is never rescued itself.
 
 A cut-off entry is in no list, so it is never popped twice and never linked
-twice. It is popped at most one turn (``NUM_SLOT * 32`` = 4,096 cycles while
-the wheel keeps up with time) plus ``NUM_TRACK`` scan cycles after the cut.
-For these entries the retry bound grows by that much. Rescues have no
-reserved pipeline slots and share the lowest issue priority with timer pops.
+twice. A rescue is boosted as soon as it is offered (see Priority boost), so
+it waits only while an event of its own entry is in the stages, at most three
+cycles. The scan therefore ends within ``4 * NUM_TRACK`` cycles under any
+load. A cut-off entry is popped at most one turn (``NUM_SLOT * 32`` = 4,096
+cycles while the wheel keeps up with time) plus ``4 * NUM_TRACK`` cycles
+after the cut, once the resend queues and the resend cap allow it. For these
+entries the retry bound grows by that much (4,608 cycles in the small build
+and 8,192 in the large one).
 
 ECC report
 ~~~~~~~~~~
@@ -751,6 +801,14 @@ or the chunk close may have stopped the message.
        bursts of 36 copies of a delivered ACK back up the answer queue on one
        entry. Answers are still processed (all but those in flight), the hold
        comes and goes (never longer than 24 cycles) and nothing is dropped
+   * - ``timer_full_load``
+     - eight packets, one launched every 12 cycles, whose copies are all
+       lost, while an answer arrives on every cycle the hold allows (stale
+       ones on indices past ``NUM_TRACK`` fill the gaps) and a chunk
+       completion and a final count are offered on every cycle. At least 98%
+       of the cycles issue an event, pops are boosted, and every resend and
+       timer failure comes within ``RESEND_BOUND`` plus 18 cycles for each
+       live entry
 
 A second module (``tb_rel_cases``) holds one directed test for each protocol
 model counterexample that reaches ``kh_rel`` (see ``protocol_check.rst``),
@@ -909,20 +967,26 @@ tests check that at least the expected reads were counted as corrected.
      - two flipped bits in the same pointer. One report with
        ``ECC_RAM_REL_NEXT`` and the entry, and every packet is resent once,
        within its deadline plus 4,096 + 200 cycles, then ACKed
+   * - ``next_ecc_full_load``
+     - the same error under the load of ``timer_full_load``. Every packet is
+       resent within its deadline plus 4,096 + ``4 * NUM_TRACK`` + 64
+       cycles and ends OK within that plus ``DRAIN``
 
 In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (17, 12 and
-16 tests) on one build, and all pass in about 110 seconds with two workers. We
+``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 12 and
+17 tests) on one build, and all pass in about two minutes with two workers. We
 checked the directed tests against broken copies of the RTL. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 With the drain limited to resent packets and no mailbox TIMEOUT rule, five
 directed tests and seven random tests fail. With the rescue pops switched off,
 ``next_ecc_double`` fails, and without the drain extension for a copy that
-leaves during an ``ECC`` drain, ``track_ecc_resend`` fails. The largest delay of a resend
-past its deadline, as each test logs it:
+leaves during an ``ECC`` drain, ``track_ecc_resend`` fails. With the priority
+boost switched off, ``timer_full_load`` issues no pop in 200,000 cycles and
+``next_ecc_full_load`` never reads the bad pointer. The largest delay of a
+resend past its deadline, as each test logs it:
 
 .. list-table::
    :header-rows: 1
@@ -934,15 +998,19 @@ past its deadline, as each test logs it:
    * - ``teardown_fence``, ``backoff_and_limit``
      - 37 and 39
    * - ``messages``, ``served_and_reads``
-     - 50 and 42
+     - 49 and 43
    * - ``reset_mid_traffic``, ``message_hold``
-     - 81 and 106
+     - 74 and 53
    * - ``time_wrap``
      - 162
    * - ``random_mix``, ``drain_and_resend_pending``
-     - 319 and 444
+     - 352 and 391
    * - ``pipe_no_link_min``
      - 36
+   * - ``timer_full_load``
+     - 83
+   * - ``next_ecc_full_load`` (entries cut off)
+     - 3,755
 
 The 36 cycles are measured at the resend port, which leaves 28 cycles of the
 interface figure for the launcher and ``kh_net``. In the random tests most of
@@ -963,8 +1031,20 @@ Known issues
   ahead of the time arithmetic, with ``OUT_REG`` 0. Synthesis has not been
   run on this path yet. If it misses 400 MHz, the decode moves to ``OUT_REG``
   1 and the record forward grows by one write.
-- Rescue pops and timer pops have no reserved issue slots. A long run of
-  answers at one per cycle delays both.
+- With no pop waiting, the boost lets the highest waiting source pass the
+  answers, so a final count or an owed notice can still wait behind chunk
+  completions offered on every cycle. ``kh_rx`` offers one per read chunk,
+  far below that rate.
+- The testbench model applies an answer in the cycle it is driven, which
+  matches the pipeline while answers issue first. A boosted pop, departure or
+  cancel that passes a queued answer of its own entry would make the model
+  disagree. No test has met this.
+- A stream of answers at one per cycle leaves the wheel one issue slot in 16.
+  When more than two pops per wheel slot fall due during such a stream (the
+  lazy wheel visits every live entry once per ``min(TIMEOUT, BACKOFF_BASE)``),
+  the wheel falls behind time and retransmissions are late by the backlog.
+  The large build at the reset values can need about eight per slot with
+  every entry live.
 - A poisoned message ends once its tracking entries are free. A read chunk
   that ``kh_rx`` closes after that is counted stale, and a packet that
   ``kh_tx`` launched before it saw the stop finishes stale.

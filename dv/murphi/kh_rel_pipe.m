@@ -282,9 +282,11 @@ end;
 
 -- CLOCK
 -- answer: 0 none, 1 ACK, 2 NACK, 3 NACK PROT, 4 stale ACK, 5 copy lost
-ruleset a : 0..5; ae : EntryId; alloc : boolean; ax : EntryId do
+-- boost: 0 none, 1 a waiting pop, 2 the final count goes ahead of the waiting answer
+ruleset a : 0..5; ae : EntryId; alloc : boolean; ax : EntryId; boost : 0..2 do
   rule "cycle"
     (a = 0 | !answer.valid)
+    & (boost = 0 | answer.valid)
     & (a != 1 & a != 2 & a != 3 & a != 5 | copies[ae] > 0)
     & (a != 4 | stale[ae])
     & (!alloc | (free[ax] & msg.active & !tx_stop & tx_launched < PACKETS))
@@ -297,6 +299,7 @@ ruleset a : 0..5; ae : EntryId; alloc : boolean; ax : EntryId do
   var linked_before : boolean;
   var stop_before : boolean;
   var incoming : Stage;
+  var first : Link;
   begin
     linked_before := linked[ax];
     stop_before := tx_stop;
@@ -345,9 +348,23 @@ ruleset a : 0..5; ae : EntryId; alloc : boolean; ax : EntryId do
     s2 := s1;
     clear_stage(s1);
 
-    -- issue one event, answers first
+    -- issue one event, answers first unless a starved source is boosted ahead of them
     issued := false;
-    if answer.valid then
+    first := head[slot_of(now)];
+    if boost = 1 & first != ENTRIES & !free[first] & !hazard(EV_POP, first) then
+      head[slot_of(now)] := next[first];
+      undefine next[first];
+      if head[slot_of(now)] = ENTRIES then
+        undefine tail[slot_of(now)];
+      endif;
+      issue(EV_POP, first, 0, 0);
+      issued := true;
+    elsif boost = 2 & msg.active & (tx_launched = PACKETS | stop_before) & !tx_final
+        & !hazard(EV_FINAL, 0) then
+      issue(EV_FINAL, 0, 0, tx_launched);
+      tx_final := true;
+      issued := true;
+    elsif answer.valid then
       if !hazard(answer.kind, answer.entry) then
         issue(answer.kind, answer.entry, answer.gen, 0);
         clear_stage(answer);

@@ -91,7 +91,7 @@ for run in "${RUNS[@]}"; do
   name=${fields[0]}
   expect=${fields[2]}
   start=$SECONDS
-  if timeout 300 "$OUT/$name" > "$OUT/$name.log" 2>&1; then
+  if timeout 600 "$OUT/$name" > "$OUT/$name.log" 2>&1; then
     result=pass
   else
     result=fail

@@ -141,6 +141,7 @@ module kh_rel
   logic [   TIME_W-1:0] pipe_link_deadline;
   logic                 pop_valid;
   logic [    IDX_W-1:0] pop_index;
+  logic                 pop_rescue;
   logic                 pop_take;
   logic                 wheel_pop_valid;
   logic [    IDX_W-1:0] wheel_pop_index;
@@ -198,6 +199,7 @@ module kh_rel
       .o_wheel_take (wheel_pop_take),
       .o_pop_valid  (pop_valid),
       .o_pop_index  (pop_index),
+      .o_pop_rescue (pop_rescue),
       .i_pop_take   (pop_take)
   );
 
@@ -272,6 +274,7 @@ module kh_rel
       .o_pipe_link_deadline (pipe_link_deadline),
       .i_pop_valid          (pop_valid),
       .i_pop_index          (pop_index),
+      .i_pop_rescue         (pop_rescue),
       .o_pop_take           (pop_take),
       .o_linked             (linked),
       .o_free_valid         (free_valid),

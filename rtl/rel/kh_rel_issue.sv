@@ -37,6 +37,7 @@ module kh_rel_issue
     output logic o_note_take,
     input logic i_pop_valid,
     input logic [IDX_W-1:0] i_pop_index,
+    input logic i_pop_rescue,  // a cut-off entry, boosted without waiting
     output logic o_pop_take,
     output logic o_pop_drop,
 
@@ -77,6 +78,10 @@ module kh_rel_issue
   localparam int RESEND_LIMIT = 8;
   localparam int DEP_DEPTH = RESEND_LIMIT;
   localparam int RESEND_CNT_W = $clog2(RESEND_LIMIT + 1);
+  // Refused cycles before a boost. Under a stream of answers the pops get one slot in 16,
+  // enough for two pops per wheel slot, while answers keep 15 of 16.
+  localparam int BOOST_AFTER = 15;
+  localparam int BOOST_CNT_W = $clog2(BOOST_AFTER + 1);
 
   // Event sources in priority order
   typedef enum logic [2:0] {
@@ -291,21 +296,37 @@ module kh_rel_issue
   // Highest priority source that is clear of the stages ahead. Message records are forwarded
   // through the stages, so only an owed notice waits for its record: it clears the owed flags at
   // issue, and an event ahead of it could still set them.
-  logic note_busy;
+  logic               note_busy;
+  logic [NUM_SRC-1:0] cand_clear;
+  logic               pop_wait;  // a live entry is offered for a pop
+  logic               boost;
+  logic               pop_first;
+  logic               ans_last;
 
   assign note_busy = rec_busy(cand_rec[SRC_NOTE], key_valid_r, key_has_msg_r, key_rec_r);
 
   always_comb begin
-    sel_found = 1'b0;
-    sel = SRC_ANS;
     for (int src = 0; src < NUM_SRC; src++) begin
-      if (!sel_found && cand_valid[src]) begin
-        if (cand_entry[src] ? !entry_busy(
-                cand_idx[src], key_valid_r, key_entry_r, key_idx_r
-            ) : !(src == int'(SRC_NOTE) && note_busy)) begin
-          sel_found = 1'b1;
-          sel = src_e'(src);
-        end
+      cand_clear[src] = cand_valid[src] &&
+          (cand_entry[src] ? !entry_busy(cand_idx[src], key_valid_r, key_entry_r, key_idx_r) :
+           !(src == int'(SRC_NOTE) && note_busy));
+    end
+  end
+
+  // A boost puts the pop first. While the pop waits, only departures and cancels also go ahead
+  // of answers, because they release the resend cap and the cap bounds them. With no pop
+  // waiting, the boost lets one other source ahead of answers.
+  assign pop_first = boost && cand_clear[SRC_POP];
+  assign ans_last = boost && (pop_wait ? |cand_clear[SRC_TCAN:SRC_DEP] :
+      |cand_clear[SRC_NOTE:SRC_DEP]);
+
+  always_comb begin
+    sel_found = pop_first;
+    sel = pop_first ? SRC_POP : SRC_ANS;
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (!sel_found && cand_clear[src] && !(src == int'(SRC_ANS) && ans_last)) begin
+        sel_found = 1'b1;
+        sel = src_e'(src);
       end
     end
   end
@@ -337,6 +358,31 @@ module kh_rel_issue
   assign o_final_ready = issue && sel == SRC_FIN;
   assign o_note_take = issue && sel == SRC_NOTE;
   assign o_pop_take = o_pop_drop || (issue && sel == SRC_POP);
+
+  // STARVATION LIMIT
+  // Counts refused cycles of a waiting pop, or of any other waiting source while no pop waits.
+  // A boost holds until the waiting pop issues. A rescue is boosted at once, since a lost
+  // pointer cuts off at most NUM_TRACK of them.
+  logic                   pop_issue;
+  logic                   other_issue;
+  logic                   other_wait;
+  logic [BOOST_CNT_W-1:0] refused_r;
+
+  assign pop_wait = i_pop_valid && i_live[i_pop_index];
+  assign other_wait = pop_wait || |cand_valid[SRC_NOTE:SRC_DEP];
+  assign pop_issue = issue && sel == SRC_POP;
+  assign other_issue = issue && sel != SRC_ANS;
+  assign boost = refused_r == BOOST_CNT_W'(BOOST_AFTER) || (pop_wait && i_pop_rescue);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= '0;
+    end else if (pop_issue || !other_wait || (!pop_wait && other_issue)) begin
+      refused_r <= '0;
+    end else if (!boost) begin
+      refused_r <= refused_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -382,9 +428,19 @@ module kh_rel_issue
   a_ans_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ans_dropped);
   a_ans_issue_unless_entry_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable && ans_valid && !entry_busy(
-      cand_idx[SRC_ANS], key_valid_r, key_entry_r, key_idx_r
-  ) |-> ans_take);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && cand_clear[SRC_ANS] && !boost |-> ans_take);
+  a_boost_pops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && boost && cand_clear[SRC_POP] |-> pop_issue);
+  a_boost_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !other_wait |=> refused_r == '0);
+  c_pop_passes_answer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && pop_first && cand_clear[SRC_ANS]);
+  c_other_passes_answer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && ans_last && !pop_first && cand_clear[SRC_ANS]);
   c_vc1_hold :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_vc1_hold);
   a_depart_never_dropped :

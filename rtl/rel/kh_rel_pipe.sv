@@ -54,6 +54,7 @@ module kh_rel_pipe
     output logic [   TIME_W-1:0] o_pipe_link_deadline,
     input  logic                 i_pop_valid,
     input  logic [    IDX_W-1:0] i_pop_index,
+    input  logic                 i_pop_rescue,           // rescues are boosted at once
     output logic                 o_pop_take,
     output logic [NUM_TRACK-1:0] o_linked,               // entry is in a timer list or about to be
 
@@ -163,6 +164,7 @@ module kh_rel_pipe
       .o_note_take       (note_take),
       .i_pop_valid       (i_pop_valid),
       .i_pop_index       (i_pop_index),
+      .i_pop_rescue      (i_pop_rescue),
       .o_pop_take        (o_pop_take),
       .o_pop_drop        (pop_drop),
       .i_live            (live_r),

@@ -17,6 +17,7 @@ module kh_rel_rescue
     output logic             o_wheel_take,
     output logic             o_pop_valid,
     output logic [IDX_W-1:0] o_pop_index,
+    output logic             o_pop_rescue,   // the offered pop is a rescue
     input  logic             i_pop_take
 );
 
@@ -43,6 +44,7 @@ module kh_rel_rescue
   assign sample = scan_r && (!hit_live || (rescue && i_pop_take));
 
   assign o_pop_valid = rescue || i_wheel_valid;
+  assign o_pop_rescue = rescue;
   assign o_pop_index = rescue ? hit_index_r : i_wheel_index;
   assign o_wheel_take = i_pop_take && !rescue;
 

@@ -21,6 +21,7 @@ NUM_VI = 32
 NUM_MSG = 32
 NUM_SERVED = 16
 RESEND_BOUND = 64  # a resend leaves within this many cycles of its deadline at light load
+BOOST_WAIT = 18  # longest wait of a pop at issue: 15 refused cycles and 3 behind its own entry
 INC = 0x1234
 WATCHDOG = 200_000
 FMT_DELAY = 2  # kh_fmt RX stages between the VC1 buffer and kh_rel
@@ -904,6 +905,90 @@ async def drain_all(env):
     await env.run(2000)
 
 
+# FULL LOAD
+FILL_CHUNK_SLOT = 30  # records that only the fill events use
+FILL_FINAL_SLOT = 31
+
+
+class FullLoad:
+    """Keeps every issue source that the testbench drives busy on every cycle: an answer leaves
+    the VC1 buffer each cycle the hold allows (stale ones on indices past NUM_TRACK fill the
+    gaps), and a chunk completion and a final count are always offered. Their records never
+    complete. Departures, cancels and pops come from the traffic of the test."""
+
+    def __init__(self, env):
+        self.env = env
+        self.fill = itertools.count()
+        self.on = False
+        self.cycles = 0
+        self.issued = 0
+        self.boosted = 0
+
+    def tick(self):
+        env = self.env
+        if not self.on:
+            return
+        if not env.answer_q or env.answer_q[0][0] - FMT_DELAY > env.cycle:
+            env.answer(FMT_DELAY, NUM_TRACK + next(self.fill) % NUM_TRACK, 0, 0)
+        if not env.chunk_q:
+            env.push(env.chunk_q, 0, {"slot": FILL_CHUNK_SLOT, "gen": 1, "status": ST_OK})
+        if not env.final_q:
+            env.push(env.final_q, 0, {"slot": FILL_FINAL_SLOT, "gen": 1, "count": 0xFFFFFF})
+        issue = env.dut.u_pipe.u_issue
+        self.cycles += 1
+        self.issued += int(issue.issue.value)
+        self.boosted += int(issue.boost.value) & int(issue.pop_issue.value)
+
+    async def step(self):
+        self.tick()
+        await self.env.step()
+
+    def report(self):
+        self.env.dut._log.info("full load: %d cycles, %d issued, %d pops boosted", self.cycles,
+                               self.issued, self.boosted)
+        assert self.issued >= 0.98 * self.cycles, "the issue stage was not kept busy"
+
+
+async def drain_load(env, load):
+    """Stop the fill events and wait until the last of them has been taken."""
+    load.on = False
+    await env.run_until(lambda: not env.chunk_q and not env.final_q, 100)
+
+
+@cocotb.test()
+async def timer_full_load(dut):
+    """Eight packets, one launched every 12 cycles, whose copies are all lost, time out while
+    every issue source is busy on every cycle. The wheel gets one issue slot in 16, which keeps
+    up with eight live entries at this timeout, and a pop can wait BOOST_WAIT behind each of
+    them. Every resend and timer failure comes within RESEND_BOUND plus that."""
+    count = 8
+    env = Env(dut, seed=30, fates=[("drop", 1)], slack=RESEND_BOUND + count * BOOST_WAIT)
+    env.backpressure = 0.0
+    load = FullLoad(env)
+    await env.start()
+    chans = [(vi, chan) for vi in range(8) for chan in range(4)]
+    env.rng.shuffle(chans)
+    launched = 0
+    load.on = True
+    while launched < count or env.model.live or env.launch_q or env.depart_q:
+        if launched < count and env.cycle % 12 == 0:
+            vi, chan = chans[launched]
+            mbx = int(launched % 4 == 0)
+            env.tag_want["pkt"].append(lambda index, gen, vi=vi, chan=chan, mbx=mbx: env.launch(
+                index, gen, OWN_PKT, vi, chan, mbx, delay=1))
+            launched += 1
+        await load.step()
+    await drain_load(env, load)
+    load.report()
+    await drain_all(env)
+    await env.collect_all_tags()
+    env.check_counters()
+    dut._log.info("largest resend delay under full load: %d cycles", env.model.max_late)
+    assert env.ctr.get(15, 0) >= count, "too few retransmissions to be a test"
+    assert load.boosted > count, "no pop needed a boost"
+    assert len(env.chan_done) == count
+
+
 @cocotb.test()
 async def served_and_reads(dut):
     """Served jobs at records NUM_MSG + job, reads whose READ_REQs count no unit, and writes."""
@@ -1260,6 +1345,9 @@ async def answer_mix_full_rate(dut):
         if not env.tag_want["tx"]:
             env.tag_want["tx"].append(take_tx)
         await env.step()
+    # A tag request still pending would launch into a closed message
+    env.tag_want["pkt"].clear()
+    env.tag_want["tx"].clear()
     for slot, msg in msgs.items():
         msg["closed"] = True
         env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": msg["count"]})

@@ -5,7 +5,7 @@ import cocotb
 from rel_model import (ECC_RAM_REL_DEPART, ECC_RAM_REL_FREE, ECC_RAM_REL_MSG, ECC_RAM_REL_NEXT,
                        ECC_RAM_REL_PATH, ECC_RAM_REL_TRACK, ECC_RAM_REL_VI, ECC_RPT, NACK_FAULT, OWN_MSG, OWN_PKT, ST_ECC, ST_OK,
                        ST_TIMEOUT, TAG, TEARDOWN, pack, unpack)
-from tb_rel import NUM_TRACK, NUM_VI, Env
+from tb_rel import NUM_TRACK, NUM_VI, RESEND_BOUND, Env, FullLoad, drain_load
 
 BUSY_LATENCY = 16  # an answer driven into kh_rel has freed its entry and cleared busy by then
 COUNT_RAMS = ("u_launched", "u_freed", "u_launched_td", "u_freed_td")
@@ -597,10 +597,11 @@ async def free_ecc_double(dut):
     env.check_counters()
 
 
-async def next_ecc(env, bits):
+async def next_ecc(env, bits, load=None):
     """Eight packets launched together and never answered, so their entries share a timer list.
     Bits are flipped in the next pointer of the fourth, and every packet must still be resent
-    within its deadline plus the slack, then ACKed."""
+    within its deadline plus the slack, then ACKed. A FullLoad given here runs from the flip
+    until every packet has ended."""
     dut = env.dut
     await env.start()
     pkts = await launch_pkts(env, 1, [0, 1, 2, 3], mbx=0)
@@ -611,16 +612,24 @@ async def next_ecc(env, bits):
     for bit in bits:
         value ^= 1 << bit
     word.value = value
+    if load is not None:
+        load.on = True
     acked = set()
-    while len(acked) < len(pkts):
+    while len(acked) < len(pkts) or (load is not None and
+                                     any(index in env.model.live for index, _ in pkts)):
         for index, gen, attempt in env.departed:
             if attempt == 1 and (index, gen) not in acked:
                 acked.add((index, gen))
                 env.answer(4, index, gen, 1)
+        if load is not None:
+            load.tick()
         await env.step()
         assert env.cycle < 12_000, f"resends missing, ECC reports {env.reports}"
+    if load is not None:
+        await drain_load(env, load)
+        load.report()
     await env.run(100)
-    return target
+    return target, pkts
 
 
 @cocotb.test()
@@ -640,7 +649,31 @@ async def next_ecc_double(dut):
     the entries behind it are popped again after one turn of the wheel, and each is resent
     once, no later than its deadline plus one turn (4,096 cycles) and the usual bound."""
     env = EccEnv(dut, seed=53, slack=4096 + 200)
-    target = await next_ecc(env, [1, 5])
+    target, _ = await next_ecc(env, [1, 5])
     assert uncorrected_reports(env) == [(ECC_RAM_REL_NEXT, target, 0)], \
         f"ECC reports {env.reports}"
+    await finish(env)
+
+
+@cocotb.test()
+async def next_ecc_full_load(dut):
+    """The same lost pointer while every issue source is busy on every cycle. The entries cut
+    off are still rescued, each resent no later than its deadline plus one turn of the wheel,
+    4 * NUM_TRACK scan cycles and RESEND_BOUND, and each ends within that plus DRAIN."""
+    bound = 4096 + 4 * NUM_TRACK + RESEND_BOUND
+    env = EccEnv(dut, seed=54, slack=bound)
+    load = FullLoad(env)
+    target, pkts = await next_ecc(env, [1, 5], load)
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_NEXT, target, 0)], \
+        f"ECC reports {env.reports}"
+    # A resent packet ends DRAIN after its last copy, which was ACKed at once
+    ends = {(e.index, e.gen): e for e in env.model.completions}
+    late = []
+    for key in pkts:
+        entry = ends[key]
+        assert entry.status == ST_OK, (key, entry.status)
+        late.append(entry.done_time - (entry.first_time + env.cfg["timeout"]))
+    dut._log.info("packets ended this long after their first deadline: %s", sorted(late))
+    assert env.model.max_late > 2048, "no entry was cut off, so nothing was rescued"
+    assert max(late) <= bound + env.cfg["drain"] + 100, f"an entry ended {max(late)} cycles late"
     await finish(env)
