@@ -318,7 +318,7 @@ class Mailboxes:
 # WORKLOAD
 
 
-async def workload(bench, rng, writes, reads, vis, mailbox_vis, messages):
+async def workload(bench, rng, writes, reads, vis, mailbox_vis, messages, gap=(0, 60)):
     """RDMA WRITEs and READs of 64 KiB from VIs of both nodes, and mailbox messages, all started now."""
     ops = []
     for k in range(2):
@@ -329,7 +329,7 @@ async def workload(bench, rng, writes, reads, vis, mailbox_vis, messages):
     start = bench.cycle
     await bench.ring_all()
     senders = [
-        cocotb.start_soon(bench.mailboxes.sender(k, vi, vi, messages, rng)) for k in range(2) for vi in mailbox_vis
+        cocotb.start_soon(bench.mailboxes.sender(k, vi, vi, messages, rng, gap)) for k in range(2) for vi in mailbox_vis
     ]
     return ops, senders, start
 
@@ -426,6 +426,76 @@ async def test_recovery(dut):
     record_figure(bench.log, line)
 
     # Every corrupted packet that reached a node failed its CRC there
+    for k in range(2):
+        hit = sum(p.fate == "delivered" and p.dst == k for p in corrupted)
+        errors = stats[k]["RX_CRC_ERR"]
+        assert errors == hit, f"nic{k} RX_CRC_ERR {errors}, {hit} corrupted packets arrived"
+    assert all((k, KILLED_PATH) in seen for k in range(2)), f"killed path not shown failed: {seen}"
+    assert lossy >= GOODPUT_RATIO_MIN * clean, f"lossy goodput {100 * lossy:.1f}% below 60% of {100 * clean:.1f}%"
+
+
+# SUSTAINED RECOVERY
+
+# About four times the RDMA work of test_recovery, with the messages spread over the whole run. One slow packet
+# at the end then moves the lossy time by a few percent, where in the short run it can add a quarter
+SUSTAINED_WRITES = 13
+SUSTAINED_READS = 8
+SUSTAINED_MESSAGES = 64
+SUSTAINED_GAP = (200, 600)
+
+
+@cocotb.test()
+async def test_recovery_sustained(dut):
+    bench = RecoveryBench(dut, seed=711, watchdog=600000)
+    spread_paths(bench)
+    rng = random.Random(711)
+    await bench.setup()
+    bench.mailboxes.start_consumers(VIS + MAILBOX_VIS)
+    work = (SUSTAINED_WRITES, SUSTAINED_READS, VIS, MAILBOX_VIS, SUSTAINED_MESSAGES, SUSTAINED_GAP)
+
+    # Clean run
+    ops, senders, start = await workload(bench, rng, *work)
+    await bench.wait_ops(ops, 200000)
+    clean, clean_cycles = goodput(ops, start)
+    for task in senders:
+        await task
+    await bench.mailboxes.finish()
+    clean_messages = len(bench.mailboxes.messages)
+
+    # Lossy run, one path lost a third of the way in
+    impair(bench)
+    seen = {}
+    watcher = cocotb.start_soon(watch_paths(bench, seen))
+    ops, senders, start = await workload(bench, rng, *work)
+    await bench.h.cycles(clean_cycles // 3)
+    bench.fabric.kill_path(KILLED_PATH)
+    bench.log.info("path %d killed at cycle %d", KILLED_PATH, bench.cycle)
+    await bench.wait_ops(ops, 300000)
+    lossy, lossy_cycles = goodput(ops, start)
+    for task in senders:
+        await task
+    await bench.mailboxes.finish()
+    watcher.cancel()
+
+    # Final checks on a clean fabric
+    bench.fabric.drop_prob = {"request": 0.0, "answer": 0.0, "read": 0.0}
+    bench.fabric.corrupt_prob = 0.0
+    await bench.finish(timeout=60000)
+    bench.mailboxes.check()
+
+    fabric = bench.fabric
+    lost = sum(p.fate in ("dropped", "killed") for p in fabric.packets)
+    corrupted = [p for p in fabric.packets if p.corrupted]
+    faults = sum(r.write and r.fault != R.MF_NONE for k in range(2) for r in bench.memory(k).requests)
+    stats = [await bench.counters(k, ("RETRANSMIT", "RX_CRC_ERR", "PATH_FAILED")) for k in range(2)]
+    line = (
+        f"RECOVERY SUSTAINED clean {100 * clean:.1f}% ({clean_cycles} cycles),"
+        f" lossy {100 * lossy:.1f}% ({lossy_cycles} cycles), ratio {lossy / clean:.2f}"
+        f" (target {GOODPUT_RATIO_MIN:.2f}); {lost} packets lost, {len(corrupted)} corrupted, {faults} write faults,"
+        f" {len(bench.mailboxes.messages) - clean_messages} messages, counters {stats}, path failed at {seen}"
+    )
+    record_figure(bench.log, line)
+
     for k in range(2):
         hit = sum(p.fate == "delivered" and p.dst == k for p in corrupted)
         errors = stats[k]["RX_CRC_ERR"]

@@ -19,8 +19,9 @@ class KnownFailure(AssertionError):
     """A test failed with exactly the message of a design failure already reported."""
 
 
-# The lossy run's last packet draws a page fault on two resends in a row, and
-# its backoffs and drain add about 2,200 cycles to a run of about 9,700
+# The lossy run's last packet loses its first copy, and its next two copies
+# meet the same receive page fault. The timeout, two backoffs and drain add
+# about 2,300 cycles to a run of about 9,600
 RECOVERY_SHORT = "below 60% of"
 
 TESTS = [
@@ -30,6 +31,7 @@ TESTS = [
             raises=KnownFailure, strict=False, reason="recovery goodput under the 0.60 target on this seed"
         ),
     ),
+    "test_recovery_sustained",
     "test_late_ack_duplicate",
     "test_fault_mid_packet",
     "test_prot_with_siblings",
