@@ -274,13 +274,22 @@ come from the answer path and packetizer work that went with the change.
    * - R9
      - A timer sweep with no reserved slots never runs under full load, and
        one that pops entries still linked in a list cross-links the lists.
+       Timer pops themselves had the lowest issue priority, so answers on
+       every cycle (or chunk completions and final counts offered on every
+       cycle) kept every pop out, and no retransmission, timeout or rescue
+       happened while they lasted.
      - high
      - At a cut every linked entry is marked suspect and each is cleared when
        popped. After one full turn of the wheel the suspects still marked are
        exactly the cut-off entries, and one scan pops each once, so nothing is
-       linked twice. The delay is at most 4,096 + ``NUM_TRACK`` cycles on top
-       of the retry bound.
-     - kh_rel ``next_ecc_double``
+       linked twice. A counter of refused cycles puts a waiting pop ahead of
+       answers after 15 cycles, and a rescue at once. While the pop waits for
+       the resend cap, departures and cancels also pass answers. A pop issues
+       within 18 cycles under any load, and a cut-off entry is popped within
+       4,096 + ``4 * NUM_TRACK`` cycles of the cut while the wheel keeps up
+       with time.
+     - kh_rel ``next_ecc_double``, ``next_ecc_full_load``,
+       ``timer_full_load``, pipeline model ``pipe``
    * - R10
      - ``o_rsv_ready`` must be answered in its request cycle, which a RAM read
        cannot do.
@@ -380,3 +389,15 @@ come from the answer path and packetizer work that went with the change.
      - medium
      - The stop is sent when the failure is decided.
      - kh_rel ``stop_at_failure``, top-level ``test_prot_stops_message``
+   * - A3
+     - An RDMA resend reads its source again only once it is due, so on an
+       idle port the copy leaves 242 to 316 cycles after its timeout or
+       backoff (a memory read of 200 cycles in the testbench), against the
+       64 cycles the specification gave.
+     - low
+     - The specification now bounds the resend request by 64 cycles and lets
+       a WRITE or READ_RESP copy leave one source read later. Reading the
+       source ahead of the due time would need a payload buffer per waiting
+       resend and is not done.
+     - no directed check. Measured from the fabric records of
+       ``test_recovery`` on its seed outside the suite

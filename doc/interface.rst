@@ -1044,7 +1044,11 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   copy left. After NACK FAULT, FULL or BUSY it is sent again after
   ``BACKOFF_BASE * 2^n`` cycles, where n is the number of such NACKs before
   this one, capped at ``BACKOFF_MAX``. A retransmission leaves no earlier than
-  these times and normally within 64 cycles after them.
+  these times. Its resend is normally requested within 64 cycles after them,
+  and a WRITE or READ_RESP copy then reads its payload from memory again, so
+  it leaves one source read later. While answers arrive on every cycle, the
+  timers get one issue slot in 16, and a resend can come up to 18 cycles
+  later for each packet due in the same 32 cycles.
 - When a packet's attempts reach ``RETRY_LIMIT``, the packet fails with
   ``TIMEOUT`` or with the code of its last NACK. NACK PROT fails it at once.
 - A mailbox packet also fails with ``TIMEOUT``, without a further copy, once
@@ -1242,7 +1246,7 @@ cover may read as zero.
    * - ``0x13``
      - timer links
      - entry
-     - a retransmission or timeout can be delayed by up to ``4096 + NUM_TRACK``
+     - a retransmission or timeout can be delayed by up to ``4096 + 4 * NUM_TRACK``
        cycles
    * - ``0x14``
      - message records

@@ -146,7 +146,8 @@ record (answer, timer pop, departure, cancel, teardown fence, final count,
 chunk completion) passes one in-order read-modify-write pipeline at one event
 per cycle. An event waits while its entry or its message is in the pipeline
 ahead of it. There is no bypass. Answers have priority over every other
-event.
+event, except that a source refused for 15 cycles, and a timer-link rescue at
+once, is put ahead of them for one issue.
 
 ``kh_rel`` drives to ``kh_pkt`` resend requests (``kh_resend_t``) and
 channel completions (``kh_chan_done_t``), and to ``kh_net`` path reports

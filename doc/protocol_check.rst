@@ -86,7 +86,9 @@ Pipeline model
 ``kh_rel_pipe.m`` advances one clock cycle per rule. Each cycle commits the
 write stage, shifts the read, modify and write stages, issues at most one
 event, makes at most one allocation and takes at most one answer from the
-fabric. Answers issue first, then the final count, then timer pops. An event
+fabric. Answers issue first, then the final count, then timer pops, and in
+any cycle a timer pop or the final count may instead go ahead of a waiting
+answer, which covers the issue boost of the RTL. An event
 stalls in front of the read stage while its entry is in the modify or write
 stage. The message record is not a hazard key. Each event takes the record
 as the events ahead of it wrote it, which the model does by loading the
