@@ -262,6 +262,14 @@ checks. The timers are set for the small build (``TIMEOUT`` 1024,
      - every operation ends with correct data or the right error, no
        duplicate mailbox entry, and the lossy goodput is at least 60% of the
        clean one (printed as ``RECOVERY``)
+   * - ``test_recovery_sustained``
+     - the impairments of ``test_recovery`` over 42 RDMA operations of
+       64 KiB and 256 mailbox messages spread over the run, so the clean run
+       takes about 25,000 cycles against about 6,500
+     - the checks of ``test_recovery``. Goodput here is a steady-state
+       figure, because one packet that is resent several times near the end
+       of the short run can add a quarter to its lossy time (printed as
+       ``RECOVERY SUSTAINED``)
    * - ``test_late_ack_duplicate``
      - the first ACK delayed past ``TIMEOUT``, then duplicated
      - the operation completes once
@@ -387,6 +395,37 @@ one that meets the error must show the action in the table of ECC RAM codes.
        packet is tracked, then more allocations than ``NUM_TRACK`` again
      - counted, a record with a RAM code from ``0x10`` to ``0x17``, every
        operation ends with its data or ``ECC`` or ``TIMEOUT``
+   * - ``test_ecc_command``
+     - A mailbox launch whose payload and ``CH_DST_VA`` are stored first,
+       then one or two bits flipped in the channel's command line, then a
+       ``CH_LAUNCH`` store alone
+     - one bit: the message ACKed and in its ring once. Two bits: nothing
+       sent, ``NACKED`` ``ECC`` with launch count 0, a record with RAM
+       ``0x0A``, index ``VI * 4 + C`` and VI 0, the VI still enabled and the
+       next launch of the channel ACKed
+   * - ``test_ecc_served``
+     - A 16 KiB READ, with one or two bits flipped in the owner's job word
+       while its source reads are outstanding
+     - one bit: the READ ends ``OK`` with its data. Two bits: exactly one
+       READ_ERR of status ``ECC``, the READ ends ``ECC``, a record with RAM
+       ``0x22`` and an index below ``NUM_SERVED``, no teardown
+   * - ``test_ecc_single_rel_live``, ``test_ecc_double_rel_live``
+     - One or two bits flipped in a kh_rel word of a packet in flight, its
+       entry taken from the tag of the packet on the fabric: the tracking
+       word of a mailbox message whose ACK is held (``0x10``), the
+       departure time of a mailbox message whose first copy is dropped
+       (``0x11``), the timer link of the second of four dropped packetizer
+       writes (``0x13``), the message record and the freed count of a 4 KiB
+       WRITE whose ACKs are held, once its last packet has left (``0x14``,
+       ``0x15``), and the path word of a dropped packetizer write (``0x16``)
+     - one bit: every operation ends ``OK`` with its data. Two bits: a
+       record with the RAM code and the entry or VI as index (for ``0x14``
+       only an index below ``NUM_MSG``, because the message number is not
+       seen at the ports), and the action of the table, in the order above:
+       ``NACKED`` ``ECC`` no earlier than ``D`` after the last copy,
+       ``TIMEOUT`` with no resend, resends within ``4096 + 4 * NUM_TRACK``
+       cycles past their usual bound, the WRITE ending ``ECC``, an ECC
+       teardown of the VI, and a resend that is ACKed
 
 Every ECC test also checks that ``ECC_UNCORRECTED`` equals the type 6
 records plus ``LOG_OVERFLOW``, that the other node counts nothing, that no
@@ -395,10 +434,11 @@ mailbox ring holds a message twice, and that the watchdog never fires.
 Not covered
 -----------
 
-- ECC in the packetizer command lines (``0x0A``) and the served read jobs
-  (``0x22``) at the top level. Their kh_pkt and kh_tx unit tests inject both
-  kinds of error.
-- ECC in the kh_rel RAMs other than the free list at the top level. The kh_rel
-  unit tests inject both kinds of error into each of them.
+- ECC at the top level in the other words behind codes ``0x10``, ``0x13``,
+  ``0x14``, ``0x15`` and ``0x22``: the owner copy and dynamic part of the
+  tracking words, the second timer link RAM, the message generation copy,
+  the launched counts, the teardown copies of the counts, and the reply word
+  of a served job. The kh_rel and kh_tx unit tests inject both kinds of
+  error into each of them.
 - The end of a poisoned dedup set after ``L + H``, because no test can
   choose the set of a new message.

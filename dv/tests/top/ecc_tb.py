@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import Lock
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from recovery_tb import RecoveryBench, Message, mbx_ring, tag_key
-from rdma_tb import DESC_BASE, MBX_LOG2, NODES, PDID, PRIV, RING_STRIDE, asid_of, data_va
+from rdma_tb import DESC_BASE, INCARNATIONS, MBX_LOG2, NODES, PDID, PRIV, RING_STRIDE, asid_of, data_va
 
 from env.harness import Watchdog
 from khmodel import packet as pk
@@ -45,6 +45,7 @@ BACKGROUND_VIS = RDMA_VIS + (MAILBOX_VI, WRITES_VI)
 VICTIM_VIS = tuple(range(8, 28))
 DISABLED_VI = 30
 WRITES_AREA = 0x1F_0000  # packetizer write buffers, above every RDMA buffer of a VI
+ACK_HOLD = 400  # below TIMEOUT, so a held ACK causes no resend
 
 
 # RAMS
@@ -75,8 +76,18 @@ CQ_RAMS = tuple(
     Ram(0x30 + n, f"u_cq.u_ctx.u_{name}_ram", f"CQ {name}")
     for n, name in enumerate(("ctx", "head", "head_rsv", "tail", "index", "rsv"))
 )
+PKT_COMMAND = tuple(Ram(0x0A, f"u_pkt.u_cmd.g_chan[{chan}].u_ram", f"command lines of channel {chan}") for chan in range(4))
+TX_JOB = Ram(0x22, "u_tx.u_msg.u_table", "served read jobs")
 REL_FREE = Ram(0x12, "u_rel.u_free.u_fifo.u_ram", "kh_rel free list")
+REL_TRACK = Ram(0x10, "u_rel.u_pipe.u_store.u_static_ram", "kh_rel tracking words")
+REL_DEPART = Ram(0x11, "u_rel.u_pipe.u_store.u_depart_ram", "kh_rel departure times")
+REL_NEXT = Ram(0x13, "u_rel.u_wheel.g_next[0].u_next", "kh_rel timer links")
+REL_MSG = Ram(0x14, "u_rel.u_pipe.u_store.u_msg_ram", "kh_rel message records")
+REL_COUNT = Ram(0x15, "u_rel.u_pipe.u_count.u_freed", "kh_rel freed counts")
+REL_PATH = Ram(0x16, "u_rel.u_pipe.u_store.u_path_ram", "kh_rel path of the last copy")
 REL_CODES = range(0x10, 0x18)
+NUM_MSG = 32
+NUM_SERVED = 16
 
 
 def resolve(root, path):
@@ -910,6 +921,302 @@ async def rel_free_list(bench, bits, k=0, vis=(24, 26)):
     bench.paused = False
 
 
+async def pkt_command(bench, bits, vi, chan, k=0):
+    """The command line is written without a launch, hit, then launched by a CH_LAUNCH store alone."""
+    async with Injection(bench, k, PKT_COMMAND[chan], bits) as inj:
+        first = await bench.message_round(k, vi, vi, chan=chan)
+        assert (first.state, first.code) == (R.ACKED, R.ST_OK), f"first launch ended {first.state}/{first.code}"
+
+        # A mailbox launch ignores CH_DST_VA, so a marker value there finds the stored line
+        marker = 0x5A5A_0000_0000 | vi << 8 | chan
+        payload = bench.unique(k, vi)
+        line = payload + bytes(64 - len(payload)) + marker.to_bytes(8, "little")
+        resp = await bench.host(k).write(R.chan_addr(vi, chan, R.CH_PAYLOAD), line)
+        assert resp == 0, f"payload and CH_DST_VA store answered {resp}"
+        found = inj.array.find(marker, bits=48)
+        assert found == [vi], f"CH_DST_VA of VI {vi} channel {chan} found in words {found}"
+        inj.flip(vi)
+        word = R.launch_word(NODES[1 - k], vi, len(payload), True)
+        resp = await bench.host(k).write(R.chan_addr(vi, chan, R.CH_LAUNCH), word.to_bytes(4, "little"))
+        assert resp == 0, f"CH_LAUNCH store answered {resp}"
+
+        deadline = bench.cycle + 20000
+        while True:
+            value, resp = await bench.read64(k, R.chan_addr(vi, chan, R.CH_STATUS))
+            state, code, count = value & 7, (value >> 8) & 0xFF, value >> 16
+            if state != R.ONGOING and (state, count) != (first.state, first.count):
+                break
+            if bench.cycle > deadline:
+                raise Watchdog(f"VI {vi} channel {chan}: CH_STATUS {value:#x} after the launch")
+            await bench.h.cycles(32)
+        message = Message(k, vi, chan, vi, payload, first.count + 1, state, code, bench.cycle)
+        if bits == 1:
+            assert (state, code, count) == (R.ACKED, R.ST_OK, first.count + 1), f"launch ended {value:#x}"
+            assert bench.in_ring(message) == 1
+            bench.launch_counts[(k, vi, chan)] = count
+            await inj.check_single()
+            return
+        assert (state, code, count) == (R.NACKED, R.ST_ECC, 0), f"CH_STATUS {value:#x}, expected NACKED ECC count 0"
+        sent = bench.fabric.sent(src=k, after=inj.cycle, pred=lambda p: p.head["src_vi"] == vi)
+        assert not sent, f"{len(sent)} packets left for the launch, first {sent[0]}"
+        assert bench.in_ring(message) == 0
+        await inj.check_double(index=vi * 4 + chan)
+        await inj.check_no_teardown()
+
+        # The VI stays enabled, and a launch with the whole command line works
+        _, resp = await bench.host(k).read64(R.chan_addr(vi, chan, R.CH_STATUS))
+        assert resp == 0, f"user read of VI {vi} answered {resp}"
+        bench.launch_counts[(k, vi, chan)] = 0
+        again = await bench.message_round(k, vi, vi, chan=chan)
+        assert (again.state, again.code) == (R.ACKED, R.ST_OK), f"next launch ended {again.state}/{again.code}"
+        assert bench.in_ring(again) == 1
+
+
+async def served_job(bench, bits, vi=12, k=0):
+    """The owner's job word is hit between its first source read and the READ_RESP packets.
+
+    The job number is not seen at the ports, so the record's index is only checked to be below NUM_SERVED.
+    """
+    owner = 1 - k
+    async with Injection(bench, owner, TX_JOB, bits) as inj:
+        op = bench.post_pair(k, vi, vi, DESC_READ, 1 << 14, bench.rng)
+        if bits == 2:
+            bench.model.expect_status(op, R.ST_ECC)
+        asid = asid_of(owner, vi)
+        requests, hits, before = [], [], []
+
+        def outstanding():
+            memory = bench.memory(owner)
+            return [r for r in memory.requests if not r.write and r.asid == asid and r.sent <= r.len]
+
+        def on_request(packet):
+            if packet.src == k and packet.opcode == pk.READ_REQ and packet.head["src_vi"] == vi and not requests:
+                requests.append(packet.head)
+                before.extend(inj.array.data(i) for i in range(inj.array.depth))
+            return None
+
+        def on_read(req):
+            if requests and not hits and not req.write and req.asid == asid:
+                hits.append(None)
+                cocotb.start_soon(hit(requests[0]))
+
+        async def hit(head):
+            await bench.h.cycles(4)
+            # The job's word changed after the READ_REQ left, and holds the read tag and the initiator's incarnation
+            marked = set(inj.array.find(head["read_tag"], bits=32)) & set(inj.array.find(INCARNATIONS[k], bits=16))
+            found = [i for i in sorted(marked) if inj.array.data(i) != before[i]]
+            waiting = len(outstanding())
+            hits[0] = (found, waiting)
+            if len(found) == 1 and waiting:
+                inj.flip(found[0])
+
+        bench.intercepts.append(on_request)
+        bench.memory(owner).on_ar.append(on_read)
+        await bench.ring(k, vi)
+        await bench.h.wait_for(lambda: hits and hits[0] is not None, 5000, "first source read of the job")
+        bench.intercepts.remove(on_request)
+        bench.memory(owner).on_ar.remove(on_read)
+        found, waiting = hits[0]
+        assert len(found) == 1, f"read tag {requests[0]['read_tag']:#x} found in job words {found}"
+        assert waiting, "no source read outstanding at the flip"
+        bench.log.info("served job word %d hit with %d source reads outstanding", found[0], waiting)
+        await bench.wait_ops([op], 30000)
+        if bits == 1:
+            await inj.check_single()
+            return
+        records = await inj.check_double(index=False)
+        assert all(r.index < NUM_SERVED for r in records), f"job index outside 0..{NUM_SERVED - 1}: {records[0]}"
+        await inj.check_no_teardown()
+        tag = requests[0]["read_tag"]
+        errors = bench.fabric.sent(src=owner, opcode=pk.READ_ERR, pred=lambda p: p.head["read_tag"] == tag)
+        assert len(errors) == 1, f"{len(errors)} READ_ERR for read tag {tag:#x}"
+        assert errors[0].head["nack"] == R.ST_ECC and errors[0].head["dst_node"] == NODES[k], f"READ_ERR {errors[0]}"
+
+
+# KH_REL ENTRIES IN USE
+
+
+class FirstCopies:
+    """Fabric hook on the packets of one VI: their first copies are dropped, or their ACKs held."""
+
+    def __init__(self, bench, k, vi, action):
+        self.bench = bench
+        self.k = k
+        self.vi = vi
+        self.action = action  # "drop" or "hold"
+        self.keys = []  # (index, generation) of each first copy, in send order
+        self.packets = []
+
+    def __enter__(self):
+        self.bench.intercepts.append(self.hook)
+        return self
+
+    def __exit__(self, *exc):
+        self.bench.intercepts.remove(self.hook)
+        return False
+
+    def hook(self, packet):
+        head = packet.head
+        if packet.src == self.k and head["src_vi"] == self.vi and head["opcode"] in (pk.MBX, pk.WRITE):
+            if head["tag_attempt"]:
+                return None
+            self.keys.append(tag_key(head))
+            self.packets.append(packet)
+            return "drop" if self.action == "drop" else None
+        if self.action == "hold" and packet.src == 1 - self.k and head["opcode"] == pk.ACK and tag_key(head) in self.keys:
+            return ("delay", ACK_HOLD)
+        return None
+
+    def copies(self, key):
+        return self.bench.requests.get((self.k,) + key, [])
+
+    async def sent(self, count):
+        await self.bench.h.wait_for(lambda: len(self.keys) >= count and self.packets[-1].complete, 4000, "first copies")
+        await self.bench.h.cycles(20)
+
+
+async def write_launch(bench, k, vi, chan):
+    """A packetizer write of 48 bytes to VI vi of the other node, checked by the model."""
+    dst = 1 - k
+    asid = asid_of(dst, vi)
+    serial = bench.launch_counts.get((k, vi, chan), 0)
+    va = data_va(vi, WRITES_AREA + 0x100 * (4 * serial + chan) + 8, half=1)
+    payload = bench.rng.randbytes(48)
+    bench.memory(dst).map(asid, va, len(payload))
+    bench.model.expect_launch(k, dst, vi, asid, va, payload)
+    return await bench.launch(k, vi, chan, vi, payload, va=va)
+
+
+async def rel_track(bench, bits, vi=8, k=0):
+    """Tracking word of a mailbox packet whose ACK is held, hit before the ACK reads it."""
+    async with Injection(bench, k, REL_TRACK, bits) as inj:
+        with FirstCopies(bench, k, vi, "hold") as first:
+            message = await bench.launch(k, vi, 0, vi, bench.unique(k, vi))
+            await first.sent(1)
+            inj.flip(first.keys[0][0])
+            await bench.settle(message)
+        if bits == 1:
+            assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"message ended {message.state}/{message.code}"
+            assert bench.in_ring(message) == 1
+            await inj.check_single()
+            return
+        assert (message.state, message.code) == (R.NACKED, R.ST_ECC), f"message ended {message.state}/{message.code}"
+        assert bench.in_ring(message) <= 1
+        last = max(p.tail_cycle for p in first.copies(first.keys[0]))
+        assert message.final_cycle >= last + ECC_GLOBALS["DRAIN"], f"ended at {message.final_cycle}, last copy at {last}"
+        await inj.check_double()
+        await inj.check_no_teardown()
+
+
+async def rel_depart(bench, bits, vi=9, k=0):
+    """Departure time of a mailbox packet whose first copy is lost, hit before its resend."""
+    async with Injection(bench, k, REL_DEPART, bits) as inj:
+        with FirstCopies(bench, k, vi, "drop") as first:
+            message = await bench.launch(k, vi, 0, vi, bench.unique(k, vi))
+            await first.sent(1)
+            inj.flip(first.keys[0][0])
+            await bench.settle(message)
+        copies = first.copies(first.keys[0])
+        if bits == 1:
+            assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"message ended {message.state}/{message.code}"
+            assert bench.in_ring(message) == 1 and len(copies) >= 2
+            await inj.check_single()
+            return
+        assert (message.state, message.code) == (R.TIMEOUT, R.ST_TIMEOUT), f"message ended {message.state}/{message.code}"
+        assert bench.in_ring(message) == 0
+        assert len(copies) == 1, f"{len(copies)} copies left, the resend should have expired"
+        await inj.check_double()
+        await inj.check_no_teardown()
+
+
+async def rel_next(bench, bits, vi=10, k=0):
+    """Four writes lose their first copies and wait on the wheel, and the link of the second is hit."""
+    async with Injection(bench, k, REL_NEXT, bits) as inj:
+        with FirstCopies(bench, k, vi, "drop") as first:
+            messages = [await write_launch(bench, k, vi, chan) for chan in range(4)]
+            await first.sent(4)
+            inj.flip(first.keys[1][0])
+            for message in messages:
+                await bench.settle(message)
+        states = [(m.state, m.code) for m in messages]
+        assert states == [(R.ACKED, R.ST_OK)] * 4, f"writes ended {states}"
+        # The wheel may pop an entry one interval late, and a bad link adds up to 4096 + 4 * NUM_TRACK
+        settings = bench.settings
+        bound = settings["TIMEOUT"] + min(settings["TIMEOUT"], settings["BACKOFF_BASE"]) + 64
+        if bits == 2:
+            bound += 4096 + 4 * NUM_TRACK
+        for key in first.keys:
+            copies = first.copies(key)
+            assert len(copies) >= 2, f"tag {key}: no resend"
+            late = copies[1].head_cycle - copies[0].tail_cycle
+            assert late <= bound, f"tag {key}: resent {late} cycles after the first copy, bound {bound}"
+        if bits == 1:
+            await inj.check_single()
+            return
+        await inj.check_double()
+        await inj.check_no_teardown()
+
+
+async def rel_path(bench, bits, vi=11, k=0):
+    """Path word of a write whose first copy is lost, hit before its resend."""
+    async with Injection(bench, k, REL_PATH, bits) as inj:
+        with FirstCopies(bench, k, vi, "drop") as first:
+            message = await write_launch(bench, k, vi, 0)
+            await first.sent(1)
+            inj.flip(first.keys[0][0])
+            await bench.settle(message)
+        assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"write ended {message.state}/{message.code}"
+        assert len(first.copies(first.keys[0])) >= 2, "no resend"
+        if bits == 1:
+            await inj.check_single()
+            return
+        await inj.check_double()
+        await inj.check_no_teardown()
+
+
+async def rel_write(bench, bits, ram, vi, k=0):
+    """A 4 KiB WRITE whose ACKs are held, hit in the word of its message or of its VI.
+
+    The flip waits for the last packet to leave, because a launch may rewrite the word without reading it.
+    The message record is found through the cookie in the RDMA message table. The message number is not
+    seen at the ports, so the record's index is only checked to be below NUM_MSG.
+    """
+    async with Injection(bench, k, ram, bits) as inj:
+        op = bench.post_pair(k, vi, vi, DESC_WRITE, 1 << 12, bench.rng)
+        packets = (op.remote_va + op.length - 1) // 1024 - op.remote_va // 1024 + 1
+        if bits == 2 and ram is REL_MSG:
+            bench.model.expect_status(op, R.ST_ECC)
+        with FirstCopies(bench, k, vi, "hold") as first:
+            await bench.ring(k, vi)
+            await first.sent(packets)
+            found = bench.array(k, TX_MSG).find(op.cookie) if ram is REL_MSG else [vi]
+            assert len(found) == 1, f"cookie found in message table words {found}"
+            inj.flip(found[0])
+            if bits == 2 and ram is REL_COUNT:
+                await inj.check_teardown(vi)
+                await inj.check_double(vi=vi)
+                assert op.record is None, f"record {op.record} for an op of a torn-down VI"
+                return
+            await bench.wait_ops([op], 40000)
+        if bits == 1:
+            await inj.check_single()
+            return
+        records = await inj.check_double(index=False)
+        assert all(r.index < NUM_MSG for r in records), f"message index outside 0..{NUM_MSG - 1}: {records[0]}"
+        await inj.check_no_teardown()
+
+
+def rel_steps(bench, bits):
+    return [
+        ("0x10 tracking word", lambda: rel_track(bench, bits)),
+        ("0x11 departure time", lambda: rel_depart(bench, bits)),
+        ("0x13 timer link", lambda: rel_next(bench, bits)),
+        ("0x14 message record", lambda: rel_write(bench, bits, REL_MSG, 13)),
+        ("0x15 freed count", lambda: rel_write(bench, bits, REL_COUNT, 14)),
+        ("0x16 path of the last copy", lambda: rel_path(bench, bits)),
+    ]
+
+
 # TESTS
 
 
@@ -1001,3 +1308,39 @@ async def test_ecc_double_rel(dut):
     allowed = ((R.ACKED, R.ST_OK), (R.NACKED, R.ST_ECC), (R.TIMEOUT, R.ST_TIMEOUT))
     statuses = (R.ST_OK, R.ST_ECC, R.ST_TIMEOUT)
     await run_steps(bench, [("kh_rel free list", lambda: rel_free_list(bench, 2))], allowed, statuses)
+
+
+@cocotb.test()
+async def test_ecc_command(dut):
+    bench = EccBench(dut, seed=907, watchdog=200000)
+    steps = [
+        ("0x0A command line, one bit", lambda: pkt_command(bench, 1, 8, 1)),
+        ("0x0A command line, two bits", lambda: pkt_command(bench, 2, 9, 2)),
+    ]
+    await run_steps(bench, steps)
+
+
+@cocotb.test()
+async def test_ecc_served(dut):
+    bench = EccBench(dut, seed=908, watchdog=200000)
+    steps = [
+        ("0x22 served read job, one bit", lambda: served_job(bench, 1, vi=12)),
+        ("0x22 served read job, two bits", lambda: served_job(bench, 2, vi=13)),
+    ]
+    await run_steps(bench, steps)
+
+
+@cocotb.test()
+async def test_ecc_single_rel_live(dut):
+    bench = EccBench(dut, seed=909, watchdog=200000)
+    found = rel_arrays(bench.nic(0))
+    bench.log.info("kh_rel SECDED arrays: %s", found)
+    for ram in (REL_TRACK, REL_DEPART, REL_MSG, REL_COUNT, REL_PATH):
+        assert ram.path in found, f"{ram.path} not among {found}"
+    await run_steps(bench, rel_steps(bench, 1))
+
+
+@cocotb.test()
+async def test_ecc_double_rel_live(dut):
+    bench = EccBench(dut, seed=910, watchdog=200000)
+    await run_steps(bench, rel_steps(bench, 2))

@@ -15,6 +15,10 @@ TESTS = [
     pytest.param("test_ecc_double_cq"),
     pytest.param("test_ecc_double_tables"),
     pytest.param("test_ecc_double_rel"),
+    pytest.param("test_ecc_command"),
+    pytest.param("test_ecc_served"),
+    pytest.param("test_ecc_single_rel_live"),
+    pytest.param("test_ecc_double_rel_live"),
 ]
 
 
