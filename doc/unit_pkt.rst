@@ -8,7 +8,7 @@ packet CRC) and one command word of 96 bits that holds ``CH_DST_VA``, the last
 each VI and the completion code of each channel sit in SECDED RAMs. Only the
 channel states and two bits per VI stay in flops.
 
-The unit is split into five modules, with its types in ``kh_pkt_pkg``.
+The unit is split into six modules, with its types in ``kh_pkt_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -16,8 +16,11 @@ The unit is split into five modules, with its types in ``kh_pkt_pkg``.
    * - Module
      - Contents
    * - ``kh_pkt``
-     - register bus stages B and C, channel state and ``ENABLE`` flops,
-       payload RAM and its forward, code RAM, counters, ECC report
+     - register bus stages B and C, payload RAM and its forward, code RAM,
+       counters, ECC report
+   * - ``kh_pkt_state``
+     - channel state and ``ENABLE`` flops, their write decode and read
+       multiplexers
    * - ``kh_pkt_engine``
      - backlog, resend and backlog turns, tags and spare queue, send stage,
        cancel queue, teardown busy counting
@@ -59,6 +62,13 @@ bits would each map onto a whole fakeregfile macro. A write and a read of the
 same line in one cycle return old data from the wrapper, so the written line
 is forwarded to the next read. A status read fetches the launch count from
 the command word.
+
+The read addresses of the payload RAM and the command words drive the address
+pins of every tile, which is a heavy load before placement. They are therefore
+selected from the stage B region decode and the engine turn alone, not from
+the state and ``ENABLE`` lookups that decide whether the read happens. The
+two addresses are separate nets, and the payload forward compares the line
+before the address multiplexer.
 
 Launch
 ------
@@ -105,6 +115,26 @@ ignores the code.
 
 The launch count is zero in the IDLE state, which only reset and ``ENABLE``
 rising enter. So ``ENABLE`` rising needs no RAM write.
+
+The states and the ``ENABLE`` bits sit in ``kh_pkt_state``. Every writer is
+decoded once into a VI one-hot and a four-bit channel enable that carries its
+valid, and each line takes its next state from those enables. When writers
+meet on one line, the later one in this list wins:
+
+- completion (``i_done``),
+- launch in stage B (ONGOING, QUEUED or BAD_DESC),
+- backlog launch (ONGOING),
+- ``ENABLE`` rising (IDLE on all four channels of the VI),
+- uncorrectable command word in stage C, uncorrectable PDID or command word
+  in the send stage, and a teardown with ``ecc`` set on an ONGOING or QUEUED
+  channel (all ECC).
+
+A context write with the ``ENABLE`` strobe writes the bit, and a bad PDID in
+the send stage or a teardown of the VI clears it, winning over the write.
+The reads are plain multiplexers: four on the states (stage B, completion,
+resend and backlog head) and six on ``ENABLE``. Written as indexed assignments in one process,
+the states gave every line a priority chain per writer, and ABC spent about
+50 minutes on kh_pkt in the large build.
 
 Command words
 -------------
@@ -271,6 +301,41 @@ pulse cycle, overriding a completion of the same cycle.
 ``o_td_busy`` stays high until every packet, cancel and backlog entry queued
 at the time of the teardown has left. Waiting for the backlog entries means
 that no stale entry is left when the VI is enabled again.
+
+Synthesis
+---------
+
+We synthesized kh_pkt alone at the large build (``KH_UNIT=pkt``,
+``KH_BUILD=large``) from the synthesis configuration and constraints, and
+timed it with the synthesis timing script. Figures are pre-placement, at the
+slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - synthesis wall time
+     - 8 min 55 s
+   * - ABC, all modules
+     - 372 s, of which 243 s on ``kh_pkt_state``
+   * - cells, of which ``kh_pkt_state``
+     - 120,769, 57,207
+   * - flops
+     - 10,671
+   * - macros (fakeregfile 128x64)
+     - 98
+   * - setup WNS, TNS
+     - -285.6 ps, -118,954 ps
+   * - failing endpoints
+     - 448, all address pins of the payload RAM tiles
+   * - setup WNS after OpenROAD ``repair_design`` on the same netlist
+     - +504.3 ps
+
+Each payload address bit drives 64 tile pins (320 fF). Before placement the
+net hangs on the single gate that ABC sized for a light load, which takes
+2.07 ns of the failing path, against 163 ps of logic. The electrical repair
+of ``repair_design``, run without wire load, removes every violation.
 
 Verification
 ------------

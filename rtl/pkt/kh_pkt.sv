@@ -58,11 +58,21 @@ module kh_pkt
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // STATE
-  logic enable_r[NUM_VI];
-  kh_line_state_e state_r[NUM_LINE];
+  // CHANNEL STATE AND ENABLE
+  kh_line_state_e b_state;
+  logic b_enable;
+  kh_line_state_e b_launch_state;
+  logic ctx_enable_wr;
+  kh_line_state_e done_state;
+  logic done_enable;
   logic done_apply;
   logic [LINE_W-1:0] done_line;
+  kh_line_state_e resend_state;
+  logic resend_enable;
+  kh_line_state_e backlog_state;
+  logic backlog_enable;
+  logic x_enable;
+  logic cmd_enable;
 
   // REGISTER BUS STAGE B
   logic b_valid_r;
@@ -173,8 +183,8 @@ module kh_pkt
   logic [LINE_W-1:0] x_line;
   logic [VI_IDX_W-1:0] x_vi;
 
-  function automatic logic vi_live(input logic [VI_W-1:0] vi);
-    return enable_r[VI_IDX_W'(vi)] && !(i_teardown.valid && i_teardown.vi == vi);
+  function automatic logic vi_live(input logic enable, input logic [VI_W-1:0] vi);
+    return enable && !(i_teardown.valid && i_teardown.vi == vi);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -206,22 +216,23 @@ module kh_pkt
   assign b_ctx_wr = b_valid_r && b_in_range && b_write_r && b_region_r == RB_CONTEXT;
   assign b_read = b_pay_wr || b_cmd_wr || b_stat_rd;
 
-  assign b_ongoing = state_r[b_line_r] == LINE_ONGOING || state_r[b_line_r] == LINE_QUEUED;
+  assign b_ongoing = b_state == LINE_ONGOING || b_state == LINE_QUEUED;
   assign b_err = (b_pay_wr || b_cmd_wr) && !b_priv_r && b_ongoing;
   assign b_commit = (b_pay_wr || b_cmd_wr) && !b_err;
 
   // A launch while the channel is ongoing (privileged writes only) or its VI is off is ignored
   assign b_word = b_wdata_r[LAUNCH_BYTE*8+:32];
   assign b_launch = b_cmd_wr && !b_err && &b_wstrb_r[LAUNCH_BYTE+:4] && !b_ongoing && vi_live(
-      b_vi_r
+      b_enable, b_vi_r
   );
   assign b_bad = b_word.size == '0 || b_word.size > 7'(BEAT_BYTES) ||
       32'(b_word.dst_vi) >= NUM_VI || b_word.dst_node == NODE_NONE;
   assign b_launch_ok = b_launch && !b_bad;
 
   // Command words of a disabled VI are not written, because ENABLE rising sets them to zero
-  assign b_cmd_live = b_cmd_wr && !b_err && vi_live(b_vi_r);
-  assign b_enable_rise = b_ctx_wr && b_wstrb_r[0] && b_wdata_r[0] && !enable_r[VI_IDX_W'(b_vi_r)];
+  assign b_cmd_live = b_cmd_wr && !b_err && vi_live(b_enable, b_vi_r);
+  assign ctx_enable_wr = b_ctx_wr && b_wstrb_r[0];
+  assign b_enable_rise = ctx_enable_wr && b_wdata_r[0] && !b_enable;
 
   // A launch goes straight to the send stage whenever the queues have room, even past a backlog,
   // because the backlog gets the read port only between register requests.
@@ -257,7 +268,7 @@ module kh_pkt
       c_line_r  <= b_line_r;
       c_wdata_r <= b_wdata_r;
       c_wstrb_r <= b_wstrb_r;
-      c_state_r <= state_r[b_line_r];
+      c_state_r <= b_state;
     end
   end
 
@@ -311,9 +322,8 @@ module kh_pkt
   // Only a completion writes this RAM, and a line is read for its code only in a state that a
   // completion entered, so the word is always whole when used and no written bits are kept. A
   // status read in the cycle of the completion sees the old state and ignores the old code.
-  assign done_line = {VI_IDX_W'(i_done.vi), i_done.chan};
-  assign done_apply = i_done_valid && enable_r[VI_IDX_W'(i_done.vi)] &&
-      state_r[done_line] == LINE_ONGOING;
+  assign done_line  = {VI_IDX_W'(i_done.vi), i_done.chan};
+  assign done_apply = i_done_valid && done_enable && done_state == LINE_ONGOING;
 
   kh_ram_ecc_1r1w #(
       .DEPTH  (NUM_LINE),
@@ -361,12 +371,13 @@ module kh_pkt
       .o_rd_data(ram_rd_data)
   );
 
-  // The RAM returns old data when a line is read and written in one cycle, so forward the write
+  // The RAM returns old data when a line is read and written in one cycle, so forward the write.
+  // The compare takes the address before its multiplexer, whose output carries the tile load.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fwd_hit_r <= 1'b0;
     end else begin
-      fwd_hit_r <= pay_wr_en && ram_rd_en && c_line_r == ram_rd_addr;
+      fwd_hit_r <= pay_wr_en && (b_read ? c_line_r == b_line_r : s0_read && c_line_r == s0_line);
     end
   end
 
@@ -383,9 +394,10 @@ module kh_pkt
   // Stage B reads the word for a command write of a live VI and for a status read, and the
   // engine reads it with the payload. Only stage C and ENABLE rising write it, except that the
   // engine zeroes a word that it finds uncorrectable. The engine never reads in a cycle whose
-  // stage B beat writes in stage C, so the three writers never meet.
+  // stage B beat writes in stage C, so the three writers never meet. The address is selected
+  // apart from the payload address, so the two tile loads sit on separate nets.
   assign cmd_rd_en   = b_cmd_live || b_stat_rd || s0_read;
-  assign cmd_rd_line = b_read ? b_line_r : s0_line;
+  assign cmd_rd_line = b_cmd_wr || b_stat_rd ? b_line_r : s0_line;
 
   kh_pkt_cmd #(
       .NUM_VI(NUM_VI)
@@ -414,9 +426,9 @@ module kh_pkt
   // ---------------------------------------------------------------------------
   // SEND ENGINE
   // Liveness of the resend and the backlog head
-  assign resend_live = vi_live(i_resend.owner.slot) && state_r[resend_line] == LINE_ONGOING;
-  assign backlog_live = state_r[backlog_line] == LINE_QUEUED && vi_live(
-      VI_W'(line_vi(backlog_line))
+  assign resend_live = vi_live(resend_enable, i_resend.owner.slot) && resend_state == LINE_ONGOING;
+  assign backlog_live = backlog_state == LINE_QUEUED && vi_live(
+      backlog_enable, VI_W'(line_vi(backlog_line))
   );
 
   kh_pkt_engine #(
@@ -499,69 +511,48 @@ module kh_pkt
   );
 
   // ---------------------------------------------------------------------------
-  // CONTEXT AND CHANNEL STATE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int vi = 0; vi < NUM_VI; vi++) begin
-        enable_r[vi] <= 1'b0;
-      end
-      for (int line = 0; line < NUM_LINE; line++) begin
-        state_r[line] <= LINE_IDLE;
-      end
-    end else begin
-      // Completions
-      if (done_apply) begin
-        state_r[done_line] <= kh_line_state_e'(i_done.state);
-      end
+  // CHANNEL STATE AND ENABLE
+  // A teardown leaves the backlog entries of its VI in the FIFO, and they are dropped at their
+  // turn because the VI is no longer live. A bad PDID in the send stage stops the VI as a
+  // teardown does, while a bad command word ends only its own launch.
+  assign b_launch_state = b_bad ? LINE_BAD_DESC : (b_direct ? LINE_ONGOING : LINE_QUEUED);
 
-      // Launches
-      if (b_launch) begin
-        if (b_bad) begin
-          state_r[b_line_r] <= LINE_BAD_DESC;
-        end else begin
-          state_r[b_line_r] <= b_direct ? LINE_ONGOING : LINE_QUEUED;
-        end
-      end
-      if (s0_backlog_read) begin
-        state_r[backlog_line] <= LINE_ONGOING;
-      end
-
-      // Context line snoop, ENABLE rising resets the VI's channels
-      if (b_ctx_wr && b_wstrb_r[0]) begin
-        enable_r[VI_IDX_W'(b_vi_r)] <= b_wdata_r[0];
-        if (b_wdata_r[0] && !enable_r[VI_IDX_W'(b_vi_r)]) begin
-          for (int chan = 0; chan < NUM_CHAN; chan++) begin
-            state_r[{VI_IDX_W'(b_vi_r), CHAN_W'(chan)}] <= LINE_IDLE;
-          end
-        end
-      end
-
-      // Uncorrectable PDID or command word: the launch ends here. A bad PDID also stops the VI
-      // as in a teardown, and a bad command word leaves it running.
-      if (c_launch_bad) begin
-        state_r[c_line_r] <= LINE_ECC;
-      end
-      if (x_bad && !x_resend) begin
-        state_r[x_line] <= LINE_ECC;
-      end
-      if (x_pdid_bad) begin
-        enable_r[x_vi] <= 1'b0;
-      end
-
-      // Teardown. Backlog entries of the VI stay in the FIFO and are dropped at their turn, as
-      // the VI is no longer live. A teardown for an ECC error also ends every ongoing channel.
-      if (i_teardown.valid && 32'(i_teardown.vi) < NUM_VI) begin
-        enable_r[VI_IDX_W'(i_teardown.vi)] <= 1'b0;
-        if (i_teardown.ecc) begin
-          for (int chan = 0; chan < NUM_CHAN; chan++) begin
-            if (state_r[{VI_IDX_W'(i_teardown.vi), CHAN_W'(chan)}] inside {LINE_ONGOING, LINE_QUEUED}) begin
-              state_r[{VI_IDX_W'(i_teardown.vi), CHAN_W'(chan)}] <= LINE_ECC;
-            end
-          end
-        end
-      end
-    end
-  end
+  kh_pkt_state #(
+      .NUM_VI(NUM_VI)
+  ) u_state (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reg_line      (b_line_r),
+      .o_reg_state     (b_state),
+      .o_reg_enable    (b_enable),
+      .i_launch        (b_launch),
+      .i_launch_state  (b_launch_state),
+      .i_ctx_write     (ctx_enable_wr),
+      .i_ctx_enable    (b_wdata_r[0]),
+      .i_ctx_rise      (b_enable_rise),
+      .i_done_line     (done_line),
+      .o_done_state    (done_state),
+      .o_done_enable   (done_enable),
+      .i_done_apply    (done_apply),
+      .i_done_state    (kh_line_state_e'(i_done.state)),
+      .i_resend_line   (resend_line),
+      .o_resend_state  (resend_state),
+      .o_resend_enable (resend_enable),
+      .i_backlog_line  (backlog_line),
+      .o_backlog_state (backlog_state),
+      .o_backlog_enable(backlog_enable),
+      .i_backlog_launch(s0_backlog_read),
+      .i_c_line        (c_line_r),
+      .i_c_ecc         (c_launch_bad),
+      .i_c_queue       (c_queue),
+      .i_send_line     (x_line),
+      .o_send_enable   (x_enable),
+      .i_send_ecc      (x_bad && !x_resend),
+      .i_send_disable  (x_pdid_bad),
+      .i_cmd_vi        (line_vi(cmd_line)),
+      .o_cmd_enable    (cmd_enable),
+      .i_teardown      (i_teardown)
+  );
 
   // ---------------------------------------------------------------------------
   // COUNTERS AND LOG
@@ -583,12 +574,12 @@ module kh_pkt
   // channel that has launched. An uncorrectable word found by a launch, resend or command write
   // of a VI that is no longer live ends that event quietly, because the VI is being torn down.
   // Log priority is PDID, command word, code.
-  assign pdid_bad = pdid_uncorrectable && (pdid_merge || vi_live(VI_W'(x_vi)));
+  assign pdid_bad = pdid_uncorrectable && (pdid_merge || vi_live(x_enable, VI_W'(x_vi)));
   assign code_bad = c_code_used && code_uncorrectable;
   assign cmd_count_used = c_stat_rd_r && c_state_r != LINE_IDLE;
   assign cmd_used = cmd_count_used || c_cmd_wr_r || s1_valid;
   assign cmd_bad = cmd_uncorrectable && (cmd_count_used || ((c_cmd_wr_r || s1_valid) && vi_live(
-      VI_W'(line_vi(cmd_line))
+      cmd_enable, VI_W'(line_vi(cmd_line))
   )));
 
   always_ff @(posedge i_clk) begin
@@ -628,7 +619,5 @@ module kh_pkt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> cmd_line == x_line);
   a_cmd_read_for_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_cmd_wr_r |-> cmd_line == c_line_r);
-  a_queued_in_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_queue |-> state_r[c_line_r] == LINE_QUEUED);
 
 endmodule

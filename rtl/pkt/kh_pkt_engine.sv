@@ -185,7 +185,9 @@ module kh_pkt_engine
   assign backlog_pop = s0_free && !(i_resend_valid && resend_slot) && backlog_ready;
   assign s0_backlog_read = backlog_pop && i_backlog_live;
   assign s0_read = s0_backlog_read || (resend_take && i_resend_live);
-  assign s0_line = s0_backlog_read ? backlog_line : resend_line;
+  // The line follows the turn alone, without the liveness lookups, because it drives the address
+  // pins of every RAM tile. It is only used with s0_read, which picks the same side.
+  assign s0_line = i_resend_valid && resend_slot ? resend_line : backlog_line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
