@@ -7,6 +7,17 @@ load_design 1_synth.odb 1_synth.sdc
 # buffers it after placement, so its paths are left out here and timed in pnr.
 set_false_path -from [get_ports i_rst_n]
 
+# AS MAPPED
+# ABC sizes every gate without seeing its load, so a net with tens of macro
+# pins reads as a gate delay of nanoseconds. The flow buffers and sizes such
+# nets at placement with repair_design, and the same command runs here before
+# the figures below. The as-mapped setup figures are kept in the summary.
+set mapped_wns [sta::worst_slack -max]
+set mapped_tns [sta::total_negative_slack -max]
+set repair_count [llength [get_cells *]]
+repair_design
+set repair_count [expr { [llength [get_cells *]] - $repair_count }]
+
 set out_dir $::env(KH_REPORT_DIR)
 set path_limit 20
 set endpoint_limit 200000
@@ -92,13 +103,18 @@ foreach path $paths {
 # SUMMARY
 set summary [open $out_dir/synth_timing.txt w]
 set wns [sta::worst_slack -max]
-set hold_wns [sta::worst_slack -min]
+set hold_wc [sta::worst_slack -min -corner WC]
+set hold_bc [sta::worst_slack -min -corner BC]
 puts $summary "design            $::env(DESIGN_NAME) ($::env(DESIGN_NICKNAME))"
 puts $summary "clock period      [format %.0f [get_property [lindex [all_clocks] 0] period]] ps"
 puts $summary "setup WNS         [format %.1f $wns] ps"
 puts $summary "setup TNS         [format %.1f $tns] ps"
 puts $summary "failing endpoints $failing"
-puts $summary "hold WNS          [format %.1f $hold_wns] ps"
+puts $summary "hold WNS WC       [format %.1f $hold_wc] ps"
+puts $summary "hold WNS BC       [format %.1f $hold_bc] ps"
+puts $summary "as mapped WNS     [format %.1f $mapped_wns] ps"
+puts $summary "as mapped TNS     [format %.1f $mapped_tns] ps"
+puts $summary "repair_design     $repair_count cells added"
 puts $summary "cells             $cells_total"
 puts $summary "flops             $flops_total"
 puts $summary "latches           $latches_total"
