@@ -8,7 +8,7 @@ Design
 descriptors, keeps one table entry per active message or served read job,
 cuts each one into packets, reads the source into a landing buffer, rotates the
 bytes to destination alignment and streams descriptor and payload beats with
-no bubble between packets. It has six modules:
+no bubble between packets. It has ten modules:
 
 .. list-table::
    :header-rows: 1
@@ -20,11 +20,21 @@ no bubble between packets. It has six modules:
        CQ slot reservation, descriptor reads retired in fetch order, ASID
        lookups for served jobs
    * - ``kh_tx_msg``
-     - entry table (``kh_ram_ecc_1r1w`` plus per-entry flops), free message
-       entry pick, stop, done and final events, scheduler stage 0
+     - table RAM (``kh_ram_ecc_1r1w``), free message entry pick, new entry
+       contents, table ECC check
+   * - ``kh_tx_ent``
+     - per-entry flags, kind and VI of the table, pipe counts, the work and
+       housekeeping requests and the teardown compares
+   * - ``kh_tx_count``
+     - per-entry generation, packet count, issued and launched counts
+   * - ``kh_tx_sched``
+     - scheduler stage 0 with the work and housekeeping picks, stop, done
+       and final events, chunk numbers for READ_REQ resends
    * - ``kh_tx_job``
      - served job intake and ASID lookup, free job entry pick, reply word
        RAM
+   * - ``kh_tx_first``
+     - lowest set bit by a binary tree, for the free entry picks
    * - ``kh_tx_plan``
      - scheduler stages 1 to 3 (packet geometry), plan and CQ record build,
        plan, record and log queues
@@ -48,6 +58,28 @@ fields. Packet or chunk ``n`` starts at ``n * 2^S - (cut_va mod 2^S)`` for
 ``n > 0``, with ``S`` 10 for packets and 16 for read chunks, so the geometry
 needs one subtract and two adds and no multiply. The count of packets is
 ``((cut_va mod 2^S) + len + 2^S - 1) >> S``.
+
+Entry state
+-----------
+
+The table holds 192 entries in the large build, so its per-entry logic is
+kept to what each entry needs alone:
+
+- Every writer's index is decoded once into a one-hot enable. An entry's
+  next state depends only on its own enables, and an allocation takes
+  precedence over every other writer of the same entry.
+- The generation, issued and launched counts share one incrementer per
+  writer, fed by a read at that writer's index. Only the two 6-bit pipe
+  counts are stepped in every entry.
+- A bit per entry records that packets are left to issue. It is set at
+  allocation when the packet count is not zero and recomputed on each issue
+  from one compare at the picked entry.
+- The status of an immediate entry is kept as a 2-bit code.
+- Stage 0 chooses its source first and then reads the generation, kind, VI
+  and ECC flag at that one entry.
+
+``kh_tx_ent``, ``kh_tx_count`` and ``kh_tx_sched`` are separate modules so
+that synthesis maps each one on its own.
 
 Flow
 ----
@@ -276,6 +308,50 @@ Deviations and open points
   target, but the ``DB_HEAD`` write would move to a third stage and the
   forward would have to cover two writes, so it is left for a change of the
   read-modify-write path.
+
+Synthesis
+---------
+
+We synthesized ``kh_tx`` alone at the large build sizes with the block's
+configuration (hierarchical, keep size 2,000 cells). Synthesis took 35
+minutes, of which ABC took 28 minutes. The netlist has 330,073 cells (45,217
+flops, 49 macros) and meets 2,500 ps at the slow corner with 255 ps of setup
+slack, on the pointer RAM read-modify-write path of ``kh_tx_db``. The worst
+path through the scheduler runs from ``i_msg_done`` through the done match to
+the READ_ERR count in ``kh_tx`` with 735 ps of slack. The netlist check finds
+no latch and no constant or self-held flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - ABC time (s)
+   * - ``kh_tx_count``
+     - 121,893
+     - 1,070
+   * - ``kh_tx_sched``
+     - 41,218
+     - 103
+   * - ``kh_tx_ent``
+     - 38,917
+     - 145
+   * - ``kh_tx_src``
+     - 30,672
+     - 93
+   * - ``kh_tx_db``
+     - 17,597
+     - 88
+   * - ``kh_tx_plan`` with its plan queue
+     - 31,125
+     - 49
+
+In whole-chip synthesis before the split, ABC was still mapping the single
+table module after more than half an hour. ``kh_tx_count`` still takes most of
+the time. Most of its cells are the 24-bit read trees of the issued, total and
+launched counts, and replacing them with one-hot AND-OR trees did not shorten
+the first choice computation (``&dch``) of ABC, so the next step is to split
+the counts into banks of 64 entries.
 
 Verification
 ------------

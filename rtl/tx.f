@@ -1,7 +1,11 @@
 tx/kh_tx_pkg.sv
+tx/kh_tx_first.sv
 tx/kh_tx_db.sv
 tx/kh_tx_plan.sv
 tx/kh_tx_job.sv
+tx/kh_tx_count.sv
+tx/kh_tx_ent.sv
+tx/kh_tx_sched.sv
 tx/kh_tx_msg.sv
 tx/kh_tx_src.sv
 tx/kh_tx.sv

@@ -60,12 +60,15 @@ module kh_tx_job
   always_comb begin
     avail = ~i_alloc;
     if (o_alloc) avail[free_r] = 1'b0;
-    avail_any = |avail;
-    first = '0;
-    for (int j = NUM_SERVED - 1; j >= 0; j--) begin
-      if (avail[j]) first = JOB_W'(j);
-    end
   end
+
+  kh_tx_first #(
+      .N(NUM_SERVED)
+  ) u_first (
+      .i_req  (avail),
+      .o_valid(avail_any),
+      .o_index(first)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -70,53 +70,25 @@ module kh_tx_msg
   localparam int ENT_W = $clog2(NUM_ENT);
   localparam int MSG_W = $clog2(NUM_MSG);
   localparam int JOB_W = NUM_SERVED > 1 ? $clog2(NUM_SERVED) : 1;
-  localparam int RC_W = $clog2(NUM_RCHUNK);
-  localparam int PIPE_W = 6;  // packets of one entry inside the unit
-  localparam logic [PIPE_W-1:0] PIPE_MAX = PIPE_W'(48);
 
   // ENTRY STATE
-  logic [   NUM_ENT-1:0]                 alloc_r;
-  logic [   NUM_ENT-1:0][           1:0] kind_r;
-  logic [   NUM_ENT-1:0][          15:0] gen_r;
-  logic [   NUM_ENT-1:0][      VI_W-1:0] vi_r;
-  logic [   NUM_ENT-1:0][     NUM_W-1:0] total_r;
-  logic [   NUM_ENT-1:0][     NUM_W-1:0] issued_r;
-  logic [   NUM_ENT-1:0][     NUM_W-1:0] launched_r;
-  logic [   NUM_ENT-1:0][    PIPE_W-1:0] new_pipe_r;
-  logic [   NUM_ENT-1:0][    PIPE_W-1:0] resend_pipe_r;
-  logic [   NUM_ENT-1:0]                 stop_r;  // stop from kh_rel
-  logic [   NUM_ENT-1:0]                 fault_r;  // source fault
-  logic [   NUM_ENT-1:0]                 fault_first_r;  // source fault before any stop
-  logic [   NUM_ENT-1:0]                 final_sent_r;
-  logic [   NUM_ENT-1:0]                 td_r;
-  logic [   NUM_ENT-1:0]                 td_ecc_r;  // torn down after an uncorrectable error
-  logic [   NUM_ENT-1:0]                 ecc_r;  // table word uncorrectable
-  logic [   NUM_ENT-1:0]                 imm_r;  // completes without traffic
-  logic [   NUM_ENT-1:0][           7:0] imm_status_r;
-
-  // Chunks opened per read-table index, for READ_REQ resends
-  logic [NUM_RCHUNK-1:0][     NUM_W-1:0] chunk_number_r;
-  logic [NUM_RCHUNK-1:0][RTAG_GEN_W-1:0] chunk_gen_r;
-
-  logic [   NUM_ENT-1:0]                 halted;
-  logic [   NUM_ENT-1:0]                 work_req;
-  logic [   NUM_ENT-1:0]                 final_need;
-  logic [   NUM_ENT-1:0]                 td_free_need;
-  logic [   NUM_ENT-1:0]                 imm_need;
-  logic [   NUM_ENT-1:0]                 house_req;
-
-  always_comb begin
-    for (int e = 0; e < NUM_ENT; e++) begin
-      halted[e] = stop_r[e] || fault_r[e] || td_r[e] || ecc_r[e];
-      work_req[e] = alloc_r[e] && !imm_r[e] && !halted[e] && !final_sent_r[e] &&
-          issued_r[e] != total_r[e] && new_pipe_r[e] < PIPE_MAX;
-      final_need[e] = alloc_r[e] && !imm_r[e] && !td_r[e] && !final_sent_r[e] &&
-          new_pipe_r[e] == '0 && (issued_r[e] == total_r[e] || stop_r[e] || fault_r[e] || ecc_r[e]);
-      td_free_need[e] = alloc_r[e] && td_r[e] && new_pipe_r[e] == '0 && resend_pipe_r[e] == '0;
-      imm_need[e] = alloc_r[e] && imm_r[e] && !td_r[e];
-      house_req[e] = final_need[e] || td_free_need[e] || imm_need[e];
-    end
-  end
+  logic       [NUM_ENT-1:0]           alloc;
+  logic       [NUM_ENT-1:0][     1:0] kind;
+  logic       [NUM_ENT-1:0][    15:0] gen;
+  logic       [NUM_ENT-1:0][VI_W-1:0] vi;
+  logic       [NUM_ENT-1:0]           imm;
+  kh_tx_imm_e [NUM_ENT-1:0]           imm_code;
+  logic       [NUM_ENT-1:0]           td;
+  logic       [NUM_ENT-1:0]           td_ecc;
+  logic       [NUM_ENT-1:0]           ecc;
+  logic       [NUM_ENT-1:0]           fault_first;
+  logic       [NUM_ENT-1:0]           halted;
+  logic       [NUM_ENT-1:0]           work_req;
+  logic       [NUM_ENT-1:0]           final_need;
+  logic       [NUM_ENT-1:0]           td_free_need;
+  logic       [NUM_ENT-1:0]           imm_need;
+  logic       [NUM_ENT-1:0]           house_req;
+  logic                               ent_td_busy;
 
   assign o_stop = halted;
 
@@ -131,16 +103,19 @@ module kh_tx_msg
   logic               msg_avail_any;
   logic [  MSG_W-1:0] msg_first;
 
-  // The entry taken this cycle is still marked free in alloc_r
+  // The entry taken this cycle is still marked free in the allocation bits
   always_comb begin
-    msg_avail = ~alloc_r[NUM_MSG-1:0];
+    msg_avail = ~alloc[NUM_MSG-1:0];
     if (fetch_alloc) msg_avail[msg_free_r] = 1'b0;
-    msg_avail_any = |msg_avail;
-    msg_first = '0;
-    for (int m = NUM_MSG - 1; m >= 0; m--) begin
-      if (msg_avail[m]) msg_first = MSG_W'(m);
-    end
   end
+
+  kh_tx_first #(
+      .N(NUM_MSG)
+  ) u_msg_first (
+      .i_req  (msg_avail),
+      .o_valid(msg_avail_any),
+      .o_index(msg_first)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -184,7 +159,7 @@ module kh_tx_msg
       .i_look_done      (i_look_done),
       .i_look_asid      (i_look_asid),
       .i_look_bad       (i_look_bad),
-      .i_alloc          (alloc_r[NUM_ENT-1:NUM_MSG]),
+      .i_alloc          (alloc[NUM_ENT-1:NUM_MSG]),
       .i_free           (job_free),
       .o_alloc          (job_alloc),
       .o_alloc_job      (job_free_r),
@@ -211,15 +186,18 @@ module kh_tx_msg
   logic                     fetch_write;
   kh_tx_entry_t             fetch_entry;
   logic         [NUM_W-1:0] fetch_total;
-  logic         [      7:0] fetch_status;
+  kh_tx_imm_e               fetch_imm_code;
   logic         [ENT_W-1:0] fetch_ent;
   logic         [ENT_W-1:0] job_ent;
+  logic         [      1:0] fetch_kind;
+  logic                     fetch_imm;
+  logic                     fetch_td;
 
   always_comb begin
     bad_desc = (i_fetch.opcode != DESC_WRITE && i_fetch.opcode != DESC_READ) ||
         32'(i_fetch.remote_vi) >= NUM_VI || i_fetch.node == 16'hFFFF;
     fetch_write = i_fetch.opcode == DESC_WRITE;
-    fetch_status = i_fetch.fault ? ST_SRC_FAULT : bad_desc ? ST_BAD_DESC : ST_OK;
+    fetch_imm_code = i_fetch.fault ? IMM_SRC_FAULT : bad_desc ? IMM_BAD_DESC : IMM_OK;
 
     fetch_entry.cut_va = fetch_write ? i_fetch.remote_va : i_fetch.local_va;
     fetch_entry.other_va = fetch_write ? i_fetch.local_va : i_fetch.remote_va;
@@ -242,8 +220,12 @@ module kh_tx_msg
                              33'((1 << CHUNK_SHIFT) - 1)) >> CHUNK_SHIFT);
     end
 
+    fetch_kind = fetch_write ? EK_WRITE : EK_READ;
+    fetch_imm = i_fetch.fault || bad_desc || i_fetch.len == '0;
+    fetch_td = i_teardown.valid && i_teardown.vi == i_fetch.vi;
+
     fetch_ent = ENT_W'(msg_free_r);
-    job_ent   = ENT_W'(NUM_MSG) + ENT_W'(job_free_r);
+    job_ent = ENT_W'(NUM_MSG) + ENT_W'(job_free_r);
   end
 
   // TABLE RAM
@@ -322,172 +304,92 @@ module kh_tx_msg
     end
   end
 
-  // SCHEDULER PICKS
-  logic             work_valid;
-  logic [ENT_W-1:0] work_pick;
-  logic             work_accept;
-  logic             house_valid;
-  logic [ENT_W-1:0] house_pick;
-  logic             house_accept;
-
-  kh_prio_enc2 #(
-      .N    (NUM_ENT),
-      .GROUP(16)
-  ) u_work_pick (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (work_req),
-      .i_accept(work_accept),
-      .o_valid (work_valid),
-      .o_index (work_pick)
-  );
-
-  kh_prio_enc2 #(
-      .N    (NUM_ENT),
-      .GROUP(16)
-  ) u_house_pick (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (house_req),
-      .i_accept(house_accept),
-      .o_valid (house_valid),
-      .o_index (house_pick)
-  );
-
-  // STAGE 0: ONE ITEM PER CYCLE
+  // SCHEDULER
   logic                    s0_valid;
-  kh_tx_item_t             s0;
+  kh_tx_item_t             s0_item;
   logic                    credit_ok;
-
-  logic        [ENT_W-1:0] done_ent;
-  logic                    done_match;
-  logic        [      7:0] done_status;
-  logic        [ENT_W-1:0] rs_ent;
-  logic                    rs_alive;
-  logic        [ RC_W-1:0] rs_chunk;
-  logic                    house_ok;
-  logic                    td_err;  // a torn-down served job tells its initiator
-  logic                    final_free;
   logic                    free_en;
   logic        [ENT_W-1:0] free_ent;
+  logic        [ENT_W-1:0] work_ent;
+  logic                    work_take;
+  logic        [NUM_W-1:0] work_number;
+  logic        [ENT_W-1:0] house_ent;
   logic                    final_load;
-  logic                    final_valid_r;
-  kh_final_t               final_r;
+  logic        [NUM_W-1:0] house_launched;
+  logic        [ENT_W-1:0] resend_ent;
+  logic                    resend_take;
 
-  assign done_ent = ENT_W'(i_msg_done.slot);
-  assign done_match = 32'(i_msg_done.slot) < NUM_ENT && alloc_r[done_ent] &&
-      gen_r[done_ent] == i_msg_done.gen && !imm_r[done_ent];
-  assign done_status = ecc_r[done_ent] ? ST_ECC :
-      fault_first_r[done_ent] ? ST_SRC_FAULT : i_msg_done.status;
-  assign rs_ent = ENT_W'(i_resend.owner.slot);
-  assign rs_alive = 32'(i_resend.owner.slot) < NUM_ENT && alloc_r[rs_ent] && !imm_r[rs_ent] &&
-      !halted[rs_ent];
-  assign rs_chunk = RC_W'(i_resend.owner.number);
-  assign final_free = !final_valid_r || i_final_ready;
-  assign td_err = kind_r[house_pick] == EK_SERVED && !imm_r[house_pick];
-  assign house_ok = house_valid && house_req[house_pick] &&
-      ((td_free_need[house_pick] && (!td_err || credit_ok)) || (imm_need[house_pick] && credit_ok) ||
-       (final_need[house_pick] && final_free));
+  kh_tx_sched #(
+      .NUM_MSG   (NUM_MSG),
+      .NUM_SERVED(NUM_SERVED),
+      .NUM_RCHUNK(NUM_RCHUNK)
+  ) u_sched (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_alloc         (alloc),
+      .i_kind          (kind),
+      .i_gen           (gen),
+      .i_vi            (vi),
+      .i_imm           (imm),
+      .i_imm_code      (imm_code),
+      .i_td            (td),
+      .i_td_ecc        (td_ecc),
+      .i_ecc           (ecc),
+      .i_fault_first   (fault_first),
+      .i_halted        (halted),
+      .i_work_req      (work_req),
+      .i_final_need    (final_need),
+      .i_td_free_need  (td_free_need),
+      .i_imm_need      (imm_need),
+      .i_house_req     (house_req),
+      .o_free          (free_en),
+      .o_free_ent      (free_ent),
+      .o_work_ent      (work_ent),
+      .o_work_take     (work_take),
+      .i_work_number   (work_number),
+      .o_house_ent     (house_ent),
+      .o_final_load    (final_load),
+      .i_house_launched(house_launched),
+      .o_resend_ent    (resend_ent),
+      .o_resend_take   (resend_take),
+      .i_resend_valid  (i_resend_valid),
+      .o_resend_ready  (o_resend_ready),
+      .i_resend        (i_resend),
+      .i_msg_done_valid(i_msg_done_valid),
+      .o_msg_done_ready(o_msg_done_ready),
+      .i_msg_done      (i_msg_done),
+      .o_final_valid   (o_final_valid),
+      .i_final_ready   (i_final_ready),
+      .o_final         (o_final),
+      .i_event_valid   (i_event_valid),
+      .i_event         (i_event),
+      .i_table_bad     (table_bad),
+      .i_table_ent     (s1_entry_r),
+      .i_credit_ok     (credit_ok),
+      .o_item_valid    (s0_valid),
+      .o_item          (s0_item)
+  );
 
-  always_comb begin
-    s0_valid = 1'b0;
-    s0 = '0;
-    o_msg_done_ready = 1'b0;
-    o_resend_ready = 1'b0;
-    house_accept = 1'b0;
-    work_accept = 1'b0;
-    free_en = 1'b0;
-    free_ent = '0;
-    final_load = 1'b0;
-    if (i_msg_done_valid) begin
-      o_msg_done_ready = credit_ok;
-      if (credit_ok && done_match) begin
-        free_en = 1'b1;
-        free_ent = done_ent;
-        s0.entry = 8'(done_ent);
-        s0.gen = i_msg_done.gen;
-        s0.ekind = kind_r[done_ent];
-        s0.status = done_status;
-        if (!td_r[done_ent]) begin
-          if (kind_r[done_ent] != EK_SERVED) begin
-            s0_valid = 1'b1;
-            s0.kind  = IT_CQ;
-          end else if (done_status != ST_OK) begin
-            s0_valid = 1'b1;
-            s0.kind  = IT_ERR;
-          end
-        end
-      end
-    end else if (i_resend_valid) begin
-      o_resend_ready = credit_ok;
-      s0_valid = credit_ok;
-      s0.kind = rs_alive ? IT_RESEND : IT_CANCEL;
-      s0.entry = 8'(rs_ent);
-      s0.gen = gen_r[rs_ent];
-      s0.ekind = kind_r[rs_ent];
-      s0.resend = i_resend;
-      s0.number = i_resend.owner.kind == OWN_CHUNK ? chunk_number_r[rs_chunk] :
-          i_resend.owner.number;
-      s0.read_tag = {chunk_gen_r[rs_chunk], 8'(rs_chunk)};
-    end else if (house_ok) begin
-      house_accept = 1'b1;
-      s0.entry = 8'(house_pick);
-      s0.gen = gen_r[house_pick];
-      s0.ekind = kind_r[house_pick];
-      s0.status = imm_status_r[house_pick];
-      if (td_free_need[house_pick]) begin
-        free_en   = 1'b1;
-        free_ent  = house_pick;
-        s0_valid  = td_err;
-        s0.kind   = IT_ERR;
-        s0.status = td_ecc_r[house_pick] ? 8'(ST_ECC) : 8'(ST_PROT);
-      end else if (imm_need[house_pick]) begin
-        free_en  = 1'b1;
-        free_ent = house_pick;
-        s0_valid = kind_r[house_pick] != EK_SERVED;
-        s0.kind  = IT_CQ;
-      end else begin
-        final_load = 1'b1;
-      end
-    end else if (work_valid && work_req[work_pick] && credit_ok) begin
-      work_accept = 1'b1;
-      s0_valid = 1'b1;
-      s0.kind = IT_NEW;
-      s0.entry = 8'(work_pick);
-      s0.gen = gen_r[work_pick];
-      s0.ekind = kind_r[work_pick];
-      s0.number = issued_r[work_pick];
-    end
-  end
-
-  // Side fields of the item, from the entry flops
-  kh_tx_item_t s0_item;
-
-  always_comb begin
-    s0_item = s0;
-    s0_item.vi = vi_r[ENT_W'(s0.entry)];
-    s0_item.ecc_known = ecc_r[ENT_W'(s0.entry)] || (table_bad && s1_entry_r == ENT_W'(s0.entry));
-  end
-
-  assign job_free      = free_en && 32'(free_ent) >= NUM_MSG;
-  assign o_err_issue   = s0_valid && s0.kind == IT_ERR;
-  assign table_rd_en   = s0_valid;
-  assign table_rd_addr = ENT_W'(s0.entry);
-  assign reply_rd_en   = s0_valid && s0.kind == IT_ERR;
-  assign reply_rd_job  = JOB_W'(ENT_W'(s0.entry) - ENT_W'(NUM_MSG));
+  assign job_free         = free_en && 32'(free_ent) >= NUM_MSG;
+  assign o_err_issue      = s0_valid && s0_item.kind == IT_ERR;
+  assign table_rd_en      = s0_valid;
+  assign table_rd_addr    = ENT_W'(s0_item.entry);
+  assign reply_rd_en      = s0_valid && s0_item.kind == IT_ERR;
+  assign reply_rd_job     = JOB_W'(ENT_W'(s0_item.entry) - ENT_W'(NUM_MSG));
+  assign o_msg_stop_ready = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_check_r <= 1'b0;
     end else begin
-      s1_check_r <= s0_valid && s0.kind != IT_CANCEL;
+      s1_check_r <= s0_valid && s0_item.kind != IT_CANCEL;
     end
   end
 
   always_ff @(posedge i_clk) begin
     s1_known_r <= s0_item.ecc_known;
-    s1_err_r   <= s0.kind == IT_ERR;
-    s1_entry_r <= ENT_W'(s0.entry);
+    s1_err_r   <= s0_item.kind == IT_ERR;
+    s1_entry_r <= ENT_W'(s0_item.entry);
     s1_vi_r    <= s0_item.vi;
   end
 
@@ -524,149 +426,72 @@ module kh_tx_msg
     end
   end
 
-  // Final count register
+  // ENTRY TABLE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      final_valid_r <= 1'b0;
-    end else if (final_load) begin
-      final_valid_r <= 1'b1;
-    end else if (i_final_ready) begin
-      final_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (final_load) begin
-      final_r.slot  <= 8'(house_pick);
-      final_r.gen   <= gen_r[house_pick];
-      final_r.count <= launched_r[house_pick];
-    end
-  end
-
-  assign o_final_valid = final_valid_r;
-  assign o_final = final_r;
-  assign o_msg_stop_ready = i_rst_n;
-
-  // ENTRY UPDATES
-  logic ev_new;
-  logic ev_resent;
-  logic [ENT_W-1:0] ev_ent;
-
-  assign ev_ent = ENT_W'(i_event.entry);
-  assign ev_new = i_event_valid && (i_event.kind == EV_LAUNCH || i_event.kind == EV_DROP);
-  assign ev_resent = i_event_valid && i_event.kind == EV_RESENT;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_r       <= '0;
-      gen_r         <= '0;
-      new_pipe_r    <= '0;
-      resend_pipe_r <= '0;
-      free_count_r  <= (MSG_W + 1)'(NUM_MSG);
+      free_count_r <= (MSG_W + 1)'(NUM_MSG);
     end else begin
       free_count_r <= free_count_r - (MSG_W + 1)'(fetch_alloc) +
           (MSG_W + 1)'(free_en && 32'(free_ent) < NUM_MSG);
-      for (int e = 0; e < NUM_ENT; e++) begin
-        new_pipe_r[e] <= new_pipe_r[e] +
-            PIPE_W'(s0_valid && s0.kind == IT_NEW && ENT_W'(s0.entry) == ENT_W'(e)) -
-            PIPE_W'(ev_new && ev_ent == ENT_W'(e));
-        resend_pipe_r[e] <= resend_pipe_r[e] +
-            PIPE_W'(s0_valid && s0.kind == IT_RESEND && ENT_W'(s0.entry) == ENT_W'(e)) -
-            PIPE_W'(ev_resent && ev_ent == ENT_W'(e));
-      end
-      if (free_en) begin
-        alloc_r[free_ent] <= 1'b0;
-      end
-      if (fetch_alloc) begin
-        alloc_r[fetch_ent] <= 1'b1;
-        gen_r[fetch_ent]   <= gen_r[fetch_ent] + 1'b1;
-      end
-      if (job_alloc) begin
-        alloc_r[job_ent] <= 1'b1;
-        gen_r[job_ent]   <= gen_r[job_ent] + 1'b1;
-      end
     end
   end
 
-  logic td_now;
-  assign td_now = i_teardown.valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stop_r        <= '0;
-      fault_r       <= '0;
-      fault_first_r <= '0;
-      final_sent_r  <= '0;
-      td_r          <= '0;
-      td_ecc_r      <= '0;
-      ecc_r         <= '0;
-      imm_r         <= '0;
-    end else begin
-      for (int e = 0; e < NUM_ENT; e++) begin
-        if (td_now && alloc_r[e] && vi_r[e] == i_teardown.vi) begin
-          td_r[e]     <= 1'b1;
-          td_ecc_r[e] <= i_teardown.ecc;
-        end
-      end
-      if (i_msg_stop_valid && 32'(i_msg_stop.slot) < NUM_ENT &&
-          alloc_r[ENT_W'(i_msg_stop.slot)] && gen_r[ENT_W'(i_msg_stop.slot)] == i_msg_stop.gen) begin
-        stop_r[ENT_W'(i_msg_stop.slot)] <= 1'b1;
-      end
-      if (i_event_valid && i_event.fault) begin
-        fault_r[ev_ent] <= 1'b1;
-        if (!stop_r[ev_ent] && !fault_r[ev_ent]) fault_first_r[ev_ent] <= 1'b1;
-      end
-      if (final_load) final_sent_r[house_pick] <= 1'b1;
-      if (table_bad) ecc_r[s1_entry_r] <= 1'b1;
-      if (fetch_alloc) begin
-        stop_r[fetch_ent]        <= 1'b0;
-        fault_r[fetch_ent]       <= 1'b0;
-        fault_first_r[fetch_ent] <= 1'b0;
-        final_sent_r[fetch_ent]  <= 1'b0;
-        td_r[fetch_ent]          <= td_now && i_teardown.vi == i_fetch.vi;
-        td_ecc_r[fetch_ent]      <= 1'b0;
-        ecc_r[fetch_ent]         <= 1'b0;
-        imm_r[fetch_ent]         <= i_fetch.fault || bad_desc || i_fetch.len == '0;
-      end
-      if (job_alloc) begin
-        stop_r[job_ent] <= 1'b0;
-        fault_r[job_ent] <= 1'b0;
-        fault_first_r[job_ent] <= 1'b0;
-        final_sent_r[job_ent] <= 1'b0;
-        td_r[job_ent] <= job_td;
-        td_ecc_r[job_ent] <= job_td_ecc;
-        imm_r[job_ent] <= job_total == '0;
-        ecc_r[job_ent] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (work_accept) issued_r[work_pick] <= issued_r[work_pick] + 1'b1;
-    if (i_event_valid && i_event.kind == EV_LAUNCH) begin
-      launched_r[ev_ent] <= launched_r[ev_ent] + 1'b1;
-    end
-    if (i_event_valid && i_event.chunk) begin
-      chunk_number_r[RC_W'(i_event.chunk_index)] <= i_event.number;
-      chunk_gen_r[RC_W'(i_event.chunk_index)]    <= i_event.chunk_gen;
-    end
-    if (fetch_alloc) begin
-      kind_r[fetch_ent]       <= fetch_write ? EK_WRITE : EK_READ;
-      vi_r[fetch_ent]         <= i_fetch.vi;
-      total_r[fetch_ent]      <= fetch_total;
-      issued_r[fetch_ent]     <= '0;
-      launched_r[fetch_ent]   <= '0;
-      imm_status_r[fetch_ent] <= fetch_status;
-    end
-    if (job_alloc) begin
-      kind_r[job_ent]       <= EK_SERVED;
-      vi_r[job_ent]         <= job_vi;
-      total_r[job_ent]      <= job_total;
-      issued_r[job_ent]     <= '0;
-      launched_r[job_ent]   <= '0;
-      imm_status_r[job_ent] <= ST_OK;
-    end
-  end
+  kh_tx_ent #(
+      .NUM_MSG   (NUM_MSG),
+      .NUM_SERVED(NUM_SERVED)
+  ) u_ent (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fetch_alloc   (fetch_alloc),
+      .i_fetch_msg     (msg_free_r),
+      .i_fetch_kind    (fetch_kind),
+      .i_fetch_vi      (i_fetch.vi),
+      .i_fetch_total   (fetch_total),
+      .i_fetch_imm     (fetch_imm),
+      .i_fetch_imm_code(fetch_imm_code),
+      .i_fetch_td      (fetch_td),
+      .i_job_alloc     (job_alloc),
+      .i_job           (job_free_r),
+      .i_job_vi        (job_vi),
+      .i_job_total     (job_total),
+      .i_job_td        (job_td),
+      .i_job_td_ecc    (job_td_ecc),
+      .i_free          (free_en),
+      .i_free_ent      (free_ent),
+      .i_work_ent      (work_ent),
+      .i_work_take     (work_take),
+      .o_work_number   (work_number),
+      .i_house_ent     (house_ent),
+      .i_final_load    (final_load),
+      .o_house_launched(house_launched),
+      .i_resend_ent    (resend_ent),
+      .i_resend_take   (resend_take),
+      .i_ecc_bad       (table_bad),
+      .i_ecc_ent       (s1_entry_r),
+      .i_stop_valid    (i_msg_stop_valid),
+      .i_stop          (i_msg_stop),
+      .i_event_valid   (i_event_valid),
+      .i_event         (i_event),
+      .i_teardown      (i_teardown),
+      .i_td_vi         (i_td_vi),
+      .o_td_busy       (ent_td_busy),
+      .o_alloc         (alloc),
+      .o_kind          (kind),
+      .o_gen           (gen),
+      .o_vi            (vi),
+      .o_imm           (imm),
+      .o_imm_code      (imm_code),
+      .o_td            (td),
+      .o_td_ecc        (td_ecc),
+      .o_ecc           (ecc),
+      .o_fault_first   (fault_first),
+      .o_halted        (halted),
+      .o_work_req      (work_req),
+      .o_final_need    (final_need),
+      .o_td_free_need  (td_free_need),
+      .o_imm_need      (imm_need),
+      .o_house_req     (house_req)
+  );
 
   // PLAN STAGES AND OUTPUT QUEUES
   logic plan_busy;
@@ -699,29 +524,12 @@ module kh_tx_msg
   );
 
   // TEARDOWN
-  always_comb begin
-    o_td_busy = plan_busy || job_busy;
-    for (int e = 0; e < NUM_ENT; e++) begin
-      if (alloc_r[e] && vi_r[e] == i_td_vi) o_td_busy = 1'b1;
-    end
-  end
+  assign o_td_busy = plan_busy || job_busy || ent_td_busy;
 
   // ASSERTIONS
-  a_final_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_final_valid && !i_final_ready |=> o_final_valid && $stable(
-      o_final
-  ));
-  a_event_entry_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_event_valid && i_event.kind != EV_RESENT |-> alloc_r[ev_ent] && new_pipe_r[ev_ent] != '0);
-  a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_alloc |-> !alloc_r[fetch_ent]);
-  a_job_freed_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_free |-> new_pipe_r[free_ent] == '0 && resend_pipe_r[free_ent] == '0);
-  a_err_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s0_valid && s0.kind == IT_ERR |-> 32'(s0.entry) >= NUM_MSG);
+  a_fetch_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_alloc |-> msg_free_valid_r);
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_count_r) <= NUM_MSG);
 
 endmodule

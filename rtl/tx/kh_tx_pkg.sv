@@ -15,6 +15,13 @@ package kh_tx_pkg;
     EK_SERVED = 2'd2
   } kh_tx_kind_e;
 
+  // Status of an entry that completes without traffic
+  typedef enum logic [1:0] {
+    IMM_OK        = 2'd0,
+    IMM_SRC_FAULT = 2'd1,
+    IMM_BAD_DESC  = 2'd2
+  } kh_tx_imm_e;
+
   // Work item kinds through the scheduler
   typedef enum logic [2:0] {
     IT_NEW    = 3'd0,
