@@ -65,6 +65,14 @@ merge. A word that has not been written reads as zero, so a write merges
 into zero and its ECC verdict is ignored. Together with ``ENABLE`` this is
 512 flops in the large build.
 
+The VC1 decision does not select its VI's ``ENABLE`` bit from the vector in
+the decision cycle. One bit per VC1 buffer slot is loaded every cycle from
+the slot's VI, with that cycle's context write, teardown and ECC clear
+applied, and the decision reads its slot's bit and compares a teardown of its
+own cycle. A decision comes at least two cycles after its head, so the bit
+equals the vector's. At the large build the 256-way select was the slowest
+path into the write engine.
+
 Decision
 --------
 
@@ -146,7 +154,10 @@ We keep the table lookup by tag out of the READ_RESP decision, because the
 decision drives the write engine in the same cycle. The match bit of each
 slot is instead cleared in every cycle in which its entry is not open or its
 VI is torn down, and the decision reads the slot's bit together with the
-entry's open flag of its own cycle. A closed entry passes through free before
+entry's open flag of its own cycle. A teardown of the decision's own cycle is
+compared with the slot's copy of the entry's VI, not in the table, because the
+teardown input through the table's compares was the slowest path of the unit
+at the large build. A closed entry passes through free before
 its generation advances, so this gives the same result as comparing the
 state and generation at the decision. A READ_ERR has no head check, so its
 close still reads the entry by tag at the decision.

@@ -145,16 +145,18 @@ module kh_rx
   // ====================================================================
   // CONTEXT COPY
   // ====================================================================
-  logic              dec_enable;
-  logic [PDID_W-1:0] dec_pdid;
-  logic [ASID_W-1:0] dec_asid;
-  logic              open_enable;
-  logic [  VI_W-1:0] vc1_dec_vi;
-  logic              vc1_dec_enable;
-  logic              ctx_corrected;
-  logic              ctx_uncorrectable;
-  logic [  VI_W-1:0] ctx_ecc_vi;
-  logic              ctx_ecc_disable;
+  logic                             dec_enable;
+  logic [     PDID_W-1:0]           dec_pdid;
+  logic [     ASID_W-1:0]           dec_asid;
+  logic                             open_enable;
+  logic [RX_NUM_SLOT-1:0][VI_W-1:0] vc1_slot_vi;
+  logic [  RX_SLOT_W-1:0]           vc1_dec_slot;
+  logic [       VI_W-1:0]           vc1_dec_vi;
+  logic                             vc1_dec_enable;
+  logic                             ctx_corrected;
+  logic                             ctx_uncorrectable;
+  logic [       VI_W-1:0]           ctx_ecc_vi;
+  logic                             ctx_ecc_disable;
 
   kh_rx_ctx #(
       .NUM_VI(NUM_VI)
@@ -172,6 +174,8 @@ module kh_rx
       .o_dec_enable       (dec_enable),
       .o_dec_pdid         (dec_pdid),
       .o_dec_asid         (dec_asid),
+      .i_vc1_slot_vi      (vc1_slot_vi),
+      .i_vc1_dec_slot     (vc1_dec_slot),
       .i_vc1_vi           (vc1_dec_vi),
       .o_vc1_enable       (vc1_dec_enable),
       .i_open_vi          (i_open.vi),
@@ -325,6 +329,7 @@ module kh_rx
       .i_rx1_arrival      (i_rx1_arrival),
       .i_rx1_verdict_valid(i_rx1_verdict_valid),
       .i_rx1_verdict_ok   (i_rx1_verdict_ok),
+      .i_teardown         (i_teardown),
       .o_buf_wr           (buf1_wr),
       .o_buf_addr         (buf1_addr),
       .o_buf_data         (buf1_data),
@@ -339,6 +344,8 @@ module kh_rx
       .o_dec_tag          (vc1_dec_tag),
       .i_dec_open         (vc1_dec_open),
       .i_live             (rtab_live),
+      .o_slot_vi          (vc1_slot_vi),
+      .o_dec_slot         (vc1_dec_slot),
       .o_dec_vi           (vc1_dec_vi),
       .i_dec_enable       (vc1_dec_enable),
       .o_err_valid        (vc1_err_valid),

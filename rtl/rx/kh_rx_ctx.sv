@@ -24,6 +24,8 @@ module kh_rx_ctx
     output logic [PDID_W-1:0] o_dec_pdid,
     output logic [ASID_W-1:0] o_dec_asid,
     // VC1 decision read, cleared by a teardown pulse of this cycle
+    input logic [RX_NUM_SLOT-1:0][VI_W-1:0] i_vc1_slot_vi,  // VC1 slot heads, stable once taken
+    input logic [RX_SLOT_W-1:0] i_vc1_dec_slot,
     input logic [VI_W-1:0] i_vc1_vi,
     output logic o_vc1_enable,
     // Read chunk open, cleared by a teardown pulse of this cycle
@@ -285,7 +287,36 @@ module kh_rx_ctx
   assign o_dec_enable = enabled(
       enable_r, i_dec_vi, i_teardown.valid, i_teardown.vi
   ) && !slot_bad_r[i_dec_slot];
-  assign o_vc1_enable = enabled(enable_r, i_vc1_vi, i_teardown.valid, i_teardown.vi);
+  // The VC1 decision takes ENABLE from a bit per VC1 slot, picked a cycle ahead from the
+  // vector with that cycle's updates applied, because the 256-way select of the decision's VI
+  // was the slowest path into the write engine at the large build. A decision comes two or more
+  // cycles after its head, so the slot's VI has been stable for a cycle.
+  logic [RX_NUM_SLOT-1:0] vc1_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vc1_enable_r <= '0;
+    end else begin
+      for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
+        logic [VI_IDX_W-1:0] index;
+        index = VI_IDX_W'(i_vc1_slot_vi[slot]);
+        vc1_enable_r[slot] <= enable_r[index];
+        if (live_valid && i_rb_req.wstrb[ENABLE_BYTE] && live.vi == index) begin
+          vc1_enable_r[slot] <= i_rb_req.wdata[ENABLE_BYTE*8];
+        end
+        if (i_teardown.valid && 32'(i_teardown.vi) < NUM_VI
+            && VI_IDX_W'(i_teardown.vi) == index) begin
+          vc1_enable_r[slot] <= 1'b0;
+        end
+        if (ecc_kill && VI_IDX_W'(o_ecc_vi) == index) begin
+          vc1_enable_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_vc1_enable = vc1_enable_r[i_vc1_dec_slot] && 32'(i_vc1_vi) < NUM_VI
+      && !(i_teardown.valid && i_teardown.vi == i_vc1_vi);
   assign o_open_enable = enabled(enable_r, i_open_vi, i_teardown.valid, i_teardown.vi);
 
   // ====================================================================
@@ -310,6 +341,12 @@ module kh_rx_ctx
       i_teardown.valid && 32'(i_teardown.vi) < NUM_VI |=> !enable_r[VI_IDX_W'($past(
       i_teardown.vi
   ))]);
+  for (genvar slot = 0; slot < RX_NUM_SLOT; slot++) begin : g_vc1_enable_check
+    a_vc1_enable_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+        i_vc1_slot_vi[slot]
+    ) |-> vc1_enable_r[slot] == enable_r[VI_IDX_W'(i_vc1_slot_vi[slot])]);
+  end
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pend_r.valid && i_head_take));
   a_head_not_merged :

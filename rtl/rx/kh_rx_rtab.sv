@@ -33,7 +33,7 @@ module kh_rx_rtab
     // Decision of a READ_RESP or READ_ERR
     input  logic            [          31:0] i_dec_tag,
     output logic                             o_dec_open,
-    output logic            [NUM_RCHUNK-1:0] o_live,               // open and not torn down now
+    output logic            [NUM_RCHUNK-1:0] o_live,               // open now
     input  logic                             i_accept,             // READ_RESP taken for writing
     input  logic                             i_err_valid,          // READ_ERR for an open chunk
     input  kh_status_e                       i_err_status,
@@ -328,8 +328,7 @@ module kh_rx_rtab
   // Per-entry form of the open check, which the VC1 decision applies per slot
   always_comb begin
     for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
-      o_live[entry] = state_r[entry] == RT_OPEN
-          && !(i_teardown.valid && i_teardown.vi == vi_r[entry]);
+      o_live[entry] = state_r[entry] == RT_OPEN;
     end
   end
 

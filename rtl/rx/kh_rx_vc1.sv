@@ -18,6 +18,10 @@ module kh_rx_vc1
     input logic [TIME_W-1:0] i_rx1_arrival,
     input logic i_rx1_verdict_valid,
     input logic i_rx1_verdict_ok,
+    // Only the VI of a teardown pulse is looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kh_teardown_t i_teardown,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Payload flits into the VC1 packet buffer
     output logic o_buf_wr,
     output logic [RX_BUF_ADDR_W-1:0] o_buf_addr,
@@ -35,6 +39,8 @@ module kh_rx_vc1
     output logic [31:0] o_dec_tag,
     input logic i_dec_open,  // READ_ERR only
     input logic [NUM_RCHUNK-1:0] i_live,
+    output logic [RX_NUM_SLOT-1:0][VI_W-1:0] o_slot_vi,  // destination VI of each buffer slot
+    output logic [RX_SLOT_W-1:0] o_dec_slot,
     output logic [VI_W-1:0] o_dec_vi,
     input logic i_dec_enable,  // destination VI enabled, cleared by a teardown of this cycle
     output logic o_err_valid,
@@ -153,6 +159,7 @@ module kh_rx_vc1
   always_ff @(posedge i_clk) begin
     if (head_take) begin
       check_slot_r <= head_slot;
+      o_slot_vi[head_slot] <= head_pkt.dst_vi;
     end
     if (check_r) begin
       slot_vi_r[check_slot_r] <= i_look_vi;
@@ -164,9 +171,12 @@ module kh_rx_vc1
   // The entry of a matched slot is checked every cycle up to the decision, rather than by tag
   // at the decision, to keep the table lookup off the path into the write engine. A closed
   // entry must pass through free before its generation changes, so this gives the same result.
+  // A teardown of this cycle is compared with the slot's copy of the entry's VI rather than in
+  // the table, which keeps the teardown input off the table's 64 compares on this path.
   always_comb begin
     for (int slot = 0; slot < RX_NUM_SLOT; slot++) begin
-      slot_live[slot] = slot_match_r[slot] && i_live[IDX_W'(slot_cover_r[slot].index)];
+      slot_live[slot] = slot_match_r[slot] && i_live[IDX_W'(slot_cover_r[slot].index)]
+          && !(i_teardown.valid && i_teardown.vi == slot_vi_r[slot]);
     end
   end
 
@@ -192,9 +202,10 @@ module kh_rx_vc1
   logic     dec_resv;
   outcome_e outcome;
 
-  assign dec_resv  = slot_resv_r[dec_slot];
-  assign o_dec_tag = dec_pkt.read_tag;
-  assign o_dec_vi  = dec_pkt.dst_vi;
+  assign dec_resv   = slot_resv_r[dec_slot];
+  assign o_dec_tag  = dec_pkt.read_tag;
+  assign o_dec_vi   = dec_pkt.dst_vi;
+  assign o_dec_slot = dec_slot;
 
   always_comb begin
     if (!dec_ok) begin
@@ -332,6 +343,9 @@ module kh_rx_vc1
   a_checked_before_decision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_valid |-> !(check_r && check_slot_r == dec_slot));
+  a_slot_vi :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_valid |-> o_slot_vi[dec_slot] == dec_pkt.dst_vi);
   a_live_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_valid && dec_pkt.opcode == OP_READ_RESP && slot_live[dec_slot] |-> i_dec_open);
