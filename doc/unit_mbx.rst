@@ -317,7 +317,9 @@ buffer slot is free, the pending table has an entry for every undecided
 packet plus one, and no context write holds the context RAM read port. So an
 accept never waits for a table entry, and a packet whose head has been taken
 is never refused. A slot is freed in order once its decision has no write,
-or once its AW and W have both been taken.
+or once its AW and W have both been taken. The count of used table entries
+is a register, loaded each cycle from the entries that stay plus the
+accept and less the rollback NACK of that cycle.
 
 The pending table has 32 entries, one for each write the memory port can
 hold outstanding. An entry is made at accept and holds the message key, set,
@@ -336,7 +338,10 @@ the byte strobes and written back, ``ENABLE`` is updated in its flop, and the
 pointer words are zeroed if the write enables the VI or is the first to the
 line. A line never written since reset reads as zero. A partial write onto a
 line that cannot be read merges into zeros, and software must write the
-whole line again.
+whole line again. The VI's ``ENABLE`` and written bits are picked from their
+256-bit vectors in the read cycle, with that cycle's updates applied, and
+registered for the merge, so the zeroing decision does not wait for the
+select.
 
 - A read issued in the cycle of a write to the same line returns the written
   line from a bypass register.
@@ -350,8 +355,11 @@ Dedup table upkeep
 After reset the unit writes every set invalid, one set per cycle, and the
 quiet output stays high until this clear is done. Lookups made during the
 clear are dropped as quiet, so their unwritten ways are never judged. The
-sweep then reads sets in cycles without a lookup and clears readable ways
-older than ``LIFETIME + RX_HOLD``. A clear is skipped when the way is held by
+sweep then reads sets in cycles in which no head flit is offered and clears
+readable ways older than ``LIFETIME + RX_HOLD``. An offered head flit reads
+its set whether or not ``o_rx_ready`` takes it, because the read address
+drives all 64 way macros of the large build and must not wait for the
+ready logic. A clear is skipped when the way is held by
 a pending entry or its write port is taken by a delivery or a poison clear,
 and the same set is read again. A poison clear waits while a delivery takes
 one of its ways.
@@ -507,10 +515,10 @@ Known limits
 - A pending entry that is delivered counts as a dedup hit regardless of its
   age. It is held only until the lookups in flight have been decided, so this
   matters only when ``LIFETIME`` is shorter than a slot write's latency.
-- Three paths have not been timed: the accept decision into the reserved
-  tail's write enable, the register path from the RAM through the decoder,
-  merge and range check into the ``err`` flop, and the dedup RAM through the
-  decoder into the age compare.
+- Before placement the dedup read address fails timing at the large build,
+  because one unbuffered net drives the address pins of all 64 way macros.
+  The logic in front of it is short, and the path passes once the net is
+  buffered. The synthesis notes give the figures.
 - A context merge read that cannot be read and a full-strobe write report the
   error although the old line is not used.
 - The ``ECC_CORRECTED`` count saturates at 7 per cycle, which only ten reads

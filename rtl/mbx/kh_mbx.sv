@@ -653,6 +653,7 @@ module kh_mbx
       .i_time              (i_time),
       .i_lifetime          (i_cfg.lifetime),
       .i_rx_hold           (i_cfg.rx_hold),
+      .i_lookup_shown      (i_rx_valid && i_rx_flit.head),
       .i_lookup_valid      (head_take),
       .i_lookup_set        (rx_set),
       .i_lookup_key        (rx_msg.key),

@@ -177,6 +177,8 @@ module kh_mbx_ctx
   // whole line again after such an error.
   logic        ctx_enable_nxt;
   logic        ctx_enable_rise;
+  logic        merge_enable_r;
+  logic        merge_written_r;
   kh_mbx_ctx_t merge_old;
 
   assign merge_old = rd_uncorrectable ? '0 : rd_ctx;
@@ -187,7 +189,7 @@ module kh_mbx_ctx
 
   always_comb begin
     logic [63:0] base_word;
-    ctx_enable_nxt = merge_r.wstrb[CTRL_BYTE] ? merge_r.wdata[CTRL_BYTE*8] : enable_r[merge_index];
+    ctx_enable_nxt = merge_r.wstrb[CTRL_BYTE] ? merge_r.wdata[CTRL_BYTE*8] : merge_enable_r;
     merge_ctx.pdid = {
       merge_byte(merge_old.pdid[15:8], CTRL_BYTE + 3),
       merge_byte(merge_old.pdid[7:0], CTRL_BYTE + 2)
@@ -204,11 +206,11 @@ module kh_mbx_ctx
           merge_byte(base_word[byte_index*8+:8], MBX_BASE_BYTE + byte_index);
     end
     merge_ctx.base  = base_word[VA_W-1:6];
-    ctx_enable_rise = ctx_enable_nxt && !enable_r[merge_index];
+    ctx_enable_rise = ctx_enable_nxt && !merge_enable_r;
   end
 
   // The first write since reset and every ENABLE rise start the ring pointers at zero
-  assign o_zero_valid = merge_valid_r && (ctx_enable_rise || !written_r[merge_index]);
+  assign o_zero_valid = merge_valid_r && (ctx_enable_rise || !merge_written_r);
 
   // PER-VI STATE
   logic [VI_IDX_W-1:0] teardown_index;
@@ -216,6 +218,23 @@ module kh_mbx_ctx
 
   assign teardown_index = VI_IDX_W'(i_teardown.vi);
   assign disable_index  = VI_IDX_W'(i_disable_vi);
+
+  // The merge stage takes the ENABLE and written bits of its VI from registers loaded in the
+  // read cycle with that cycle's updates applied, because the 256-way select of the flop
+  // vectors in the merge cycle ran into the pointer zeroing and the decision.
+  always_ff @(posedge i_clk) begin
+    if (rb_ctx_write) begin
+      merge_written_r <= written_r[rb_index] || (merge_valid_r && merge_index == rb_index);
+      if ((i_teardown.valid && 32'(i_teardown.vi) < NUM_VI && teardown_index == rb_index) ||
+          (i_disable_valid && disable_index == rb_index)) begin
+        merge_enable_r <= 1'b0;
+      end else if (merge_valid_r && merge_index == rb_index) begin
+        merge_enable_r <= ctx_enable_nxt;
+      end else begin
+        merge_enable_r <= enable_r[rb_index];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,6 +260,10 @@ module kh_mbx_ctx
       merge_valid_r |-> !enable_r[merge_index]);
   a_no_head_read_on_ctx_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rb_ctx_write |-> !i_look_valid);
+  a_merge_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      merge_valid_r |-> merge_enable_r == enable_r[merge_index]
+      && merge_written_r == written_r[merge_index]);
   a_disable_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_disable_valid |-> 32'(i_disable_vi) < NUM_VI);

@@ -12,6 +12,7 @@ module kh_mbx_dedup
     input  logic          [    TIME_W-1:0] i_lifetime,
     input  logic          [          23:0] i_rx_hold,
     // Lookup, answered the next cycle
+    input  logic                           i_lookup_shown,        // head flit offered
     input  logic                           i_lookup_valid,
     input  logic          [     SET_W-1:0] i_lookup_set,
     input  kh_mbx_key_t                    i_lookup_key,
@@ -73,10 +74,12 @@ module kh_mbx_dedup
   logic          [DEDUP_WAYS-1:0] rd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lookups take the port, the sweep uses the idle cycles
-  assign sweep_read = !clearing_r && !i_lookup_valid && !sweep_eval_r;
-  assign rd_en = i_lookup_valid || sweep_read;
-  assign rd_set = i_lookup_valid ? i_lookup_set : sweep_set_r;
+  // Lookups take the port, the sweep uses the idle cycles. An offered head flit reads its set
+  // whether or not it is taken, so the address select stays off the ready path, because the
+  // address drives every macro of the four ways.
+  assign sweep_read = !clearing_r && !i_lookup_shown && !sweep_eval_r;
+  assign rd_en = i_lookup_shown || sweep_read;
+  assign rd_set = i_lookup_shown ? i_lookup_set : sweep_set_r;
 
   // WRITE PORTS
   logic          [DEDUP_WAYS-1:0] deliver_way;
@@ -218,6 +221,8 @@ module kh_mbx_dedup
   // ASSERTIONS
   a_no_lookup_while_evaluating :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_eval_r |-> !lookup_r);
+  a_lookup_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> i_lookup_shown);
   a_set_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_lookup_valid |-> 32'(i_lookup_set) < NUM_SETS);

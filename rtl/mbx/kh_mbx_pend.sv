@@ -107,12 +107,12 @@ module kh_mbx_pend
   assign alloc_onehot = i_alloc_valid ? alloc_free : '0;
   assign o_alloc_index = encode(alloc_free);
 
-  always_comb begin
-    o_count = '0;
-    for (int entry = 0; entry < NUM_PEND; entry++) begin
-      o_count = o_count + COUNT_W'(valid_r[entry]);
-    end
-  end
+  // The count is registered for the head intake. Retirements are counted from flop state, and
+  // the late allocation and rollback NACK, at most one each, only adjust the sum.
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] kept_count;
+
+  assign o_count = count_r;
 
   // QUERY
   always_comb begin
@@ -241,6 +241,21 @@ module kh_mbx_pend
     end
   end
 
+  always_comb begin
+    kept_count = '0;
+    for (int entry = 0; entry < NUM_PEND; entry++) begin
+      kept_count = kept_count + COUNT_W'(valid_r[entry] && !retire[entry]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= kept_count + COUNT_W'(i_alloc_valid) - COUNT_W'(o_nack_valid);
+    end
+  end
+
   assign remove = retire | nack_onehot;
   assign keep = valid_r & ~remove;
   // A message accepted while its VI recovers joins the rollback
@@ -302,6 +317,10 @@ module kh_mbx_pend
   end
 
   // ASSERTIONS
+  a_count_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == $countones(valid_r));
+  a_nack_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (nack_onehot & retire) == '0);
   a_alloc_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !(&valid_r));
   a_b_matches_write :
