@@ -194,7 +194,8 @@ The change that moved per-VI state into SECDED RAMs and added SECDED to
 every control RAM was reviewed from the requirements and the microarchitecture
 notes alone, before its RTL. The first sixteen rows are the faults that review
 showed. The rest were found while the units were built, and the last rows
-come from the answer path and packetizer work that went with the change.
+come from the answer path and packetizer work that went with the change, and
+from the timing and recovery work that followed it (A3, A4).
 
 .. list-table::
    :header-rows: 1
@@ -401,3 +402,14 @@ come from the answer path and packetizer work that went with the change.
        resend and is not done.
      - no directed check. Measured from the fabric records of
        ``test_recovery`` on its seed outside the suite
+   * - A4
+     - To take the mailbox ready logic off the dedup read address, which
+       drives 64 way macros in the large build, the address now selects on
+       an offered head flit. A head flit refused for many cycles then stops
+       the dedup sweep for that long.
+     - low
+     - None needed. A refusal ends when slots or pending entries drain, far
+       inside the 2^32 cycles before a dedup timestamp wraps, and the sweep
+       reads in every cycle without an offered head.
+     - kh_mbx ``random_traffic_and_reset``, protocol model
+       ``proto_mbx_no_sweep_margin``
