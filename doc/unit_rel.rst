@@ -175,6 +175,16 @@ blocked answer lets a different entry's event through. Answers and departures
 have no ready. First departures are blind writes to the departure RAM and
 never use a slot, and later departures wait in a queue of 8.
 
+The timer pop offered to issue comes from flops. It is a held rescue when
+there is one, or else the wheel candidate, and each of them keeps its entry's
+live bit in a flop beside it. The bit is
+looked up one cycle ahead, in ``kh_rel_rescue``, for the index that the
+register will hold, and a free or allocation of that entry in the same cycle
+is forwarded into it, so it always equals the entry's ``live`` flop. A wheel
+pop of a free entry is therefore still dropped in the cycle it is offered.
+The ``live``, ``fresh``, ``departed``, ``rec_valid`` and poison flops of the
+issued event are read at issue.
+
 Priority boost
 ~~~~~~~~~~~~~~
 
@@ -642,18 +652,22 @@ are cut off. ``kh_rel_rescue`` then works as follows:
 - A link never goes more than ``NUM_SLOT - 2`` slots ahead, so after
   ``NUM_SLOT`` cursor advances since the latest cut every reachable suspect
   has been popped. The suspects still linked are exactly the entries cut off.
-- One scan over the entries then offers each of them to the pop port, ahead
-  of the wheel candidate, which is never rescued itself.
+- One scan over the entries then holds each of them in a register for a
+  cycle and offers it to the pop port, ahead of the wheel candidate, which is
+  never rescued itself. An entry leaves the suspects when it is held, and a
+  cut does not make a held entry suspect again.
 
 A cut-off entry is in no list, so it is never popped twice and never linked
 twice. A rescue is boosted as soon as it is offered (see Priority boost), so
 it waits only while an event of its own entry is in the stages, at most three
-cycles. The scan therefore ends within ``4 * NUM_TRACK`` cycles under any
-load. A cut-off entry is popped at most one turn (``NUM_SLOT * 32`` = 4,096
-cycles while the wheel keeps up with time) plus ``4 * NUM_TRACK`` cycles
-after the cut, once the resend queues and the resend cap allow it. For these
-entries the retry bound grows by that much (4,608 cycles in the small build
-and 8,192 in the large one).
+cycles. The next entry is held in the cycle the previous one issues, so the
+scan still ends within ``4 * NUM_TRACK`` cycles under any load, and its last
+rescue issues at most five cycles after it was found. A cut-off entry is
+popped at most one turn (``NUM_SLOT * 32`` = 4,096 cycles while the wheel
+keeps up with time) plus ``4 * NUM_TRACK`` cycles after the cut, once the
+resend queues and the resend cap allow it. For these entries the retry bound
+grows by that much (4,608 cycles in the small build and 8,192 in the large
+one).
 
 ECC report
 ~~~~~~~~~~

@@ -142,12 +142,16 @@ module kh_rel
   logic                 pop_valid;
   logic [    IDX_W-1:0] pop_index;
   logic                 pop_rescue;
+  logic                 pop_live;
   logic                 pop_take;
   logic                 wheel_pop_valid;
   logic [    IDX_W-1:0] wheel_pop_index;
   logic                 wheel_pop_take;
+  logic                 wheel_load;
+  logic [    IDX_W-1:0] wheel_load_index;
   logic                 wheel_advance;
   logic [NUM_TRACK-1:0] linked;
+  logic [NUM_TRACK-1:0] live;
 
   assign horizon = (i_cfg.timeout < i_cfg.backoff_base) ? i_cfg.timeout : i_cfg.backoff_base;
   assign horizon_slots = horizon[23:GRAN_W];
@@ -180,6 +184,8 @@ module kh_rel
       .o_pop_valid          (wheel_pop_valid),
       .o_pop_index          (wheel_pop_index),
       .i_pop_take           (wheel_pop_take),
+      .o_load               (wheel_load),
+      .o_load_index         (wheel_load_index),
       .o_advance            (wheel_advance),
       .o_ecc_corrected      (wheel_ecc_corrected),
       .o_ecc_lost           (wheel_ecc_lost),
@@ -189,18 +195,26 @@ module kh_rel
   kh_rel_rescue #(
       .NUM_TRACK(NUM_TRACK)
   ) u_rescue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cut        (wheel_ecc_lost),
-      .i_advance    (wheel_advance),
-      .i_linked     (linked),
-      .i_wheel_valid(wheel_pop_valid),
-      .i_wheel_index(wheel_pop_index),
-      .o_wheel_take (wheel_pop_take),
-      .o_pop_valid  (pop_valid),
-      .o_pop_index  (pop_index),
-      .o_pop_rescue (pop_rescue),
-      .i_pop_take   (pop_take)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cut             (wheel_ecc_lost),
+      .i_advance         (wheel_advance),
+      .i_linked          (linked),
+      .i_live            (live),
+      .i_free_valid      (free_valid),
+      .i_free_index      (free_tag.index[IDX_W-1:0]),
+      .i_alloc_valid     (i_launch_valid && i_launch.first),
+      .i_alloc_index     (i_launch.tag.index[IDX_W-1:0]),
+      .i_wheel_valid     (wheel_pop_valid),
+      .i_wheel_index     (wheel_pop_index),
+      .i_wheel_load      (wheel_load),
+      .i_wheel_load_index(wheel_load_index),
+      .o_wheel_take      (wheel_pop_take),
+      .o_pop_valid       (pop_valid),
+      .o_pop_index       (pop_index),
+      .o_pop_rescue      (pop_rescue),
+      .o_pop_live        (pop_live),
+      .i_pop_take        (pop_take)
   );
 
   // PIPELINE
@@ -275,8 +289,10 @@ module kh_rel
       .i_pop_valid          (pop_valid),
       .i_pop_index          (pop_index),
       .i_pop_rescue         (pop_rescue),
+      .i_pop_live           (pop_live),
       .o_pop_take           (pop_take),
       .o_linked             (linked),
+      .o_live               (live),
       .o_free_valid         (free_valid),
       .o_free               (free_tag),
       .o_resend_valid       (resend_valid),

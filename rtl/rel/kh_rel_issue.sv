@@ -38,11 +38,11 @@ module kh_rel_issue
     input logic i_pop_valid,
     input logic [IDX_W-1:0] i_pop_index,
     input logic i_pop_rescue,  // a cut-off entry, boosted without waiting
+    input logic i_pop_live,  // the offered entry is allocated
     output logic o_pop_take,
     output logic o_pop_drop,
 
     // Entry flops and room
-    input logic [NUM_TRACK-1:0] i_live,
     input logic [NUM_TRACK-1:0] i_has_msg,
     input logic [REC_W-1:0] i_msg_rec[NUM_TRACK],
     input logic i_msg_room,  // stop and done queues can take four more
@@ -284,13 +284,13 @@ module kh_rel_issue
     // A popped entry that is already free leaves its list here, with no slot used
     cand_ev[SRC_POP].kind = EV_POP;
     cand_ev[SRC_POP].tag.index = TAG_INDEX_W'(i_pop_index);
-    cand_valid[SRC_POP] = i_pop_valid && i_live[i_pop_index] && i_resend_room &&
+    cand_valid[SRC_POP] = i_pop_valid && i_pop_live && i_resend_room &&
         resend_out_r <= RESEND_CNT_W'(RESEND_LIMIT - NUM_STAGE - 1);
     cand_entry[SRC_POP] = 1'b1;
     cand_idx[SRC_POP] = i_pop_index;
   end
 
-  assign o_pop_drop = i_pop_valid && !i_live[i_pop_index];
+  assign o_pop_drop = i_pop_valid && !i_pop_live;
 
   // SELECTION
   // Highest priority source that is clear of the stages ahead. Message records are forwarded
@@ -368,7 +368,7 @@ module kh_rel_issue
   logic                   other_wait;
   logic [BOOST_CNT_W-1:0] refused_r;
 
-  assign pop_wait = i_pop_valid && i_live[i_pop_index];
+  assign pop_wait = i_pop_valid && i_pop_live;
   assign other_wait = pop_wait || |cand_valid[SRC_NOTE:SRC_DEP];
   assign pop_issue = issue && sel == SRC_POP;
   assign other_issue = issue && sel != SRC_ANS;

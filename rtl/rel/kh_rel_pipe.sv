@@ -55,8 +55,10 @@ module kh_rel_pipe
     input  logic                 i_pop_valid,
     input  logic [    IDX_W-1:0] i_pop_index,
     input  logic                 i_pop_rescue,           // rescues are boosted at once
+    input  logic                 i_pop_live,             // live bit of the offered entry
     output logic                 o_pop_take,
     output logic [NUM_TRACK-1:0] o_linked,               // entry is in a timer list or about to be
+    output logic [NUM_TRACK-1:0] o_live,
 
     // Results
     output logic            o_free_valid,
@@ -165,9 +167,9 @@ module kh_rel_pipe
       .i_pop_valid       (i_pop_valid),
       .i_pop_index       (i_pop_index),
       .i_pop_rescue      (i_pop_rescue),
+      .i_pop_live        (i_pop_live),
       .o_pop_take        (o_pop_take),
       .o_pop_drop        (pop_drop),
-      .i_live            (live_r),
       .i_has_msg         (has_msg_r),
       .i_msg_rec         (msg_rec_r),
       .i_msg_room        (i_msg_room),
@@ -577,6 +579,7 @@ module kh_rel_pipe
   // A popped entry is out of its list, so it is relinked whenever it still needs a timer.
   assign s3_link = s3_hold && (s3_pop || !linked_r[s3_idx]);
   assign o_linked = linked_r;
+  assign o_live = live_r;
   assign o_pipe_link_valid = s3_link;
   assign o_pipe_link_index = s3_idx;
   assign o_pipe_link_deadline = s3_deadline;

@@ -19,6 +19,8 @@ module kh_rel_wheel
     output logic              o_pop_valid,
     output logic [ IDX_W-1:0] o_pop_index,
     input  logic              i_pop_take,
+    output logic              o_load,                 // the candidate is replaced
+    output logic [ IDX_W-1:0] o_load_index,
     output logic              o_advance,
 
     // A next pointer that cannot be read ends its list there
@@ -142,6 +144,8 @@ module kh_rel_wheel
 
   assign o_pop_valid = cand_valid_r;
   assign o_pop_index = cand_index_r;
+  assign o_load = load;
+  assign o_load_index = load_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
