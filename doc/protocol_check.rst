@@ -132,9 +132,9 @@ The checks are:
   (liveness)
 
 With rumur 2025.02.02, gcc 12 at ``-O2 -mcx16`` and two verifier threads, the
-``pipe`` run passes with 2,383,640 states in 211 seconds, most of it in the
+``pipe`` run passes with 2,507,448 states in 204 seconds, most of it in the
 single-threaded liveness check. ``pipe_no_msg_fwd`` fails with "message
-counter update lost" after 190 states.
+counter update lost" after a few hundred states.
 
 Run times and state counts
 --------------------------
@@ -142,9 +142,11 @@ Run times and state counts
 These were measured on an 8-core machine with ``make model`` (that is,
 ``dv/murphi/run.sh``), rumur 2025.02.02 and gcc 12 at ``-O2 -mcx16``. The
 time is the model run alone, taken while synthesis runs loaded the machine.
-The last ``make model``, after the kh_rel message record became a forwarded
-value instead of a hazard key, passed every check in 5 minutes 27 seconds
-(the largest run, ``pipe``, took 100 seconds).
+The last ``make model``, after timer pops and the final count were allowed to
+pass a waiting answer in the pipeline model, passed every check in 7 minutes
+50 seconds (the largest run, ``pipe``, took 204 seconds). A failing variant
+stops at the first counterexample one of its threads finds, so its state
+count and sometimes its message change from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -163,116 +165,116 @@ value instead of a hazard key, passed every check in 5 minutes 27 seconds
      - pass
      - pass
      - 315,678
-     - 16
+     - 17
    * - ``proto_write``
      - pass
      - pass
      - 560,738
-     - 24
+     - 22
    * - ``proto_read``
      - pass
      - pass
      - 1,166,500
-     - 43
+     - 50
    * - ``proto_write_no_drain``
      - fail
      - newer write data overwritten
-     - 14,177
+     - 24,925
      - 0
    * - ``proto_mbx_no_drain``
      - fail
      - mailbox message enqueued after its completion
-     - 1,833
+     - 4,325
      - 0
    * - ``proto_mbx_short_drain``
      - fail
      - mailbox message enqueued after its completion
-     - 2,161
+     - 6,369
      - 0
    * - ``proto_write_no_hold_drop``
      - fail
      - newer write data overwritten
-     - 5,625
+     - 15,758
      - 0
    * - ``proto_write_no_resend_hold``
      - fail
      - resend read the source after completion
-     - 491
+     - 783
      - 0
    * - ``proto_dedup_no_pending_way``
      - fail
      - no free dedup way for a delivered message
-     - 546
+     - 1,569
      - 0
    * - ``proto_dedup_no_way_margin``
      - fail
      - mailbox message enqueued twice
-     - 197,941
-     - 2
+     - 200,503
+     - 3
    * - ``proto_mbx_no_pending_keep``
      - fail
      - no free dedup way for a delivered message
-     - 32,498
-     - 1
+     - 20,544
+     - 0
    * - ``proto_mbx_no_sweep_margin``
      - fail
      - mailbox message enqueued twice
-     - 102,800
+     - 93,210
      - 1
    * - ``proto_mbx_no_stop_at_depart``
      - fail
      - mailbox message enqueued twice
-     - 85,016
-     - 1
+     - 18,527
+     - 0
    * - ``proto_mbx_no_inc_echo``
      - fail
      - answer for an entry that never sent
-     - 10,259
+     - 11,496
      - 0
    * - ``proto_read_one_inc``
      - fail
      - stale READ_RESP placed in a newer read
-     - 563
+     - 586
      - 0
    * - ``proto_read_no_close_drained``
      - fail
      - stale READ_RESP placed in a newer read
-     - 586
+     - 598
      - 0
    * - ``proto_mbx_no_rx_quiet``
      - fail
      - mailbox message enqueued twice
-     - 42,907
+     - 55,876
      - 1
    * - ``proto_write_no_tx_quiet``
      - fail
      - newer write data overwritten
-     - 13,374
+     - 13,774
      - 0
    * - ``proto_mbx_no_nack_unknown``
      - fail
      - NACK status for a message that was enqueued
-     - 101,212
+     - 72,263
      - 1
    * - ``pipe``
      - pass
      - pass
-     - 2,383,640
-     - 100
+     - 2,507,448
+     - 204
    * - ``pipe_no_msg_fwd``
      - fail
      - message counter update lost
-     - 501
+     - 991
      - 0
    * - ``pipe_no_link_min``
      - fail
      - timer popped an entry after its deadline
-     - 4,444
+     - 6,657
      - 0
    * - ``pipe_no_drop_first``
      - fail
      - busy entry off the timer wheel
-     - 1,479
+     - 1,358
      - 0
 
 What the models leave out
