@@ -375,94 +375,20 @@ MAILBOX_VIS = (5, 6)
 KILLED_PATH = 2
 
 
-@cocotb.test()
-async def test_recovery(dut):
-    bench = RecoveryBench(dut, seed=701, watchdog=400000)
-    spread_paths(bench)
-    rng = random.Random(701)
-    await bench.setup()
+async def recovery_run(bench, rng, work, label, clean_wait, lossy_wait):
+    """A clean run and then the same work on a lossy fabric, with one path lost a third of the way in."""
     bench.mailboxes.start_consumers(VIS + MAILBOX_VIS)
-
-    # Clean run
-    ops, senders, start = await workload(bench, rng, 3, 2, VIS, MAILBOX_VIS, 16)
-    await bench.wait_ops(ops, 100000)
-    clean, clean_cycles = goodput(ops, start)
-    for task in senders:
-        await task
-    await bench.mailboxes.finish()
-    clean_messages = list(bench.mailboxes.messages)
-
-    # Same work on a lossy fabric, with one path lost a third of the way in
-    impair(bench)
-    seen = {}
-    watcher = cocotb.start_soon(watch_paths(bench, seen))
-    ops2, senders, start = await workload(bench, rng, 3, 2, VIS, MAILBOX_VIS, 16)
-    await bench.h.cycles(clean_cycles // 3)
-    bench.fabric.kill_path(KILLED_PATH)
-    bench.log.info("path %d killed at cycle %d", KILLED_PATH, bench.cycle)
-    await bench.wait_ops(ops2, 200000)
-    lossy, lossy_cycles = goodput(ops2, start)
-    for task in senders:
-        await task
-    await bench.mailboxes.finish()
-    watcher.cancel()
-
-    bench.fabric.drop_prob = {"request": 0.0, "answer": 0.0, "read": 0.0}
-    bench.fabric.corrupt_prob = 0.0
-    await bench.finish(timeout=60000)
-    bench.mailboxes.check()
-
-    fabric = bench.fabric
-    lost = sum(p.fate in ("dropped", "killed") for p in fabric.packets)
-    corrupted = [p for p in fabric.packets if p.corrupted]
-    faults = sum(r.write and r.fault != R.MF_NONE for k in range(2) for r in bench.memory(k).requests)
-    stats = [await bench.counters(k, ("RETRANSMIT", "RX_CRC_ERR", "PATH_FAILED")) for k in range(2)]
-    line = (
-        f"RECOVERY clean {100 * clean:.1f}% ({clean_cycles} cycles), lossy {100 * lossy:.1f}% ({lossy_cycles} cycles),"
-        f" ratio {lossy / clean:.2f} (target {GOODPUT_RATIO_MIN:.2f}); {lost} packets lost, {len(corrupted)} corrupted,"
-        f" {faults} write faults, {len(bench.mailboxes.messages) - len(clean_messages)} messages,"
-        f" counters {stats}, path failed at {seen}"
-    )
-    record_figure(bench.log, line)
-
-    # Every corrupted packet that reached a node failed its CRC there
-    for k in range(2):
-        hit = sum(p.fate == "delivered" and p.dst == k for p in corrupted)
-        errors = stats[k]["RX_CRC_ERR"]
-        assert errors == hit, f"nic{k} RX_CRC_ERR {errors}, {hit} corrupted packets arrived"
-    assert all((k, KILLED_PATH) in seen for k in range(2)), f"killed path not shown failed: {seen}"
-    assert lossy >= GOODPUT_RATIO_MIN * clean, f"lossy goodput {100 * lossy:.1f}% below 60% of {100 * clean:.1f}%"
-
-
-# SUSTAINED RECOVERY
-
-# About four times the RDMA work of test_recovery, with the messages spread over the whole run. One slow packet
-# at the end then moves the lossy time by a few percent, where in the short run it can add a quarter
-SUSTAINED_WRITES = 13
-SUSTAINED_READS = 8
-SUSTAINED_MESSAGES = 64
-SUSTAINED_GAP = (200, 600)
-
-
-@cocotb.test()
-async def test_recovery_sustained(dut):
-    bench = RecoveryBench(dut, seed=711, watchdog=600000)
-    spread_paths(bench)
-    rng = random.Random(711)
-    await bench.setup()
-    bench.mailboxes.start_consumers(VIS + MAILBOX_VIS)
-    work = (SUSTAINED_WRITES, SUSTAINED_READS, VIS, MAILBOX_VIS, SUSTAINED_MESSAGES, SUSTAINED_GAP)
 
     # Clean run
     ops, senders, start = await workload(bench, rng, *work)
-    await bench.wait_ops(ops, 200000)
+    await bench.wait_ops(ops, clean_wait)
     clean, clean_cycles = goodput(ops, start)
     for task in senders:
         await task
     await bench.mailboxes.finish()
     clean_messages = len(bench.mailboxes.messages)
 
-    # Lossy run, one path lost a third of the way in
+    # Lossy run
     impair(bench)
     seen = {}
     watcher = cocotb.start_soon(watch_paths(bench, seen))
@@ -470,7 +396,7 @@ async def test_recovery_sustained(dut):
     await bench.h.cycles(clean_cycles // 3)
     bench.fabric.kill_path(KILLED_PATH)
     bench.log.info("path %d killed at cycle %d", KILLED_PATH, bench.cycle)
-    await bench.wait_ops(ops, 300000)
+    await bench.wait_ops(ops, lossy_wait)
     lossy, lossy_cycles = goodput(ops, start)
     for task in senders:
         await task
@@ -489,19 +415,49 @@ async def test_recovery_sustained(dut):
     faults = sum(r.write and r.fault != R.MF_NONE for k in range(2) for r in bench.memory(k).requests)
     stats = [await bench.counters(k, ("RETRANSMIT", "RX_CRC_ERR", "PATH_FAILED")) for k in range(2)]
     line = (
-        f"RECOVERY SUSTAINED clean {100 * clean:.1f}% ({clean_cycles} cycles),"
-        f" lossy {100 * lossy:.1f}% ({lossy_cycles} cycles), ratio {lossy / clean:.2f}"
-        f" (target {GOODPUT_RATIO_MIN:.2f}); {lost} packets lost, {len(corrupted)} corrupted, {faults} write faults,"
-        f" {len(bench.mailboxes.messages) - clean_messages} messages, counters {stats}, path failed at {seen}"
+        f"{label} clean {100 * clean:.1f}% ({clean_cycles} cycles), lossy {100 * lossy:.1f}% ({lossy_cycles} cycles),"
+        f" ratio {lossy / clean:.2f} (target {GOODPUT_RATIO_MIN:.2f}); {lost} packets lost, {len(corrupted)} corrupted,"
+        f" {faults} write faults, {len(bench.mailboxes.messages) - clean_messages} messages,"
+        f" counters {stats}, path failed at {seen}"
     )
     record_figure(bench.log, line)
 
+    # Every corrupted packet that reached a node failed its CRC there
     for k in range(2):
         hit = sum(p.fate == "delivered" and p.dst == k for p in corrupted)
         errors = stats[k]["RX_CRC_ERR"]
         assert errors == hit, f"nic{k} RX_CRC_ERR {errors}, {hit} corrupted packets arrived"
     assert all((k, KILLED_PATH) in seen for k in range(2)), f"killed path not shown failed: {seen}"
     assert lossy >= GOODPUT_RATIO_MIN * clean, f"lossy goodput {100 * lossy:.1f}% below 60% of {100 * clean:.1f}%"
+
+
+@cocotb.test()
+async def test_recovery(dut):
+    bench = RecoveryBench(dut, seed=701, watchdog=400000)
+    spread_paths(bench)
+    rng = random.Random(701)
+    await bench.setup()
+    await recovery_run(bench, rng, (3, 2, VIS, MAILBOX_VIS, 16), "RECOVERY", 100000, 200000)
+
+
+# SUSTAINED RECOVERY
+
+# About four times the RDMA work of test_recovery, with the messages spread over the whole run. One slow packet
+# at the end then moves the lossy time by a few percent, where in the short run it can add a quarter
+SUSTAINED_WRITES = 13
+SUSTAINED_READS = 8
+SUSTAINED_MESSAGES = 64
+SUSTAINED_GAP = (200, 600)
+
+
+@cocotb.test()
+async def test_recovery_sustained(dut):
+    bench = RecoveryBench(dut, seed=711, watchdog=600000)
+    spread_paths(bench)
+    rng = random.Random(711)
+    await bench.setup()
+    work = (SUSTAINED_WRITES, SUSTAINED_READS, VIS, MAILBOX_VIS, SUSTAINED_MESSAGES, SUSTAINED_GAP)
+    await recovery_run(bench, rng, work, "RECOVERY SUSTAINED", 200000, 300000)
 
 
 # LATE ACK, THEN A DUPLICATE
