@@ -48,6 +48,7 @@ set flops_total 0
 set latches_total 0
 array set unit_cells {}
 array set unit_area {}
+array set unit_flops {}
 array set macro_count {}
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
@@ -60,6 +61,7 @@ foreach inst [$block getInsts] {
   if { ![info exists unit_cells($unit)] } {
     set unit_cells($unit) 0
     set unit_area($unit) 0.0
+    set unit_flops($unit) 0
   }
   incr unit_cells($unit)
   set unit_area($unit) [expr { $unit_area($unit) + $area }]
@@ -71,6 +73,7 @@ foreach inst [$block getInsts] {
     incr macro_count($master_name)
   } elseif { [string match "DFF*" $master_name] } {
     incr flops_total
+    incr unit_flops($unit)
   } elseif { [string match "DHL*" $master_name] || [string match "DLL*" $master_name] } {
     incr latches_total
   }
@@ -128,13 +131,15 @@ foreach name [lsort [array names macro_count]] {
 }
 puts $summary ""
 
-puts $summary "unit       cells      area_um2  failing   tns_ps  worst_ps  worst_start -> worst_end"
+puts $summary "unit       cells    flops      area_um2  failing   tns_ps  worst_ps  worst_start -> worst_end"
 foreach unit [lsort -unique [concat [array names unit_cells] [array names unit_failing]]] {
   if { ![info exists unit_cells($unit)] } {
     set unit_cells($unit) 0
     set unit_area($unit) 0.0
+    set unit_flops($unit) 0
   }
-  set line [format "%-10s %6d %12.1f" $unit $unit_cells($unit) $unit_area($unit)]
+  set line [format "%-10s %6d %8d %12.1f" $unit $unit_cells($unit) $unit_flops($unit) \
+    $unit_area($unit)]
   if { [info exists unit_failing($unit)] } {
     lassign $unit_worst($unit) slack start end
     append line [format " %8d %9.0f %9.1f  %s -> %s" $unit_failing($unit) \
