@@ -138,7 +138,9 @@ module kh_tx_sched
   assign rs_alive = 32'(i_resend.owner.slot) < NUM_ENT && i_alloc[rs_ent] && !i_imm[rs_ent] &&
       !i_halted[rs_ent];
   assign rs_chunk = RC_W'(i_resend.owner.number);
-  assign final_free = !final_valid_r || i_final_ready;
+  // A new final count waits for the register to empty, so that kh_rel's ready, which comes from
+  // its issue select, does not reach the pick.
+  assign final_free = !final_valid_r;
   assign house_td_free = i_td_free_need[house_pick];
   assign house_imm = i_imm_need[house_pick];
   assign td_err = i_kind[house_pick] == EK_SERVED && !i_imm[house_pick];
