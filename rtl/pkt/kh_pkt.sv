@@ -173,7 +173,12 @@ module kh_pkt
   logic pdid_merge;
   logic pdid_corrected;
   logic pdid_uncorrectable;
-  kh_ecc_rpt_t ecc_r;
+  // Three reads at most, so each count register holds two bits
+  logic [1:0] ecc_corrected_r;
+  logic [1:0] ecc_uncorrected_r;
+  logic [7:0] ecc_ram_r;
+  logic [ECC_INDEX_W-1:0] ecc_index_r;
+  logic ecc_disable_r;
 
   // SEND STAGE
   logic x_valid;
@@ -584,29 +589,40 @@ module kh_pkt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ecc_r <= '0;
+      ecc_corrected_r   <= '0;
+      ecc_uncorrected_r <= '0;
+      ecc_ram_r         <= '0;
+      ecc_index_r       <= '0;
+      ecc_disable_r     <= 1'b0;
     end else begin
-      ecc_r.corrected <= ECC_CNT_W'(pdid_corrected) + ECC_CNT_W'(c_code_used && code_corrected) +
-          ECC_CNT_W'(cmd_used && cmd_corrected);
-      ecc_r.uncorrected <= ECC_CNT_W'(pdid_bad) + ECC_CNT_W'(code_bad) + ECC_CNT_W'(cmd_bad);
+      ecc_corrected_r <= 2'(pdid_corrected) + 2'(c_code_used && code_corrected) +
+          2'(cmd_used && cmd_corrected);
+      ecc_uncorrected_r <= 2'(pdid_bad) + 2'(code_bad) + 2'(cmd_bad);
       if (pdid_bad) begin
-        ecc_r.ram   <= ECC_RAM_PKT_CTX;
-        ecc_r.index <= ECC_INDEX_W'(pdid_vi);
+        ecc_ram_r   <= ECC_RAM_PKT_CTX;
+        ecc_index_r <= ECC_INDEX_W'(pdid_vi);
       end else if (cmd_bad) begin
-        ecc_r.ram   <= ECC_RAM_PKT_CMD;
-        ecc_r.index <= ECC_INDEX_W'(cmd_line);
+        ecc_ram_r   <= ECC_RAM_PKT_CMD;
+        ecc_index_r <= ECC_INDEX_W'(cmd_line);
       end else if (code_bad) begin
-        ecc_r.ram   <= ECC_RAM_PKT_CODE;
-        ecc_r.index <= ECC_INDEX_W'(code_rd_line_r);
+        ecc_ram_r   <= ECC_RAM_PKT_CODE;
+        ecc_index_r <= ECC_INDEX_W'(code_rd_line_r);
       end else begin
-        ecc_r.ram   <= '0;
-        ecc_r.index <= '0;
+        ecc_ram_r   <= '0;
+        ecc_index_r <= '0;
       end
-      ecc_r.disable_vi <= pdid_bad && !pdid_merge;
+      ecc_disable_r <= pdid_bad && !pdid_merge;
     end
   end
 
-  assign o_ecc = ecc_r;
+  always_comb begin
+    o_ecc             = '0;
+    o_ecc.corrected   = ECC_CNT_W'(ecc_corrected_r);
+    o_ecc.uncorrected = ECC_CNT_W'(ecc_uncorrected_r);
+    o_ecc.ram         = ecc_ram_r;
+    o_ecc.index       = ecc_index_r;
+    o_ecc.disable_vi  = ecc_disable_r;
+  end
 
   // ASSERTIONS
   a_code_read :
