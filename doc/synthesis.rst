@@ -123,97 +123,319 @@ by hand.
 Results
 -------
 
-All figures are pre-placement, at the slow corner (``WC``) for setup and at
-both corners for hold, with ideal clocks and no wire load.
+All figures are before placement, after ``repair_design``, at the slow corner
+(``WC``) for setup and at both corners for hold, with ideal clocks and no wire
+load. Both builds were synthesized whole by ``make synth`` from the same
+tree, which is this release without the two fixes at the end of this
+section.
 
 .. list-table:: Full-chip synthesis (``make synth``)
    :header-rows: 1
 
    * - Figure
-     - Small build, per-VI state in flops
-     - Small build, per-VI state in RAM
+     - Small build
+     - Large build
    * - cells
-     - 843,049
-     - 1,000,283
+     - 995,371
+     - 1,176,625
    * - flops
-     - 132,986
-     - 160,744
+     - 156,915
+     - 155,816
    * - area (um2)
-     - 141,249
-     - 162,989
-   * - macros (fakeregfile 128x64, 64x64, 32x46)
-     - 38, 58, 23
-     - 36, 58, 24
+     - 162,346
+     - 262,641
+   * - macros
+     - fakeregfile 128x64: 40, 64x64: 58, 32x46: 24
+     - fakeregfile 128x64: 340, fakeregfile 32x46: 20, fakeregfile 64x64: 54
    * - setup WNS (ps)
-     - -594.9
-     - -125.6
+     - -389.3
+     - -271.0
    * - setup TNS (ps)
-     - -2,447,626
-     - -89,022
+     - -35,050
+     - -8,091
    * - failing endpoints
-     - 11,151
-     - 1,599
-   * - hold WNS (ps)
-     - -2.3
-     - -2.3
+     - 114
+     - 127
+   * - setup WNS as mapped (ps)
+     - -389.3
+     - -783.9
+   * - hold WNS, WC / BC (ps)
+     - 47.8 / -2.0
+     - 47.8 / -2.0
+   * - Yosys and ABC wall time
+     - 56 min
+     - 1 h 41 min
 
-The first column is the tree before the per-VI state moved into RAM, the
-second the tree after it, before the kh_rel SECDED work and the two fixes
-below. In the small build most per-VI RAMs hold 4,096 bits or fewer, so the
-wrappers keep them as flops, and the ECC logic adds to that. This is why the
-small build grew. The large build moves them onto macros.
+The flops per unit come from the summary of ``synth_timing.tcl`` in this
+release, run again on the two ``make synth`` netlists.
 
-In the second run every failing endpoint is in kh_rx. All 20 worst paths
-start at the VC1 intake (``u_rx/u_vc1/u_intake``), pass the read table
-lookup, the READ_RESP decision and the write issue in ``u_rx/u_wr``, and end
-at the read chunk bitmap (``u_rx/u_rtab/bitmap_r``), the worst at -125.6 ps.
-We fixed it in two steps and checked each with a synthesis of kh_rx alone at
-the small build's sizes, from the same configuration and constraints
-(``KH_UNIT=rx``, ``KH_BUILD=small``):
-
-.. list-table:: kh_rx alone, small build
+.. list-table:: Cells and flops per unit (``make synth``)
    :header-rows: 1
 
-   * - RTL
+   * - Unit
+     - Small cells
+     - Small flops
+     - Large cells
+     - Large flops
+   * - top level
+     - 2,948
+     - 2
+     - 2,948
+     - 2
+   * - kh_axi_m
+     - 14,393
+     - 2,637
+     - 14,425
+     - 2,637
+   * - kh_cq
+     - 81,855
+     - 13,568
+     - 49,448
+     - 5,666
+   * - kh_err
+     - 26,371
+     - 4,346
+     - 32,655
+     - 4,702
+   * - kh_fmt
+     - 56,047
+     - 6,619
+     - 56,021
+     - 6,613
+   * - kh_host_if
+     - 38,802
+     - 7,587
+     - 44,260
+     - 8,045
+   * - kh_mbx
+     - 155,184
+     - 20,804
+     - 124,895
+     - 13,381
+   * - kh_net
+     - 35,209
+     - 6,995
+     - 37,198
+     - 7,411
+   * - kh_pkt
+     - 143,973
+     - 23,857
+     - 119,644
+     - 10,671
+   * - kh_rel
+     - 138,839
+     - 22,392
+     - 212,845
+     - 27,757
+   * - kh_rx
+     - 102,620
+     - 16,716
+     - 156,137
+     - 23,714
+   * - kh_tx
+     - 199,130
+     - 31,392
+     - 326,149
+     - 45,217
+
+Failing paths
+~~~~~~~~~~~~~
+
+In the small build all 114 failing endpoints sit at the end of one path that
+crosses four units. It starts at a kh_tx_src flop, passes kh_fmt's transmit
+handshake, kh_rel's launch count and issue select (the ready of the final
+count), and then kh_tx_sched's housekeeping pick, and ends at kh_tx's
+READ_ERR count (``err_left_r``) and the read data register of the served-job
+reply RAM. The 20 worst endpoints are:
+
+.. list-table:: Small build, 20 worst endpoints
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``u_tx.u_src`` flop
+     - ``u_tx.err_left_r`` bits 4, 2, 7, 1, 5, 6, 3
+     - -389.3, -382.8, -381.8, -373.5, -369.3, -369.3, -366.1
+   * - ``u_tx.u_src`` flop
+     - ``u_tx.u_msg/u_job.u_reply/u_ram.o_rd_data`` bits 45 to 57
+     - -348.9 each
+
+The run before the kh_tx and kh_rel changes of this release met the clock
+with 180.1 ps of slack in the small build, so the path grew with the
+scheduler split and the issue boost.
+
+In the large build the 127 failing endpoints start at the same kh_tx_src
+flop. 79 are in kh_tx, on the same path as in the small build (worst -271.0
+ps at ``err_left_r``), and also end at the work pick register and the read
+enable of the message table's tiles, which follow the same pick. 48 are in
+kh_rel (worst -118.3 ps). They leave kh_fmt's transmit handshake for kh_rel's
+allocation and end at the write data of the static tracking RAM tiles. The
+20 worst endpoints are:
+
+.. list-table:: Large build, 20 worst endpoints (all from one ``u_tx.u_src`` flop)
+   :header-rows: 1
+
+   * - End
+     - Slack (ps)
+   * - ``u_tx.err_left_r`` bits 4, 2, 7, 1, 5, 6, 3, 0
+     - -271.0, -264.5, -263.7, -255.3, -251.0, -251.0, -247.9, -164.9
+   * - ``u_tx.u_msg/u_sched/u_work_pick/o_index`` bits 0 to 3
+     - -140.5, -140.5, -140.5, -138.8
+   * - read enable of message table tiles 0 to 5
+     - -125.0 each
+   * - ``u_tx.u_msg/u_sched/u_work_pick/first_r[41]``
+     - -119.7
+   * - ``u_rel/u_pipe/u_store/u_static_ram`` tile write data bit 14
+     - -118.3
+
+The kh_tx part is cut by the final-count change below. The kh_rel part,
+from kh_tx_src through kh_fmt into the allocation write, is not fixed yet.
+
+The worst hold path at the fast corner runs from a kh_rel flop into the write
+data pin of a fakeregfile macro, whose hold time is 50 ps. With ideal clocks
+no hold is fixed yet, and the flow repairs hold after clock tree synthesis.
+
+Netlist check
+~~~~~~~~~~~~~
+
+The large build's netlist check passed (155,816 flops, no latch, no
+constant-driven or self-held flop). The small build's found no latch and no
+self-held flop, and
+one flop fed by a tie cell: bit 2 of the corrected count in kh_pkt's ECC
+report, which sums three reads and so never reaches 4. kh_pkt now holds each
+count in a two-bit register. ``constant_flops.sh`` lists six bits in the
+small build and two in the large one, the entry and read-tag bits of
+kh_tx_plan's stage register above their widths. The RTL sets them to zero before the register so that Yosys
+removes them, and no flop is left for them.
+
+Fixes after the runs
+~~~~~~~~~~~~~~~~~~~~
+
+Two changes came after these runs and were checked by the unit and
+top-level tests, but not by another whole-chip synthesis:
+
+- ``kh_tx_sched`` loads a new final count only into an empty register, so
+  kh_rel's ready reaches nothing but that register's valid bit. This cuts
+  the failing small-build path above.
+- kh_pkt's ECC report counts are two-bit registers.
+
+Units alone at the large build
+------------------------------
+
+Each unit was also synthesized alone at the large build, from the same
+configuration and constraints (``KH_UNIT``, ``KH_BUILD=large``), to find its
+failing paths before the whole chip finished. Every port of a unit then
+carries the 500 ps input or output delay, which is harsher than inside the
+block for a port fed from a register, such as the teardown pulse from kh_err.
+The setup figures are after ``repair_design``, except for kh_tx, which was
+timed as mapped. The runs were made on the RTL of this release, except that
+kh_tx was timed before the last kh_rel change, which does not touch it.
+
+.. list-table:: Units alone, large build
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
      - Setup WNS (ps)
-     - Setup TNS (ps)
-     - Failing endpoints
-   * - finished writes update the bitmap and count a cycle later
-     - -56.1
-     - -11,065
-     - 427
-   * - the READ_RESP decision reads a per-slot live bit instead of the tag
-       lookup
-     - 21.2
-     - 0
-     - 0
+     - Wall time
+   * - kh_tx
+     - 330,073
+     - 45,217
+     - 53,904
+     - 255.1
+     - 35 min
+   * - kh_rel
+     - 214,040
+     - 27,757
+     - 55,874
+     - 136.3
+     - 15 min
+   * - kh_rx
+     - 155,600
+     - 23,714
+     - 25,372
+     - 428.0
+     - 20 min
+   * - kh_mbx
+     - 127,316
+     - 13,381
+     - 37,067
+     - 216.5
+     - 17 min
+   * - kh_pkt
+     - 120,769
+     - 10,671
+     - 41,631
+     - 504.3
+     - 9 min
+   * - kh_fmt
+     - 57,921
+     - 6,615
+     - 12,692
+     - 864.8
+     - 6 min
+   * - kh_cq
+     - 49,678
+     - 5,666
+     - 10,579
+     - 279.0
+     - 12 min
+   * - kh_host_if
+     - 44,241
+     - 8,045
+     - 9,654
+     - 569.2
+     - 3 min
+   * - kh_net
+     - 37,237
+     - 7,411
+     - 9,767
+     - 499.7
+     - 3 min
+   * - kh_err
+     - 32,669
+     - 4,702
+     - 4,307
+     - 635.0
+     - 3 min
+   * - kh_axi_m
+     - 14,221
+     - 2,637
+     - 2,031
+     - 1,147.8
+     - 1 min
 
-The first step took the bitmap off the path, which then ended at the write
-issue entries of ``u_wr``. The second takes the read table lookup off it. The
-new worst path of kh_rx starts at the teardown input and has 21 ps of slack,
-which placement can still take.
+Five units failed at first and were fixed in the RTL:
 
-The worst hold path, -2.3 ps at the fast corner, runs from a kh_rel flop
-straight into the write data pin of a fakeregfile macro, whose hold time is
-50 ps. With ideal clocks no hold is fixed yet, and the flow repairs hold
-after clock tree synthesis.
-
-The netlist check of the second run found no latch and no self-held flop,
-and 8 flops fed by a tie cell, all in kh_tx: report bits of ``o_ecc`` above
-the entry index width, and bits of the scheduler stage register
-``u_plan/s1_r`` that carry the entry and chunk index above their widths in
-the small build. They come from constants that hierarchical synthesis does
-not carry across module ports. Both are now cut in the RTL (the report
-holds only the index width, and the stage clears the unused bits before its
-register). ``constant_flops.sh`` lists no constant register bit in either
-build since the kh_rel log and resend records are built from the write-back
-registers.
-
-The large build's ``make synth`` did not finish. After 2 hours 25 minutes it
-was still in ABC, mapping ``kh_tx_msg``, having spent about 50 minutes on
-``kh_pkt``, whose 1,024 channel states (3 bits each, in flops) have eleven
-indexed writers. Neither build has been synthesized whole again after the
-kh_rx and kh_tx fixes above.
+- kh_pkt took about 50 minutes in ABC inside the whole chip, because its
+  1,024 channel states had eleven indexed writers in one flat block. The
+  states now sit in ``kh_pkt_state`` with one write decode per writer, and
+  the unit maps in 9 minutes. As mapped, its payload RAM read address drives
+  64 tile pins from one gate and reads -285.6 ps. ``repair_design`` sizes
+  that driver.
+- kh_tx was still in ABC after more than half an hour. The entry state,
+  counts and scheduler picks of ``kh_tx_msg`` moved into ``kh_tx_ent``,
+  ``kh_tx_count`` and ``kh_tx_sched``, with one read per picked entry. ABC
+  still spends 18 of its 28 minutes on ``kh_tx_count``.
+- kh_rx failed at -151.8 ps from the teardown input into the write engine.
+  The teardown is now compared with each VC1 slot's copy of its VI (+18.7
+  ps), and the VC1 decision reads a per-slot ``ENABLE`` copy kept a cycle
+  ahead (+428.0 ps).
+- kh_mbx failed at -215.8 ps, from the 256-way ``ENABLE`` and written
+  selects of the context merge into the pointer zeroing. Those bits are now
+  registered in the read cycle, the pending count that feeds ``o_rx_ready``
+  is a register, and the dedup read address selects on an offered head
+  flit. As mapped, that address still drives the 64 way macros from one net
+  (-239.7 ps), which ``repair_design`` sizes.
+- kh_rel failed at -510.6 ps after its issue boost was added, from the
+  rescue candidate through the live lookup and the boost into the stage-1
+  lookups. The pop offered to issue, its rescue flag and its live bit now
+  come from flops (+136.3 ps). Its worst path runs from the cancel input
+  through the issue select and an index net of 65 loads into the stage-1
+  live lookup.
 
 Per-VI flops
 ------------
@@ -266,6 +488,6 @@ some units, which is why several figures sit a little above a multiple of
 Not run
 -------
 
-- The large build to the end of ``make synth``, and either build again after
-  the kh_rx and kh_tx fixes.
+- Either build again after the two fixes above, so the chip-level timing of
+  this release is not shown closed.
 - ``make pnr``.

@@ -101,42 +101,66 @@ round trip.
 | RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
 | Goodput, 64 KiB RDMA writes one way | at least 85% | 94.1% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
-| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 54% (43.1% against 79.2% clean, same workload), missed | `test_recovery` |
+| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 88% over 42 operations (74.6% against 85.2% clean, about 25,000 clean cycles) | `test_recovery_sustained` |
+| Recovery, short run of 10 operations | at least 60% of clean goodput | 54% (43.1% against 79.2% clean), missed | `test_recovery` |
 
 `make mutants` kills 29 of the 30 mutants. The survivor (row 1) is waived
 with its reason in the mutation notes. `make model` passes both protocol
-models in 5 minutes 27 seconds (state counts are in the protocol check
+models in 7 minutes 50 seconds (state counts are in the protocol check
 notes). `make flops` counts 7,828 per-VI flops in the large build against a
 budget of 8,192.
 
-Synthesis (`make synth SYN_BUILD=small`, before the last kh_rx and kh_tx
-fixes) gives 1,000,283 cells, 160,744 flops and 162,989 um2, with setup WNS
--125.6 ps and TNS -89,022 ps at the slow corner over 1,599 endpoints, all on
-one kh_rx path, and hold WNS -2.3 ps before clock tree synthesis. kh_rx alone
-now meets the clock with 21 ps of slack. The synthesis notes give the tables.
+Synthesis (`make synth`, both builds whole from one tree, before placement,
+after `repair_design`, slow corner for setup):
+
+| Figure | Small build | Large build |
+|---|---|---|
+| cells | 995,371 | 1,176,625 |
+| flops | 156,915 | 155,816 |
+| area | 162,346 um2 | 262,641 um2 |
+| macros | fakeregfile 128x64: 40, 64x64: 58, 32x46: 24 | fakeregfile 128x64: 340, fakeregfile 32x46: 20, fakeregfile 64x64: 54 |
+| setup WNS / TNS | -389.3 ps / -35,050 ps (114 endpoints) | -271.0 ps / -8,091 ps (127 endpoints) |
+| hold WNS, slow / fast corner | 47.8 ps / -2.0 ps | 47.8 / -2.0 ps |
+
+The small build's 20 worst endpoints all end one path, from a kh_tx_src flop
+through kh_fmt, kh_rel's issue select and kh_tx's scheduler pick into
+`err_left_r` of kh_tx (-389.3 to -366.1 ps, 7 bits) and the served-job reply
+RAM's read register (-348.9 ps, 13 bits). In the large build the same path fails at -271.0 ps (79 endpoints in
+kh_tx, also the work pick and the message table's read enables), and a
+second one from the same kh_tx_src flop through kh_fmt into kh_rel's
+allocation write to the static tracking RAM fails at -118.3 ps (48
+endpoints). The synthesis
+notes give flops per unit and the paths in full.
 
 ## Known issues
 
-- Timing at 400 MHz is not closed at the chip level. The small build's
-  full-chip synthesis failed setup by 125.6 ps on one kh_rx path (READ_RESP
-  decision into the read chunk bitmap). After two RTL changes kh_rx alone
-  meets 2,500 ps with 21 ps of slack, but neither build has been synthesized
-  whole again. The large build's `make synth` did not
-  finish: after 2 hours 25 minutes ABC was still mapping kh_tx_msg, having
-  spent about 50 minutes on kh_pkt, whose 1,024 channel states sit in flops
-  behind eleven indexed writers. `make pnr` has not been run.
-- The netlist check of the small build's synthesis found 8 kh_tx flops tied
-  to a constant (report index and stage-register bits above their widths,
-  left by hierarchical synthesis). The RTL now cuts them, not yet checked by
-  a new synthesis run.
-- Recovery goodput is 54% of clean on the test's seed, under the 60% target
-  (`test_recovery`, kept as an expected failure on that assertion only). The
-  lossy run's last packet draws a page fault on two resends in a row, and
-  the two backoffs and the drain add about 2,200 cycles to a run of about
-  9,700. Debug runs outside the suite, with the kh_rel answer-path change
-  undone and at other seeds, found no RTL cause (they are not make targets
-  and their figures are not results). An RDMA resend also takes about 250
-  cycles from request to departure, because it reads the source again.
+- Timing at 400 MHz is not shown closed at the chip level. This was the
+  second attempt at the clock. The last whole-chip runs (`make synth`, both
+  builds) fail setup on one path that crosses kh_tx, kh_fmt and kh_rel, at
+  -389.3 ps in the small build and -271.0 ps in the large build. kh_tx now
+  loads a final count only into an empty register, which takes kh_rel's
+  ready off that path, but neither build was synthesized again after the
+  change. The large build also fails on a second path, from the same
+  kh_tx_src flop through kh_fmt into kh_rel's allocation write to its static
+  tracking RAM, at -118.3 ps, which is not fixed. The netlist check of the
+  small build found one kh_pkt report flop tied to a constant, cut in the
+  RTL since and not re-synthesized. `make pnr` has not been run.
+- The large build's ABC spends 18 minutes on kh_tx_count, and the whole
+  `make synth` of the large build takes about 1 hour 50 minutes on 8 cores.
+- The short recovery run (`test_recovery`) measures 54% of clean on its
+  seed and stays an expected failure on that assertion only. Its clean run
+  is about 6,500 cycles, and its last packet loses its first copy and then
+  meets one receive page fault twice. The timeout, two backoffs and the
+  drain (4,096 cycles by the timers alone) add about 2,300 cycles. The
+  sustained run over 42 operations measures 88%.
+- An RDMA resend reads its source again only once it is due, so on an idle
+  port the copy leaves 242 to 316 cycles after its timeout or backoff (one
+  200-cycle memory read in the testbench). The specification now bounds the
+  resend request by 64 cycles and lets the copy leave one source read later.
+  Reading ahead would need a payload buffer per waiting resend. In the
+  recovery runs three READ_REQ resends, which read no source, left about
+  500 cycles after their due time on a loaded port. This was seen in the
+  fabric records and is not explained yet.
 - Files with more than 600 lines of logic are gone, but several top modules
   pass 600 lines with their port lists and instance wiring (`kh_rx.sv`,
   `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`, `kh_rel_pipe.sv`).
@@ -152,11 +176,21 @@ now meets the clock with 21 ps of slack. The synthesis notes give the tables.
   leaves.
 - A delivery into a poisoned dedup set takes its way out of the later clear.
   This has no directed test.
-- Timer-link rescue in kh_rel has no reserved pipeline slot. It shares the
-  lowest priority with timer pops, so its delay bound (4,096 + `NUM_TRACK`
-  cycles beyond the retry bound) assumes spare slots.
-- A retransmission leaves up to 38 cycles after its deadline at light load,
-  and several hundred cycles late when many entries expire together.
+- Top-level ECC injection reaches every RAM code. It does not reach the
+  other words behind codes 0x10, 0x13, 0x14, 0x15 and 0x22 (owner copy and
+  dynamic tracking word, second timer link RAM, message generation copy,
+  launched counts, teardown copies, served-job reply word), which only unit
+  tests inject. At the top level, the 0x16 rule that the timeout is not
+  counted against a path and the 0x22 rule that a job slot is reused only
+  after its source reads return are not checked.
+- kh_rel_free_fifo repeats the pointers, count and output buffer of
+  kh_fifo_ram around a SECDED RAM. An ECC option in kh_fifo_ram would remove
+  the copy.
+- While answers arrive on every cycle, kh_rel gives timer pops one issue
+  slot in 16 (a timer-link rescue at once). The wheel keeps up while at most
+  two pops per 32 cycles fall due, and beyond that retransmissions are late
+  by the backlog. A timer-link rescue adds at most 4,096 + 4 x `NUM_TRACK`
+  cycles while the wheel keeps up.
 - A failed CQ record write leaves the old record in its slot, so software that
   polls the phase bit stops there and must read the error log.
 - The protocol model leaves out two own mailbox messages at once, a fabric
@@ -164,6 +198,6 @@ now meets the clock with 21 ps of slack. The synthesis notes give the tables.
   protocol check notes).
 - One mutant survives (row 1) and is waived with its reason. No eqy or mcy
   proof was made.
-- CI takes about 21 minutes on 8 cores, over its 10-minute aim, mostly in
-  the top-level tests and the mutant runs.
+- CI takes about 35 minutes on 8 cores while two synthesis runs share the
+  machine (the top-level tests alone 24 minutes), over its 10-minute aim.
 - Formal proofs and line and branch coverage are not set up yet.
