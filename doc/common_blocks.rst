@@ -183,6 +183,16 @@ registered pointer. The pointer moves past the winner only when ``i_accept`` is
 high, and ``i_accept`` must only be asserted with ``o_valid``. A request held
 high is granted before N - 1 other accepted grants have passed.
 
+kh_first_set
+~~~~~~~~~~~~
+
+Ports are ``i_req[N-1:0]``, ``o_valid`` and ``o_index`` (``$clog2(N)``, at
+least one bit). It is combinational and gives the lowest set bit through a
+binary tree of two-input nodes, so its depth is ``$clog2(N)`` nodes. With no
+request ``o_index`` is zero. kh_tx uses it for its free entry picks. The
+lowest-bit functions in kh_axi_m, kh_mbx_pend and kh_rx_rtab do the same job
+for small vectors and have not been moved onto it.
+
 kh_prio_enc2
 ~~~~~~~~~~~~
 

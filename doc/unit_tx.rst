@@ -33,8 +33,6 @@ no bubble between packets. It has ten modules:
    * - ``kh_tx_job``
      - served job intake and ASID lookup, free job entry pick, reply word
        RAM
-   * - ``kh_tx_first``
-     - lowest set bit by a binary tree, for the free entry picks
    * - ``kh_tx_plan``
      - scheduler stages 1 to 3 (packet geometry), plan and CQ record build,
        plan, record and log queues

@@ -7,4 +7,5 @@ common/kh_fifo.sv
 common/kh_fifo_ram.sv
 common/kh_rr_arb.sv
 common/kh_prio_enc2.sv
+common/kh_first_set.sv
 common/kh_crc32_512.sv

@@ -1,5 +1,4 @@
 tx/kh_tx_pkg.sv
-tx/kh_tx_first.sv
 tx/kh_tx_db.sv
 tx/kh_tx_plan.sv
 tx/kh_tx_job.sv

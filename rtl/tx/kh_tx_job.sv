@@ -62,7 +62,7 @@ module kh_tx_job
     if (o_alloc) avail[free_r] = 1'b0;
   end
 
-  kh_tx_first #(
+  kh_first_set #(
       .N(NUM_SERVED)
   ) u_first (
       .i_req  (avail),

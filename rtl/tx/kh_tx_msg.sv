@@ -109,7 +109,7 @@ module kh_tx_msg
     if (fetch_alloc) msg_avail[msg_free_r] = 1'b0;
   end
 
-  kh_tx_first #(
+  kh_first_set #(
       .N(NUM_MSG)
   ) u_msg_first (
       .i_req  (msg_avail),

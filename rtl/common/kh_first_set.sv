@@ -1,5 +1,5 @@
 // Lowest set bit of a request vector, found by a tree of two-input nodes.
-module kh_tx_first #(
+module kh_first_set #(
     parameter int N = 128,
     localparam int INDEX_W = N > 1 ? $clog2(N) : 1
 ) (
