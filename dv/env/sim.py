@@ -27,6 +27,16 @@ BUILD_ARGS = [
 ]
 
 
+# Bound checkers and cover points, added to every build. A bind to a module
+# that the build does not contain is ignored.
+CHECKERS = sorted((ROOT / "dv" / "bind").glob("*.sv"))
+
+
+def with_checkers(sources):
+    """Return the sources with the bound checkers appended."""
+    return [str(s) for s in sources] + [str(c) for c in CHECKERS]
+
+
 class BuildError(RuntimeError):
     """The design did not compile, which is never a test result."""
 
@@ -69,7 +79,7 @@ def run(
         fcntl.flock(lock, fcntl.LOCK_EX)
         try:
             runner.build(
-                sources=[str(s) for s in sources],
+                sources=with_checkers(sources),
                 includes=[str(RTL / "pkg")],
                 hdl_toplevel=toplevel,
                 parameters=parameters or {},

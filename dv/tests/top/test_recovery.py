@@ -9,7 +9,7 @@ from cocotb_tools.runner import get_results, get_runner
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from env.sim import BUILD, BUILD_ARGS, ROOT, RTL, filelist  # noqa: E402
+from env.sim import BUILD, BUILD_ARGS, ROOT, RTL, filelist, with_checkers  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 BUILD_DIR = BUILD / "recov" / "top"
@@ -52,7 +52,7 @@ def build():
         if stamp.exists() and stamp.read_text() == run_id and (BUILD_DIR / TOPLEVEL).exists():
             runner._build_command = lambda: []
         runner.build(
-            sources=[str(s) for s in filelist("kh_nic_small.f") + [HERE / "kh_tb_top.sv"]],
+            sources=with_checkers(filelist("kh_nic_small.f") + [HERE / "kh_tb_top.sv"]),
             includes=[str(RTL / "pkg")],
             hdl_toplevel=TOPLEVEL,
             build_args=BUILD_ARGS,
