@@ -91,10 +91,18 @@ for run in "${RUNS[@]}"; do
   name=${fields[0]}
   expect=${fields[2]}
   start=$SECONDS
-  if timeout 600 "$OUT/$name" > "$OUT/$name.log" 2>&1; then
+  status=0
+  timeout 600 "$OUT/$name" > "$OUT/$name.log" 2>&1 || status=$?
+
+  # a failure counts only with an error trace, so a time-out or crash never passes as one
+  if [ $status -eq 0 ] && grep -q 'No error found' "$OUT/$name.log"; then
     result=pass
-  else
+  elif [ $status -eq 124 ]; then
+    result=timeout
+  elif grep -q 'error trace for' "$OUT/$name.log"; then
     result=fail
+  else
+    result=error
   fi
   states=$(grep -o '[0-9]* states' "$OUT/$name.log" | tail -1)
   reason=$(grep -A2 'error trace for' "$OUT/$name.log" | sed -n 3p | sed 's/^\s*//')
