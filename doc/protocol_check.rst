@@ -10,6 +10,9 @@ variant passes.
 A rule under check is a boolean constant named ``RULE_*`` at the top of each
 model. The run script sets each one false in turn, and that variant must fail.
 Every rule below therefore has a counterexample that shows why the RTL needs it.
+These constants are deliberate checks of the models and have no counterpart
+in the RTL. A variant counts as failed only when rumur prints an error trace,
+so a time-out or a crash is never taken for the expected failure.
 
 Message model
 -------------
@@ -26,6 +29,12 @@ The model contains:
   copy being prepared inside the sender (from resend request to head flit
   departure, of any length), and the mailbox retry stop at ``L - W - H``
   checked as the copy departs
+- the drain times of each entry: the departure of the newest copy, cleared
+  by an answer that carries its attempt, and the newest departure among the
+  older copies that had no answer when they were replaced
+- the departure report of a resend, which reaches the tracking entry at any
+  time after the copy left and carries its departure time. Answers can be
+  taken before or after it. A first copy is recorded as it leaves.
 - a receiver with a two-packet hold buffer stamped at head arrival, the hold
   bound ``H``, one dedup set of 2 ways in RAM plus a 3-entry pending flop
   table, a RAM read that can happen at any time between head arrival and the
@@ -36,9 +45,9 @@ The model contains:
   mailbox configuration, in the same ring)
 - a reset of each side, with incarnations echoed by every answer and the
   receiver's quiet period of ``L`` after reset
-- a request channel that loses and reorders (and optionally duplicates) and
-  delivers within ``W``, and an answer channel that loses and reorders with
-  no bound on delay
+- a request channel that loses and reorders and delivers within ``W``
+  (copying is a switch for one failing run only), and an answer channel
+  that loses and reorders with no bound on delay
 - ghost state per operation for the checks: completions, mailbox enqueues,
   data written, and the value held at one memory address
 
@@ -47,7 +56,9 @@ The checks are:
 - an operation completes at most once, and every operation can still reach its
   end from every state (liveness, which also covers deadlock)
 - no copy is sent beyond the retry limit
-- a mailbox message is enqueued at most once, and never after its completion
+- a mailbox message is enqueued at most once
+- no copy is enqueued or lands in memory after its operation's completion
+  (this covers WRITE and READ_RESP as well as MBX)
 - an OK completion finds the message enqueued, or the written value in memory
 - a mailbox completion with a NACK code finds the message not enqueued
 - the value at the write address never falls back below the last completed
@@ -79,6 +90,19 @@ The model runs in four configurations:
 
 Common sizes are ``W = H = M = 1``, ``L = 4``, a retry limit of 2, 2 packets
 in flight each way and a completion drain ``D = W + H + M + 1``.
+
+A time is kept as an age that saturates at ``D``, and an answered newest copy
+is written as age ``D``, so a drain time that can no longer delay anything
+takes a single value. A cover asks for an entry whose newest copy is answered
+and whose drain is still held by an older copy, so every passing
+configuration reaches the case that the older time exists for.
+
+We also ran ``proto_write`` and ``proto_mbx`` once, outside ``make model``,
+on a copy of the model that matches answers against the entry's attempt
+instead. That attempt is one ahead of the newest recorded copy while a resend
+waits for its report or after the resend was cancelled, so the copy ignores
+more answers. Both passed (1,037,897 and 825,948 states), so either
+comparison is safe at these sizes.
 
 Pipeline model
 --------------
@@ -118,7 +142,12 @@ It leaves out:
   message at offsets -3 to +3 cycles to cover each forwarding path.
 - the answer queue depth and the VC1 hold count, which the unit tests cover.
 - DRAIN and the early stop of a failing message. A failure here completes at
-  once and stops the message in the same write-back.
+  once and stops the message in the same write-back. The entry word holds no
+  departure times. The two drain times and the departure report belong to
+  one entry, whose events the entry hazard already keeps in issue order, so
+  the drain adds no hazard of its own. The order in which an answer and the
+  departure report of one entry arrive is free in the message model, which
+  covers answers that go ahead of the departure queue at issue.
 - owed notices and their hazard, chunk aborts and teardown.
 
 The checks are:
@@ -131,9 +160,9 @@ The checks are:
 - every message can still complete and every entry can still be freed
   (liveness)
 
-With rumur 2025.02.02, gcc 12 at ``-O2 -mcx16`` and two verifier threads, the
-``pipe`` run passes with 2,507,448 states in 204 seconds, most of it in the
-single-threaded liveness check. ``pipe_no_msg_fwd`` fails with "message
+With rumur 2025.02.02, gcc 12 at ``-O2 -mcx16`` and rumur's default of one
+verifier thread per core, the ``pipe`` run passes with 2,507,448 states in
+194 seconds, most of it in the single-threaded liveness check. ``pipe_no_msg_fwd`` fails with "message
 counter update lost" after a few hundred states.
 
 Run times and state counts
@@ -141,12 +170,13 @@ Run times and state counts
 
 These were measured on an 8-core machine with ``make model`` (that is,
 ``dv/murphi/run.sh``), rumur 2025.02.02 and gcc 12 at ``-O2 -mcx16``. The
-time is the model run alone, taken while synthesis runs loaded the machine.
-The last ``make model``, after timer pops and the final count were allowed to
-pass a waiting answer in the pipeline model, passed every check in 7 minutes
-50 seconds (the largest run, ``pipe``, took 204 seconds). A failing variant
-stops at the first counterexample one of its threads finds, so its state
-count and sometimes its message change from run to run.
+time is the model run alone, taken while other jobs loaded the machine (load
+average 25 to 40). The last ``make model``, after the drain was changed to
+count from the last copy without an answer, passed every check in 12 minutes
+9 seconds including the builds, and the largest run, ``pipe``, took 194
+seconds. A failing variant stops at the first counterexample one of its
+threads finds, so its state count and sometimes its message change from run
+to run.
 
 .. list-table::
    :header-rows: 1
@@ -159,123 +189,143 @@ count and sometimes its message change from run to run.
    * - ``proto_mbx``
      - pass
      - pass
-     - 485,122
-     - 21
+     - 806,068
+     - 46
    * - ``proto_dedup``
      - pass
      - pass
-     - 315,678
-     - 17
+     - 585,620
+     - 36
    * - ``proto_write``
      - pass
      - pass
-     - 560,738
-     - 22
+     - 980,608
+     - 42
    * - ``proto_read``
      - pass
      - pass
-     - 1,166,500
+     - 1,072,873
      - 50
    * - ``proto_write_no_drain``
      - fail
-     - newer write data overwritten
-     - 24,925
+     - data written after its completion
+     - 497
      - 0
    * - ``proto_mbx_no_drain``
      - fail
      - mailbox message enqueued after its completion
-     - 4,325
+     - 1,791
      - 0
    * - ``proto_mbx_short_drain``
      - fail
      - mailbox message enqueued after its completion
-     - 6,369
+     - 6,118
+     - 0
+   * - ``proto_write_newest_only``
+     - fail
+     - data written after its completion
+     - 4,727
+     - 0
+   * - ``proto_mbx_newest_only``
+     - fail
+     - mailbox message enqueued after its completion
+     - 22,514
+     - 1
+   * - ``proto_write_report_late``
+     - fail
+     - data written after its completion
+     - 6,716
+     - 0
+   * - ``proto_write_fabric_dup``
+     - fail
+     - data written after its completion
+     - 1,343
      - 0
    * - ``proto_write_no_hold_drop``
      - fail
-     - newer write data overwritten
-     - 15,758
+     - data written after its completion
+     - 5,450
      - 0
    * - ``proto_write_no_resend_hold``
      - fail
      - resend read the source after completion
-     - 783
+     - 1,664
      - 0
    * - ``proto_dedup_no_pending_way``
      - fail
      - no free dedup way for a delivered message
-     - 1,569
+     - 864
      - 0
    * - ``proto_dedup_no_way_margin``
      - fail
      - mailbox message enqueued twice
-     - 200,503
-     - 3
+     - 328,634
+     - 11
    * - ``proto_mbx_no_pending_keep``
      - fail
      - no free dedup way for a delivered message
-     - 20,544
+     - 16,090
      - 0
    * - ``proto_mbx_no_sweep_margin``
      - fail
      - mailbox message enqueued twice
-     - 93,210
-     - 1
+     - 317,600
+     - 11
    * - ``proto_mbx_no_stop_at_depart``
      - fail
      - mailbox message enqueued twice
-     - 18,527
-     - 0
+     - 45,145
+     - 2
    * - ``proto_mbx_no_inc_echo``
      - fail
      - answer for an entry that never sent
-     - 11,496
-     - 0
+     - 42,233
+     - 1
    * - ``proto_read_one_inc``
      - fail
      - stale READ_RESP placed in a newer read
-     - 586
+     - 908
      - 0
    * - ``proto_read_no_close_drained``
      - fail
      - stale READ_RESP placed in a newer read
-     - 598
+     - 4,718
      - 0
    * - ``proto_mbx_no_rx_quiet``
      - fail
      - mailbox message enqueued twice
-     - 55,876
+     - 47,592
      - 1
    * - ``proto_write_no_tx_quiet``
      - fail
      - newer write data overwritten
-     - 13,774
+     - 2,464
      - 0
    * - ``proto_mbx_no_nack_unknown``
      - fail
      - NACK status for a message that was enqueued
-     - 72,263
+     - 26,069
      - 1
    * - ``pipe``
      - pass
      - pass
      - 2,507,448
-     - 204
+     - 194
    * - ``pipe_no_msg_fwd``
      - fail
      - message counter update lost
-     - 991
+     - 686
      - 0
    * - ``pipe_no_link_min``
      - fail
      - timer popped an entry after its deadline
-     - 6,657
-     - 0
+     - 54,839
+     - 2
    * - ``pipe_no_drop_first``
      - fail
      - busy entry off the timer wheel
-     - 1,358
-     - 0
+     - 17,297
+     - 1
 
 What the models leave out
 -------------------------
@@ -285,11 +335,11 @@ What the models leave out
   seconds with 21 million states and the queue still growing. The mailbox
   configuration therefore has one own message and one foreign one, so FULL
   and BUSY come from the foreign message.
-- A duplicating fabric with two writes did not finish in five minutes (9
-  million states explored). Duplication is switched off in every run, and
-  copies come only from retransmission. Note that if the fabric could copy a
-  packet, rule 1 would have to apply to every packet, not only to resent
-  ones.
+- The fabric never copies a packet in a passing run, and copies come only
+  from retransmission. Rule 1 depends on this, because an answer proves that
+  one copy will not land later only when no other copy carries the same
+  attempt. ``proto_write_fabric_dup`` shows the failure when the fabric
+  copies.
 - VI teardown, paths and path health, READ_REQ, READ_ERR and the served-read
   table are not modelled. PROT occurs only in the pipeline model.
 - The pipeline model has one message slot. Events of different messages
@@ -304,18 +354,28 @@ Rules the RTL must follow
 Each rule is a decision that the models settled. The constant that switches it
 off is given in parentheses.
 
-#. A packet that was sent more than once, or whose last copy is unanswered
-   when it fails, does not finish until more than ``W + H + M`` cycles after
-   its last copy left, where ``M`` bounds the time from accept to a visible
-   memory write. The bound is strict, because a write that completes in the
-   same cycle as the completion is posted can still be seen after it. This
-   applies to MBX and READ_RESP as well as WRITE (``RULE_DRAIN``).
-#. A receiver drops without an answer a WRITE or MBX packet whose accept
-   decision comes more than ``H`` cycles after its head arrived
-   (``RULE_HOLD_DROP``).
+#. A tracked packet does not finish until more than ``W + H + M`` cycles
+   after the departure of the last copy that has had no answer, where ``M``
+   bounds the time from accept to a visible memory write. The bound is
+   strict, because a write that completes in the same cycle as the
+   completion is posted can still be seen after it. This applies to MBX and
+   READ_RESP as well as WRITE (``RULE_DRAIN``). The entry keeps the departure
+   of its newest copy and the newest departure among older copies that had
+   no answer when a newer copy left. An ACK or NACK with the newest copy's
+   attempt clears the first, and answers to older copies change nothing. The
+   older time must be kept (``RULE_OLDER_DRAIN``). The rule is safe only
+   because the fabric never copies a packet. With ``FABRIC_DUP`` set the
+   fabric copies packets and the model fails.
+#. A receiver drops without an answer a WRITE, MBX or READ_RESP packet whose
+   accept decision comes more than ``H`` cycles after its head arrived
+   (``RULE_HOLD_DROP``). The message model first left READ_RESP out of this
+   rule, and ``proto_read`` then failed with a READ_RESP copy that waited
+   three ticks in the receive buffer and was written after the owner's
+   completion.
 #. An ACK that arrives while a resend is requested but has not departed is
-   remembered. The entry finishes when that copy departs (then rule 1 counts
-   from its departure) or when the resend is cancelled
+   remembered. The entry finishes when the departure of that copy is
+   reported (then rule 1 counts from its departure) or when the resend is
+   cancelled
    (``RULE_RESEND_HOLD``).
 #. Pending mailbox entries count as occupied ways in the full-set check
    (``RULE_PENDING_WAY``).
@@ -363,6 +423,14 @@ off is given in parentheses.
    the stop, and the count includes every tag it assigned up to then. A
    final count issued in the same cycle as an allocation missed that packet.
    This is built into the pipeline model and has no switch.
+#. For rule 1, the newest copy is the newest one whose departure the entry
+   has recorded. A resend becomes the newest copy when its departure report
+   is taken, and a resend that is cancelled or stopped as it departs never
+   becomes it. Answers issue ahead of departures in kh_rel, so an answer can
+   overtake its own copy's report. Such an answer clears nothing, and the
+   report does not mark the resend answered (``RULE_REPORT_FIRST``). Taken
+   as an answer to the newest copy, it would clear the time of the copy
+   before, which may still be in the fabric.
 
 Counterexamples as directed tests
 ---------------------------------
@@ -391,6 +459,21 @@ one is printed by running its variant (for example
      - The TIMEOUT completion is posted after the slot write is visible,
        never before.
      - kh_rel ``proto_mbx_no_drain`` and ``proto_mbx_short_drain``
+   * - 1
+     - A WRITE whose first copy is accepted with its memory write still in
+       flight, while the resend after its timeout is NACKed FAULT at the
+       retry limit.
+     - The FAULT completion is posted no earlier than ``D`` after the first
+       copy left, after that copy's write has landed.
+     - not yet covered by a unit test (``proto_write_newest_only``)
+   * - 1
+     - A mailbox message whose first copy waits in the receive buffer after
+       a dedup miss, while the slot write of its resend faults and the NACK
+       FAULT arrives at the retry limit. The first copy is enqueued after
+       that.
+     - TIMEOUT is posted no earlier than ``D`` after the first copy left, so
+       after the enqueue, and the message is enqueued once.
+     - not yet covered by a unit test (``proto_mbx_newest_only``)
    * - 2
      - A WRITE copy held in the receive buffer longer than ``H`` before its
        accept decision, while a resent copy is ACKed.
@@ -490,3 +573,10 @@ one is printed by running its variant (for example
      - The final count includes that packet, and the message completes once,
        after that packet is answered or popped.
      - kh_rel ``pipe_final_after_stop``, kh_tx ``stop_around_tag``
+   * - 19
+     - A WRITE whose first copy waits in the receive buffer. Its resend is
+       written and ACKed, and the ACK reaches kh_rel before the resend's
+       departure report. The first copy is written after that.
+     - The early ACK clears nothing. The packet completes OK no earlier than
+       ``D`` after the resend left, after the first copy's write.
+     - not yet covered by a unit test (``proto_write_report_late``)

@@ -16,7 +16,7 @@ const
   CHANNEL      : 2;      -- packets in flight each way
   MAX_TX_RESET : 1;
   MAX_RX_RESET : 1;
-  FABRIC_DUP   : false;
+  FABRIC_DUP   : false;  -- a fabric that copies packets, which the drain rule does not allow
 
   -- time bounds in ticks
   W : 1;                 -- one-way fabric latency
@@ -25,8 +25,10 @@ const
   L : 4;                 -- dedup lifetime
 
   -- rules under check; each one set false gives a model that must fail
-  RULE_DRAIN          : true;  -- completion waits W + H + M after the last copy left
-  RULE_HOLD_DROP      : true;  -- receiver drops WRITE and MBX held longer than H
+  RULE_DRAIN          : true;  -- completion waits W + H + M after the last unanswered copy left
+  RULE_OLDER_DRAIN    : true;  -- an answered newest copy still waits for older unanswered ones
+  RULE_REPORT_FIRST   : true;  -- a resend is the newest copy only once its departure is reported
+  RULE_HOLD_DROP      : true;  -- receiver drops a packet held longer than H
   RULE_RESEND_HOLD    : true;  -- an ACK during a resend waits for departure or cancel
   RULE_PENDING_WAY    : true;  -- pending messages occupy a way in the full-set check
   RULE_PENDING_KEEP   : true;  -- delivered pending entry stays until older lookups decide
@@ -80,9 +82,13 @@ type
     op        : OpId;
     gen       : Gen;
     att       : Attempt;  -- latest attempt assigned
-    sent      : Sent;     -- copies departed
+    sent      : Sent;     -- copies whose departure is recorded
     first_age : 0..STOP + 1;
-    last_age  : 0..DRAIN;
+    last_age  : 0..DRAIN; -- newest recorded copy, DRAIN once it is answered
+    old_age   : 0..DRAIN; -- newest of the older copies that were unanswered when replaced
+    reporting : boolean;  -- a resend has left and its departure report is not taken yet
+    report_age: 0..DRAIN;
+    early     : boolean;  -- answered before its report, broken variant only
     acked     : boolean;
     result    : Status;
   end;
@@ -296,6 +302,11 @@ begin
   endif;
 end;
 
+function drained(e : EntryId) : boolean;
+begin
+  return entries[e].last_age = DRAIN & entries[e].old_age = DRAIN & !entries[e].reporting;
+end;
+
 procedure finish(e : EntryId; s_in : Status);
 var s : Status;
 begin
@@ -307,7 +318,7 @@ begin
   endif;
   entries[e].state := E_DRAIN;
   entries[e].result := s;
-  if !RULE_DRAIN | (!FABRIC_DUP & entries[e].sent <= 1 & s != S_TIMEOUT) then
+  if !RULE_DRAIN | drained(e) then
     complete(entries[e].op, s);
     clear_entry(e);
   endif;
@@ -344,6 +355,7 @@ ruleset o : OpId do
     entries[e].gen := gen_next[e];
     entries[e].att := 1;
     entries[e].sent := 0;
+    entries[e].reporting := false;
     entries[e].acked := false;
     gen_next[e] := gen_next[e] + 1;
     preps[e].valid := true;
@@ -400,11 +412,38 @@ ruleset e : EntryId do
       endif;
       send_fwd(p);
       clear_prep(e);
+
+      -- a first copy is recorded as it leaves, a resend through its departure report
       if entries[e].sent = 0 then
         entries[e].first_age := 0;
+        entries[e].sent := 1;
+        entries[e].last_age := 0;
+        entries[e].old_age := DRAIN;
+        entries[e].state := E_WAIT;
+      else
+        entries[e].reporting := true;
+        entries[e].report_age := 0;
+        entries[e].early := false;
       endif;
-      entries[e].sent := entries[e].sent + 1;
-      entries[e].last_age := 0;
+    endif;
+  end;
+
+  rule "departure report"
+    entries[e].state != E_FREE & entries[e].reporting
+  ==>
+  begin
+    entries[e].reporting := false;
+    entries[e].sent := entries[e].sent + 1;
+    if RULE_OLDER_DRAIN & entries[e].last_age < entries[e].old_age then
+      entries[e].old_age := entries[e].last_age;
+    endif;
+    entries[e].last_age := entries[e].report_age;
+    if !RULE_REPORT_FIRST & entries[e].early then
+      entries[e].last_age := DRAIN;
+    endif;
+    undefine entries[e].report_age;
+    undefine entries[e].early;
+    if entries[e].state = E_SEND then
       if entries[e].acked then
         finish(e, S_OK);
       else
@@ -442,7 +481,7 @@ ruleset e : EntryId do
   end;
 
   rule "drained"
-    entries[e].state = E_DRAIN & entries[e].last_age = DRAIN
+    entries[e].state = E_DRAIN & drained(e)
   ==>
   begin
     complete(entries[e].op, entries[e].result);
@@ -469,26 +508,36 @@ ruleset s : BwdSlot do
       error "answer for an entry that never sent";
     elsif a.att > entries[e].att then
       error "answer for an attempt not yet assigned";
-    elsif a.kind = P_ACK then
-      switch entries[e].state
-        case E_WAIT, E_BACKOFF:
-          finish(e, S_OK);
-        case E_SEND:
-          if RULE_RESEND_HOLD then
-            entries[e].acked := true;
-          else
+    else
+      -- only the newest recorded copy is matched, answers to older ones are ignored
+      if a.att = entries[e].sent then
+        entries[e].last_age := DRAIN;
+      elsif !RULE_REPORT_FIRST & entries[e].reporting & a.att = entries[e].att then
+        entries[e].last_age := DRAIN;
+        entries[e].early := true;
+      endif;
+
+      if a.kind = P_ACK then
+        switch entries[e].state
+          case E_WAIT, E_BACKOFF:
             finish(e, S_OK);
-          endif;
-        case E_DRAIN:
-          entries[e].result := S_OK;
-      endswitch;
-    elsif a.att = entries[e].att & entries[e].state = E_WAIT then
-      if a.code = S_PROT | a.code = S_STALE then
-        finish(e, a.code);
-      elsif entries[e].sent = RETRY then
-        finish(e, a.code);
-      else
-        entries[e].state := E_BACKOFF;
+          case E_SEND:
+            if RULE_RESEND_HOLD then
+              entries[e].acked := true;
+            else
+              finish(e, S_OK);
+            endif;
+          case E_DRAIN:
+            entries[e].result := S_OK;
+        endswitch;
+      elsif a.att = entries[e].att & entries[e].state = E_WAIT then
+        if a.code = S_PROT | a.code = S_STALE then
+          finish(e, a.code);
+        elsif entries[e].sent = RETRY then
+          finish(e, a.code);
+        else
+          entries[e].state := E_BACKOFF;
+        endif;
       endif;
     endif;
   end;
@@ -722,6 +771,9 @@ ruleset h : HoldSlot do
   var pk : Pkt;
   begin
     pk := held[h].pkt;
+    if ops[pk.op].state = O_DONE then
+      error "data written after its completion";
+    endif;
     ops[pk.op].written := true;
     if kind(pk.op) = K_WRITE then
       mem := write_value(pk.op);
@@ -917,7 +969,7 @@ begin
     if held[h].valid then
       if held[h].writing then
         held[h].wage := held[h].wage + 1;
-      elsif held[h].age = H & RULE_HOLD_DROP & kind(held[h].pkt.op) != K_READ then
+      elsif held[h].age = H & RULE_HOLD_DROP then
         clear_held(h);
       elsif held[h].age <= H then
         held[h].age := held[h].age + 1;
@@ -944,6 +996,12 @@ begin
       endif;
       if entries[e].last_age < DRAIN then
         entries[e].last_age := entries[e].last_age + 1;
+      endif;
+      if entries[e].old_age < DRAIN then
+        entries[e].old_age := entries[e].old_age + 1;
+      endif;
+      if entries[e].reporting & entries[e].report_age < DRAIN then
+        entries[e].report_age := entries[e].report_age + 1;
       endif;
     endif;
   endfor;
@@ -1032,6 +1090,10 @@ cover "ended on a NACK" NUM_WRITE + NUM_READ = 0
   | exists o : OpId do ops[o].state = O_DONE & ops[o].status != S_OK & ops[o].status != S_TIMEOUT endexists;
 cover "message enqueued" NUM_MBX = 0 | exists o : OpId do ops[o].enq = 1 endexists;
 cover "write data replaced" NUM_WRITE < 2 | last_ok = NUM_WRITE;
+cover "drain held by an older copy"
+  exists e : EntryId do
+    entries[e].state = E_DRAIN & entries[e].last_age = DRAIN & entries[e].old_age < DRAIN
+  endexists;
 
 liveness "every operation ends"
   forall o : OpId do ops[o].state = O_DONE | ops[o].state = O_ABORT endforall;

@@ -28,6 +28,10 @@ add proto_read kh_protocol pass "${READ[@]}"
 add proto_write_no_drain kh_protocol fail "${WRITE[@]}" RULE_DRAIN=false
 add proto_mbx_no_drain kh_protocol fail "${MBX[@]}" RULE_DRAIN=false
 add proto_mbx_short_drain kh_protocol fail "${MBX[@]}" "DRAIN=W + H + M"
+add proto_write_newest_only kh_protocol fail "${WRITE[@]}" RULE_OLDER_DRAIN=false
+add proto_mbx_newest_only kh_protocol fail "${MBX[@]}" RULE_OLDER_DRAIN=false
+add proto_write_report_late kh_protocol fail "${WRITE[@]}" RULE_REPORT_FIRST=false
+add proto_write_fabric_dup kh_protocol fail "${WRITE[@]}" FABRIC_DUP=true
 add proto_write_no_hold_drop kh_protocol fail "${WRITE[@]}" RULE_HOLD_DROP=false
 add proto_write_no_resend_hold kh_protocol fail "${WRITE[@]}" RULE_RESEND_HOLD=false
 add proto_dedup_no_pending_way kh_protocol fail "${DEDUP[@]}" RULE_PENDING_WAY=false
