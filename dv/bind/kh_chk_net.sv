@@ -1,0 +1,97 @@
+// Fabric port checks on kh_net: TX credits, RX credit return, VC1 not held back by VC0.
+module kh_chk_net
+  import kh_pkg::*;
+#(
+    // Layout of the stream entry held in front of the arbiter
+    type stream_entry_t = struct packed {
+      kh_flit_t          flit;
+      kh_tx_side_t       side;
+      logic [TIME_W-1:0] deadline;
+    }
+) (
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic                         o_tx_valid,
+    input logic                         o_tx_vc,
+    input logic          [  NUM_VC-1:0] i_tx_credit,
+    input logic          [  NUM_VC-1:0] o_rx_valid,
+    input logic          [  NUM_VC-1:0] i_rx_ready,
+    input logic          [  NUM_VC-1:0] o_rx_credit,
+    input logic                         vc1_valid,
+    input stream_entry_t                vc1_entry,
+    input logic                         ans_valid,
+    input logic          [CREDIT_W-1:0] vc1_credit,
+    input logic                         vc1_busy,
+    input logic                         quiet,
+    input logic                         vc1_picked
+);
+
+  // CREDITS SEEN BY THE LINK PARTNER
+  logic [CREDIT_W-1:0] partner_r[NUM_VC];
+  logic [CREDIT_W:0] owed_r[NUM_VC];  // flits taken from a buffer and not yet credited
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        partner_r[vc] <= CREDIT_W'(RX_CREDITS);
+        owed_r[vc]    <= '0;
+      end
+    end else begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        partner_r[vc] <= partner_r[vc] + CREDIT_W'(i_tx_credit[vc])
+            - CREDIT_W'(o_tx_valid && o_tx_vc == 1'(vc));
+        owed_r[vc] <= owed_r[vc] + (CREDIT_W + 1)'(o_rx_valid[vc] && i_rx_ready[vc])
+            - (CREDIT_W + 1)'(o_rx_credit[vc]);
+      end
+    end
+  end
+
+  // VC1 TURNS LOST
+  logic       vc1_may_send;
+  logic [1:0] lost_r;
+
+  assign vc1_may_send = vc1_valid && (vc1_busy || (vc1_entry.flit.head &&
+      !(ans_valid && vc1_credit != '0) && !(quiet && vc1_entry.side.tracked) &&
+      vc1_credit >= CREDIT_W'(vc1_entry.side.nflits)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_r <= '0;
+    end else if (!vc1_may_send || vc1_picked) begin
+      lost_r <= '0;
+    end else if (lost_r != 2'd3) begin
+      lost_r <= lost_r + 1'b1;
+    end
+  end
+
+  // ASSERTIONS
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+    a_tx_flit_has_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_tx_valid && o_tx_vc == 1'(vc) |-> partner_r[vc] != '0);
+    a_rx_credit_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_credit[vc] |-> owed_r[vc] != '0);
+  end
+
+  a_vc1_not_held_by_vc0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_r <= 2'd1);
+
+endmodule
+
+bind kh_net kh_chk_net u_chk_net (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .o_tx_valid (o_tx_valid),
+    .o_tx_vc    (o_tx_vc),
+    .i_tx_credit(i_tx_credit),
+    .o_rx_valid (o_rx_valid),
+    .i_rx_ready (i_rx_ready),
+    .o_rx_credit(o_rx_credit),
+    .vc1_valid  (st_valid[2]),
+    .vc1_entry  (st_entry[2]),
+    .ans_valid  (st_valid[0] && !busy_r[1]),
+    .vc1_credit (credit_r[1]),
+    .vc1_busy   (busy_r[1]),
+    .quiet      (quiet_r),
+    .vc1_picked (pick_vc1)
+);

@@ -1,0 +1,371 @@
+// Proof harness for kh_net: TX credits, RX credit return and VC1 independence from VC0.
+module net_prove
+  import kh_pkg::*;
+(
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input kh_cfg_t                   i_cfg,
+    input logic         [TIME_W-1:0] i_time,
+    input logic                      i_log_ready,
+    input logic         [NUM_VC-1:0] i_tx_credit,
+    input logic                      i_rx_valid,
+    input logic                      i_rx_vc,
+    input logic                      i_rx_head,
+    input logic                      i_rx_tail,
+    input logic         [DATA_W-1:0] i_rx_data,
+    input logic                      i_ans_valid,
+    input kh_flit_t                  i_ans_flit,
+    input kh_tx_side_t               i_ans_side,
+    input logic                      i_vc0_valid,
+    input kh_flit_t                  i_vc0_flit,
+    input kh_tx_side_t               i_vc0_side,
+    input logic                      i_vc1_valid,
+    input kh_flit_t                  i_vc1_flit,
+    input kh_tx_side_t               i_vc1_side,
+    input logic                      i_path_req,
+    input logic                      i_path_avoid_valid,
+    input logic         [PATH_W-1:0] i_path_avoid,
+    input logic                      i_path_rpt_valid,
+    input kh_path_rpt_t              i_path_rpt,
+    input logic         [NUM_VC-1:0] i_rx_ready,
+    input logic                      i_vc1_hold
+);
+
+  localparam int unsigned NUM_PATH = 4;
+  localparam int unsigned MAX_FLITS = 17;  // head and 16 payload flits
+
+  // DUT
+  kh_ctr_vec_t                     o_ctr;
+  logic                            o_log_valid;
+  kh_log_rec_t                     o_log;
+  logic                            o_log_lost;
+  logic                            o_tx_valid;
+  logic                            o_tx_vc;
+  logic                            o_tx_head;
+  logic                            o_tx_tail;
+  logic        [       DATA_W-1:0] o_tx_data;
+  logic        [       NUM_VC-1:0] o_rx_credit;
+  logic                            o_ans_ready;
+  logic                            o_vc0_ready;
+  logic                            o_vc1_ready;
+  logic                            o_depart_valid;
+  kh_depart_t                      o_depart;
+  logic        [       PATH_W-1:0] o_path_id;
+  logic        [             15:0] o_path_status;
+  logic        [       NUM_VC-1:0] o_rx_valid;
+  kh_rx_flit_t [       NUM_VC-1:0] o_rx_flit;
+  logic        [NUM_VC*TIME_W-1:0] o_rx_arrival;
+
+  kh_net u_dut (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_time            (i_time),
+      .o_ctr             (o_ctr),
+      .o_log_valid       (o_log_valid),
+      .i_log_ready       (i_log_ready),
+      .o_log             (o_log),
+      .o_log_lost        (o_log_lost),
+      .o_tx_valid        (o_tx_valid),
+      .o_tx_vc           (o_tx_vc),
+      .o_tx_head         (o_tx_head),
+      .o_tx_tail         (o_tx_tail),
+      .o_tx_data         (o_tx_data),
+      .i_tx_credit       (i_tx_credit),
+      .i_rx_valid        (i_rx_valid),
+      .i_rx_vc           (i_rx_vc),
+      .i_rx_head         (i_rx_head),
+      .i_rx_tail         (i_rx_tail),
+      .i_rx_data         (i_rx_data),
+      .o_rx_credit       (o_rx_credit),
+      .i_ans_valid       (i_ans_valid),
+      .o_ans_ready       (o_ans_ready),
+      .i_ans_flit        (i_ans_flit),
+      .i_ans_side        (i_ans_side),
+      .i_vc0_valid       (i_vc0_valid),
+      .o_vc0_ready       (o_vc0_ready),
+      .i_vc0_flit        (i_vc0_flit),
+      .i_vc0_side        (i_vc0_side),
+      .i_vc1_valid       (i_vc1_valid),
+      .o_vc1_ready       (o_vc1_ready),
+      .i_vc1_flit        (i_vc1_flit),
+      .i_vc1_side        (i_vc1_side),
+      .o_depart_valid    (o_depart_valid),
+      .o_depart          (o_depart),
+      .i_path_req        (i_path_req),
+      .i_path_avoid_valid(i_path_avoid_valid),
+      .i_path_avoid      (i_path_avoid),
+      .o_path_id         (o_path_id),
+      .i_path_rpt_valid  (i_path_rpt_valid),
+      .i_path_rpt        (i_path_rpt),
+      .o_path_status     (o_path_status),
+      .o_rx_valid        (o_rx_valid),
+      .i_rx_ready        (i_rx_ready),
+      .o_rx_flit         (o_rx_flit),
+      .o_rx_arrival      (o_rx_arrival),
+      .i_vc1_hold        (i_vc1_hold)
+  );
+
+  // RESET
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+`ifdef CHECK_TX_CREDIT
+  // NO FLIT LEAVES WITHOUT A CREDIT OF ITS VC
+  // The link partner's view: credits start at 64 per VC, a flit takes one and a returned
+  // credit gives one back. The partner returns only credits of flits it holds.
+  localparam int unsigned STREAMS = 3;
+
+  typedef struct packed {
+    kh_flit_t          flit;
+    kh_tx_side_t       side;
+    logic [TIME_W-1:0] deadline;
+  } stream_entry_t;
+
+  wire [2:0] probe_st_valid;
+  wire [2:0] probe_st_pop;
+  wire stream_entry_t [0:2] probe_st_entry;  // entry 0 in the top bits
+  wire [CREDIT_W-1:0] probe_credit_0;
+  wire [CREDIT_W-1:0] probe_credit_1;
+  wire probe_busy_0;
+  wire probe_busy_1;
+  wire probe_drop;
+  logic [CREDIT_W-1:0] partner_r[NUM_VC];
+  logic [FLIT_CNT_W-1:0] left_r[STREAMS];  // flits of the popped packet still in its stream
+  logic [FLIT_CNT_W-1:0] nflits[STREAMS];
+  logic [CREDIT_W-1:0] credit[NUM_VC];
+  logic [NUM_VC-1:0] busy;
+  logic [FLIT_CNT_W-1:0] reserved[NUM_VC];  // reserved by the packet on its way out
+
+  assign credit = '{probe_credit_0, probe_credit_1};
+  assign busy = {probe_busy_1, probe_busy_0};
+  assign nflits[0] = probe_st_entry[0].side.nflits;
+  assign nflits[1] = probe_st_entry[1].side.nflits;
+  assign nflits[2] = probe_st_entry[2].side.nflits;
+  assign reserved[0] = probe_busy_0 ? left_r[1] : '0;
+  assign reserved[1] = left_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        partner_r[vc] <= CREDIT_W'(RX_CREDITS);
+      end
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        left_r[stream] <= '0;
+      end
+    end else begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        partner_r[vc] <= partner_r[vc] + CREDIT_W'(i_tx_credit[vc])
+            - CREDIT_W'(o_tx_valid && o_tx_vc == 1'(vc));
+      end
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (probe_st_pop[stream]) begin
+          left_r[stream] <= probe_st_entry[stream].flit.head ? nflits[stream] - 1'b1
+              : left_r[stream] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stream rules of the interface, taken at the output of each input FIFO, which passes
+  // flits in order: a head names the packet's flit count, from 1 to 17, and the flits of a
+  // packet follow, the last with tail set. An answer is one flit.
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (probe_st_valid[stream]) begin
+          if (left_r[stream] == '0) begin
+            assume (probe_st_entry[stream].flit.head);
+            assume (nflits[stream] != '0 && 32'(nflits[stream]) <= MAX_FLITS);
+            assume (stream != 0 || nflits[stream] == FLIT_CNT_W'(1));
+            assume (probe_st_entry[stream].flit.tail == (nflits[stream] == FLIT_CNT_W'(1)));
+          end else begin
+            assume (!probe_st_entry[stream].flit.head);
+            assume (probe_st_entry[stream].flit.tail == (left_r[stream] == FLIT_CNT_W'(1)));
+          end
+        end
+      end
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (i_tx_credit[vc]) begin
+          assume (32'(partner_r[vc]) < RX_CREDITS);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (o_tx_valid && o_tx_vc == 1'(vc)) begin
+          assert (partner_r[vc] != '0);
+        end
+
+        // Lemma: the partner's credits are the unreserved ones, those reserved by the packet on
+        // its way out and the flit in the output register
+        assert (32'(partner_r[vc]) == 32'(credit[vc]) + 32'(reserved[vc])
+            + 32'(o_tx_valid && o_tx_vc == 1'(vc)));
+        assert (32'(partner_r[vc]) <= RX_CREDITS);
+      end
+
+      // Lemmas: a VC is inside a packet exactly while its stream owes flits, and the rest of
+      // an expired mailbox copy is being dropped otherwise
+      assert (left_r[0] == '0);
+      assert (32'(left_r[1]) < MAX_FLITS && 32'(left_r[2]) < MAX_FLITS);
+      assert (probe_busy_1 == (left_r[2] != '0));
+      assert ((probe_busy_0 || probe_drop) == (left_r[1] != '0));
+      assert (!(probe_busy_0 && probe_drop));
+    end
+  end
+`endif
+
+`ifdef CHECK_RX_CREDIT
+  // CREDITS RETURNED NEVER EXCEED BUFFERS FREED
+  // Owed counts flits taken from a buffer less credits returned. The partner sends a flit only
+  // with a credit, and then no flit finds its buffer full.
+  logic [CREDIT_W:0] owed_r[NUM_VC];
+  logic [CREDIT_W-1:0] sender_r[NUM_VC];
+  wire [NUM_VC-1:0] probe_rx_push_ready;
+  wire probe_rx_valid_r;
+  wire probe_rx_vc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        owed_r[vc]   <= '0;
+        sender_r[vc] <= CREDIT_W'(RX_CREDITS);
+      end
+    end else begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        owed_r[vc] <= owed_r[vc] + (CREDIT_W + 1)'(o_rx_valid[vc] && i_rx_ready[vc])
+            - (CREDIT_W + 1)'(o_rx_credit[vc]);
+        sender_r[vc] <= sender_r[vc] - CREDIT_W'(i_rx_valid && i_rx_vc == 1'(vc))
+            + CREDIT_W'(o_rx_credit[vc]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      if (i_rx_valid) begin
+        assume (sender_r[i_rx_vc] != '0);
+      end
+    end
+  end
+
+  // Buffer state of each VC, for the lemmas
+  localparam int unsigned COUNT_W = $clog2(RX_CREDITS + 1);
+
+  wire  [COUNT_W-1:0] probe_count_0;
+  wire  [COUNT_W-1:0] probe_count_1;
+  wire  [COUNT_W-1:0] probe_ram_count_0;
+  wire  [COUNT_W-1:0] probe_ram_count_1;
+  wire  [        1:0] probe_buf_count_0;
+  wire  [        1:0] probe_buf_count_1;
+  wire                probe_inflight_0;
+  wire                probe_inflight_1;
+  wire                probe_full_0;
+  wire                probe_full_1;
+  logic [COUNT_W-1:0] count             [NUM_VC];
+  logic [COUNT_W-1:0] ram_count         [NUM_VC];
+  logic [        1:0] buf_count         [NUM_VC];
+  logic [ NUM_VC-1:0] inflight;
+  logic [ NUM_VC-1:0] full;
+
+  assign count = '{probe_count_0, probe_count_1};
+  assign ram_count = '{probe_ram_count_0, probe_ram_count_1};
+  assign buf_count = '{probe_buf_count_0, probe_buf_count_1};
+  assign inflight = {probe_inflight_1, probe_inflight_0};
+  assign full = {probe_full_1, probe_full_0};
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (o_rx_credit[vc]) begin
+          assert (owed_r[vc] != '0);
+        end
+        assert (32'(owed_r[vc]) <= 1);
+      end
+      if (probe_rx_valid_r) begin
+        assert (probe_rx_push_ready[probe_rx_vc_r]);
+      end
+
+      // Lemmas: every credit is with the sender, in the input register, in the buffer or on its
+      // way back, and the buffer's counts agree
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        assert (owed_r[vc] == (CREDIT_W + 1)'(o_rx_credit[vc]));
+        assert (32'(sender_r[vc]) + 32'(count[vc]) + 32'(probe_rx_valid_r && probe_rx_vc_r == 1'(vc))
+            + 32'(o_rx_credit[vc]) == RX_CREDITS);
+        assert (32'(count[vc]) == 32'(ram_count[vc]) + 32'(inflight[vc]) + 32'(buf_count[vc]));
+        assert (32'(count[vc]) <= RX_CREDITS);
+        assert (32'(buf_count[vc]) + 32'(inflight[vc]) <= 2);
+        assert (full[vc] == (32'(count[vc]) == RX_CREDITS));
+        assert (o_rx_valid[vc] -> buf_count[vc] != '0);
+      end
+    end
+  end
+`endif
+
+`ifdef CHECK_VC1_FREE
+  // A VC1 FLIT WITH A CREDIT IS NOT HELD BACK BY VC0
+  // VC1 may send when its stream has a flit and either a packet is part way out, or the flit is
+  // a head with credits for the whole packet, no answer may go first and no quiet time holds it.
+  // Such a flit loses at most one cycle, to a VC0 flit taking its turn.
+  typedef struct packed {
+    kh_flit_t          flit;
+    kh_tx_side_t       side;
+    logic [TIME_W-1:0] deadline;
+  } stream_entry_t;
+
+  wire [2:0] probe_st_valid;
+  wire stream_entry_t [0:2] probe_st_entry;  // entry 0 in the top bits, as the unit holds it
+  wire [CREDIT_W-1:0] probe_credit_vc1;
+  wire probe_busy_vc1;
+  wire probe_quiet;
+  wire probe_pick_vc1;
+  wire probe_st_vc1_valid;
+  wire probe_st_vc1_head;
+  wire [FLIT_CNT_W-1:0] probe_st_vc1_nflits;
+  wire probe_st_vc1_tracked;
+  wire probe_st_ans_valid;
+  logic vc1_may_send;
+  logic ans_first;
+  logic [1:0] lost_r;
+
+  assign probe_st_ans_valid = probe_st_valid[0];
+  assign probe_st_vc1_valid = probe_st_valid[2];
+  assign probe_st_vc1_head = probe_st_entry[2].flit.head;
+  assign probe_st_vc1_nflits = probe_st_entry[2].side.nflits;
+  assign probe_st_vc1_tracked = probe_st_entry[2].side.tracked;
+
+  assign ans_first = probe_st_ans_valid && !probe_busy_vc1 && probe_credit_vc1 != '0;
+  assign vc1_may_send = probe_st_vc1_valid && (probe_busy_vc1 || (probe_st_vc1_head &&
+      !ans_first && !(probe_quiet && probe_st_vc1_tracked) &&
+      probe_credit_vc1 >= CREDIT_W'(probe_st_vc1_nflits)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_r <= '0;
+    end else if (!vc1_may_send || probe_pick_vc1) begin
+      lost_r <= '0;
+    end else if (lost_r != 2'd3) begin
+      lost_r <= lost_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (lost_r <= 2'd1);
+    end
+  end
+`endif
+
+endmodule
