@@ -373,7 +373,7 @@ from the timing and recovery work that followed it (A3, A4).
        later clear of the poison wipes a live entry.
      - high
      - The delivery takes its way out of the clear.
-     - not covered by a directed test
+     - kh_mbx unit test ``poison_delivery_and_clear``
    * - A1
      - A burst of more than 32 answers of one message overflows the kh_rel
        answer queue (43 of 100 lost), and every lost ACK costs a timeout.

@@ -38,3 +38,15 @@ def test_mbx(build, num_vi, num_dedup, testcase):
         seed=11,
         testcase=testcase,
     )
+
+
+def test_mbx_poison():
+    run(
+        toplevel="kh_mbx",
+        sources=SOURCES,
+        module="tb_mbx_poison",
+        test_dir=HERE,
+        build_name="mbx2/mbx_small",
+        parameters={"NUM_VI": 32, "NUM_DEDUP": 512},
+        seed=11,
+    )
