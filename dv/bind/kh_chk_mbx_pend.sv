@@ -14,6 +14,8 @@ module kh_chk_mbx_pend
     input logic          [PEND_W-1:0] o_alloc_index,
     input logic                       i_b_valid,
     input kh_mem_bresp_t              i_b,
+    input logic                       i_publish_ready,
+    input logic                       i_nack_ready,
     input logic                       o_publish_valid,
     input logic          [PEND_W-1:0] publish_index,
     input logic          [ SEQ_W-1:0] o_publish_seq,
@@ -80,6 +82,21 @@ module kh_chk_mbx_pend
     end
   end
 
+  // Cycles in a row with both answer paths ready, no accept and every slot write answered
+  logic [$clog2(NUM_PEND+1):0] settled_r;
+  logic                        settled;
+
+  assign settled = i_publish_ready && i_nack_ready && !i_alloc_valid &&
+      (live_r & ~answered_r) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !settled) begin
+      settled_r <= '0;
+    end else if (32'(settled_r) < NUM_PEND) begin
+      settled_r <= settled_r + 1'b1;
+    end
+  end
+
   // ASSERTIONS
   a_publish_after_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -97,6 +114,9 @@ module kh_chk_mbx_pend
   a_one_end_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_publish_valid && o_nack_valid |-> publish_index != nack_index);
+  a_slots_end_when_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(settled_r) == NUM_PEND |-> live_r == '0);
   a_slot_ended_before_reuse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> !live_r[o_alloc_index]);
@@ -115,6 +135,8 @@ bind kh_mbx_pend kh_chk_mbx_pend #(
     .o_alloc_index   (o_alloc_index),
     .i_b_valid       (i_b_valid),
     .i_b             (i_b),
+    .i_publish_ready (i_publish_ready),
+    .i_nack_ready    (i_nack_ready),
     .o_publish_valid (o_publish_valid),
     .publish_index   (publish_index),
     .o_publish_seq   (o_publish_seq),

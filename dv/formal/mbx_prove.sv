@@ -173,6 +173,22 @@ module mbx_prove
     end
   end
 
+  // Cycles in a row with both answer paths ready, no accept and every slot write answered.
+  // Each such cycle ends at least one slot, so no slot outlives NUM_PEND of them.
+  logic [COUNT_W:0] settled_r;
+  logic             settled;
+
+  assign settled = i_publish_ready && i_nack_ready && !i_alloc_valid &&
+      (live_r & ~answered_r) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !settled) begin
+      settled_r <= '0;
+    end else if (32'(settled_r) < NUM_PEND) begin
+      settled_r <= settled_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       vi_r[o_alloc_index]  <= i_alloc_msg.vi;
@@ -223,6 +239,9 @@ module mbx_prove
       end
       if (i_alloc_valid) begin
         assert (!live_r[o_alloc_index]);
+      end
+      if (32'(settled_r) == NUM_PEND) begin
+        assert (live_r == '0);
       end
     end
   end
