@@ -32,9 +32,7 @@ module axi_m_prove
 );
 
   localparam int unsigned NUM_ID = 1 << MEM_ID_W;
-  localparam int unsigned CONTROL_IDS = 4;  // kept free of bulk, unit note
-  localparam logic [1:0] RD_CONTROL = 2'b01;
-  localparam logic [2:0] WR_CONTROL = 3'b011;
+  localparam int unsigned CONTROL_IDS = 4;  // IDs that bulk may not take
 
   // DUT
   logic                           o_m_awvalid;
@@ -202,15 +200,22 @@ module axi_m_prove
 
 `ifdef CHECK_STABLE
   // VALID AND PAYLOAD HELD UNTIL READY
-  logic ar_wait_r;
-  logic aw_wait_r;
-  logic w_wait_r;
-  logic [MEM_ID_W+MEM_ADDR_W+8+3+2+1+4+3+4+2+4+2+ASID_W-1:0] ar_payload_r;
-  logic [MEM_ID_W+MEM_ADDR_W+8+3+2+1+4+3+4+2+3+2+ASID_W-1:0] aw_payload_r;
-  logic [DATA_W+STRB_W:0] w_payload_r;
-  logic [MEM_ID_W+MEM_ADDR_W+8+3+2+1+4+3+4+2+4+2+ASID_W-1:0] ar_payload;
-  logic [MEM_ID_W+MEM_ADDR_W+8+3+2+1+4+3+4+2+3+2+ASID_W-1:0] aw_payload;
-  logic [DATA_W+STRB_W:0] w_payload;
+  // Every AR and AW field: ID, address, length, size, burst, lock, cache, prot, QoS, domain,
+  // snoop, barrier and user
+  localparam int unsigned AR_W = MEM_ID_W + MEM_ADDR_W + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 2 + 4 + 2
+      + ASID_W;
+  localparam int unsigned AW_W = AR_W - 1;  // AWSNOOP is one bit narrower
+  localparam int unsigned W_W = DATA_W + STRB_W + 1;
+
+  logic            ar_wait_r;
+  logic            aw_wait_r;
+  logic            w_wait_r;
+  logic [AR_W-1:0] ar_payload_r;
+  logic [AW_W-1:0] aw_payload_r;
+  logic [ W_W-1:0] w_payload_r;
+  logic [AR_W-1:0] ar_payload;
+  logic [AW_W-1:0] aw_payload;
+  logic [ W_W-1:0] w_payload;
 
   assign ar_payload = {
     o_m_arid,
