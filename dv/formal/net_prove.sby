@@ -23,6 +23,7 @@ flatten
 memory_collect
 memory_map t:$mem_v2 r:MEMID=*credit_r* %i
 memory_map t:$mem_v2 r:MEMID=*busy_r* %i
+tx_credit: memory_map t:$mem_v2 r:MEMID=*g_stream*mem_r* %i
 tx_credit: connect -nomap -set probe_st_valid u_dut.st_valid
 tx_credit: connect -nomap -set probe_st_pop u_dut.st_pop
 tx_credit: connect -nomap -set probe_st_entry u_dut.st_entry
@@ -31,6 +32,24 @@ tx_credit: connect -nomap -set probe_credit_1 u_dut.credit_r[1]
 tx_credit: connect -nomap -set probe_busy_0 u_dut.busy_r[0]
 tx_credit: connect -nomap -set probe_busy_1 u_dut.busy_r[1]
 tx_credit: connect -nomap -set probe_drop u_dut.drop_r
+tx_credit: connect -nomap -set probe_ans_mem_0 u_dut.g_stream[0].u_stream.mem_r[0]
+tx_credit: connect -nomap -set probe_ans_mem_1 u_dut.g_stream[0].u_stream.mem_r[1]
+tx_credit: connect -nomap -set probe_ans_count u_dut.g_stream[0].u_stream.count_r
+tx_credit: connect -nomap -set probe_ans_rd_ptr u_dut.g_stream[0].u_stream.rd_ptr_r
+tx_credit: connect -nomap -set probe_ans_full u_dut.g_stream[0].u_stream.full_r
+tx_credit: connect -nomap -set probe_ans_wr_ptr u_dut.g_stream[0].u_stream.wr_ptr_r
+tx_credit: connect -nomap -set probe_vc0_mem_0 u_dut.g_stream[1].u_stream.mem_r[0]
+tx_credit: connect -nomap -set probe_vc0_mem_1 u_dut.g_stream[1].u_stream.mem_r[1]
+tx_credit: connect -nomap -set probe_vc0_count u_dut.g_stream[1].u_stream.count_r
+tx_credit: connect -nomap -set probe_vc0_rd_ptr u_dut.g_stream[1].u_stream.rd_ptr_r
+tx_credit: connect -nomap -set probe_vc0_full u_dut.g_stream[1].u_stream.full_r
+tx_credit: connect -nomap -set probe_vc0_wr_ptr u_dut.g_stream[1].u_stream.wr_ptr_r
+tx_credit: connect -nomap -set probe_vc1_mem_0 u_dut.g_stream[2].u_stream.mem_r[0]
+tx_credit: connect -nomap -set probe_vc1_mem_1 u_dut.g_stream[2].u_stream.mem_r[1]
+tx_credit: connect -nomap -set probe_vc1_count u_dut.g_stream[2].u_stream.count_r
+tx_credit: connect -nomap -set probe_vc1_rd_ptr u_dut.g_stream[2].u_stream.rd_ptr_r
+tx_credit: connect -nomap -set probe_vc1_full u_dut.g_stream[2].u_stream.full_r
+tx_credit: connect -nomap -set probe_vc1_wr_ptr u_dut.g_stream[2].u_stream.wr_ptr_r
 rx_credit: connect -nomap -set probe_rx_push_ready u_dut.rx_push_ready
 rx_credit: connect -nomap -set probe_rx_valid_r u_dut.rx_valid_r
 rx_credit: connect -nomap -set probe_rx_vc_r u_dut.rx_vc_r

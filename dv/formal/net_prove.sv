@@ -131,6 +131,23 @@ module net_prove
     logic [TIME_W-1:0] deadline;
   } stream_entry_t;
 
+  // A flit that follows a packet with left flits still owed is well formed. An answer is one
+  // flit, and a head names the packet's flit count, from 1 to 17.
+  function automatic logic fits(input logic [FLIT_CNT_W-1:0] left, input stream_entry_t entry,
+                                input logic answer);
+    if (left == '0) begin
+      return entry.flit.head && entry.side.nflits != '0 &&
+          32'(entry.side.nflits) <= MAX_FLITS && (!answer || entry.side.nflits == 1) &&
+          entry.flit.tail == (entry.side.nflits == FLIT_CNT_W'(1));
+    end
+    return !entry.flit.head && entry.flit.tail == (left == FLIT_CNT_W'(1));
+  endfunction
+
+  function automatic logic [FLIT_CNT_W-1:0] after(input logic [FLIT_CNT_W-1:0] left,
+                                                  input stream_entry_t entry);
+    return entry.flit.head ? entry.side.nflits - 1'b1 : left - 1'b1;
+  endfunction
+
   wire [2:0] probe_st_valid;
   wire [2:0] probe_st_pop;
   wire stream_entry_t [0:2] probe_st_entry;  // entry 0 in the top bits
@@ -139,20 +156,68 @@ module net_prove
   wire probe_busy_0;
   wire probe_busy_1;
   wire probe_drop;
+
+  // Input FIFO state of each stream, for the lemmas
+  wire stream_entry_t probe_ans_mem_0;
+  wire stream_entry_t probe_ans_mem_1;
+  wire stream_entry_t probe_vc0_mem_0;
+  wire stream_entry_t probe_vc0_mem_1;
+  wire stream_entry_t probe_vc1_mem_0;
+  wire stream_entry_t probe_vc1_mem_1;
+  wire probe_ans_rd_ptr;
+  wire probe_vc0_rd_ptr;
+  wire probe_vc1_rd_ptr;
+  wire [1:0] probe_ans_count;
+  wire [1:0] probe_vc0_count;
+  wire [1:0] probe_vc1_count;
+  wire probe_ans_wr_ptr;
+  wire probe_vc0_wr_ptr;
+  wire probe_vc1_wr_ptr;
+  wire probe_ans_full;
+  wire probe_vc0_full;
+  wire probe_vc1_full;
+  logic [2:0] probe_rd_ptr;
+  logic [2:0] probe_wr_ptr;
+  logic [2:0] probe_full;
+
   logic [CREDIT_W-1:0] partner_r[NUM_VC];
-  logic [FLIT_CNT_W-1:0] left_r[STREAMS];  // flits of the popped packet still in its stream
-  logic [FLIT_CNT_W-1:0] nflits[STREAMS];
+  logic [FLIT_CNT_W-1:0] in_left_r[STREAMS];  // flits owed by the packet being pushed
+  logic [FLIT_CNT_W-1:0] left_r[STREAMS];  // flits owed by the packet being popped
+  logic [STREAMS-1:0] in_valid;
+  logic [STREAMS-1:0] in_ready;
+  stream_entry_t in_entry[STREAMS];
+  stream_entry_t mem[STREAMS][2];
+  logic [1:0] count[STREAMS];
   logic [CREDIT_W-1:0] credit[NUM_VC];
-  logic [NUM_VC-1:0] busy;
   logic [FLIT_CNT_W-1:0] reserved[NUM_VC];  // reserved by the packet on its way out
 
+  assign in_valid = {i_vc1_valid, i_vc0_valid, i_ans_valid};
+  assign in_ready = {o_vc1_ready, o_vc0_ready, o_ans_ready};
   assign credit = '{probe_credit_0, probe_credit_1};
-  assign busy = {probe_busy_1, probe_busy_0};
-  assign nflits[0] = probe_st_entry[0].side.nflits;
-  assign nflits[1] = probe_st_entry[1].side.nflits;
-  assign nflits[2] = probe_st_entry[2].side.nflits;
+  assign mem = '{
+          '{probe_ans_mem_0, probe_ans_mem_1},
+          '{probe_vc0_mem_0, probe_vc0_mem_1},
+          '{probe_vc1_mem_0, probe_vc1_mem_1}
+      };
+  assign count = '{probe_ans_count, probe_vc0_count, probe_vc1_count};
+  assign probe_rd_ptr = {probe_vc1_rd_ptr, probe_vc0_rd_ptr, probe_ans_rd_ptr};
+  assign probe_wr_ptr = {probe_vc1_wr_ptr, probe_vc0_wr_ptr, probe_ans_wr_ptr};
+  assign probe_full = {probe_vc1_full, probe_vc0_full, probe_ans_full};
   assign reserved[0] = probe_busy_0 ? left_r[1] : '0;
   assign reserved[1] = left_r[2];
+
+  // Only the fields that the arbiter reads; the unit sets an answer's count to one
+  always_comb begin
+    in_entry[0] = '0;
+    in_entry[0].flit = i_ans_flit;
+    in_entry[0].side.nflits = FLIT_CNT_W'(1);
+    in_entry[1] = '0;
+    in_entry[1].flit = i_vc0_flit;
+    in_entry[1].side = i_vc0_side;
+    in_entry[2] = '0;
+    in_entry[2].flit = i_vc1_flit;
+    in_entry[2].side = i_vc1_side;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,6 +225,7 @@ module net_prove
         partner_r[vc] <= CREDIT_W'(RX_CREDITS);
       end
       for (int stream = 0; stream < STREAMS; stream++) begin
+        in_left_r[stream] <= '0;
         left_r[stream] <= '0;
       end
     end else begin
@@ -168,31 +234,26 @@ module net_prove
             - CREDIT_W'(o_tx_valid && o_tx_vc == 1'(vc));
       end
       for (int stream = 0; stream < STREAMS; stream++) begin
+        if (in_valid[stream] && in_ready[stream]) begin
+          in_left_r[stream] <= after(in_left_r[stream], in_entry[stream]);
+        end
         if (probe_st_pop[stream]) begin
-          left_r[stream] <= probe_st_entry[stream].flit.head ? nflits[stream] - 1'b1
-              : left_r[stream] - 1'b1;
+          left_r[stream] <= after(left_r[stream], probe_st_entry[stream]);
         end
       end
     end
   end
 
-  // Stream rules of the interface, taken at the output of each input FIFO, which passes
-  // flits in order: a head names the packet's flit count, from 1 to 17, and the flits of a
-  // packet follow, the last with tail set. An answer is one flit.
+  // Stream rules of the interface at the input ports
   always_comb begin
     if (started_r && i_rst_n) begin
       for (int stream = 0; stream < STREAMS; stream++) begin
-        if (probe_st_valid[stream]) begin
-          if (left_r[stream] == '0) begin
-            assume (probe_st_entry[stream].flit.head);
-            assume (nflits[stream] != '0 && 32'(nflits[stream]) <= MAX_FLITS);
-            assume (stream != 0 || nflits[stream] == FLIT_CNT_W'(1));
-            assume (probe_st_entry[stream].flit.tail == (nflits[stream] == FLIT_CNT_W'(1)));
-          end else begin
-            assume (!probe_st_entry[stream].flit.head);
-            assume (probe_st_entry[stream].flit.tail == (left_r[stream] == FLIT_CNT_W'(1)));
-          end
+        if (in_valid[stream]) begin
+          assume (fits(in_left_r[stream], in_entry[stream], stream == 0));
         end
+      end
+      if (i_ans_valid) begin
+        assume (i_ans_flit.head && i_ans_flit.tail);
       end
       for (int vc = 0; vc < NUM_VC; vc++) begin
         if (i_tx_credit[vc]) begin
@@ -223,6 +284,38 @@ module net_prove
       assert (probe_busy_1 == (left_r[2] != '0));
       assert ((probe_busy_0 || probe_drop) == (left_r[1] != '0));
       assert (!(probe_busy_0 && probe_drop));
+
+      // Lemmas: the flits held in each input FIFO continue the popped packet well formed and
+      // end where the pushed one stands
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        assert (count[stream] <= 2'd2);
+        assert (probe_full[stream] == (count[stream] == 2'd2));
+        assert (probe_wr_ptr[stream] == (probe_rd_ptr[stream] ^ count[stream][0]));
+        assert (probe_st_valid[stream] == (count[stream] != 2'd0));
+        case (count[stream])
+          2'd0: assert (in_left_r[stream] == left_r[stream]);
+          2'd1: begin
+            assert (fits(left_r[stream], mem[stream][probe_rd_ptr[stream]], stream == 0));
+            assert (in_left_r[stream] == after(left_r[stream], mem[stream][probe_rd_ptr[stream]]));
+          end
+          default: begin
+            assert (fits(left_r[stream], mem[stream][probe_rd_ptr[stream]], stream == 0));
+            assert (fits(
+                after(
+                    left_r[stream], mem[stream][probe_rd_ptr[stream]]
+                ),
+                mem[stream][!probe_rd_ptr[stream]],
+                stream == 0
+            ));
+            assert (in_left_r[stream] == after(
+                after(
+                    left_r[stream], mem[stream][probe_rd_ptr[stream]]
+                ),
+                mem[stream][!probe_rd_ptr[stream]]
+            ));
+          end
+        endcase
+      end
     end
   end
 `endif
