@@ -1,3 +1,4 @@
+import bisect
 import heapq
 import logging
 import random
@@ -10,6 +11,8 @@ from cocotb.utils import get_sim_time
 
 from .packet import (
     RX_CREDITS,
+    Nack,
+    Opcode,
     bytes_to_head,
     describe,
     flit_to_bytes,
@@ -108,6 +111,10 @@ class _Port:
         self.last_vc = 1
         self.in_reset = False
         self.epoch = 0  # advances at each reset, so stale credits are not returned
+        self.withheld = [False] * NUM_VC  # credits toward this sender kept back
+        self.flit_cycles = []  # cycle of every flit sent, in order
+        self.flit_packets = []  # sequence number of the packet of each
+        self.credit_log = [[(0, RX_CREDITS)] for _ in range(NUM_VC)]  # (cycle, credits held) at each change
 
 
 class Fabric:
@@ -137,6 +144,7 @@ class Fabric:
         self.forward_delay = forward_delay if forward_delay is not None else round_trip // 2
         self.strict = strict
         self.violations = []
+        self.resend = ResendCheck(self)
 
         # Knobs
         self.drop_prob = {"request": 0.0, "answer": 0.0, "read": 0.0}
@@ -192,6 +200,15 @@ class Fabric:
     def release(self, port):
         """End a hold of port at once."""
         self.ports[port].hold_until = 0
+
+    def withhold_credits(self, port, vcs=(0, 1)):
+        """Return no credit to a sender on the given VCs until give_credits."""
+        for vc in vcs:
+            self.ports[port].withheld[vc] = True
+
+    def give_credits(self, port):
+        """Return every credit kept back from a sender, at the usual pace of one per cycle."""
+        self.ports[port].withheld = [False] * NUM_VC
 
     def port_of_node(self, node):
         try:
@@ -375,6 +392,10 @@ class Fabric:
         port = self.ports[index]
         port.epoch += 1
         port.credits = [RX_CREDITS] * NUM_VC
+        for vc in range(NUM_VC):
+            port.credit_log[vc].append((now, RX_CREDITS))
+        port.withheld = [False] * NUM_VC
+        self.resend.reset_port(index)
         port.credit_pulse = [0] * NUM_VC
         port.credit_due = [deque() for _ in range(NUM_VC)]
         port.open = [None] * NUM_VC
@@ -406,7 +427,7 @@ class Fabric:
     def _sample_tx(self, index, port, now):
         pins = port.pins
         if not int(pins["o_tx_valid"].value):
-            self._credit_update(port)
+            self._credit_update(port, now)
             return
         vc = int(pins["o_tx_vc"].value)
         is_head = int(pins["o_tx_head"].value)
@@ -416,7 +437,9 @@ class Fabric:
         if port.credits[vc] <= 0:
             self._violation(f"port {index} sent a flit on VC{vc} without a credit")
         port.credits[vc] -= 1
-        self._credit_update(port)
+        self._credit_update(port, now)
+        port.credit_log[vc].append((now, port.credits[vc]))
+        port.flit_cycles.append(now)
 
         packet = port.open[vc]
         if is_head:
@@ -428,19 +451,24 @@ class Fabric:
         elif packet is None:
             self._violation(f"port {index} VC{vc} body flit outside a packet")
             self._return_credit(index, vc, now + self.round_trip, port.epoch)
+            port.flit_packets.append(None)
             return
         else:
             self._add_flit(packet, data, now)
+
+        port.flit_packets.append(packet.seq)
 
         if is_tail:
             port.open[vc] = None
             self._finish_packet(index, packet, now)
 
-    def _credit_update(self, port):
+    def _credit_update(self, port, now):
         # A pulse driven after the last edge is seen by the NIC at this one
         for vc in range(NUM_VC):
-            port.credits[vc] += port.credit_pulse[vc]
-            port.credit_pulse[vc] = 0
+            if port.credit_pulse[vc]:
+                port.credits[vc] += port.credit_pulse[vc]
+                port.credit_pulse[vc] = 0
+                port.credit_log[vc].append((now, port.credits[vc]))
 
     def _start_packet(self, index, vc, data, now):
         head = bytes_to_head(flit_to_bytes(data))
@@ -510,6 +538,7 @@ class Fabric:
                 f"port {index} sent {len(packet.flits)} flits, head announces {packet_flit_count(head)}: {packet}"
             )
         self.log.debug("sent %s", packet)
+        self.resend.on_send(packet)
         for hook in self.on_send:
             hook(packet)
         if packet.duplicate and packet.fate == "in flight":
@@ -551,7 +580,7 @@ class Fabric:
         value = 0
         for vc in range(NUM_VC):
             due = port.credit_due[vc]
-            if due and due[0] <= now:
+            if due and due[0] <= now and not port.withheld[vc]:
                 due.popleft()
                 port.credit_pulse[vc] = 1
                 value |= 1 << vc
@@ -611,6 +640,7 @@ class Fabric:
             if packet.fate == "in flight":
                 packet.fate = "delivered"
             self.log.debug("delivered %s", packet)
+            self.resend.on_deliver(packet)
             if packet.marks is None:
                 for hook in self.on_deliver:
                     hook(packet)
@@ -622,3 +652,272 @@ class Fabric:
         port.pins["i_rx_tail"].value = 0
         port.pins["i_rx_data"].value = 0
         port.pins["i_tx_credit"].value = 0
+
+
+# RESEND BOUND
+
+TRACKED = (Opcode.WRITE, Opcode.MBX, Opcode.READ_REQ, Opcode.READ_RESP)
+SOURCE_READ = (Opcode.WRITE, Opcode.READ_RESP)
+BACKOFF_CODES = (Nack.FAULT, Nack.FULL, Nack.BUSY)
+TIMER_RESET = {"TIMEOUT": 16384, "BACKOFF_BASE": 4096, "BACKOFF_MAX": 4}
+REQUEST_SLACK = 64  # resend requested within this many cycles of its due time
+PER_DUE = 18  # and this much later for each other packet due in the same 32 cycles
+DUE_WINDOW = 32
+BACKOFF_CAP = 1 << 30
+LATE_TEXT = "resend late"
+
+
+@dataclass
+class _Track:
+    copies: list = field(default_factory=list)
+    answers: list = field(default_factory=list)  # (cycle, opcode, code, attempt)
+    backoffs: int = 0
+
+
+@dataclass
+class Resend:
+    """One retransmission and the bound it was held to."""
+
+    port: int
+    head: dict
+    depart: int
+    kind: str  # timeout, backoff or either
+    due: int  # earliest allowed departure
+    bound: int  # latest allowed departure on an idle port
+    others: int  # other packets due in the same 32 cycles
+    source_read: int
+    wait: int  # cycles the port sent other flits or lacked credits for this copy
+    previous: object = None  # the copy before
+    verdict: str = "ok"  # ok, early, late, undecided
+    read: tuple = None  # (AR, last R) of the longest source read counted
+    usage: dict = None  # flits on this VC, flits on the other VC, cycles short of credits
+
+    @property
+    def late_by(self):
+        return self.depart - self.bound
+
+
+class ResendCheck:
+    """Holds every retransmission seen on a NIC's TX port to the Reliability section's bound.
+
+    A copy must leave no earlier than its due time and no later than the due
+    time plus the request slack, 18 cycles for each other packet due in the
+    same 32 cycles, and one source read for a WRITE or READ_RESP. The
+    specification does not say how credits or other flits on the port enter
+    this bound. A copy whose port was idle from its due time to its departure
+    is held to the bound exactly. A busy port fails a copy only when it is late
+    by more than every cycle that the port sent other flits or lacked credits
+    for it, and a copy late by less is counted as undecided.
+    """
+
+    def __init__(self, fabric):
+        self.fabric = fabric
+        self.registers = {}
+        self.tracks = {}  # (port, epoch, inc, index, gen) -> _Track
+        self.timers = {}  # port -> sorted [(due, cause cycle, key)] of every possible timer event
+        self.reads = {}  # port -> [[AR cycle, last R cycle]] in AR order, filled by the harness
+        self.allowances = []  # (port, index, first, last, extra) from a test that damaged a timer
+        self.seen = []  # every Resend
+        self.late = []
+        self.defer = False  # keep running after a late copy, for a test that reports first
+
+    # SETTINGS
+
+    def register(self, port, name):
+        return self.registers.setdefault(port, dict(TIMER_RESET))[name]
+
+    def set_register(self, port, name, value):
+        self.registers.setdefault(port, dict(TIMER_RESET))[name] = value
+
+    def allow(self, port, index, extra, first, last):
+        """A resend of tag index due between first and last may be extra cycles later, as an ECC rule allows."""
+        self.allowances.append((port, index, first, last, extra))
+
+    def reset_port(self, port):
+        self.registers[port] = dict(TIMER_RESET)
+        self.tracks = {key: track for key, track in self.tracks.items() if key[0] != port}
+        self.timers[port] = []
+
+    # EVENTS
+
+    def on_send(self, packet):
+        if packet.src is None or packet.opcode not in TRACKED:
+            return
+        head = packet.head
+        key = (packet.src, packet.epoch, head["inc"], head["tag_index"], head["tag_gen"])
+        track = self.tracks.get(key)
+        if track is None:
+            track = self.tracks[key] = _Track()
+        elif track.copies:
+            self._judge(key, track, packet)
+        track.copies.append(packet)
+        timeout = self.register(packet.src, "TIMEOUT")
+        bisect.insort(self.timers.setdefault(packet.src, []), (packet.head_cycle + timeout, packet.head_cycle, key))
+
+    def on_deliver(self, packet):
+        if packet.opcode not in (Opcode.ACK, Opcode.NACK) or packet.dst is None or packet.corrupted:
+            return
+        if packet.crc_ok is False:
+            return
+        head = packet.head
+        port = self.fabric.ports[packet.dst]
+        key = (packet.dst, port.epoch, head["inc"], head["tag_index"], head["tag_gen"])
+        track = self.tracks.get(key)
+        if track is None:
+            return
+        now = packet.deliver_cycles[-1]
+        track.answers.append((now, packet.opcode, head["nack"], head["tag_attempt"]))
+        if packet.opcode == Opcode.NACK and head["nack"] in BACKOFF_CODES:
+            due = now + self._backoff(packet.dst, track.backoffs)
+            bisect.insort(self.timers.setdefault(packet.dst, []), (due, now, key))
+
+    # BOUND
+
+    def _backoff(self, port, count):
+        shift = min(count, self.register(port, "BACKOFF_MAX"))
+        return min(self.register(port, "BACKOFF_BASE") << shift, BACKOFF_CAP)
+
+    def _judge(self, key, track, copy):
+        port = copy.src
+        last = track.copies[-1]
+        attempt = last.head["tag_attempt"]
+        depart = copy.head_cycle
+        timeout = self.register(port, "TIMEOUT")
+        # A copy has left somewhere between its head and its tail flit
+        candidates = [(last.head_cycle + timeout, (last.tail_cycle or last.head_cycle) + timeout, "timeout")]
+        nacks = [
+            (cycle, code)
+            for cycle, opcode, code, tag_attempt in track.answers
+            if opcode == Opcode.NACK and tag_attempt == attempt and last.head_cycle < cycle < depart
+        ]
+        if nacks and nacks[0][1] in BACKOFF_CODES:
+            arrival = nacks[0][0]
+            due = arrival + self._backoff(port, track.backoffs)
+            if arrival + REQUEST_SLACK < candidates[0][0]:
+                candidates = [(due, due, "backoff")]
+            else:
+                # The NACK met the timeout: either may have asked for this copy
+                candidates.append((due, due, "either"))
+            if depart >= due:
+                track.backoffs += 1
+        kind = candidates[0][2] if len(candidates) == 1 else "either"
+        due_low = min(c[0] for c in candidates)
+        due_high = max(c[1] for c in candidates)
+
+        others = self._others_due(port, key, due_low - DUE_WINDOW + 1, due_high + DUE_WINDOW - 1)
+        read = self._source_read(port, due_low, depart) if copy.opcode in SOURCE_READ else None
+        source = read[1] - read[0] if read else 0
+        extra = sum(
+            a[4] for a in self.allowances if a[0] == port and a[1] == key[3] and a[2] <= due_high and a[3] >= due_low
+        )
+        bound = due_high + REQUEST_SLACK + PER_DUE * others + source + extra
+        wait, usage = self._port_wait(port, copy, due_low, depart)
+        record = Resend(port, copy.head, depart, kind, due_low, bound, others, source, wait, last, read=read, usage=usage)
+        self.seen.append(record)
+
+        if depart < due_low:
+            record.verdict = "early"
+            self._fail(record, f"left {due_low - depart} cycles before its due time {due_low}")
+        elif depart > bound and (wait == 0 or depart > bound + wait):
+            record.verdict = "late"
+            where = "on an idle port" if wait == 0 else f"beyond the {wait} cycles the port was busy or short of credits"
+            self._fail(record, f"{LATE_TEXT} by {depart - bound} cycles {where}")
+        elif depart > bound:
+            record.verdict = "undecided"
+            self.fabric.log.warning("port %d %s: undecided, %s", port, describe(copy.head), self.details(record))
+
+    def _others_due(self, port, key, first, last):
+        """Other packets of the port whose timeout or backoff fell due between first and last."""
+        events = self.timers.get(port, [])
+        low = bisect.bisect_left(events, (first,))
+        found = set()
+        for due, origin, other in events[low:]:
+            if due > last:
+                break
+            if other == key or other in found:
+                continue
+            track = self.tracks.get(other)
+            if track is None:
+                continue
+            # An ACK before the due time, or a copy sent in between, means nothing fell due
+            if any(opcode == Opcode.ACK and cycle <= due for cycle, opcode, _, _ in track.answers):
+                continue
+            if any(origin < c.head_cycle < due for c in track.copies):
+                continue
+            found.add(other)
+        return len(found)
+
+    def _source_read(self, port, first, depart):
+        """Longest memory read of the port that started after first and ended before depart."""
+        reads = self.reads.get(port, [])
+        longest = None
+        for n in range(bisect.bisect_left(reads, [first]), len(reads)):
+            start, end = reads[n]
+            if start >= depart:
+                break
+            if end is not None and end <= depart and (longest is None or end - start > longest[1] - longest[0]):
+                longest = (start, end)
+        return longest
+
+    def _port_wait(self, port, copy, first, depart):
+        """Cycles from first to depart in which the port sent another flit or held too few credits for copy."""
+        state = self.fabric.ports[port]
+        busy = set()
+        usage = {"same VC": 0, "other VC": 0, "of them resent copies": 0, "short of credits": 0}
+        low = bisect.bisect_left(state.flit_cycles, first)
+        high = bisect.bisect_left(state.flit_cycles, depart)
+        packets = {p.seq: p for p in self.fabric.packets[-4096:]}
+        for n in range(low, high):
+            seq = state.flit_packets[n]
+            if seq != copy.seq:
+                busy.add(state.flit_cycles[n])
+                other = packets.get(seq)
+                usage["same VC" if other is not None and other.vc == copy.vc else "other VC"] += 1
+                if other is not None and other.opcode in TRACKED and other.head["tag_attempt"]:
+                    usage["of them resent copies"] += 1
+        need = packet_flit_count(copy.head)
+        log = state.credit_log[copy.vc]
+        start = max(0, bisect.bisect_right(log, (first, 1 << 30)) - 1)
+        for n in range(start, len(log)):
+            cycle, held = log[n]
+            if cycle >= depart:
+                break
+            until = log[n + 1][0] if n + 1 < len(log) else depart
+            if held < need:
+                short = range(max(cycle, first), min(until, depart))
+                usage["short of credits"] += len(short)
+                busy.update(short)
+        return len(busy), usage
+
+    @staticmethod
+    def details(record):
+        read = f" (AR {record.read[0]}, last R {record.read[1]})" if record.read else ""
+        usage = ", ".join(f"{name} {count}" for name, count in record.usage.items())
+        return (
+            f"left at {record.depart}, {record.depart - record.bound} cycles after its bound {record.bound}"
+            f" = due {record.due} ({record.kind}) + {REQUEST_SLACK} + {PER_DUE} x {record.others} others due"
+            f" + source read {record.source_read}{read}; port busy {record.wait} cycles from due to departure"
+            f" ({usage}); last copy left at {record.previous.head_cycle}"
+        )
+
+    def _fail(self, record, text):
+        message = f"port {record.port} {describe(record.head)}: {text}; {self.details(record)}"
+        self.late.append(message)
+        if self.defer:
+            self.fabric.log.error("fabric cycle %d: %s", self.fabric.cycle(), message)
+        else:
+            self.fabric._violation(message)
+
+    # RESULTS
+
+    def check(self):
+        assert not self.late, "\n".join(self.late[:20])
+
+    def summary(self):
+        idle = [r for r in self.seen if r.wait == 0]
+        worst = max((r.depart - r.due for r in self.seen), default=0)
+        counts = {v: sum(r.verdict == v for r in self.seen) for v in ("late", "early", "undecided")}
+        return (
+            f"{len(self.seen)} resends, {len(idle)} on an idle port, worst {worst} cycles after due,"
+            f" {counts['late']} late, {counts['early']} early, {counts['undecided']} undecided (port busy)"
+        )

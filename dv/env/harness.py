@@ -7,11 +7,16 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from .fabric import Fabric
-from .host import HostPort
+from .host import OKAY, HostPort
 from .memory import MemoryModel
 
 PERIOD_PS = 2500
 MAX_NICS = 3
+
+# Timer registers that the fabric's resend check follows: (offset in the global line, width)
+GLOBAL_BASE = 0x108000
+WINDOW_MASK = 0x1FFFFF
+TIMER_REGISTERS = {0x010: ("TIMEOUT", 24), 0x018: ("BACKOFF_BASE", 24), 0x020: ("BACKOFF_MAX", 4)}
 
 
 def nic_pins(dut, index):
@@ -56,6 +61,33 @@ class Watchdog(AssertionError):
     pass
 
 
+class SnoopedHost(HostPort):
+    """HostPort that hands accepted privileged writes of the timer registers to a listener."""
+
+    def __init__(self, *args, on_timer=None, current=None, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.on_timer = on_timer
+        self.current = current
+
+    async def write(self, addr, data, prot=0):
+        resp = await super().write(addr, data, prot)
+        if resp == OKAY and prot & 1 and self.on_timer is not None:
+            self._snoop(addr, bytes(data))
+        return resp
+
+    def _snoop(self, addr, data):
+        for offset, (name, width) in TIMER_REGISTERS.items():
+            first = GLOBAL_BASE + offset
+            start = addr & WINDOW_MASK
+            lanes = [(first + k - start, k) for k in range(8) if 0 <= first + k - start < len(data)]
+            if not lanes:
+                continue
+            raw = bytearray(self.current(name).to_bytes(8, "little"))
+            for position, k in lanes:
+                raw[k] = data[position]
+            self.on_timer(name, int.from_bytes(raw, "little") & ((1 << width) - 1))
+
+
 class Nic:
     """Models attached to one kh_nic."""
 
@@ -91,7 +123,16 @@ class Harness:
         for index in range(count):
             pins = nic_pins(dut, index)
             reset = self._reset_of(pins, dut)
-            host = HostPort(self.clock, pins, reset, PERIOD_PS, strict, name=f"host{index}")
+            host = SnoopedHost(
+                self.clock,
+                pins,
+                reset,
+                PERIOD_PS,
+                strict,
+                name=f"host{index}",
+                on_timer=lambda name, value, k=index: self.fabric.resend.set_register(k, name, value),
+                current=lambda name, k=index: self.fabric.resend.register(k, name),
+            )
             memory = MemoryModel(
                 self.clock,
                 pins,
@@ -114,6 +155,29 @@ class Harness:
             **(fabric_args or {}),
         )
         self._watchdog = None
+        self._open_reads = {nic.index: {} for nic in self.nics}
+        for nic in self.nics:
+            nic.memory.on_ar.append(lambda req, k=nic.index: self._note_read(k, req))
+
+    def _note_read(self, index, req):
+        reads = self.fabric.resend.reads.setdefault(index, [])
+        reads.append([req.valid_cycle, None])
+        self._open_reads[index].setdefault(req.id, []).append(reads[-1])
+
+    async def _watch_reads(self, nic):
+        """Cycle of the last R beat of every read, for the source read of a resend."""
+        edge = RisingEdge(self.clock)
+        pins = [nic.pins(name) for name in ("i_m_rvalid", "o_m_rready", "i_m_rlast", "i_m_rid")]
+        while True:
+            await edge
+            if nic.reset is not None and not int(nic.reset.value):
+                self._open_reads[nic.index] = {}
+                continue
+            valid, ready, last, rid = pins
+            if int(valid.value) and int(ready.value) and int(last.value):
+                waiting = self._open_reads[nic.index].get(int(rid.value))
+                if waiting:
+                    waiting.pop(0)[1] = self.cycle
 
     @staticmethod
     def _reset_of(pins, dut):
@@ -165,6 +229,8 @@ class Harness:
             nic.memory.start()
             nic.host.start()
         self.fabric.start()
+        for nic in self.nics:
+            cocotb.start_soon(self._watch_reads(nic))
         if watchdog is not None:
             self.watchdog(watchdog)
         await self.cycles(reset_cycles)
@@ -205,7 +271,10 @@ class Harness:
         raise Watchdog(f"watchdog: test still running at cycle {self.cycle}")
 
     def check(self):
-        """Fail on any protocol violation recorded by a model in non-strict mode."""
+        """Fail on any protocol violation recorded by a model in non-strict mode, or a late resend."""
+        self.log.info("resend bound: %s", self.fabric.resend.summary())
+        if not self.fabric.resend.defer:
+            self.fabric.resend.check()
         problems = list(self.fabric.violations)
         for nic in self.nics:
             problems += nic.memory.violations + nic.host.violations
