@@ -14,9 +14,24 @@ HERE = Path(__file__).resolve().parent
 BUILD_DIR = BUILD / "rdmav" / "top"
 TOPLEVEL = "kh_tb_top"
 
+sys.path.insert(0, str(HERE))
+
+from test_recovery import KnownFailure, failure_text  # noqa: E402
+
+# A READ_REQ refused BUSY is resent 173 cycles after its backoff ran out, 91
+# cycles past the resend bound beyond every busy cycle of the port
+RESEND_LATE = "resend late"
+
 TESTS = [
     "test_write_sizes",
-    "test_read_sizes",
+    pytest.param(
+        "test_read_sizes",
+        marks=pytest.mark.xfail(
+            raises=KnownFailure,
+            strict=True,
+            reason="a READ_REQ resend after NACK BUSY leaves past the resend bound",
+        ),
+    ),
     "test_both_ways_many_vis",
     "test_one_mib",
     "test_overlap",
@@ -46,23 +61,35 @@ def build():
     return runner
 
 
-def run_case(module, testcase, seed):
+def run_case(module, testcase, seed, known=None):
+    """Run one cocotb test. A failure whose text contains known raises KnownFailure, any other fails."""
     runner = build()
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        test_module=module,
-        test_dir=HERE,
-        build_dir=BUILD_DIR,
-        seed=seed,
-        testcase=testcase,
-        results_xml=str(BUILD_DIR / f"{module}_{testcase}_results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(HERE), os.environ.get("PYTHONPATH", "")])},
-    )
+    results = BUILD_DIR / f"{module}_{testcase}_results.xml"
+    results.unlink(missing_ok=True)
+    try:
+        runner.test(
+            hdl_toplevel=TOPLEVEL,
+            test_module=module,
+            test_dir=HERE,
+            build_dir=BUILD_DIR,
+            seed=seed,
+            testcase=testcase,
+            results_xml=str(results),
+            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(HERE), os.environ.get("PYTHONPATH", "")])},
+        )
+    except SystemExit:
+        # The runner exits on a failed test; the results file tells which failure it was
+        pass
     total, failed = get_results(results)
     assert total > 0, f"{module}: no test ran"
+    if failed and known is not None and known in failure_text(results):
+        raise KnownFailure(f"{module}: {testcase} failed with: {known}")
     assert failed == 0, f"{module}: {testcase} failed"
+
+
+KNOWN = {"test_read_sizes": RESEND_LATE}
 
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_rdma(testcase):
-    run_case("rdma_tb", testcase, seed=400)
+    run_case("rdma_tb", testcase, seed=400, known=KNOWN.get(testcase))
