@@ -117,6 +117,7 @@ class RdmaModel:
         self.read_tags = {}  # (initiator port, read_tag) -> Op
         self.free_areas = []  # (port, asid, start, end) that other traffic may write, such as mailbox rings
         self.launches = set()  # (port, dst node, dst VI, va, payload) of packetizer writes
+        self.foreign = set()  # (owner port, node) whose READ_RESPs serve a node off the fabric, not modelled
 
     def error(self, text):
         self.errors.append(text)
@@ -259,6 +260,8 @@ class RdmaModel:
     def _match_resp(self, port, head, payload):
         """A READ_RESP from an owner: placed at the initiator's VA, cut at its 1 KiB boundaries."""
         initiator = self.port_of(head["dst_node"])
+        if initiator is None and (port, head["dst_node"]) in self.foreign:
+            return None
         op = self.read_tags.get((initiator, head["read_tag"]))
         if op is None:
             self.error(f"port{port} sent READ_RESP with read tag {head['read_tag']:#x} of no READ_REQ")

@@ -85,7 +85,16 @@ REL_NEXT = Ram(0x13, "u_rel.u_wheel.g_next[0].u_next", "kh_rel timer links")
 REL_MSG = Ram(0x14, "u_rel.u_pipe.u_store.u_msg_ram", "kh_rel message records")
 REL_COUNT = Ram(0x15, "u_rel.u_pipe.u_count.u_freed", "kh_rel freed counts")
 REL_PATH = Ram(0x16, "u_rel.u_pipe.u_store.u_path_ram", "kh_rel path of the last copy")
+REL_DYN = Ram(0x10, "u_rel.u_pipe.u_store.u_dyn_ram", "kh_rel dynamic tracking words")
+REL_OWNER = Ram(0x10, "u_rel.u_pipe.u_store.u_owner_ram", "kh_rel owner copy")
+REL_NEXT_PIPE = Ram(0x13, "u_rel.u_wheel.g_next[1].u_next", "kh_rel timer links of the pipeline")
+REL_MSG_GEN = Ram(0x14, "u_rel.u_pipe.u_store.u_msg_tag_ram", "kh_rel message generation copy")
+REL_LAUNCHED = Ram(0x15, "u_rel.u_pipe.u_count.u_launched", "kh_rel launched counts")
+REL_LAUNCHED_TD = Ram(0x15, "u_rel.u_pipe.u_count.u_launched_td", "kh_rel launched counts, teardown copy")
+REL_FREED_TD = Ram(0x15, "u_rel.u_pipe.u_count.u_freed_td", "kh_rel freed counts, teardown copy")
+TX_REPLY = Ram(0x22, "u_tx.u_msg.u_job.u_reply", "served read reply words")
 REL_CODES = range(0x10, 0x18)
+WHEEL_CUT = 4096 + 4 * NUM_TRACK  # extra resend delay after a lost timer link
 NUM_MSG = 32
 NUM_SERVED = 16
 
@@ -256,8 +265,9 @@ class EccBench(RecoveryBench):
                 return action
         return None
 
-    async def setup(self):
-        await super().setup(vis=BACKGROUND_VIS + VICTIM_VIS, globals_=ECC_GLOBALS, odd_vi=None, wait_quiet=True)
+    async def setup(self, globals_=None):
+        settings = dict(ECC_GLOBALS, **(globals_ or {}))
+        await super().setup(vis=BACKGROUND_VIS + VICTIM_VIS, globals_=settings, odd_vi=None, wait_quiet=True)
         self.tasks.append(cocotb.start_soon(self.log_records.poller()))
 
     # HOST ACCESS
@@ -1043,7 +1053,7 @@ class FirstCopies:
         self.bench = bench
         self.k = k
         self.vi = vi
-        self.action = action  # "drop" or "hold"
+        self.action = action  # "drop", "hold", or "watch" to note the keys only
         self.keys = []  # (index, generation) of each first copy, in send order
         self.packets = []
 
@@ -1075,15 +1085,22 @@ class FirstCopies:
         await self.bench.h.cycles(20)
 
 
-async def write_launch(bench, k, vi, chan):
-    """A packetizer write of 48 bytes to VI vi of the other node, checked by the model."""
+async def write_launch(bench, k, vi, chan, landing=True):
+    """A packetizer write of 48 bytes to VI vi of the other node, checked by the model.
+
+    With landing False the write may be dropped before it is sent, so its bytes are allowed, not expected.
+    """
     dst = 1 - k
     asid = asid_of(dst, vi)
     serial = bench.launch_counts.get((k, vi, chan), 0)
     va = data_va(vi, WRITES_AREA + 0x100 * (4 * serial + chan) + 8, half=1)
     payload = bench.rng.randbytes(48)
     bench.memory(dst).map(asid, va, len(payload))
-    bench.model.expect_launch(k, dst, vi, asid, va, payload)
+    if landing:
+        bench.model.expect_launch(k, dst, vi, asid, va, payload)
+    else:
+        bench.model.launches.add((k, NODES[dst], vi, va, bytes(payload)))
+        bench.model.allow(dst, asid, va, len(payload))
     return await bench.launch(k, vi, chan, vi, payload, va=va)
 
 
@@ -1136,6 +1153,9 @@ async def rel_next(bench, bits, vi=10, k=0):
             messages = [await write_launch(bench, k, vi, chan) for chan in range(4)]
             await first.sent(4)
             inj.flip(first.keys[1][0])
+            if bits == 2:
+                for key in first.keys:
+                    bench.fabric.resend.allow(k, key[0], WHEEL_CUT, inj.cycle, inj.cycle + WHEEL_CUT + 2048)
             for message in messages:
                 await bench.settle(message)
         states = [(m.state, m.code) for m in messages]
@@ -1203,6 +1223,506 @@ async def rel_write(bench, bits, ram, vi, k=0):
             return
         records = await inj.check_double(index=False)
         assert all(r.index < NUM_MSG for r in records), f"message index outside 0..{NUM_MSG - 1}: {records[0]}"
+        await inj.check_no_teardown()
+
+
+class HeldAcks:
+    """Fabric hook that holds the ACKs of the given tag keys of node k for ACK_HOLD cycles."""
+
+    def __init__(self, bench, k, keys, hold=ACK_HOLD, attempt=None):
+        self.bench = bench
+        self.k = k
+        self.keys = keys
+        self.hold = hold
+        self.attempt = attempt
+        self.held = []
+
+    def __enter__(self):
+        self.bench.intercepts.append(self.hook)
+        return self
+
+    def __exit__(self, *exc):
+        self.bench.intercepts.remove(self.hook)
+        return False
+
+    def hook(self, packet):
+        head = packet.head
+        if packet.src != 1 - self.k or head["opcode"] != pk.ACK or tag_key(head) not in self.keys:
+            return None
+        if self.attempt is not None and head["tag_attempt"] != self.attempt:
+            return None
+        self.held.append(packet)
+        return ("delay", self.hold)
+
+    def arrival(self):
+        return max(p.delivered_tail_cycle for p in self.held if p.delivered_tail_cycle is not None)
+
+
+async def rel_dynamic(bench, bits, vi=8, k=0):
+    """Dynamic word of a mailbox packet written by its resend, hit while the ACK of the resend is held."""
+    async with Injection(bench, k, REL_DYN, bits) as inj:
+        with FirstCopies(bench, k, vi, "drop") as first:
+            message = await bench.launch(k, vi, 0, vi, bench.unique(k, vi))
+            await first.sent(1)
+            key = first.keys[0]
+            with HeldAcks(bench, k, [key], attempt=1) as held:
+                await bench.h.wait_for(lambda: len(first.copies(key)) >= 2 and first.copies(key)[1].complete, 4000, "resend")
+                await bench.h.cycles(20)
+                inj.flip(key[0])
+                await bench.settle(message)
+        if bits == 1:
+            assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"message ended {message.state}/{message.code}"
+            assert bench.in_ring(message) == 1
+            await inj.check_single()
+            return
+        assert (message.state, message.code) == (R.NACKED, R.ST_ECC), f"message ended {message.state}/{message.code}"
+        assert bench.in_ring(message) <= 1
+        # The answer that read the word decided the failure, and the completion waits DRAIN after it
+        assert held.held, "the resend's ACK was never sent"
+        decided = held.arrival()
+        assert message.final_cycle >= decided + ECC_GLOBALS["DRAIN"], f"ended at {message.final_cycle}, failure at {decided}"
+        await inj.check_double(index=key[0])
+        await inj.check_no_teardown()
+
+
+async def rel_owner(bench, bits, vi=9, k=0):
+    """Owner copy of a mailbox packet whose ACK is held.
+
+    The copy is read only while the static word is lost, so one bit is paired with two in the static word
+    and the failure must still reach the launching channel. Two bits in the copy alone are never read.
+    """
+    async with Injection(bench, k, REL_OWNER, bits) as inj:
+        static = bench.array(k, REL_TRACK)
+        with FirstCopies(bench, k, vi, "hold") as first:
+            message = await bench.launch(k, vi, 1, vi, bench.unique(k, vi))
+            await first.sent(1)
+            entry = first.keys[0][0]
+            inj.flip(entry)
+            if bits == 1:
+                static.flip(entry, 2)
+            await bench.settle(message)
+        if bits == 2:
+            assert (message.state, message.code) == (R.ACKED, R.ST_OK), f"message ended {message.state}/{message.code}"
+            corrected, uncorrected, _ = await inj.counts()
+            assert uncorrected == 0, f"{inj.ram.name}: ECC_UNCORRECTED rose by {uncorrected} with the static word good"
+            await inj.check_no_teardown()
+            return
+        assert (message.state, message.code) == (R.NACKED, R.ST_ECC), f"message ended {message.state}/{message.code}"
+        assert bench.in_ring(message) <= 1
+        last = max(p.tail_cycle for p in first.copies(first.keys[0]))
+        assert message.final_cycle >= last + ECC_GLOBALS["DRAIN"], f"ended at {message.final_cycle}, last copy at {last}"
+        corrected, _, _ = await inj.counts()
+        assert corrected >= 1, f"{inj.ram.name}: ECC_CORRECTED did not rise"
+        await inj.check_double(index=entry)
+        await inj.check_no_teardown()
+
+
+async def rel_next_pipe(bench, bits, vi=10, k=0):
+    """Four writes lose their first copies. After the first lazy pop the pipeline links them again, and the
+    link of the second is hit in the pipeline's next-pointer RAM."""
+    settings = bench.settings
+    async with Injection(bench, k, REL_NEXT_PIPE, bits) as inj:
+        with FirstCopies(bench, k, vi, "drop") as first:
+            messages = [await write_launch(bench, k, vi, chan) for chan in range(4)]
+            await first.sent(4)
+            # Popped and linked again by the pipeline at min(TIMEOUT, BACKOFF_BASE), resent at TIMEOUT
+            last = first.packets[-1].head_cycle
+            await bench.h.until(last + min(settings["TIMEOUT"], settings["BACKOFF_BASE"]) + 150)
+            early = [key for key in first.keys if len(first.copies(key)) > 1]
+            assert not early, f"resent before the flip: {early}"
+            inj.flip(first.keys[1][0])
+            if bits == 2:
+                for key in first.keys:
+                    bench.fabric.resend.allow(k, key[0], WHEEL_CUT, inj.cycle, inj.cycle + WHEEL_CUT + 2048)
+            for message in messages:
+                await bench.settle(message)
+        states = [(m.state, m.code) for m in messages]
+        assert states == [(R.ACKED, R.ST_OK)] * 4, f"writes ended {states}"
+        for key in first.keys:
+            assert len(first.copies(key)) >= 2, f"tag {key}: no resend"
+        if bits == 1:
+            await inj.check_single()
+            return
+        await inj.check_double()
+        await inj.check_no_teardown()
+
+
+async def rel_message_copy(bench, bits, vi=13, k=0):
+    """Generation copy of a message record. It is read only while the record is lost, so one bit is paired
+    with two in the record. Two bits in the copy alone are never read."""
+    async with Injection(bench, k, REL_MSG_GEN, bits) as inj:
+        record = bench.array(k, REL_MSG)
+        op = bench.post_pair(k, vi, vi, DESC_WRITE, 1 << 12, bench.rng)
+        packets = (op.remote_va + op.length - 1) // 1024 - op.remote_va // 1024 + 1
+        if bits == 1:
+            bench.model.expect_status(op, R.ST_ECC)
+        with FirstCopies(bench, k, vi, "hold") as first:
+            await bench.ring(k, vi)
+            await first.sent(packets)
+            found = bench.array(k, TX_MSG).find(op.cookie)
+            assert len(found) == 1, f"cookie found in message table words {found}"
+            inj.flip(found[0])
+            if bits == 1:
+                record.flip(found[0], 2)
+            await bench.wait_ops([op], 40000)
+        await inj.check_no_teardown()
+        if bits == 2:
+            assert op.record["status"] == R.ST_OK, f"record status {op.record['status']}"
+            _, uncorrected, _ = await inj.counts()
+            assert uncorrected == 0, f"{inj.ram.name}: ECC_UNCORRECTED rose by {uncorrected} with the record good"
+            return
+        corrected, _, _ = await inj.counts()
+        assert corrected >= 1, f"{inj.ram.name}: ECC_CORRECTED did not rise"
+        records = await inj.check_double(index=False)
+        assert all(r.index < NUM_MSG for r in records), f"message index outside 0..{NUM_MSG - 1}: {records[0]}"
+
+
+async def rel_launched(bench, bits, vi=14, k=0):
+    """Launched count of a VI with two writes whose ACKs are held, hit before a third launch reads it."""
+    async with Injection(bench, k, REL_LAUNCHED, bits) as inj:
+        with FirstCopies(bench, k, vi, "hold") as first:
+            messages = [await write_launch(bench, k, vi, chan) for chan in range(2)]
+            await first.sent(2)
+            inj.flip(vi)
+            messages.append(await write_launch(bench, k, vi, 2, landing=bits == 1))
+            if bits == 1:
+                for message in messages:
+                    await bench.settle(message)
+                states = [(m.state, m.code) for m in messages]
+                assert states == [(R.ACKED, R.ST_OK)] * 3, f"writes ended {states}"
+                await inj.check_single()
+                return
+            done = await td_wait(bench, k, vi)
+        later = bench.fabric.sent(src=k, after=done, pred=lambda p: p.head["src_vi"] == vi and p.opcode in (pk.WRITE, pk.MBX))
+        assert not later, f"{len(later)} packets of VI {vi} left after its teardown was done, first {later[0]}"
+        for message in messages:
+            await bench.settle(message)
+            assert (message.state, message.code) in ((R.NACKED, R.ST_ECC), (R.ACKED, R.ST_OK)), f"{message}: {message.state}/{message.code}"
+        await inj.check_teardown(vi)
+        await inj.check_double(vi=vi)
+
+
+async def td_wait(bench, k, vi, timeout=20000):
+    """Poll TD_STATUS until the teardown of vi is done. Returns the cycle it was seen done."""
+    deadline = bench.cycle + timeout
+    while True:
+        td = await bench.td_status(k)
+        if not td & TD_BUSY and (td >> 8) & 0xFF == vi and td & TD_DONE:
+            return bench.cycle
+        if bench.cycle > deadline:
+            raise Watchdog(f"no teardown of VI {vi} done, TD_STATUS {td:#x}")
+        await bench.h.cycles(16)
+
+
+async def td_start(bench, k, vi):
+    resp = await bench.host(k).write64(R.TD_START, vi, PRIV)
+    assert resp == 0, f"TD_START of VI {vi} refused"
+    bench.torn_down.add((k, vi))
+    bench.model.vis[(k, vi)].enabled = False
+    return bench.cycle
+
+
+async def rel_teardown_copy(bench, bits, ram, vi, k=0):
+    """Teardown copy of a count of a VI with writes whose ACKs are held, read by a TD_START of the VI."""
+    async with Injection(bench, k, ram, bits) as inj:
+        with FirstCopies(bench, k, vi, "hold") as first:
+            for chan in range(2):
+                await write_launch(bench, k, vi, chan)
+            await first.sent(2)
+            inj.flip(vi)
+            await td_start(bench, k, vi)
+            done = await td_wait(bench, k, vi)
+        td = await bench.td_status(k)
+        assert not td & TD_ECC, f"TD_STATUS {td:#x} shows an ECC teardown after TD_START"
+        later = bench.fabric.sent(src=k, after=done, pred=lambda p: p.head["src_vi"] == vi and p.opcode in (pk.WRITE, pk.MBX))
+        assert not later, f"{len(later)} packets of VI {vi} left after its teardown was done, first {later[0]}"
+        if bits == 1:
+            corrected, uncorrected, _ = await inj.counts()
+            assert corrected >= 1 and uncorrected == 0, f"{ram.name}: corrected {corrected}, uncorrected {uncorrected}"
+            return
+        # The VI is torn down by TD_START, not by the error, so the record names VI 0
+        await inj.check_double(vi=0, index=vi)
+
+
+async def tx_reply(bench, bits, vi=15, k=0):
+    """Reply word of a served 64 KiB read, hit while the job runs. A TD_START of the owner VI then ends the
+    job with a READ_ERR PROT, which is built from the reply word, or from the job's table word after two bits."""
+    owner = 1 - k
+    async with Injection(bench, owner, TX_REPLY, bits) as inj:
+        op = bench.post_pair(k, vi, vi, DESC_READ, 1 << 16, bench.rng)
+        bench.model.expect_status(op, R.ST_PROT)
+        asid = asid_of(owner, vi)
+        requests = []
+
+        def on_request(packet):
+            if packet.src == k and packet.opcode == pk.READ_REQ and packet.head["src_vi"] == vi and not requests:
+                requests.append(packet.head)
+            return None
+
+        bench.intercepts.append(on_request)
+        await bench.ring(k, vi)
+        await bench.h.wait_for(
+            lambda: requests and any(not r.write and r.asid == asid for r in bench.memory(owner).requests), 5000, "job source read"
+        )
+        bench.intercepts.remove(on_request)
+        tag = requests[0]["read_tag"]
+        found = inj.array.find(tag, bits=32)
+        assert len(found) == 1, f"read tag {tag:#x} found in reply words {found}"
+        inj.flip(found[0])
+        await td_start(bench, owner, vi)
+        await td_wait(bench, owner, vi)
+        await bench.wait_ops([op], 30000)
+        errors = bench.fabric.sent(src=owner, opcode=pk.READ_ERR, pred=lambda p: p.head["read_tag"] == tag)
+        assert len(errors) == 1, f"{len(errors)} READ_ERR for read tag {tag:#x}"
+        head = errors[0].head
+        want = {"nack": R.ST_PROT, "dst_node": NODES[k], "dst_vi": vi, "peer_inc": INCARNATIONS[k]}
+        wrong = {name: head[name] for name, value in want.items() if head[name] != value}
+        assert not wrong, f"READ_ERR fields {wrong}, expected {want}"
+        corrected, uncorrected, _ = await inj.counts()
+        if bits == 1:
+            assert corrected >= 1 and uncorrected == 0, f"{inj.ram.name}: corrected {corrected}, uncorrected {uncorrected}"
+            return
+        records = await inj.check_double(vi=0, index=found[0])
+        assert len(records) == 1
+
+
+def rel_word_steps(bench, bits):
+    return [
+        ("0x10 dynamic tracking word", lambda: rel_dynamic(bench, bits)),
+        ("0x10 owner copy", lambda: rel_owner(bench, bits)),
+        ("0x13 pipeline timer link", lambda: rel_next_pipe(bench, bits)),
+        ("0x14 message generation copy", lambda: rel_message_copy(bench, bits)),
+        ("0x15 launched count", lambda: rel_launched(bench, bits)),
+        ("0x15 launched count, teardown copy", lambda: rel_teardown_copy(bench, bits, REL_LAUNCHED_TD, 16)),
+        ("0x15 freed count, teardown copy", lambda: rel_teardown_copy(bench, bits, REL_FREED_TD, 17)),
+        ("0x22 served read reply word", lambda: tx_reply(bench, bits)),
+    ]
+
+
+async def path_not_charged(bench, vis=(18, 19, 20, 21), k=0, target=1):
+    """Writes whose first copies on one path are all lost, with the path word of one of them lost too.
+
+    PATH_FAIL_CNT is set to the number of copies lost on the path, so the path fails only if the timeout
+    that read the bad word is counted against it. One more lost copy then fails the path.
+    """
+    dropped = []
+
+    def hook(packet):
+        head = packet.head
+        if packet.src == k and head["opcode"] == pk.WRITE and head["src_vi"] in vis and head["tag_attempt"] == 0:
+            if head["path"] == target:
+                dropped.append(packet)
+                return "drop"
+        return None
+
+    bench.intercepts.append(hook)
+    async with Injection(bench, k, REL_PATH, 2) as inj:
+        start = bench.cycle
+        messages = [await write_launch(bench, k, vi, chan) for vi in vis for chan in range(4)]
+        firsts = lambda: bench.fabric.sent(src=k, after=start, pred=lambda p: p.head["src_vi"] in vis and p.head["tag_attempt"] == 0)
+        await bench.h.wait_for(lambda: len(firsts()) >= len(messages), 4000, "first copies")
+        timeout_first = min(p.head_cycle for p in dropped) + bench.settings["TIMEOUT"]
+        assert bench.cycle < timeout_first - 100, f"launches took until cycle {bench.cycle}, first timeout at {timeout_first}"
+        count = len(dropped)
+        assert count >= 2, f"only {count} first copies on path {target}"
+        resp = await bench.host(k).write64(R.global_addr("PATH_FAIL_CNT"), count, PRIV)
+        assert resp == 0
+        inj.flip(dropped[0].head["tag_index"])
+        for message in messages:
+            await bench.settle(message)
+        states = [(m.state, m.code) for m in messages]
+        assert states == [(R.ACKED, R.ST_OK)] * len(messages), f"writes ended {states}"
+        status = await bench.read_global(k, "PATH_STATUS")
+        assert not (status >> target) & 1, f"path {target} failed after {count} lost copies, one of them with a lost path word"
+        await inj.check_double(index=dropped[0].head["tag_index"])
+
+        # One more lost copy on the path makes the count
+        more = []
+        chan = 0
+        while len(dropped) == count:
+            assert len(more) < 8, f"no further write went on path {target}"
+            more.append(await write_launch(bench, k, vis[0], chan))
+            await bench.settle(more[-1])
+            chan = (chan + 1) % 4
+        deadline = bench.cycle + 2 * bench.settings["TIMEOUT"]
+        while not (await bench.read_global(k, "PATH_STATUS") >> target) & 1:
+            assert bench.cycle < deadline, f"path {target} not failed after {count + 1} lost copies"
+            await bench.h.cycles(64)
+    bench.intercepts.remove(hook)
+
+
+async def drain_hold(bench, vi=8, k=0, burn_vis=range(9, 17)):
+    """A resend copy of a tracked write waits in the sender for want of credits, longer than DRAIN, while
+    its dynamic word is lost. The write must end NACKED with ECC and no copy may leave after that."""
+    settings = bench.settings
+    fabric = bench.fabric
+    hold = settings["TIMEOUT"] + 600
+    async with Injection(bench, k, REL_DYN, 2) as inj:
+        # Credits kept back and used up one write at a time, so that exactly the first copy of the write still fits
+        fabric.withhold_credits(k, vcs=(0,))
+        burners = []
+        slots = [(vi_burn, chan) for vi_burn in burn_vis for chan in range(4)]
+        while fabric.ports[k].credits[0] > 3:
+            assert slots, f"{fabric.ports[k].credits[0]} VC0 credits left after {len(burners)} writes"
+            sent = len(fabric.sent(src=k))
+            burners.append(await write_launch(bench, k, *slots.pop(0)))
+            await bench.h.wait_for(lambda: len(fabric.sent(src=k)) > sent, 2000, "a write on the port")
+            await bench.h.cycles(4)
+        assert fabric.ports[k].credits[0] >= 2, f"only {fabric.ports[k].credits[0]} VC0 credits left for the write"
+        with FirstCopies(bench, k, vi, "watch") as first:
+            with HeldAcks(bench, k, first.keys, hold=hold):
+                message = await write_launch(bench, k, vi, 0)
+                await first.sent(1)
+                key = first.keys[0]
+                await bench.h.until(first.packets[0].head_cycle + settings["TIMEOUT"] + 200)
+                assert len(first.copies(key)) == 1, "the resend left although no credit was returned"
+                inj.flip(key[0])
+                deadline = inj.cycle + hold + 3 * settings["DRAIN"]
+                seen = None
+                while bench.cycle < deadline:
+                    value, resp = await bench.read64(k, R.chan_addr(vi, 0, R.CH_STATUS))
+                    if value & 7 != R.ONGOING:
+                        seen = bench.cycle
+                        break
+                    await bench.h.cycles(8)
+                fabric.give_credits(k)
+                await bench.settle(message)
+                if seen is None:
+                    seen = message.final_cycle
+        for burner in burners:
+            await bench.settle(burner)
+        await bench.h.cycles(2 * settings["DRAIN"])
+        assert (message.state, message.code) == (R.NACKED, R.ST_ECC), f"write ended {message.state}/{message.code}"
+        copies = first.copies(key)
+        late = [p for p in copies if p.head_cycle >= seen]
+        landed = [p for p in copies if p.fate == "delivered" and p.delivered_head_cycle >= seen]
+        bench.log.info(
+            "write tag %s: copies left at %s, completion seen at %d", key, [p.head_cycle for p in copies], seen
+        )
+        assert not late and not landed, (
+            f"a copy of the write left at {[p.head_cycle for p in late]} and landed at "
+            f"{[p.delivered_head_cycle for p in landed]}, after its completion was seen at {seen}"
+        )
+        await inj.check_double(index=key[0])
+
+
+SLOW_READ = 3000  # extra latency of the halted job's source reads
+
+
+FAKE_NODE = 0x0C  # a node with no fabric port
+FAKE_INC = 0x3C3
+
+
+def fake_read(dst_vi, index, va, length=64):
+    """A READ_REQ from FAKE_NODE. The initiator cannot send more reads than the owner has job slots."""
+    fields = {
+        "opcode": pk.READ_REQ,
+        "dst_node": NODES[1],
+        "src_node": FAKE_NODE,
+        "dst_vi": dst_vi,
+        "src_vi": 0,
+        "pdid": PDID,
+        "path": index % 4,
+        "tag": pk.make_tag(index, 5),
+        "va": va,
+        "aux_va": 0x4000,
+        "len": length,
+        "inc": FAKE_INC,
+        "read_tag": index,
+    }
+    return pk.as_ints(pk.build(fields))
+
+
+async def served_reuse(bench, k=0, victim=8, vis=range(8, 24), fake_vi=24, gap=128):
+    """Every served job slot of the owner busy with a 64 KiB READ, and the job word of one of them lost while
+    its source reads, slowed in memory, are outstanding. READ_REQs from a third node then arrive one every
+    gap cycles. They must be refused NACK BUSY until every source read of the halted job has returned.
+    """
+    owner = 1 - k
+    memory = bench.memory(owner)
+    async with Injection(bench, owner, TX_JOB, 2) as inj:
+        ops = {vi: bench.post(k, vi, DESC_READ, 1 << 16, bench.buffer(k, vi, 0, 0), bench.buffer(owner, vi, 1, 0), vi) for vi in vis}
+        bench.model.expect_status(ops[victim], R.ST_ECC)
+        start = ops[victim].remote_va
+        asid = asid_of(owner, victim)
+        source = bench.buffer(owner, fake_vi, 1, 0)
+        bench.fill(owner, fake_vi, source, 64)
+        bench.model.foreign.add((owner, FAKE_NODE))
+        reads = []  # [AR, last R] of the victim's source reads
+        requests = {}
+
+        def on_read(req):
+            if req.write or req.asid != asid or not start <= req.addr < start + (1 << 16):
+                return
+            reads.append(bench.fabric.resend.reads[owner][-1])
+            cocotb.start_soon(slow(req))
+
+        async def slow(req):
+            req.ready_cycle += SLOW_READ
+
+        def on_request(packet):
+            head = packet.head
+            if packet.src == k and packet.opcode == pk.READ_REQ and head["tag_attempt"] == 0:
+                requests.setdefault(head["src_vi"], head)
+            return None
+
+        def answers(node, key):
+            return [
+                a
+                for a in bench.fabric.sent(src=owner)
+                if a.opcode in (pk.ACK, pk.NACK) and a.head["dst_node"] == node and tag_key(a.head) == key
+            ]
+
+        def taken(vi):
+            return vi in requests and any(a.opcode == pk.ACK for a in answers(NODES[k], tag_key(requests[vi])))
+
+        before = [inj.array.data(i) for i in range(inj.array.depth)]
+        memory.on_ar.append(on_read)
+        bench.intercepts.append(on_request)
+        try:
+            # The victim's job alone first, so its word is the only one that changed
+            await bench.ring(k, victim)
+            await bench.h.wait_for(lambda: len(reads) >= 2, 5000, "source reads of the victim job")
+            found = [i for i in range(inj.array.depth) if inj.array.data(i) != before[i]]
+            assert len(found) == 1, f"job words {found} changed with one job running"
+            for vi in vis:
+                if vi != victim:
+                    await bench.ring(k, vi)
+            await bench.h.wait_for(lambda: all(taken(vi) for vi in vis), 20000, "every job slot taken")
+            outstanding = [r for r in reads if r[1] is None]
+            assert outstanding, "no source read of the victim outstanding"
+            inj.flip(found[0])
+
+            # Third-node READ_REQs until one is taken
+            replies = []
+            for index in range(200):
+                bench.fabric.inject(owner, fake_read(fake_vi, index, source))
+                await bench.h.cycles(gap)
+                replies = answers(FAKE_NODE, (index, 5))
+                if any(a.opcode == pk.ACK for a in replies):
+                    break
+            await bench.wait_ops(list(ops.values()), 150000)
+        finally:
+            memory.on_ar.remove(on_read)
+            bench.intercepts.remove(on_request)
+
+        returned = max(r[1] for r in outstanding)
+        refused = [a for a in bench.fabric.sent(src=owner, opcode=pk.NACK) if a.head["dst_node"] == FAKE_NODE]
+        accepted = [a for a in replies if a.opcode == pk.ACK]
+        others = [op.record_cycle for vi, op in ops.items() if vi != victim]
+        bench.log.info(
+            "halted job word %d: flip at %d, its source reads back at %d; %d third-node READ_REQs refused, one taken at %s;"
+            " first other READ done at %d",
+            found[0], inj.cycle, returned, len(refused), accepted[0].head_cycle if accepted else None, min(others),
+        )
+        assert all(a.head["nack"] == pk.N_BUSY for a in refused), f"third-node READ_REQ refused with {refused[0]}"
+        assert refused, "no third-node READ_REQ was refused BUSY, so not every job slot was busy"
+        assert accepted, "no third-node READ_REQ was taken"
+        assert min(others) > accepted[0].head_cycle, f"another READ ended at {min(others)}, so its slot may have been the one taken"
+        assert accepted[0].head_cycle > returned, (
+            f"third-node READ_REQ taken at {accepted[0].head_cycle}, the halted job's last source read returned at {returned}"
+        )
+        await inj.check_double(index=False)
         await inj.check_no_teardown()
 
 
@@ -1344,3 +1864,42 @@ async def test_ecc_single_rel_live(dut):
 async def test_ecc_double_rel_live(dut):
     bench = EccBench(dut, seed=910, watchdog=200000)
     await run_steps(bench, rel_steps(bench, 2))
+
+
+@cocotb.test()
+async def test_ecc_path_not_charged(dut):
+    bench = EccBench(dut, seed=913, watchdog=200000)
+    await bench.setup()
+    await bench.step("0x16 timeout not charged to a path", lambda: path_not_charged(bench))
+    await bench.finish(timeout=40000)
+    bench.raise_failures()
+
+
+@cocotb.test()
+async def test_ecc_served_reuse(dut):
+    bench = EccBench(dut, seed=915, watchdog=300000)
+    # Retries enough for the late READ_REQ to outlast the halted job's slowed reads
+    await bench.setup(globals_={"RETRY_LIMIT": 12, "READ_TIMEOUT": 200000})
+    await bench.step("0x22 job slot reused after its source reads", lambda: served_reuse(bench))
+    await bench.finish(timeout=60000)
+    bench.raise_failures()
+
+
+@cocotb.test()
+async def test_ecc_drain_hold(dut):
+    bench = EccBench(dut, seed=914, watchdog=200000)
+    await bench.setup()
+    await drain_hold(bench)
+    await bench.finish(timeout=40000)
+
+
+@cocotb.test()
+async def test_ecc_single_rel_words(dut):
+    bench = EccBench(dut, seed=911, watchdog=300000)
+    await run_steps(bench, rel_word_steps(bench, 1))
+
+
+@cocotb.test()
+async def test_ecc_double_rel_words(dut):
+    bench = EccBench(dut, seed=912, watchdog=300000)
+    await run_steps(bench, rel_word_steps(bench, 2))

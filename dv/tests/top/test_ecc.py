@@ -5,8 +5,10 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from test_recovery import run_case  # noqa: E402
+from test_recovery import KnownFailure, run_case  # noqa: E402
 
+# The known failure of test_ecc_drain_hold, as its assertion words it
+DRAIN_HOLD = "after its completion was seen at"
 
 TESTS = [
     pytest.param("test_ecc_single"),
@@ -19,9 +21,23 @@ TESTS = [
     pytest.param("test_ecc_served"),
     pytest.param("test_ecc_single_rel_live"),
     pytest.param("test_ecc_double_rel_live"),
+    pytest.param("test_ecc_single_rel_words"),
+    pytest.param("test_ecc_double_rel_words"),
+    pytest.param("test_ecc_path_not_charged"),
+    pytest.param("test_ecc_served_reuse"),
+    pytest.param(
+        "test_ecc_drain_hold",
+        marks=pytest.mark.xfail(
+            raises=KnownFailure,
+            strict=True,
+            reason="a resend copy held in the sender past DRAIN leaves after the completion when its dynamic word is lost",
+        ),
+    ),
 ]
+
+KNOWN = {"test_ecc_drain_hold": DRAIN_HOLD}
 
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_ecc(testcase):
-    run_case("ecc_tb", testcase, seed=900)
+    run_case("ecc_tb", testcase, seed=900, known=KNOWN.get(testcase))
