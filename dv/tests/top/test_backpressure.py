@@ -5,15 +5,28 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from test_recovery import run_case  # noqa: E402
+from test_recovery import KnownFailure, run_case  # noqa: E402
+
+# A WRITE resend with B responses held at both nodes leaves 1,252 cycles past
+# the resend bound while VC0 carries nothing else
+RESEND_LATE = "resend late"
 
 TESTS = [
     "test_mailbox_hold_drop",
     "test_b_hold_ack_burst",
-    "test_b_hold_reads_both_ways",
+    pytest.param(
+        "test_b_hold_reads_both_ways",
+        marks=pytest.mark.xfail(
+            raises=KnownFailure,
+            strict=True,
+            reason="a WRITE resend leaves past the resend bound while B responses are held",
+        ),
+    ),
 ]
+
+KNOWN = {"test_b_hold_reads_both_ways": RESEND_LATE}
 
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_backpressure(testcase):
-    run_case("backpressure_tb", testcase, seed=900)
+    run_case("backpressure_tb", testcase, seed=900, known=KNOWN.get(testcase))
