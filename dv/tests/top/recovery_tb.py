@@ -341,6 +341,111 @@ def goodput(ops, start):
     return payload / 64 / (end - start) / 2, end - start
 
 
+# SPLIT OF THE LOSSY RUN'S EXTRA CYCLES
+
+SPLIT_ROWS = (
+    ("timeout", "timeouts after lost copies"),
+    ("failing path", "timeouts after copies lost on the failing path before it failed"),
+    ("backoff", "NACK round trips and backoffs"),
+    ("resend", "resend requests and source reads"),
+    ("drain", "drains past the last answer"),
+    ("start", "later first copy of the last packet"),
+    ("other", "other (round trips, queueing, record writes)"),
+)
+
+
+class Timeline:
+    """The packet that finished an op last, and the chain of copies that led to it."""
+
+    def __init__(self, bench, op, failed_at):
+        self.bench = bench
+        self.settings = bench.settings
+        self.failed_at = failed_at  # (port, path) -> cycle the path showed failed
+        self.parts = dict.fromkeys((name for name, _ in SPLIT_ROWS), 0)
+        keys = bench.packets_of(op)
+        self.key, self.copies = max(keys, key=lambda item: self.finish(*item))
+        self.chain = [(self.key, self.copies)]
+        if self.copies[0].opcode == pk.READ_RESP:
+            # A READ_RESP waits for its READ_REQ, whose own copies come first in the chain
+            requests = [item for item in keys if item[1][0].opcode == pk.READ_REQ]
+            if requests:
+                self.chain.insert(0, min(requests, key=lambda item: item[1][0].head_cycle))
+        self.first = self.chain[0][1][0].head_cycle
+        self.done = self.finish(self.key, self.copies)
+        for key, copies in self.chain:
+            self.split(key, copies)
+        self.parts["drain"] = max(0, self.done - self.answered(self.key, self.copies))
+
+    def answers(self, key, kind=None):
+        port, index, gen = key
+        return [
+            a
+            for a in self.bench.answers_to(port, (index, gen))
+            if kind is None or a.opcode == kind
+        ]
+
+    def answered(self, key, copies):
+        acks = self.answers(key, pk.ACK)
+        return min((a.delivered_tail_cycle for a in acks), default=copies[-1].tail_cycle)
+
+    def finish(self, key, copies):
+        end = self.answered(key, copies)
+        if len(copies) > 1:
+            # Sent more than once, so it waits DRAIN after its last copy
+            end = max(end, copies[-1].head_cycle + self.settings["DRAIN"])
+        return end
+
+    def split(self, key, copies):
+        port = key[0]
+        copies = sorted(copies, key=lambda p: p.head_cycle)
+        for copy, resend in zip(copies, copies[1:]):
+            nacks = [
+                a
+                for a in self.answers(key, pk.NACK)
+                if a.head["tag_attempt"] == copy.head["tag_attempt"] and copy.head_cycle < a.delivered_tail_cycle < resend.head_cycle
+            ]
+            if nacks:
+                due = nacks[0].delivered_tail_cycle + self.backoff(key, copy)
+                cause = "backoff"
+            else:
+                due = copy.head_cycle + self.settings["TIMEOUT"]
+                failed = self.failed_at.get((port, copy.path))
+                lost = copy.fate == "killed" and (failed is None or copy.head_cycle < failed)
+                cause = "failing path" if lost else "timeout"
+            due = min(due, resend.head_cycle)
+            self.parts[cause] += due - copy.head_cycle
+            self.parts["resend"] += resend.head_cycle - due
+
+    def backoff(self, key, copy):
+        before = [
+            a
+            for a in self.answers(key, pk.NACK)
+            if a.head["nack"] in (pk.N_FAULT, pk.N_FULL, pk.N_BUSY) and a.delivered_tail_cycle < copy.head_cycle
+        ]
+        shift = min(len(before), self.settings["BACKOFF_MAX"])
+        return self.settings["BACKOFF_BASE"] << shift
+
+
+def split_extra(bench, clean, lossy, failed_at):
+    """Extra cycles of the lossy run by cause, along the chain of copies of the packet that finished last.
+
+    clean and lossy are (ops, start). The chain's own waits are counted by cause; its later start and
+    what is left over are shown as such, so the rows add up to the extra cycles.
+    """
+    runs = []
+    for ops, start in (clean, lossy):
+        last = max(ops, key=lambda op: op.record_cycle)
+        runs.append((Timeline(bench, last, failed_at), start, last.record_cycle - start))
+    (base, base_start, base_cycles), (line, start, cycles) = runs
+    parts = dict(line.parts)
+    for name in ("timeout", "failing path", "backoff", "resend", "drain"):
+        parts[name] -= base.parts[name]
+    parts["start"] = (line.first - start) - (base.first - base_start)
+    extra = cycles - base_cycles
+    parts["other"] = extra - sum(value for name, value in parts.items() if name != "other")
+    return extra, parts, line
+
+
 def impair(bench):
     bench.fabric.drop_prob = {"request": LOSS, "answer": LOSS, "read": LOSS}
     bench.fabric.corrupt_prob = CORRUPT
@@ -378,6 +483,8 @@ KILLED_PATH = 2
 async def recovery_run(bench, rng, work, label, clean_wait, lossy_wait):
     """A clean run and then the same work on a lossy fabric, with one path lost a third of the way in."""
     bench.mailboxes.start_consumers(VIS + MAILBOX_VIS)
+    # A late resend fails the test after the figures are written
+    bench.fabric.resend.defer = True
 
     # Clean run
     ops, senders, start = await workload(bench, rng, *work)
@@ -387,6 +494,8 @@ async def recovery_run(bench, rng, work, label, clean_wait, lossy_wait):
         await task
     await bench.mailboxes.finish()
     clean_messages = len(bench.mailboxes.messages)
+
+    clean_run = (ops, start)
 
     # Lossy run
     impair(bench)
@@ -421,6 +530,25 @@ async def recovery_run(bench, rng, work, label, clean_wait, lossy_wait):
         f" counters {stats}, path failed at {seen}"
     )
     record_figure(bench.log, line)
+    extra, parts, chain = split_extra(bench, clean_run, (ops, start), seen)
+    record_figure(
+        bench.log,
+        f"{label} split of the {extra} extra lossy cycles (last packet {pk.OPCODE_NAMES[chain.copies[0].opcode]}"
+        f" of {len(chain.copies)} copies): " + ", ".join(f"{text} {parts[name]}" for name, text in SPLIT_ROWS),
+    )
+    path_lost = [
+        p
+        for p in fabric.packets
+        if p.fate == "killed" and p.head_cycle >= start and p.head_cycle < seen.get((p.src, p.path), 1 << 40)
+    ]
+    resent = [p for p in fabric.sent(after=start) if p.opcode in TRACKED and p.head["tag_attempt"]]
+    record_figure(
+        bench.log,
+        f"{label} beside that chain: {len(path_lost)} copies lost on the failing path before it failed,"
+        f" {len(resent)} resent copies taking {sum(len(p.flits) for p in resent)} port cycles",
+    )
+    record_figure(bench.log, f"{label} resend bound: {fabric.resend.summary()}")
+    fabric.resend.check()
 
     # Every corrupted packet that reached a node failed its CRC there
     for k in range(2):
