@@ -36,6 +36,10 @@ attempt that was never sent is an error. Only the first ACK of a tag proves
 that a WRITE packet's data is visible, so a late or duplicate ACK never moves
 the time by which a CQ record may be written.
 
+The fabric model also holds every retransmission of every top-level test to
+the bound in the Reliability section of the interface specification (see
+Resend bound below).
+
 Some values are left open by the specification, and the model does not check
 them:
 
@@ -48,6 +52,66 @@ them:
   answer on the same path, because the wheel may pop it on either side of
   that answer,
 - ``TIME``, ``STATUS`` and ``PATH_STATUS`` read values.
+
+Resend bound
+~~~~~~~~~~~~
+
+The fabric model follows every WRITE, MBX, READ_REQ and READ_RESP by its
+sender, incarnation, index and generation, and every answer that reaches the
+sender with a good CRC. The values of ``TIMEOUT``, ``BACKOFF_BASE`` and
+``BACKOFF_MAX`` are taken from the privileged stores of the host port and
+return to their reset values at a reset of the node. When a copy with a
+higher attempt leaves, its due time is computed from the copy before it:
+
+- ``TIMEOUT`` after that copy left, when no NACK of its attempt arrived, with
+  the head flit giving the earliest and the tail flit the latest time,
+- ``BACKOFF_BASE << min(n, BACKOFF_MAX)`` after a NACK FAULT, FULL or BUSY of
+  that attempt, n being the earlier such NACKs of the packet,
+- either of the two when the NACK arrived after the timeout, or less than
+  64 cycles before it.
+
+The copy fails the test when it leaves before its due time. Its bound is the
+due time plus 64 cycles, plus 18 cycles for each other packet of the node
+whose timeout or backoff fell due within 31 cycles of it without an ACK, plus
+for a WRITE or READ_RESP the longest memory read of the node that started
+after the due time and ended before the copy left (AR to the last R beat).
+The tests that damage a timer link add the ``4096 + 4 * NUM_TRACK`` cycles of
+the ECC table for the entries involved.
+
+The specification does not say how credits or other flits on the port enter
+this bound. We therefore fail a copy that leaves after its bound when the
+port sent no other flit and held enough credits for the copy from the due
+time to the departure, or when it is late by more than all the cycles in
+which the port was busy or short of credits. A later copy that passes
+neither test is counted as undecided, is logged with the flits on each VC
+and the credit waits, and does not fail the test. The end checks of a test
+log the count of resends, those on an idle port, and those late, early and
+undecided.
+
+Three tests fail the check today and are kept as expected failures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Late copy
+   * - ``test_recovery``
+     - two WRITE resends after NACK FAULT backoffs, 3 and 7 cycles past the
+       bound on an idle port. Each source read starts 40 to 44 cycles after
+       the due time, and the head flit leaves 27 cycles after its last R beat
+   * - ``test_read_sizes``
+     - a READ_REQ after NACK BUSY, 173 cycles after its due time and 91
+       cycles past the bound beyond the 24 busy port cycles
+   * - ``test_b_hold_reads_both_ways``
+     - a WRITE resend due at its timeout while B responses are held. Its
+       source read starts 448 cycles after the due time, and the copy leaves
+       1,252 cycles past the bound with nothing else on VC0
+
+In ``test_recovery`` 54 of its 60 resends are undecided. The latest is 816
+cycles past its bound, and a READ_REQ of node 0 leaves 433 cycles past its
+bound while the port carries 243 other VC0 flits and 254 VC1 flits. In
+``test_recovery_sustained`` 145 of 156 resends are undecided and none fails.
 
 Setup
 -----
@@ -261,7 +325,8 @@ checks. The timers are set for the small build (``TIMEOUT`` 1024,
        corrupted, one path killed mid-run and 0.5% of receive pages faulting
      - every operation ends with correct data or the right error, no
        duplicate mailbox entry, and the lossy goodput is at least 60% of the
-       clean one (printed as ``RECOVERY``)
+       clean one (printed as ``RECOVERY``, with the split of the extra
+       cycles below)
    * - ``test_recovery_sustained``
      - the impairments of ``test_recovery`` over 42 RDMA operations of
        64 KiB and 256 mailbox messages spread over the run, so the clean run
@@ -334,6 +399,59 @@ checks. The timers are set for the small build (``TIMEOUT`` 1024,
        data landed, the initiator's ACKs of the old incarnation counted as
        ``STALE_INCARNATION`` at the owner and matching nothing, the second
        READ complete with its data and the new incarnation
+
+Recovery time by cause
+~~~~~~~~~~~~~~~~~~~~~~
+
+``test_recovery`` (seed 701) splits the extra cycles of its lossy run by
+cause and prints the split with its goodput figure under ``make test``. The
+last CQ record ends the run, so we follow the operation that wrote it. Of
+its packets we take the one that finished last, counting the ``DRAIN`` wait
+of a packet sent more than once. For a READ the chain starts at its
+READ_REQ. The chain's waits are split as follows:
+
+- a copy without an answer waits ``TIMEOUT`` from its departure, charged to
+  the failing path when the copy was lost there before the node showed the
+  path failed,
+- a NACKed copy waits its round trip and the backoff,
+- from the due time to the next copy's departure is the resend request and
+  source read,
+- from the first ACK to the end of the drain is the drain.
+
+The same split of the clean run is subtracted, the later departure of the
+chain's first copy is shown as such, and what is left is listed as other.
+The rows then add up to the extra cycles. The run measured here had 6,462
+clean and 11,892 lossy cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Cycles
+   * - timeouts after lost copies
+     - 1,024
+   * - timeouts after copies lost on the failing path before it failed
+     - 0
+   * - NACK round trips and backoffs
+     - 1,734
+   * - resend requests and source reads
+     - 835
+   * - drains past the last answer
+     - 1,420
+   * - later first copy of the last packet
+     - 430
+   * - other (round trips, queueing, record writes)
+     - -13
+   * - total
+     - 5,430
+
+The last packet is a WRITE of four copies: its first copy was lost, and the
+next two met the same receive page fault. The later first copy (430 cycles)
+is where the rest of the recovery shows. Off this chain, 36 copies were lost
+on the killed path before the nodes showed it failed, and 60 resent copies
+took 974 port cycles. ``test_recovery_sustained`` prints the same split. In
+its run 3,566 extra cycles split into 1,024 of timeout, 265 of resend, 1,442
+of drain, 851 of later first copy and -16 of other.
 
 SECDED error injection
 ----------------------
@@ -427,6 +545,68 @@ one that meets the error must show the action in the table of ECC RAM codes.
        cycles past their usual bound, the WRITE ending ``ECC``, an ECC
        teardown of the VI, and a resend that is ACKed
 
+The secondary words behind codes ``0x10``, ``0x13``, ``0x14``, ``0x15`` and
+``0x22`` are found by the instance paths of the unit notes, and where those
+give none, by a hierarchy listing of the built model (``u_dyn_ram``,
+``u_owner_ram``, ``g_next[1]``, ``u_msg_tag_ram``, ``u_launched``,
+``u_launched_td``, ``u_freed_td`` and ``u_tx.u_msg.u_job.u_reply``). An owner
+copy or a message generation copy is read only while the word it copies is
+lost, so its one-bit case is paired with two bits in that word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``test_ecc_single_rel_words``, ``test_ecc_double_rel_words``
+     - One or two bits in: the dynamic word of a mailbox message once its
+       resend has left, with the resend's ACK held; the owner copy of a
+       mailbox message whose ACK is held; the pipeline timer link of the
+       second of four dropped writes after their first lazy pop; the
+       generation copy of the record of a 4 KiB WRITE whose ACKs are held;
+       the launched count of a VI with two writes in flight, before a third
+       launch; the teardown copies of the launched and freed counts of a VI
+       with writes in flight, before its ``TD_START``; the reply word of a
+       served 64 KiB READ, before a ``TD_START`` of the owner VI
+     - one bit: ``ECC_CORRECTED`` rises, and with the paired two-bit error
+       the message still ends ``NACKED`` ``ECC`` at its own channel and the
+       WRITE ends ``ECC``. Two bits, in the order above: ``NACKED`` ``ECC``
+       no earlier than ``D`` after the ACK that read the word; the copy not
+       read (nothing counted, message ACKed); every write ACKed with resends
+       within the ``0x13`` allowance; the copy not read (WRITE ``OK``); an
+       ECC teardown of the VI; ``TD_STATUS`` done without bit 2 and a record
+       with the VI as index and VI 0; exactly one READ_ERR ``PROT`` with the
+       initiator's node, VI and incarnation and a record with code ``0x22``
+       and the job as index. Every record has the RAM code, no packet of a
+       torn-down VI leaves after its teardown is done
+   * - ``test_ecc_path_not_charged``
+     - 16 packetizer writes whose first copies on path 1 are dropped,
+       ``PATH_FAIL_CNT`` set to the number dropped, two bits in the path
+       word of the first of them before its timeout, then one more dropped
+       write on path 1
+     - every write ACKed, path 1 not failed after the dropped copies,
+       failed after one more, a record with code ``0x16`` and the entry
+   * - ``test_ecc_served_reuse``
+     - 16 READs of 64 KiB holding every served job slot of the owner, the
+       source reads of one job slowed by 3,000 cycles in memory, two bits in
+       that job's word while its reads are out, then a READ_REQ from a node
+       off the fabric every 128 cycles
+     - the off-fabric READ_REQs answered NACK BUSY until the last source
+       read of the halted job has returned, and one taken after it, before
+       any other READ has ended. The halted READ ends ``ECC``, the others
+       ``OK``, a record with code ``0x22``
+   * - ``test_ecc_drain_hold``
+     - A packetizer write whose first copy's ACK is held past ``TIMEOUT``,
+       with the VC0 credits of the sender kept back and used up, so its
+       resend waits in the sender. Two bits in its dynamic word once the
+       resend is due, credits returned after the channel is seen final or
+       after three ``DRAIN`` periods
+     - the write ends ``NACKED`` ``ECC``, and no copy of it leaves or lands
+       after its completion is seen. This is an expected failure: a copy
+       leaves and lands after the completion
+
 Every ECC test also checks that ``ECC_UNCORRECTED`` equals the type 6
 records plus ``LOG_OVERFLOW``, that the other node counts nothing, that no
 mailbox ring holds a message twice, and that the watchdog never fires.
@@ -434,11 +614,15 @@ mailbox ring holds a message twice, and that the watchdog never fires.
 Not covered
 -----------
 
-- ECC at the top level in the other words behind codes ``0x10``, ``0x13``,
-  ``0x14``, ``0x15`` and ``0x22``: the owner copy and dynamic part of the
-  tracking words, the second timer link RAM, the message generation copy,
-  the launched counts, the teardown copies of the counts, and the reply word
-  of a served job. The kh_rel and kh_tx unit tests inject both kinds of
-  error into each of them.
+- Two bits in both a word and its copy (a static word and its owner copy, a
+  record and its generation copy, a job word and its reply word). The unit
+  notes leave the first two outside the single-error model, and the last
+  ends the READ at its read timeout.
+- The ``0x15`` rule that a teardown stays busy until every entry live at its
+  start is free. An entry is freed at its next answer or timer pop, which the
+  ports do not show, so the tests check only that the teardown ends and that
+  nothing of the VI leaves after it.
+- A resend that never leaves. The resend check judges each copy that
+  leaves, and a missing copy shows only in the operation's end state.
 - The end of a poisoned dedup set after ``L + H``, because no test can
   choose the set of a new message.
