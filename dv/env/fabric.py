@@ -811,7 +811,7 @@ class ResendCheck:
             a[4] for a in self.allowances if a[0] == port and a[1] == key[3] and a[2] <= due_high and a[3] >= due_low
         )
         bound = due_high + REQUEST_SLACK + PER_DUE * others + source + extra
-        wait, usage = self._port_wait(port, copy, due_low, depart)
+        wait, usage = self._port_wait(port, copy, due_low, depart, bound)
         record = Resend(port, copy.head, depart, kind, due_low, bound, others, source, wait, last, read=read, usage=usage)
         self.seen.append(record)
 
@@ -859,11 +859,12 @@ class ResendCheck:
                 longest = (start, end)
         return longest
 
-    def _port_wait(self, port, copy, first, depart):
+    def _port_wait(self, port, copy, first, depart, bound):
         """Cycles from first to depart in which the port sent another flit or held too few credits for copy."""
         state = self.fabric.ports[port]
         busy = set()
         usage = {"same VC": 0, "other VC": 0, "of them resent copies": 0, "short of credits": 0}
+        started = set()  # packets on the copy's VC whose head left after its bound
         low = bisect.bisect_left(state.flit_cycles, first)
         high = bisect.bisect_left(state.flit_cycles, depart)
         packets = {p.seq: p for p in self.fabric.packets[-4096:]}
@@ -875,6 +876,8 @@ class ResendCheck:
                 usage["same VC" if other is not None and other.vc == copy.vc else "other VC"] += 1
                 if other is not None and other.opcode in TRACKED and other.head["tag_attempt"]:
                     usage["of them resent copies"] += 1
+                if other is not None and other.vc == copy.vc and other.head_cycle > bound:
+                    started.add(seq)
         need = packet_flit_count(copy.head)
         log = state.credit_log[copy.vc]
         start = max(0, bisect.bisect_right(log, (first, 1 << 30)) - 1)
@@ -887,6 +890,7 @@ class ResendCheck:
                 short = range(max(cycle, first), min(until, depart))
                 usage["short of credits"] += len(short)
                 busy.update(short)
+        usage["packets started on its VC after its bound"] = len(started)
         return len(busy), usage
 
     @staticmethod
