@@ -110,7 +110,8 @@ Three tests fail the check today and are kept as expected failures:
 
 In ``test_recovery`` 54 of its 60 resends are undecided. The latest is 816
 cycles past its bound, and a READ_REQ of node 0 leaves 433 cycles past its
-bound while the port carries 243 other VC0 flits and 254 VC1 flits. In
+bound while the port carries 243 other VC0 flits and 254 VC1 flits and
+starts 12 new VC0 packets after that bound. In
 ``test_recovery_sustained`` 145 of 156 resends are undecided and none fails.
 
 Setup
@@ -597,6 +598,15 @@ lost, so its one-bit case is paired with two bits in that word.
        read of the halted job has returned, and one taken after it, before
        any other READ has ended. The halted READ ends ``ECC``, the others
        ``OK``, a record with code ``0x22``
+   * - ``test_ecc_double_copies``
+     - Two bits in the static word and two in the owner copy of a mailbox
+       message whose ACK is held, and two bits in the record and two in the
+       generation copy of a 4 KiB WRITE whose ACKs are held
+     - the message ends ``NACKED`` ``ECC`` at its own channel with the other
+       channels of its VI idle, and the WRITE ends ``ECC`` once. This is an
+       expected failure: the channel stays ``ONGOING`` and the WRITE gets
+       no CQ record. The unit notes leave a second error in the copy outside
+       their single-error model
    * - ``test_ecc_drain_hold``
      - A packetizer write whose first copy's ACK is held past ``TIMEOUT``,
        with the VC0 credits of the sender kept back and used up, so its
@@ -614,10 +624,8 @@ mailbox ring holds a message twice, and that the watchdog never fires.
 Not covered
 -----------
 
-- Two bits in both a word and its copy (a static word and its owner copy, a
-  record and its generation copy, a job word and its reply word). The unit
-  notes leave the first two outside the single-error model, and the last
-  ends the READ at its read timeout.
+- Two bits in both the job word and the reply word of a served read, which
+  the specification lets end the READ at its read timeout.
 - The ``0x15`` rule that a teardown stays busy until every entry live at its
   start is free. An entry is freed at its next answer or timer pop, which the
   ports do not show, so the tests check only that the teardown ends and that

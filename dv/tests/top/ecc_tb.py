@@ -1486,6 +1486,48 @@ async def tx_reply(bench, bits, vi=15, k=0):
         assert len(records) == 1
 
 
+async def rel_owner_both(bench, vi=18, k=0):
+    """Two bits in the static word and two in its owner copy of a mailbox packet whose ACK is held.
+
+    The packet must still end once, at its own channel, with ECC.
+    """
+    async with Injection(bench, k, REL_OWNER, 2) as inj:
+        static = bench.array(k, REL_TRACK)
+        with FirstCopies(bench, k, vi, "hold") as first:
+            message = await bench.launch(k, vi, 2, vi, bench.unique(k, vi))
+            await first.sent(1)
+            entry = first.keys[0][0]
+            inj.flip(entry)
+            static.flip(entry, 2)
+            await bench.settle(message)
+        assert (message.state, message.code) == (R.NACKED, R.ST_ECC), f"message ended {message.state}/{message.code}"
+        for chan in (0, 1, 3):
+            value, resp = await bench.read64(k, R.chan_addr(vi, chan, R.CH_STATUS))
+            assert value & 7 == R.IDLE, f"channel {vi}.{chan} of no launch shows state {value & 7}"
+        await inj.check_double(index=entry, once=False)
+        await inj.check_no_teardown()
+
+
+async def rel_message_both(bench, vi=19, k=0):
+    """Two bits in a message record and two in its generation copy, for a 4 KiB WRITE whose ACKs are held.
+    The WRITE must end once with ECC."""
+    async with Injection(bench, k, REL_MSG_GEN, 2) as inj:
+        record = bench.array(k, REL_MSG)
+        op = bench.post_pair(k, vi, vi, DESC_WRITE, 1 << 12, bench.rng)
+        packets = (op.remote_va + op.length - 1) // 1024 - op.remote_va // 1024 + 1
+        bench.model.expect_status(op, R.ST_ECC)
+        with FirstCopies(bench, k, vi, "hold") as first:
+            await bench.ring(k, vi)
+            await first.sent(packets)
+            found = bench.array(k, TX_MSG).find(op.cookie)
+            assert len(found) == 1, f"cookie found in message table words {found}"
+            inj.flip(found[0])
+            record.flip(found[0], 2)
+            await bench.wait_ops([op], 40000)
+        await inj.check_double(index=False, once=False)
+        await inj.check_no_teardown()
+
+
 def rel_word_steps(bench, bits):
     return [
         ("0x10 dynamic tracking word", lambda: rel_dynamic(bench, bits)),
@@ -1740,12 +1782,16 @@ def rel_steps(bench, bits):
 # TESTS
 
 
-async def run_steps(bench, steps, allowed=((R.ACKED, R.ST_OK),), statuses=(R.ST_OK,), mailbox_from=(0, 1)):
+async def run_steps(bench, steps, allowed=((R.ACKED, R.ST_OK),), statuses=(R.ST_OK,), mailbox_from=(0, 1), early=False):
+    """Background traffic, the steps, then the end checks. With early set, a failed step ends the test at once,
+    for steps that leave an operation with no end."""
     await bench.setup()
     bench.start_background(mailbox_from)
     await bench.h.cycles(600)
     for title, body in steps:
         await bench.step(title, body)
+    if early:
+        bench.raise_failures()
     await bench.stop_background(allowed, statuses)
     bench.log_records.running = False
     await bench.finish(timeout=40000)
@@ -1864,6 +1910,16 @@ async def test_ecc_single_rel_live(dut):
 async def test_ecc_double_rel_live(dut):
     bench = EccBench(dut, seed=910, watchdog=200000)
     await run_steps(bench, rel_steps(bench, 2))
+
+
+@cocotb.test()
+async def test_ecc_double_copies(dut):
+    bench = EccBench(dut, seed=916, watchdog=200000)
+    steps = [
+        ("0x10 static word and owner copy", lambda: rel_owner_both(bench)),
+        ("0x14 record and generation copy", lambda: rel_message_both(bench)),
+    ]
+    await run_steps(bench, steps, early=True)
 
 
 @cocotb.test()

@@ -10,6 +10,9 @@ from test_recovery import KnownFailure, run_case  # noqa: E402
 # The known failure of test_ecc_drain_hold, as its assertion words it
 DRAIN_HOLD = "after its completion was seen at"
 
+# The known failures of test_ecc_double_copies, by the titles of its steps
+DOUBLE_COPIES = ("0x10 static word and owner copy: ", "0x14 record and generation copy: ")
+
 TESTS = [
     pytest.param("test_ecc_single"),
     pytest.param("test_ecc_single_rel"),
@@ -26,6 +29,15 @@ TESTS = [
     pytest.param("test_ecc_path_not_charged"),
     pytest.param("test_ecc_served_reuse"),
     pytest.param(
+        "test_ecc_double_copies",
+        marks=pytest.mark.xfail(
+            raises=KnownFailure,
+            strict=True,
+            reason="two bits in a tracking word and its owner copy, or in a message record and its generation copy,"
+            " leave the operation without a completion",
+        ),
+    ),
+    pytest.param(
         "test_ecc_drain_hold",
         marks=pytest.mark.xfail(
             raises=KnownFailure,
@@ -35,7 +47,7 @@ TESTS = [
     ),
 ]
 
-KNOWN = {"test_ecc_drain_hold": DRAIN_HOLD}
+KNOWN = {"test_ecc_drain_hold": DRAIN_HOLD, "test_ecc_double_copies": DOUBLE_COPIES}
 
 
 @pytest.mark.parametrize("testcase", TESTS)
