@@ -52,6 +52,17 @@ teardown epoch) goes to its own RAM, and the entry's live, fresh and linked
 flops are set. Every launch writes its path into a path RAM. Allocation never
 enters the pipeline, so one allocation and one answer are taken every cycle.
 
+The launch comes straight from the descriptor handshake in ``kh_fmt``, so
+only the entry flops and the live count act in the launch cycle. The static
+word, its owner copy and the path word are written one cycle later from a
+register, which keeps the ECC encoders and the epoch lookup off that path. A
+teardown pulse in the launch cycle has flipped the epoch by then, and the
+write stage undoes that flip, so the entry keeps the epoch it was launched
+under. In the write cycle an event of that entry waits at issue (see
+Pipeline), because the RAM would still return the old word. Without the wait,
+a late ACK of the entry's previous generation in that cycle would match the
+old generation and finish the new packet.
+
 Entry storage
 -------------
 
@@ -164,8 +175,9 @@ Pipeline
 Every event that reads and changes an entry or a message record passes one
 in-order pipeline: issue (RAM reads), stage 1 (RAM data, time arithmetic),
 stage 2 (decision) and stage 3 (write-back and outputs). An event waits at
-issue while its entry is in any of the three stages. Back-to-back events of
-one entry are therefore four cycles apart. The message record is not a hazard
+issue while its entry is in any of the three stages, and in the cycle in
+which a launch writes the entry's words. Back-to-back events of one entry are
+therefore four cycles apart. The message record is not a hazard
 key, so events of one message issue on consecutive cycles.
 
 Sources in priority order: answers, departures of later copies, packetizer
@@ -494,8 +506,11 @@ word is used before it was written:
 
 - The tracking words are read at issue for every entry event, but used only
   for an entry that ``live_r`` shows allocated. The allocation writes the
-  static word and its copy in the launch cycle, before the head flit leaves
-  ``kh_net``. The dynamic word is used only once ``fresh`` is clear and the
+  static word and its copy in the cycle after the launch, and no event of
+  the entry issues before the cycle after that. The head flit passes the
+  staging RAM of ``kh_fmt``, the stream FIFO of ``kh_net`` and its output
+  register, so it leaves no earlier than the third cycle after the launch,
+  and no answer can find the word unwritten. The dynamic word is used only once ``fresh`` is clear and the
   departure word only once ``departed`` is set.
 - A message record is used only once its ``rec_valid`` flop is set.
 - The free list FIFO pointers start together at reset, so it reads only words
@@ -505,8 +520,8 @@ word is used before it was written:
   wrote that word. The slot heads and their valid bits are flops.
 
 Every RAM has one writer and one reader, so no port has a priority to
-settle. Events with no ready (allocations, first departures, answers) write
-or read their RAMs in the cycle they arrive. The tracking words need no
+settle. Events with no ready (first departures, answers) write or read their
+RAMs in the cycle they arrive, and allocations one cycle later. The tracking words need no
 forward, since events of one entry are four cycles apart. The message record
 forward holds the three writes ahead of an event, more than the one write
 that ``OUT_REG`` 0 alone needs, because the record is read at issue.
@@ -882,6 +897,11 @@ before the end of the drain is visible.
        only copy is lost, and a resent message packet NACKed PROT. Each stop
        comes within 64 cycles of the failure, each completion only after the
        drain, and the message ends with the failure
+   * - ``reuse_old_ack``
+     - an entry is freed and taken again, and an ACK of its previous
+       generation reaches the tracker -1 to +2 cycles from the new launch.
+       The ACK is stale each time, at least one of them waits for the
+       allocation write, and the new packet finishes on its own ACK
    * - ``pipe_final_after_stop``
      - a PROT NACK for one packet of a message while ``kh_tx`` takes the tag
        of a further packet 0 to 7 cycles later, unless it has seen the stop.
@@ -990,10 +1010,12 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 12 and
+``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 13 and
 17 tests) on one build, and all pass in about two minutes with two workers. We
 checked the directed tests against broken copies of the RTL. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
+Without the wait at issue for the allocation write, ``reuse_old_ack`` fails,
+because the old ACK finishes the new packet for the previous owner.
 With the drain limited to resent packets and no mailbox TIMEOUT rule, five
 directed tests and seven random tests fail. With the rescue pops switched off,
 ``next_ecc_double`` fails, and without the drain extension for a copy that

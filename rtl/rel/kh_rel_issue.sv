@@ -39,6 +39,8 @@ module kh_rel_issue
     input logic [IDX_W-1:0] i_pop_index,
     input logic i_pop_rescue,  // a cut-off entry, boosted without waiting
     input logic i_pop_live,  // the offered entry is allocated
+    input logic i_wr_valid,  // a launch writes its entry words this cycle
+    input logic [IDX_W-1:0] i_wr_idx,
     output logic o_pop_take,
     output logic o_pop_drop,
 
@@ -308,8 +310,8 @@ module kh_rel_issue
   always_comb begin
     for (int src = 0; src < NUM_SRC; src++) begin
       cand_clear[src] = cand_valid[src] &&
-          (cand_entry[src] ? !entry_busy(cand_idx[src], key_valid_r, key_entry_r, key_idx_r) :
-           !(src == int'(SRC_NOTE) && note_busy));
+          (cand_entry[src] ? !entry_busy(cand_idx[src], key_valid_r, key_entry_r, key_idx_r) &&
+           !(i_wr_valid && cand_idx[src] == i_wr_idx) : !(src == int'(SRC_NOTE) && note_busy));
     end
   end
 
@@ -433,6 +435,12 @@ module kh_rel_issue
   a_boost_pops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_enable && boost && cand_clear[SRC_POP] |-> pop_issue);
+  a_no_read_of_pending_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_entry && i_wr_valid |-> o_idx != i_wr_idx);
+  c_wait_for_entry_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid && cand_valid[SRC_ANS] && cand_idx[SRC_ANS] == i_wr_idx);
   a_boost_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !other_wait |=> refused_r == '0);
   c_pop_passes_answer :

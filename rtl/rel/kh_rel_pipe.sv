@@ -117,6 +117,8 @@ module kh_rel_pipe
   logic [NUM_VI-1:0] epoch_r;
 
   // ISSUE
+  logic wr_valid_r;  // allocation or path write pending from the last launch
+  logic [IDX_W-1:0] wr_idx;
   logic count_hold;
   logic dep_blind;
   logic pop_drop;
@@ -168,6 +170,8 @@ module kh_rel_pipe
       .i_pop_index       (i_pop_index),
       .i_pop_rescue      (i_pop_rescue),
       .i_pop_live        (i_pop_live),
+      .i_wr_valid        (wr_valid_r),
+      .i_wr_idx          (wr_idx),
       .o_pop_take        (o_pop_take),
       .o_pop_drop        (pop_drop),
       .i_has_msg         (has_msg_r),
@@ -190,6 +194,8 @@ module kh_rel_pipe
   );
 
   // ALLOCATION
+  logic                       td_valid;
+  logic           [VIX_W-1:0] td_vi;
   logic                       alloc;
   logic           [IDX_W-1:0] alloc_idx;
   logic           [VIX_W-1:0] alloc_vi;
@@ -207,13 +213,50 @@ module kh_rel_pipe
   assign alloc_idx = launch_idx;
   assign alloc_vi = i_launch.vi[VIX_W-1:0];
   assign alloc_vi_ok = 32'(i_launch.vi) < NUM_VI;
+
+  // ALLOCATION WRITE
+  // The launch comes straight from kh_fmt's descriptor handshake, so the static, owner copy
+  // and path words are written from a register one cycle later. The head flit takes at least
+  // three cycles through kh_fmt and kh_net, so the words are still written before it leaves.
+  // An event of the entry waits at issue in that cycle, since the RAM would return the old word.
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_launch_t             wr_launch_r;  // the time stamp is not needed here
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   wr_alloc;
+  logic       [VIX_W-1:0] wr_vi;
+  logic                   wr_epoch;
+  logic                   td_prev_r;
+  logic       [VIX_W-1:0] td_prev_vi_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+      td_prev_r  <= 1'b0;
+    end else begin
+      wr_valid_r <= i_launch_valid;
+      td_prev_r  <= td_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_launch_r  <= i_launch;
+    td_prev_vi_r <= td_vi;
+  end
+
+  // A teardown in the launch cycle has flipped the epoch since, and the entry still belongs to
+  // the epoch it was launched under.
+  assign wr_alloc = wr_valid_r && wr_launch_r.first;
+  assign wr_idx = tag_idx(wr_launch_r.tag);
+  assign wr_vi = wr_launch_r.vi[VIX_W-1:0];
+  assign wr_epoch = 32'(wr_launch_r.vi) < NUM_VI &&
+      (epoch_r[wr_vi] ^ (td_prev_r && td_prev_vi_r == wr_vi));
   assign alloc_word = '{
-          gen: i_launch.tag.gen,
-          owner: i_launch.owner,
-          msg_gen: i_launch.msg_gen,
-          mbx: i_launch.mbx,
-          vi: i_launch.vi,
-          epoch: alloc_vi_ok ? epoch_r[alloc_vi] : 1'b0
+          gen: wr_launch_r.tag.gen,
+          owner: wr_launch_r.owner,
+          msg_gen: wr_launch_r.msg_gen,
+          mbx: wr_launch_r.mbx,
+          vi: wr_launch_r.vi,
+          epoch: wr_epoch
       };
 
   // An entry dropped from its list in this very cycle needs a fresh link.
@@ -280,8 +323,8 @@ module kh_rel_pipe
   ) u_store (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
-      .i_alloc                (alloc),
-      .i_alloc_idx            (alloc_idx),
+      .i_alloc                (wr_alloc),
+      .i_alloc_idx            (wr_idx),
       .i_alloc_static         (alloc_word),
       .i_alloc_owner          (alloc_owner),
       .i_dyn_we               (s3_dyn_we),
@@ -290,9 +333,9 @@ module kh_rel_pipe
       .i_depart_we            (dep_blind),
       .i_depart_idx           (tag_idx(i_depart.tag)),
       .i_depart_time          (i_depart.time_stamp),
-      .i_path_we              (i_launch_valid),
-      .i_path_idx             (launch_idx),
-      .i_path                 (i_launch.path),
+      .i_path_we              (wr_valid_r),
+      .i_path_idx             (wr_idx),
+      .i_path                 (wr_launch_r.path),
       .i_msg_we               (s3_msg_we),
       .i_msg_idx              (s3_rec_idx),
       .i_msg                  (s3_rec),
@@ -668,8 +711,6 @@ module kh_rel_pipe
   // TEARDOWN
   // Entries keep the VI epoch of their allocation, so a teardown fences them all by
   // flipping one bit. Only one teardown runs at a time, so one bit is enough.
-  logic             td_valid;
-  logic [VIX_W-1:0] td_vi;
   logic             free_vi_ok;
   logic [      2:0] count_corrected;
   logic [      2:0] count_uncorrected;

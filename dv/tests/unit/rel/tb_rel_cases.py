@@ -396,6 +396,52 @@ async def pipe_no_drop_first(dut):
         assert met == (offset == 0), "allocation and drop did not meet as planned"
 
 
+@cocotb.test()
+async def reuse_old_ack(dut):
+    """An ACK of an entry's previous generation reaches the tracker -1 to +2 cycles from the
+    launch that allocates the entry again. It is stale every time, and the new packet finishes
+    only on its own ACK."""
+    cfg = {"drain": 700}
+    env = directed_env(dut, 43, cfg)
+    await env.start()
+    waited = 0
+    for offset in range(-1, 3):
+        env = await restart(env, 43, cfg)
+        (index, gen), = await take_tags(env, 1, "pkt")
+        env.launch(index, gen, OWN_PKT, 0, 0, 0)
+        await wait_departed(env, [(index, gen, 0)])
+        env.answer(10, index, gen, 0)
+        await env.run_until(lambda: env.chan_done, 100)
+
+        # Indices never used are offered first, so take them all until the index comes back
+        taken = []
+        while (index, gen + 1) not in taken:
+            for port in ("pkt", "tx"):
+                if not env.tag_want[port]:
+                    env.tag_want[port].append(lambda i, g: taken.append((i, g)))
+            assert len(taken) <= 200, "index never offered again"
+            await env.step()
+        env.tag_want["pkt"].clear()
+        env.tag_want["tx"].clear()
+
+        env.launch(index, gen + 1, OWN_PKT, 0, 1, 0, delay=5)
+        env.answer(5 + offset, index, gen, 0)
+        for _ in range(12):
+            await env.step()
+            issue = dut.u_pipe.u_issue
+            if int(dut.u_pipe.wr_valid_r.value) and int(issue.ans_valid.value) and \
+                    int(dut.u_pipe.wr_idx.value) == index:
+                waited += 1
+        left, = await wait_departed(env, [(index, gen + 1, 0)])
+        env.answer(40, index, gen + 1, 0)
+        await env.run_until(lambda: len(env.chan_done) == 2, 200)
+        code, entry = chan_result(env, 0, 1)
+        assert code == ST_OK and entry.done_time >= left + 40, "finished by the old ACK"
+        await env.run(50)
+        env.check_counters()
+    assert waited, "no old ACK met the allocation write"
+
+
 # RULE 18: FINAL COUNT AFTER THE STOP
 @cocotb.test()
 async def pipe_final_after_stop(dut):
