@@ -221,6 +221,9 @@ the NIC returns a credit for each flit as it leaves the NIC's ingress buffer.
 Flits of the two VCs may interleave at flit level in both directions. Within
 one VC the flits of a packet are contiguous.
 
+The fabric may drop, reorder or corrupt a packet but never delivers one
+twice, and the drain rule under Reliability is safe only under that.
+
 VC0 carries WRITE, MBX and READ_REQ. VC1 carries READ_RESP, READ_ERR, ACK and
 NACK, so acknowledgements never wait behind requests. The NIC never makes VC1
 input wait for VC1 output. Answers (ACK and NACK) are taken from the VC1
@@ -493,7 +496,8 @@ Times are in clock cycles.
      - ``DRAIN``
      - 23:0
      - 8192
-     - quiet time D after the last copy of a packet sent more than once
+     - quiet time D after the last unanswered copy of a tracked packet, and
+       after reset (see Reliability)
 
 ``L``, ``W``, ``H`` and ``D`` must be equal on every node. Software must keep
 ``L > W + H``, ``D > W + H + M`` where M is the longest memory write time, and ``TIMEOUT`` and
@@ -1059,11 +1063,23 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
 - A receiver drops without an answer a WRITE, MBX or READ_RESP packet whose
   accept decision comes more than ``H`` cycles after its head flit arrived
   (``RX_HOLD_DROP`` or ``MBX_HOLD_DROP``).
-- A tracked packet that was sent more than once, or that fails while a copy
-  of it may still be in the fabric, does not finish until ``D`` cycles after
-  its last copy left, so no delayed copy can land or be enqueued after the
-  operation's completion is reported. An ACK that arrives during this wait
-  turns the packet's failure into OK.
+- A copy that has had an answer (an ACK or NACK carrying its attempt) can no
+  longer land, because a receiver answers only once the packet's writes have
+  landed or been refused, and the fabric never duplicates a packet. A tracked
+  packet therefore finishes no earlier than ``D`` cycles after the departure
+  of its last copy that has had no answer, so no delayed copy can land or be
+  enqueued after the operation's completion is reported. An ACK that arrives
+  during the wait turns the packet's failure into OK.
+- The NIC counts a copy as answered only by an answer that carries the
+  attempt of the newest copy that has left at the time, and answers to older
+  copies are ignored. The wait therefore ends ``D`` cycles after the later of two
+  departures: the newest copy that has left, unless it has been answered, and
+  the newest of the older copies that still had no answer when the next copy
+  left. A copy that never left (cancelled, or dropped as expired) does not
+  count. An answer to the newest copy during the wait moves its end earlier.
+  The completion follows the end of the wait, or the answer that ends it, by
+  at most ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles while the timers keep
+  up.
 - A packet failure of an RDMA message stops the message when the failure is
   decided, also when the packet still waits out ``D``. From then no further
   packet of the message is launched, beyond at most three already staged
@@ -1096,11 +1112,11 @@ tracked packet in flight is therefore visited at least once per
 least ``2 * NUM_TRACK``. A backoff longer than ``2^30`` cycles is cut to
 ``2^30``.
 
-When a packet of a message fails, the message stops (a failure that is still
-waiting out its drain stops the message only when the drain ends, because an
-ACK may still turn it into OK). Packets of it that have
-not been sent are dropped, packets in flight are no longer retransmitted, and
-the message completes with the first error once every sent packet is finished.
+When a packet of a message fails, the message stops when the failure is
+decided, as given under Reliability, even if an ACK during the drain later
+turns the packet into OK. Packets of it that have not been sent are dropped,
+packets in flight are no longer retransmitted, and the message completes with
+the first error once every sent packet is finished.
 Each operation produces exactly one completion: a channel state or one CQ
 record.
 

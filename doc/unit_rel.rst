@@ -83,8 +83,9 @@ Each RAM has exactly one writer, so no write port is shared.
        message generation, mailbox, VI, epoch
    * - dynamic RAM
      - pipeline write-back
-     - state, attempt, ACK seen, resent, last copy NACKed, abort owed,
-       departure lost, NACK count, status, last departure, deadline
+     - state, attempt, ACK seen, resent, last copy answered, latest attempt
+       unsent, abort owed, departure lost, NACK count, status, last
+       departure, older unanswered departure and its valid bit, deadline
    * - departure RAM
      - first departure
      - departure time of attempt 0
@@ -153,21 +154,58 @@ Rules applied by the pipeline:
   TIMEOUT, whatever the NACK code, because an earlier copy may have been
   enqueued.
 
-DRAIN applies to every tracked packet, whatever its owner. A packet waits in
-DRAIN on the timer until ``DRAIN`` cycles after its last copy left when:
+DRAIN applies to every tracked packet, whatever its owner, and is counted
+from the last copy that has had no answer. The dynamic word keeps two
+departure times:
 
-- a second copy of it left, whether it finishes with OK or fails, or
-- it fails while the copy that left last has no answer. This is the case at a
-  timer expiry in WAIT, and at a cancel or an expired departure unless the
-  copy before was NACKed (the dynamic word keeps that bit).
+- ``last_depart``, the newest copy that has left, with ``answered`` set once
+  an ACK or NACK carrying that copy's attempt arrives,
+- ``older_depart`` and its valid bit, the newest departure among the older
+  copies that were still unanswered when the next copy left.
 
-A packet that fails on a NACK of its only copy, or whose last copy left
-``DRAIN`` or more cycles ago, completes at once. An ACK of any attempt that
-arrives during the wait turns a pending failure into OK, and is counted in
-``ACK_RX`` and reported to its path. Any other answer in DRAIN is stale.
+When a later copy leaves, ``last_depart`` moves into ``older_depart`` unless
+``answered`` is set, and ``answered`` is cleared. The newest copy's attempt is
+the entry's attempt, or one less in RESEND and after a cancel or an expired
+departure, which set ``last_unsent`` because that attempt never left. An
+answer to an older attempt changes no time, which can only make the wait
+longer.
+
+A packet that finishes, with OK or a failure, waits in DRAIN on the timer
+until ``last_depart + DRAIN`` while ``answered`` is clear, or until
+``older_depart + DRAIN`` when ``answered`` is set and ``older_depart`` is
+valid. Copies leave in attempt order, so ``older_depart`` is the earlier of
+the two (see Departure and path for the one exception). Otherwise, or when
+that time has passed, it completes at once:
+
+- a packet sent once completes at once on an ACK or NACK of that copy, and
+  drains from it after a timer expiry,
+- a packet sent twice whose first copy timed out and whose second is ACKed
+  drains from the first copy, and one whose first copy was NACKed completes
+  at once,
+- after a cancel or an expired departure the copy before counts as the
+  newest, with its ``answered`` bit.
+
+An ACK or NACK of the newest copy during the wait sets ``answered`` and moves
+the end to ``older_depart + DRAIN``. When that time has passed, or no older
+copy is unanswered, the packet completes in that event. Otherwise the new
+deadline is written and the existing timer link finds it within
+``min(TIMEOUT, BACKOFF_BASE)``. An ACK of any attempt that arrives during the
+wait turns a pending failure into OK, and is counted in ``ACK_RX`` and
+reported to its path. Any other answer in DRAIN is stale, also one that moves
+the end. A packet that failed with ``ECC`` drains from the failure and takes
+no answer (see SECDED), and an owed chunk abort comes after the drain, so
+neither takes part in this.
+
 Counters (``TIMEOUT``, ``RETRY_EXHAUSTED``) are pulsed when the failure is
 decided, and the log record and the completion carry the status held at the
 end of the wait.
+
+The rule rests on two facts outside the tracker. A receiver answers a packet
+only after its writes have landed or been refused, and the fabric never
+duplicates a packet (see the Fabric port section of the interface
+specification). An answered copy therefore cannot land later. A fabric that
+duplicated packets could land a copy of an answered one after the
+completion, and the tracker would not see it.
 
 Pipeline
 --------
@@ -376,7 +414,9 @@ The first error also posts ``o_msg_stop`` once, unless the same event
 completes the message. Entries of a stopped message are not retransmitted.
 They finish at their next answer or expiry. A packet whose failure waits in
 DRAIN gives its message the error and the stop when the failure is decided,
-and counts as a finished unit when the drain ends. An ACK during the drain
+and counts as a finished unit when the drain ends. ``stop_at_failure`` shows
+this: each stop comes within 64 cycles of the failure, and each completion
+only after the drain. An ACK during the drain
 turns the packet into OK but does not clear the message's error, because
 ``kh_tx`` has stopped launching its packets by then.
 
@@ -413,6 +453,17 @@ the issue stage as an ``EV_NOTE`` event, which issues only with room, reads
 the record and posts the notice. A done replaces an owed stop of the same
 record, so a record owes at most one notice. However long ``kh_tx`` holds its
 ready low, the flags cannot overflow and answers keep flowing.
+
+Reset
+-----
+
+``kh_rel`` resets only with the whole NIC, and its owners (``kh_pkt``
+channels, ``kh_tx`` messages and read jobs) reset with it, so a reset of an
+owner is a reset of the unit. A reset drops every entry, also one in DRAIN,
+and posts no completion for it. Tags start again from generation 0.
+``kh_net`` sends no tracked copy within ``DRAIN`` cycles after reset, which
+covers a copy that was still in the fabric, and an answer from before the
+reset carries the old incarnation, which software replaces after a reset.
 
 Teardown
 --------
@@ -618,7 +669,10 @@ TIMEOUT after its drain. A mailbox message's age is therefore never made
 younger. For the timeout and the drain the current time stands in, which can
 only delay them. The same event writes the dynamic word with the departure
 lost bit and that time as the last departure, so the word is not used or
-reported again.
+reported again. When the lost word is read by the departure of a later copy,
+the current time becomes ``older_depart`` and can be later than that copy's
+departure. The drain then follows the later copy alone, which still left
+after the real first copy.
 
 A lost path only steers a retransmission. The resend carries the decoded
 value as the path to avoid, which ``kh_net`` takes as a hint, and a timeout in
