@@ -413,3 +413,91 @@ from the timing and recovery work that followed it (A3, A4).
        reads in every cycle without an offered head.
      - kh_mbx ``random_traffic_and_reset``, protocol model
        ``proto_mbx_no_sweep_margin``
+
+Drain from the last unanswered copy
+-----------------------------------
+
+The change that counts the drain from the last copy without an answer came
+with a timing change that writes a new entry's words a cycle after its launch.
+The rows below were found while the two were specified and built. A reset of
+the owner during the drain (``drain_reset``) showed no fault: the entry is
+dropped with no completion, and the quiet time after reset covers its copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - With the static word written a cycle after the launch, a late ACK of
+       the entry's previous generation that issues in that cycle reads the
+       old word, matches the old generation and finishes the new packet, so
+       the previous owner's channel gets a second completion.
+     - high
+     - An entry event waits at issue in the cycle of the write.
+     - kh_rel ``reuse_old_ack``, which fails without the wait
+   * - D2
+     - An answer of an older copy taken as the newest copy's answer. After
+       copy 1 left, a NACK FAULT of copy 0 would clear copy 1, and the packet
+       would complete while copy 1 can still land.
+     - high
+     - Only an answer carrying the attempt of the newest copy that has left
+       sets ``answered``. Answers of older copies change no time.
+     - kh_rel ``drain_old_attempt_answer``
+   * - D3
+     - After a cancel or an expired departure the entry's attempt names a
+       copy that never left, so the ACK of the copy that did leave would not
+       count as the newest copy's answer, and the packet would wait longer
+       than the rule.
+     - low
+     - ``last_unsent`` makes the newest copy the attempt before, as in
+       RESEND.
+     - kh_rel ``proto_mbx_no_drain``, where the slow ACK of the only copy
+       after a stopped resend ends the packet at once
+   * - D4
+     - An answer of the newest copy during the drain moves its end earlier,
+       but the entry keeps its timer link, which can lie up to
+       ``min(TIMEOUT, BACKOFF_BASE)`` later, so the completion can come that
+       much after the new end.
+     - low
+     - None. The specification bounds the completion by
+       ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles after the end of the wait.
+       A second link would put the entry in two lists.
+     - kh_rel ``drain_late_ack_duplicate``, ``drain_newest_answered``
+   * - D5
+     - A fabric that delivers a packet twice could land a copy of an answered
+       packet after its completion, and the tracker no longer waits for it.
+     - high
+     - The specification states that the fabric never duplicates a packet,
+       and the rule rests on it. Routers never change a flit, and the
+       testbench fabric drops, reorders and corrupts but never duplicates.
+     - no test, since nothing in the testbench duplicates a packet
+   * - D6
+     - A dynamic word lost during the drain forgets both departure times and
+       the answered bit. The packet reads as WAIT, fails with ``ECC`` and
+       drains again from the read, even when it had finished OK.
+     - low
+     - None. The wait only grows, and the channel ends with ``ECC`` as for
+       any lost tracking word.
+     - kh_rel ``drain_ecc_double``
+   * - D7
+     - A teardown of the VI during the drain frees the fenced entry at its
+       next timer pop, before the drain ends, so ``TD_STATUS`` can show done
+       while a copy of the packet may still land at its receiver.
+     - medium
+     - None in this change. Fenced entries were freed this way before it, as
+       the Teardown section of the specification gives.
+     - kh_rel ``drain_teardown`` shows the free at the next pop
+   * - D8
+     - The Timers section of the specification said a failure that waits out
+       its drain stops its message only when the drain ends, and the
+       Reliability section said when the failure is decided. A model written
+       from Timers expects packets of the message launched after the failure.
+     - low
+     - One rule, the one the RTL follows: the stop when the failure is
+       decided.
+     - kh_rel ``stop_at_failure``

@@ -895,10 +895,13 @@ or the chunk close may have stopped the message.
 
 A second module (``tb_rel_cases``) holds one directed test for each protocol
 model counterexample that reaches ``kh_rel`` (see ``protocol_check.rst``),
-named after the model variant that shows it. In these tests the testbench
-places every departure, answer and resend copy itself, with ``DRAIN`` set
-above ``TIMEOUT`` (2,000 against 600 cycles) so that a completion posted
-before the end of the drain is visible.
+named after the model variant that shows it, and the directed cases of the
+allocation write and of the drain rule. In these tests the testbench places
+every departure, answer and resend copy itself, with ``DRAIN`` set above
+``TIMEOUT`` (2,000 against 600 cycles) so that a completion posted before the
+end of the drain is visible. Where a test bounds a completion from above, it
+uses the specification's ``min(TIMEOUT, BACKOFF_BASE) + 64``, which is 364
+cycles at these settings.
 
 .. list-table::
    :header-rows: 1
@@ -908,12 +911,13 @@ before the end of the drain is visible.
    * - ``proto_write_no_drain``
      - an RDMA WRITE and a packetizer WRITE whose first copies are held and
        whose resends are ACKed. The held copy's ACK arrives in the drain and
-       is stale, and both complete OK no earlier than ``DRAIN`` after the
-       resend left
+       is stale, and both complete OK ``DRAIN`` to ``DRAIN`` + 364 cycles
+       after the held copy left, the last one without an answer
    * - ``proto_mbx_no_drain``
      - two mailbox packets sent once and stopped at the retry stop. One ends
-       TIMEOUT and the other, whose slow ACK arrives in the drain, ends OK,
-       both no earlier than ``DRAIN`` after their only copy
+       TIMEOUT no earlier than ``DRAIN`` after its only copy. The other,
+       whose slow ACK of its only copy arrives in the drain, ends OK within
+       16 cycles of that ACK
    * - ``proto_mbx_short_drain``
      - eight such packets 7 cycles apart with ``DRAIN`` = 1,013. Every
        completion comes 0 to 64 cycles after the end of its drain
@@ -929,10 +933,11 @@ before the end of the drain is visible.
        generation with a new incarnation. The old ACK is counted in
        ``STALE_INCARNATION`` and the packet completes only on its own ACK
    * - ``proto_mbx_no_nack_unknown``
-     - with a retry limit of 2, mailbox packets sent twice and NACKed FAULT
-       end TIMEOUT, or OK when the first copy's ACK comes in the drain. A
-       WRITE ends FAULT after the drain, and a mailbox packet NACKed PROT on
-       its only copy ends PROT at once
+     - with a retry limit of 2, mailbox packets whose first copy is lost and
+       whose second is NACKed FAULT end TIMEOUT, or OK when the first copy's
+       ACK comes in the drain. A WRITE ends FAULT. Each completes ``DRAIN``
+       to ``DRAIN`` + 364 cycles after the unanswered first copy left, and a
+       mailbox packet NACKed PROT on its only copy ends PROT at once
    * - ``pipe_no_msg_fwd``
      - the ACK of a message's first packet and its final count at offsets
        -3 to +3 cycles. Each message completes once with both packets counted
@@ -956,6 +961,31 @@ before the end of the drain is visible.
        generation reaches the tracker -1 to +2 cycles from the new launch.
        The ACK is stale each time, at least one of them waits for the
        allocation write, and the new packet finishes on its own ACK
+   * - ``drain_late_ack_duplicate``
+     - the first copy is lost, and after the resend left a late ACK of the
+       first copy, a duplicate of it 4 cycles later and the resend's ACK 300
+       cycles later arrive. The late ACK finishes the packet OK, the
+       duplicate is stale before and after the completion, and the channel
+       completes ``DRAIN`` to ``DRAIN`` + 364 cycles after the first copy
+       left
+   * - ``drain_old_attempt_answer``
+     - after the resend left, a NACK FAULT of the lost first copy is stale
+       and the resend's ACK still leaves ``DRAIN`` after the first copy to
+       wait out. An ACK of the first copy finishes another packet OK, which
+       waits ``DRAIN`` after its unanswered resend. Both end within 364
+       cycles of the end of the drain
+   * - ``drain_newest_answered``
+     - the resend's ACK with the first copy lost drains from the first copy,
+       and with two copies lost from the second. With the first copy NACKed
+       FAULT instead, every copy has an answer and the channel completes
+       within 16 cycles of the resend's ACK
+   * - ``drain_teardown``
+     - a teardown of the VI while its packet drains. No completion, busy
+       drops at the entry's next timer pop, and the index comes back
+   * - ``drain_reset``
+     - a reset while a packet drains, with a new incarnation after it. No
+       completion, the ACK of the old first copy counts in
+       ``STALE_INCARNATION``, and every index comes back at generation 0
    * - ``pipe_final_after_stop``
      - a PROT NACK for one packet of a message while ``kh_tx`` takes the tag
        of a further packet 0 to 7 cycles later, unless it has seen the stop.
@@ -1024,6 +1054,11 @@ tests check that at least the expected reads were counted as corrected.
        Both channels end with ``ECC``, the first no earlier than ``DRAIN``
        after its resend left, the second no earlier than ``DRAIN`` after the
        late copy left
+   * - ``drain_ecc_double``
+     - two flipped bits in the dynamic word of a packet that drains after its
+       resend was ACKed, found by a duplicate of that ACK. The duplicate is
+       stale, one report with ``ECC_RAM_REL_TRACK`` and the entry, and the
+       channel ends ``ECC`` no earlier than ``DRAIN`` after the read
    * - ``msg_ecc_double``
      - two flipped bits in an open message's record, one in its generation
        copy. One report with ``ECC_RAM_REL_MSG`` and the record, one stop,
@@ -1064,14 +1099,20 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 13 and
-17 tests) on one build, and all pass in about two minutes with two workers. We
+``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 18 and
+18 tests) on one build, and all pass in about two minutes with two workers. We
 checked the directed tests against broken copies of the RTL. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 Without the wait at issue for the allocation write, ``reuse_old_ack`` fails,
 because the old ACK finishes the new packet for the previous owner.
-With the drain limited to resent packets and no mailbox TIMEOUT rule, five
-directed tests and seven random tests fail. With the rescue pops switched off,
+Before the drain was counted from the last unanswered copy, with the drain
+limited to resent packets and no mailbox TIMEOUT rule, five directed tests and
+seven random tests failed. With the drain of every resent packet counted from
+its newest copy again, ``tb_rel_cases`` fails four tests
+(``proto_write_no_drain``, ``proto_mbx_no_nack_unknown``,
+``drain_old_attempt_answer``, ``drain_newest_answered``). With the older
+copies never waited for, it fails nine, among them every ``drain_`` test of
+the module. With the rescue pops switched off,
 ``next_ecc_double`` fails, and without the drain extension for a copy that
 leaves during an ``ECC`` drain, ``track_ecc_resend`` fails. With the priority
 boost switched off, ``timer_full_load`` issues no pop in 200,000 cycles and

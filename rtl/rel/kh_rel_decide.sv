@@ -31,6 +31,11 @@ module kh_rel_decide
     input logic i_s2_drain_done,
     input logic [TIME_W-1:0] i_s2_wait_deadline,
     input logic [TIME_W-1:0] i_s2_drain_deadline,
+    input logic i_s2_ans_newest,  // the answer carries the newest copy's attempt
+    input logic [TIME_W-1:0] i_s2_older,
+    input logic i_s2_older_valid,
+    input logic i_s2_older_done,
+    input logic [TIME_W-1:0] i_s2_older_deadline,
     input logic [TIME_W-1:0] i_s2_backoff_deadline,
     input logic [TIME_W-1:0] i_s2_retry_deadline,
     input logic i_s2_last_try,
@@ -148,7 +153,8 @@ module kh_rel_decide
     logic fin_now;
     logic fence_free;
     logic stopped;
-    logic copy_out;
+    logic drain_wait;
+    logic [TIME_W-1:0] drain_deadline;
     logic msg_count;
     logic msg_final;
     logic done_now;
@@ -199,7 +205,6 @@ module kh_rel_decide
     want_stop = 1'b0;
     want_done = 1'b0;
     stopped = i_s2_msg_same && i_s2_base.first_err != ST_OK;
-    copy_out = 1'b0;
     code_status = nack_status(i_s2_ev.code);
 
     // EVENT
@@ -233,7 +238,21 @@ module kh_rel_decide
             end else begin
               d_stale = 1'b1;
             end
+            // An answer of the newest copy leaves only the older copies to wait for
+            if (i_s2_ans_newest && !i_s2_dyn.answered && !i_s2_dyn.abort_owed) begin
+              d_dyn.answered = 1'b1;
+              if (i_s2_older_done) begin
+                fin_now = 1'b1;
+                fin_status = d_dyn.status;
+              end else begin
+                d_dyn.deadline = i_s2_older_deadline;
+                d_dyn_we = 1'b1;
+                d_hold = 1'b1;
+                d_deadline = i_s2_older_deadline;
+              end
+            end
           end else if (!i_s2_ev.nack) begin
+            d_dyn.answered = i_s2_dyn.answered || i_s2_ans_newest;
             d_ack = 1'b1;
             d_rpt_valid = 1'b1;
             d_rpt = '{timeout: 1'b0, path: i_s2_ev.path};
@@ -244,9 +263,15 @@ module kh_rel_decide
               fin = 1'b1;
             end
           end else if (i_s2_ev.tag.attempt != i_s2_dyn.attempt || i_s2_dyn.state != ES_WAIT) begin
+            // A NACK of the copy that left before a pending resend still answers that copy
             d_stale = 1'b1;
+            if (i_s2_dyn.state == ES_RESEND && i_s2_ans_newest && !i_s2_dyn.answered) begin
+              d_dyn.answered = 1'b1;
+              d_dyn_we = 1'b1;
+            end
           end else begin
             d_nack = 1'b1;
+            d_dyn.answered = 1'b1;
             if (i_s2_ev.code == NACK_STALE) begin
               fin = 1'b1;
             end else if (i_s2_ev.code == NACK_FAULT || i_s2_ev.code == NACK_FULL ||
@@ -260,7 +285,6 @@ module kh_rel_decide
                 d_dyn.deadline = i_s2_backoff_deadline;
                 d_dyn.nacks = (i_s2_dyn.nacks == 4'hf) ? 4'hf : i_s2_dyn.nacks + 4'd1;
                 d_dyn.status = code_status;
-                d_dyn.answered = 1'b1;
                 d_dyn_we = 1'b1;
                 d_hold = 1'b1;
                 d_deadline = i_s2_backoff_deadline;
@@ -289,7 +313,6 @@ module kh_rel_decide
                     d_exhausted = !stopped;
                     fin = 1'b1;
                     fin_status = ST_TIMEOUT;
-                    copy_out = 1'b1;
                   end else begin
                     d_resend = 1'b1;
                   end
@@ -333,10 +356,13 @@ module kh_rel_decide
             end else if (i_s2_ev.expired) begin
               fin = 1'b1;
               fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC : ST_TIMEOUT;
-              copy_out = !i_s2_dyn.answered;
+              d_dyn.last_unsent = 1'b1;
             end else begin
               d_dyn.resent = 1'b1;
               d_dyn.last_depart = i_s2_ev.time_stamp;
+              d_dyn.answered = 1'b0;
+              d_dyn.older_valid = i_s2_older_valid;
+              d_dyn.older_depart = i_s2_older;
               d_dyn_we = 1'b1;
               if (i_s2_dyn.status == ST_ECC) begin
                 fin = 1'b1;
@@ -360,7 +386,7 @@ module kh_rel_decide
               fin = 1'b1;
               fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
                   i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
-              copy_out = !i_s2_dyn.answered;
+              d_dyn.last_unsent = 1'b1;
             end
           end
         end
@@ -401,16 +427,20 @@ module kh_rel_decide
       d_dyn_we = 1'b1;
     end
 
+    drain_wait = d_dyn.answered ? !i_s2_older_done : !i_s2_drain_done;
+    drain_deadline = d_dyn.answered ? i_s2_older_deadline : i_s2_drain_deadline;
+
     // An earlier mailbox copy may have been enqueued, so a NACK code is not the outcome
     if (fin && i_s2_sta.mbx && d_dyn.resent && fin_status != ST_OK && fin_status != ST_ECC) begin
       fin_status = ST_TIMEOUT;
     end
 
     // FINISH
-    // A packet sent more than once, or failing with its last copy unanswered, completes only
-    // DRAIN after that copy left. A failure stops its message now, and the message keeps that
-    // error even if an ACK during the drain turns the packet into OK, since kh_tx has stopped.
-    // An ECC failure cannot tell when its last copy left, so it drains from now.
+    // A packet completes only DRAIN after its newest copy left, unless that copy was answered,
+    // and DRAIN after the older copies that were unanswered when the next one left. The older
+    // time is always the earlier one. A failure stops its message now, and the message keeps
+    // that error even if an ACK during the drain turns the packet into OK, since kh_tx has
+    // stopped. An ECC failure cannot tell when its last copy left, so it drains from now.
     // An answer that finds a resend not yet left leaves the entry waiting for that copy, as for
     // an ACK seen. A lost dynamic word reads as WAIT, so it always drains from now.
     if (i_s2_track_fail && !i_s2_fenced && i_s2_ev.kind == EV_ANS &&
@@ -428,13 +458,13 @@ module kh_rel_decide
       d_hold = 1'b1;
       d_deadline = i_s2_ecc_deadline;
       msg_err = ST_ECC;
-    end else if (fin && (d_dyn.resent || (fin_status != ST_OK && copy_out)) && !i_s2_drain_done) begin
+    end else if (fin && drain_wait) begin
       d_dyn.state = ES_DRAIN;
-      d_dyn.deadline = i_s2_drain_deadline;
+      d_dyn.deadline = drain_deadline;
       d_dyn.status = fin_status;
       d_dyn_we = 1'b1;
       d_hold = 1'b1;
-      d_deadline = i_s2_drain_deadline;
+      d_deadline = drain_deadline;
       msg_err = fin_status;
     end else if ((fin || fin_now) && i_s2_sta.owner.kind == OWN_CHUNK && fin_status != ST_OK &&
                  !i_s2_ev.abort_room) begin
@@ -684,9 +714,17 @@ module kh_rel_decide
       };
 
   // ASSERTIONS
-  a_resent_drained :
+  a_newest_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_s2_valid && i_s2_entry && d_finish && d_dyn.resent |-> i_s2_drain_done);
+      i_s2_valid && i_s2_entry && d_finish && d_status != ST_ECC && !d_dyn.answered
+      |-> i_s2_drain_done);
+  a_older_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && i_s2_entry && d_finish && d_status != ST_ECC && d_dyn.older_valid &&
+      !d_dyn.first_lost |-> i_s2_older_done);
+  c_drain_cut_by_answer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && i_s2_ev.kind == EV_ANS && i_s2_dyn.state == ES_DRAIN && d_finish);
   a_resent_mbx_no_nack_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_valid && d_finish && i_s2_sta.mbx && d_dyn.resent

@@ -422,6 +422,11 @@ module kh_rel_pipe
   logic                        s2_drain_done;
   logic           [TIME_W-1:0] s2_wait_deadline;
   logic           [TIME_W-1:0] s2_drain_deadline;
+  logic                        s2_ans_newest;
+  logic           [TIME_W-1:0] s2_older;
+  logic                        s2_older_valid;
+  logic                        s2_older_done;
+  logic           [TIME_W-1:0] s2_older_deadline;
   logic           [TIME_W-1:0] s2_backoff_deadline;
   logic           [TIME_W-1:0] s2_retry_deadline;
   logic                        s2_last_try;
@@ -507,6 +512,11 @@ module kh_rel_pipe
       .o_s2_drain_done        (s2_drain_done),
       .o_s2_wait_deadline     (s2_wait_deadline),
       .o_s2_drain_deadline    (s2_drain_deadline),
+      .o_s2_ans_newest        (s2_ans_newest),
+      .o_s2_older             (s2_older),
+      .o_s2_older_valid       (s2_older_valid),
+      .o_s2_older_done        (s2_older_done),
+      .o_s2_older_deadline    (s2_older_deadline),
       .o_s2_backoff_deadline  (s2_backoff_deadline),
       .o_s2_retry_deadline    (s2_retry_deadline),
       .o_s2_last_try          (s2_last_try),
@@ -554,6 +564,11 @@ module kh_rel_pipe
       .i_s2_drain_done       (s2_drain_done),
       .i_s2_wait_deadline    (s2_wait_deadline),
       .i_s2_drain_deadline   (s2_drain_deadline),
+      .i_s2_ans_newest       (s2_ans_newest),
+      .i_s2_older            (s2_older),
+      .i_s2_older_valid      (s2_older_valid),
+      .i_s2_older_done       (s2_older_done),
+      .i_s2_older_deadline   (s2_older_deadline),
       .i_s2_backoff_deadline (s2_backoff_deadline),
       .i_s2_retry_deadline   (s2_retry_deadline),
       .i_s2_last_try         (s2_last_try),

@@ -47,12 +47,15 @@ package kh_rel_pkg;
     logic [TAG_ATTEMPT_W-1:0] attempt;
     logic                     ack_seen;
     logic                     resent;
-    logic                     answered;     // the copy that left last was NACKed
-    logic                     abort_owed;   // failed READ_REQ waiting for room to post its abort
-    logic                     first_lost;   // departure word lost, last_depart holds the time
+    logic                     answered;      // the newest copy that left has an answer
+    logic                     last_unsent;   // the latest attempt never left
+    logic                     abort_owed;    // failed READ_REQ waiting for room to post its abort
+    logic                     first_lost;    // departure word lost, last_depart holds the time
     logic [3:0]               nacks;
     kh_status_e               status;
     logic [TIME_W-1:0]        last_depart;
+    logic                     older_valid;   // an older copy was unanswered when the next left
+    logic [TIME_W-1:0]        older_depart;  // newest departure among those
     logic [TIME_W-1:0]        deadline;
   } kh_rel_dyn_t;
 

@@ -74,6 +74,11 @@ module kh_rel_read
     output logic                        o_s2_drain_done,
     output logic           [TIME_W-1:0] o_s2_wait_deadline,
     output logic           [TIME_W-1:0] o_s2_drain_deadline,
+    output logic                        o_s2_ans_newest,
+    output logic           [TIME_W-1:0] o_s2_older,
+    output logic                        o_s2_older_valid,
+    output logic                        o_s2_older_done,
+    output logic           [TIME_W-1:0] o_s2_older_deadline,
     output logic           [TIME_W-1:0] o_s2_backoff_deadline,
     output logic           [TIME_W-1:0] o_s2_retry_deadline,
     output logic                        o_s2_last_try,
@@ -108,11 +113,14 @@ module kh_rel_read
       ack_seen: 1'b0,
       resent: 1'b0,
       answered: 1'b0,
+      last_unsent: 1'b0,
       abort_owed: 1'b0,
       first_lost: 1'b0,
       nacks: '0,
       status: ST_OK,
       last_depart: '0,
+      older_valid: 1'b0,
+      older_depart: '0,
       deadline: '0
   };
 
@@ -258,8 +266,12 @@ module kh_rel_read
   kh_rel_static_t              s1_sta;
   kh_rel_dyn_t                 s1_dyn;
   kh_rel_msg_t                 s1_base;
+  logic           [TIME_W-1:0] s1_newest;
   logic           [TIME_W-1:0] s1_last;
   logic                        s1_sent;
+  logic                        s1_new_copy;
+  logic           [TIME_W-1:0] s1_older;
+  logic                        s1_older_valid;
   logic           [      15:0] s1_gen;
   logic                        s1_depart_used;
   logic                        s1_depart_lost;
@@ -271,9 +283,20 @@ module kh_rel_read
   // word counts from now for the timeout and the drain, which can only delay them.
   assign s1_depart_used = s1_used && i_s1_departed && !s1_dyn.first_lost;
   assign s1_depart_lost = s1_depart_used && i_depart_uncorrectable;
-  assign s1_last = (s1_ev.kind == EV_DEPART && !s1_ev.expired) ? s1_ev.time_stamp :
-      (s1_dyn.resent || s1_dyn.first_lost) ? s1_dyn.last_depart :
+  assign s1_newest = (s1_dyn.resent || s1_dyn.first_lost) ? s1_dyn.last_depart :
       s1_depart_lost ? now_r : i_depart_rd;
+  assign s1_last = (s1_ev.kind == EV_DEPART && !s1_ev.expired) ? s1_ev.time_stamp : s1_newest;
+
+  logic [TAG_ATTEMPT_W-1:0] s1_newest_attempt;
+
+  // A later copy that leaves makes the copy before it an older one, which still counts for the
+  // drain unless its own attempt was answered. Answers to older copies are not tracked.
+  assign s1_new_copy = s1_ev.kind == EV_DEPART && !s1_ev.expired && !s1_dyn.answered;
+  assign s1_older = s1_new_copy ? s1_newest : s1_dyn.older_depart;
+  assign s1_older_valid = s1_new_copy || s1_dyn.older_valid;
+  assign s1_newest_attempt = s1_dyn.attempt -
+      TAG_ATTEMPT_W'(s1_dyn.state == ES_RESEND || s1_dyn.last_unsent);
+
   assign s1_sent = s1_dyn.resent || i_s1_departed || s1_ev.kind == EV_DEPART;
   // An owed notice reads the record as it stands
   assign s1_gen = i_s1_entry ? s1_sta.msg_gen : (s1_ev.kind == EV_NOTE) ? s1_rec.gen : s1_ev.gen;
@@ -309,6 +332,11 @@ module kh_rel_read
     o_s2_drain_done <= is_late(drain_base_r - s1_last);
     o_s2_wait_deadline <= (s1_sent ? s1_last : now_r) + TIME_W'(i_cfg.timeout);
     o_s2_drain_deadline <= s1_last + TIME_W'(i_cfg.drain);
+    o_s2_ans_newest <= s1_ev.tag.attempt == s1_newest_attempt;
+    o_s2_older <= s1_older;
+    o_s2_older_valid <= s1_older_valid;
+    o_s2_older_done <= !s1_older_valid || is_late(drain_base_r - s1_older);
+    o_s2_older_deadline <= s1_older + TIME_W'(i_cfg.drain);
     o_s2_backoff_deadline <= now_r + backoff_delay(
         i_cfg.backoff_base, i_cfg.backoff_max, s1_dyn.nacks
     );

@@ -75,7 +75,9 @@ class Entry:
         self.last_depart = None
         self.resent = False
         self.ack_seen = False
-        self.answered = False  # the copy that left last was NACKed
+        self.answered = False  # the newest copy that left has an answer with its attempt
+        self.older = None  # newest departure among older copies unanswered when superseded
+        self.unsent = False  # the latest attempt never left (cancelled or expired)
         self.draining = False
         self.backoff_deadline = None
         self.backoff_status = None
@@ -113,6 +115,13 @@ class RelModel:
     def check(self, cond, text):
         if not cond:
             self.errors.append(text)
+
+    @staticmethod
+    def newest_attempt(entry):
+        """Attempt of the newest copy that has left."""
+        if entry.state == "RESEND" or entry.unsent:
+            return entry.attempt - 1
+        return entry.attempt
 
     def last_try(self, entry):
         limit = self.cfg["retry_limit"] or 1
@@ -157,9 +166,12 @@ class RelModel:
 
     def lost_read(self, entry, time, answer=False):
         """An event reads an entry whose tracking word is lost: the packet fails with ECC and
-        drains from now, because the time its last copy left is unknown. An answer that finds a
+        drains from now, because the time its last copy left is unknown, also when it was
+        already waiting out a drain. An answer that finds a
         known resend not yet left makes the entry wait for that copy instead."""
-        if not entry.lost or entry.expect is not None or entry.ecc_wait:
+        draining = entry.expect is not None and entry.draining and \
+            entry.expect[0] not in ("fenced", ST_ECC)
+        if not entry.lost or (entry.expect is not None and not draining) or entry.ecc_wait:
             return False
         if entry.fenced:
             self.finish(entry, None, time, fenced=True)
@@ -196,10 +208,11 @@ class RelModel:
             entry.expect = (ST_ECC, max(entry.expect[1], time + self.cfg["drain"]))
             return
         if entry.ecc_wait and entry.state == "RESEND" and attempt == entry.attempt:
-            if not expired:
-                entry.resent = True
-                entry.last_depart = time
-            self.finish(entry, ST_ECC, time, copy_out=expired and not entry.answered)
+            if expired:
+                entry.unsent = True
+            else:
+                self.newer_copy(entry, time)
+            self.finish(entry, ST_ECC, time)
             return
         if attempt == 0:
             entry.departed = True
@@ -212,14 +225,24 @@ class RelModel:
             self.finish(entry, None, time, fenced=True)
             return
         if expired:
-            self.finish(entry, ST_TIMEOUT, time, copy_out=not entry.answered)
+            entry.unsent = True
+            self.finish(entry, ST_TIMEOUT, time)
             return
-        entry.resent = True
-        entry.last_depart = time
+        self.newer_copy(entry, time)
         if entry.ack_seen:
             self.finish(entry, ST_OK, time)
         else:
             entry.state = "WAIT"
+
+    @staticmethod
+    def newer_copy(entry, time):
+        """A later copy leaves: the copy before becomes an older one, unanswered unless its
+        own attempt was answered."""
+        if not entry.answered:
+            entry.older = entry.last_depart
+        entry.answered = False
+        entry.resent = True
+        entry.last_depart = time
 
     def cancel(self, index, gen, attempt, time):
         entry = self.live.get(index)
@@ -227,14 +250,14 @@ class RelModel:
             return
         if entry is None or entry.gen != gen or entry.state != "RESEND" or attempt != entry.attempt:
             return
+        entry.unsent = True
         if entry.ecc_wait:
-            self.finish(entry, ST_ECC, time, copy_out=not entry.answered)
+            self.finish(entry, ST_ECC, time)
             return
         if entry.fenced:
             self.finish(entry, None, time, fenced=True)
             return
-        self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time,
-                    copy_out=not entry.answered)
+        self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
 
     def answer(self, index, gen, attempt, nack, code, inc, time):
         if inc != self.inc:
@@ -251,6 +274,7 @@ class RelModel:
             self.ctr[CTR_STALE_ANSWER] += 1
             self.finish(entry, None, time, fenced=True)
             return
+        newest = attempt == self.newest_attempt(entry)
         if entry.expect is not None:
             # An ACK while the completion waits out DRAIN turns a pending failure into OK
             if entry.draining and not nack and entry.expect[0] not in (ST_OK, ST_ECC):
@@ -258,7 +282,14 @@ class RelModel:
                 entry.expect = (ST_OK, entry.expect[1])
             else:
                 self.ctr[CTR_STALE_ANSWER] += 1
+            # An answer of the newest copy leaves only the older copies to wait for
+            if entry.draining and newest and not entry.answered and entry.expect[0] != ST_ECC:
+                entry.answered = True
+                end = self.drain_end(entry)
+                entry.expect = (entry.expect[0], min(time if end is None else end, entry.expect[1]))
             return
+        if newest:
+            entry.answered = True
         if not nack:
             self.ctr[CTR_ACK_RX] += 1
             if entry.state == "RESEND":
@@ -283,7 +314,6 @@ class RelModel:
                 entry.backoff_deadline = time + (self.cfg["backoff_base"] << shift)
                 entry.backoff_status = status
                 entry.nacks += 1
-                entry.answered = True
                 entry.state = "BACKOFF"
         else:
             self.finish(entry, ST_PROT, time)
@@ -303,20 +333,23 @@ class RelModel:
             return ST_TIMEOUT
         return status
 
-    def drain_end(self, entry, status, copy_out):
-        """Earliest completion: DRAIN after the last copy left, for a packet sent more than once
-        or failing with that copy unanswered."""
-        if entry.resent or (status != ST_OK and copy_out):
-            return entry.last_depart + self.cfg["drain"]
-        return None
+    def drain_end(self, entry):
+        """Earliest completion: DRAIN after the newest copy unless it was answered, and after
+        the newest older copy that was unanswered when the next one left."""
+        ends = []
+        if not entry.answered and entry.last_depart is not None:
+            ends.append(entry.last_depart + self.cfg["drain"])
+        if entry.older is not None:
+            ends.append(entry.older + self.cfg["drain"])
+        return max(ends) if ends else None
 
-    def finish(self, entry, status, time, fenced=False, copy_out=False):
+    def finish(self, entry, status, time, fenced=False):
         if fenced:
             entry.expect = ("fenced", time)
             return
         status = self.final_status(entry, status)
         earliest = time
-        end = self.drain_end(entry, status, copy_out)
+        end = self.drain_end(entry)
         if end is not None and end > time:
             earliest = end
             entry.draining = True
@@ -407,7 +440,7 @@ class RelModel:
                 want = ST_TIMEOUT
                 if deadline is not None:
                     # The last copy is unanswered, so the failure waits out DRAIN after it
-                    deadline = max(deadline, entry.last_depart + self.cfg["drain"])
+                    deadline = max(deadline, self.drain_end(entry))
                     self.check(time >= deadline, f"failure of {index} at {time} before DRAIN")
                     decided = min(time, deadline)
                 if deadline is not None and slack is not None:
@@ -418,7 +451,7 @@ class RelModel:
                 self.check(self.stopped(entry), f"index {index} failed in backoff")
                 want = self.final_status(entry, entry.backoff_status)
                 self.check(status is None or status == want, f"index {index} status {status}")
-                end = self.drain_end(entry, want, False)
+                end = self.drain_end(entry)
                 self.check(end is None or time >= end, f"failure of {index} at {time} before DRAIN")
                 status = want
                 decided = min(time, max(entry.backoff_deadline, end or 0))

@@ -543,6 +543,8 @@ async def pkt_traffic(env, count, mbx_share=0.3, vis=range(NUM_VI)):
                 not env.depart_q and not env.answer_q and not env.fmt_pipe:
             break
         await env.step()
+    # Counters are registered a cycle after the completion that pulses them
+    await env.run(4)
 
 
 @cocotb.test()

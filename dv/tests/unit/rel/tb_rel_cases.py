@@ -9,6 +9,7 @@ from tb_rel import INC, RESEND_BOUND, Env
 DIRECTED_CFG = {"timeout": 600, "backoff_base": 300, "backoff_max": 2, "retry_limit": 4,
                 "drain": 2000}
 CTR_RETRANSMIT, CTR_STALE_INCARNATION = 15, 38
+HORIZON = 300  # min(TIMEOUT, BACKOFF_BASE): a drain end moved earlier is found within this
 
 
 # HELPERS
@@ -86,7 +87,8 @@ def chan_result(env, vi, chan):
 @cocotb.test()
 async def proto_write_no_drain(dut):
     """A WRITE whose first copy is held while its resend is ACKed completes only DRAIN after the
-    resend left, and the held copy's ACK in the drain is stale."""
+    held copy left, the last copy without an answer, and the held copy's ACK in the drain is
+    stale."""
     env = directed_env(dut, 31)
     await env.start()
     drain = env.cfg["drain"]
@@ -99,23 +101,26 @@ async def proto_write_no_drain(dut):
     for item in env.resends:
         send_copy(env, item, 5)
     keys = [(m_index, m_gen, 1), (p_index, p_gen, 1)]
-    m_left, p_left = await wait_departed(env, keys)
+    await wait_departed(env, keys)
+    m_held, p_held = await wait_departed(env, [(m_index, m_gen, 0), (p_index, p_gen, 0)])
     for index, gen, _ in keys:
         env.answer(20, index, gen, 1)
         env.answer(400, index, gen, 0)
     await env.run_until(lambda: (2, 1) in env.msg_done_at and env.chan_done, drain + 500)
     assert env.msg_done == [(2, 1, ST_OK)], env.msg_done
-    assert env.msg_done_at[(2, 1)] >= m_left + drain, "message done inside the drain"
+    assert m_held + drain <= env.msg_done_at[(2, 1)] <= m_held + drain + HORIZON + 64, \
+        "message not done at the end of the drain"
     code, entry = chan_result(env, 0, 0)
-    assert code == ST_OK and entry.done_time >= p_left + drain
+    assert code == ST_OK and p_held + drain <= entry.done_time <= p_held + drain + HORIZON + 64
     await env.run(100)
     env.check_counters()
 
 
 @cocotb.test()
 async def proto_mbx_no_drain(dut):
-    """A mailbox packet sent once and stopped at its retry stop waits DRAIN after its only copy,
-    and a slow ACK of that copy during the wait turns the TIMEOUT into OK."""
+    """A mailbox packet sent once and stopped at its retry stop waits DRAIN after its only copy.
+    A slow ACK of that copy during the wait turns the TIMEOUT into OK, and since the copy has
+    its answer the packet completes at once."""
     env = directed_env(dut, 32)
     await env.start()
     drain = env.cfg["drain"]
@@ -127,13 +132,17 @@ async def proto_mbx_no_drain(dut):
         send_copy(env, item, 5, expired=1)
     stopped = await wait_departed(env, [(index, gen, 1) for index, gen in tags])
     env.answer(50, *tags[1], 0)
+    ack_at = env.cycle + 50
     await env.run_until(lambda: len(env.chan_done) == 2, drain + 500)
     for chan, ((index, gen), want) in enumerate(zip(tags, (ST_TIMEOUT, ST_OK))):
         left = env.depart_time[(index, gen, 0)][0]
         code, entry = chan_result(env, 0, chan)
         assert stopped[chan] < left + drain, "the retry stop came after the drain"
         assert code == want, f"channel {chan} status {code}"
-        assert entry.done_time >= left + drain, f"channel {chan} done inside the drain"
+        if chan == 0:
+            assert entry.done_time >= left + drain, f"channel {chan} done inside the drain"
+        else:
+            assert ack_at <= entry.done_time <= ack_at + 16, "answered copy still drained"
     env.check_counters()
 
 
@@ -247,8 +256,8 @@ async def proto_mbx_no_inc_echo(dut):
 @cocotb.test()
 async def proto_mbx_no_nack_unknown(dut):
     """Mailbox packets sent twice that fail on NACK FAULT at the retry limit report TIMEOUT after
-    DRAIN, or OK when the first copy's ACK comes in the drain. A WRITE keeps FAULT, and a
-    mailbox packet NACKed PROT on its only copy fails at once."""
+    DRAIN from the unanswered first copy, or OK when the first copy's ACK comes in the drain. A
+    WRITE keeps FAULT, and a mailbox packet NACKed PROT on its only copy fails at once."""
     env = directed_env(dut, 38, cfg={"retry_limit": 2})
     await env.start()
     drain = env.cfg["drain"]
@@ -262,17 +271,19 @@ async def proto_mbx_no_nack_unknown(dut):
     for item in env.resends:
         send_copy(env, item, 5)
     twice = (tags[0], tags[1], tags[3])
-    resent = await wait_departed(env, [(index, gen, 1) for index, gen in twice])
+    await wait_departed(env, [(index, gen, 1) for index, gen in twice])
+    first = [env.depart_time[(index, gen, 0)][0] for index, gen in twice]
     for index, gen in twice:
         env.answer(20, index, gen, 1, 1, NACK_FAULT)
     env.answer(220, *tags[1], 0)
     await env.run_until(lambda: len(env.chan_done) == 4, drain + 500)
     code, entry = chan_result(env, 4, 2)
     assert code == ST_PROT and entry.done_time <= c_left + 30 + 20, "PROT on one copy waited"
-    for chan, left, want in zip((0, 1, 3), resent, (ST_TIMEOUT, ST_OK, ST_FAULT)):
+    for chan, left, want in zip((0, 1, 3), first, (ST_TIMEOUT, ST_OK, ST_FAULT)):
         code, entry = chan_result(env, 4, chan)
         assert code == want, f"channel {chan} status {code}, expected {want}"
-        assert entry.done_time >= left + drain, f"channel {chan} done inside the drain"
+        assert left + drain <= entry.done_time <= left + drain + HORIZON + 64, \
+            f"channel {chan} done at {entry.done_time}, drain from {left}"
     env.check_counters()
 
 
@@ -325,6 +336,7 @@ async def pipe_no_link_min(dut):
     assert len(env.resends) == 8
     assert all(code == ST_OK for _, code, _ in env.chan_done)
     dut._log.info("largest resend delay after a short backoff: %d cycles", env.model.max_late)
+    await env.run(4)
     env.check_counters()
 
 
@@ -442,6 +454,152 @@ async def reuse_old_ack(dut):
     assert waited, "no old ACK met the allocation write"
 
 
+# DRAIN FROM THE LAST UNANSWERED COPY
+
+
+async def lose_first_copy(env, vi, chan):
+    """Launch a packetizer packet whose first copy gets no answer, and send its resend as soon
+    as it is requested. Returns the tag and both departure times."""
+    count = len(env.resends)
+    (index, gen), = await take_tags(env, 1, "pkt")
+    env.launch(index, gen, OWN_PKT, vi, chan, 0)
+    first, = await wait_departed(env, [(index, gen, 0)])
+    await env.run_until(lambda: len(env.resends) > count, 1000)
+    send_copy(env, env.resends[-1], 5)
+    second, = await wait_departed(env, [(index, gen, 1)])
+    return index, gen, first, second
+
+
+def done_between(env, vi, chan, code, low, high):
+    got, entry = chan_result(env, vi, chan)
+    assert got == code, f"channel {vi}/{chan} ended {got}"
+    assert low <= entry.done_time <= high, \
+        f"channel {vi}/{chan} done at {entry.done_time}, expected {low} to {high}"
+
+
+@cocotb.test()
+async def drain_late_ack_duplicate(dut):
+    """A late ACK of the first copy after the resend left, a duplicate of it, then the ACK of
+    the resend during the drain. The late ACK finishes the packet OK with the resend still
+    unanswered, the duplicate is stale, and the resend's ACK leaves only the first copy to
+    wait for, so the channel completes no earlier than DRAIN after the first copy left."""
+    env = directed_env(dut, 44)
+    await env.start()
+    drain = env.cfg["drain"]
+    index, gen, first, second = await lose_first_copy(env, 0, 0)
+    env.answer(10, index, gen, 0)
+    env.answer(14, index, gen, 0)
+    env.answer(300, index, gen, 1)
+    await env.run_until(lambda: env.chan_done, 2 * drain)
+    done_between(env, 0, 0, ST_OK, first + drain, first + drain + HORIZON + 64)
+    # A duplicate after the completion finds the entry free
+    env.answer(5, index, gen, 0)
+    await env.run(100)
+    env.check_counters()
+
+
+@cocotb.test()
+async def drain_old_attempt_answer(dut):
+    """Answers to the first copy after the resend left. A NACK of it is stale and changes
+    nothing, so the resend's ACK still leaves DRAIN after the first copy to wait out. An ACK of
+    it finishes the packet OK, which then waits DRAIN after the unanswered resend."""
+    env = directed_env(dut, 45)
+    await env.start()
+    drain = env.cfg["drain"]
+    a_index, a_gen, a_first, a_second = await lose_first_copy(env, 0, 0)
+    env.answer(10, a_index, a_gen, 0, 1, NACK_FAULT)
+    env.answer(20, a_index, a_gen, 1)
+    b_index, b_gen, b_first, b_second = await lose_first_copy(env, 0, 1)
+    env.answer(10, b_index, b_gen, 0)
+    await env.run_until(lambda: len(env.chan_done) == 2, 3 * drain)
+    done_between(env, 0, 0, ST_OK, a_first + drain, a_first + drain + HORIZON + 64)
+    done_between(env, 0, 1, ST_OK, b_second + drain, b_second + drain + HORIZON + 64)
+    await env.run(100)
+    env.check_counters()
+
+
+@cocotb.test()
+async def drain_newest_answered(dut):
+    """The ACK of the newest copy while an older copy is unanswered. With one lost copy before
+    it the packet completes DRAIN after that copy left, not earlier. With two lost copies it
+    drains from the second. When the earlier copy was NACKed instead, every copy has an answer
+    and the packet completes at the ACK."""
+    env = directed_env(dut, 46)
+    await env.start()
+    drain = env.cfg["drain"]
+
+    index, gen, first, second = await lose_first_copy(env, 0, 0)
+    env.answer(20, index, gen, 1)
+    await env.run_until(lambda: env.chan_done, 2 * drain)
+    done_between(env, 0, 0, ST_OK, first + drain, first + drain + HORIZON + 64)
+
+    (index, gen), = await take_tags(env, 1, "pkt")
+    env.launch(index, gen, OWN_PKT, 0, 1, 0)
+    await wait_departed(env, [(index, gen, 0)])
+    for attempt in (1, 2):
+        await env.run_until(lambda: len(env.resends) == attempt + 1, 1000)
+        send_copy(env, env.resends[-1], 5)
+        left, = await wait_departed(env, [(index, gen, attempt)])
+        if attempt == 1:
+            second = left
+    env.answer(20, index, gen, 2)
+    await env.run_until(lambda: len(env.chan_done) == 2, 2 * drain)
+    done_between(env, 0, 1, ST_OK, second + drain, second + drain + HORIZON + 64)
+
+    (index, gen), = await take_tags(env, 1, "pkt")
+    env.launch(index, gen, OWN_PKT, 0, 2, 0)
+    await wait_departed(env, [(index, gen, 0)])
+    env.answer(10, index, gen, 0, 1, NACK_FAULT)
+    await env.run_until(lambda: len(env.resends) == 4, 1000)
+    send_copy(env, env.resends[-1], 5)
+    await wait_departed(env, [(index, gen, 1)])
+    env.answer(20, index, gen, 1)
+    ack_at = env.cycle + 20
+    await env.run_until(lambda: len(env.chan_done) == 3, 500)
+    done_between(env, 0, 2, ST_OK, ack_at, ack_at + 16)
+    await env.run(100)
+    env.check_counters()
+
+
+@cocotb.test()
+async def drain_teardown(dut):
+    """A teardown of the VI while its packet drains: the entry is fenced and freed at its next
+    timer pop with no completion, busy drops, and the index comes back."""
+    env = directed_env(dut, 47)
+    await env.start()
+    index, gen, first, second = await lose_first_copy(env, 3, 0)
+    env.answer(20, index, gen, 1)
+    await env.run(200)
+    assert index in env.model.live and env.model.live[index].draining
+    env.teardown_vi = 3
+    await env.step()
+    await env.run_until(lambda: not env.td_busy, HORIZON + 200)
+    assert not env.chan_done, env.chan_done
+    await env.run(100)
+    await env.collect_all_tags()
+    env.check_counters()
+
+
+@cocotb.test()
+async def drain_reset(dut):
+    """A reset of the unit, and so of every owner, while a packet drains: no completion comes
+    after the reset, the ACK of its first copy with the old incarnation is counted stale, and
+    every index comes back at generation 0."""
+    env = directed_env(dut, 48)
+    await env.start()
+    index, gen, first, second = await lose_first_copy(env, 0, 0)
+    env.answer(20, index, gen, 1)
+    await env.run(200)
+    assert env.model.live[index].draining
+    env = await restart(env, 48, inc=INC ^ 0x4000)
+    env.answer(10, index, gen, 0, inc=INC)
+    await env.run(env.cfg["drain"] + HORIZON + 100)
+    assert not env.chan_done, env.chan_done
+    assert env.ctr.get(CTR_STALE_INCARNATION, 0) == 1, env.ctr
+    await env.collect_all_tags()
+    env.check_counters()
+
+
 # RULE 18: FINAL COUNT AFTER THE STOP
 @cocotb.test()
 async def pipe_final_after_stop(dut):
@@ -506,7 +664,7 @@ async def pipe_final_after_stop(dut):
 async def stop_at_failure(dut):
     """A message packet whose failure waits out DRAIN stops its message when the failure is
     decided, and the message completes only after the drain: once at a timer failure at the
-    retry limit, once at a NACK PROT of a resent copy."""
+    retry limit, once at a NACK PROT of a resent copy, whose lost first copy it drains from."""
     env = directed_env(dut, 43, cfg={"retry_limit": 2})
     await env.start()
     drain, timeout = env.cfg["drain"], env.cfg["timeout"]
@@ -536,7 +694,8 @@ async def stop_at_failure(dut):
     (index, gen), = await take_tags(env, 1, "tx")
     env.launch(index, gen, OWN_MSG, 1, 1, 0, msg)
     env.push(env.final_q, 1, {"slot": msg[0], "gen": msg[1], "count": 1})
-    resent, = await wait_departed(env, [(index, gen, 1)], timeout + 200)
+    await wait_departed(env, [(index, gen, 1)], timeout + 200)
+    first = env.depart_time[(index, gen, 0)][0]
     env.answer(10, index, gen, 1, 1, NACK_PROT)
     nack_at = env.cycle + 10
     await env.run_until(lambda: msg in stops, 100)
@@ -545,7 +704,7 @@ async def stop_at_failure(dut):
     assert stops[msg] - nack_at <= 16, (nack_at, stops[msg])
     await env.run_until(lambda: msg in env.msg_done_at, drain + 500)
     assert env.msg_done[-1] == (4, 1, ST_PROT), env.msg_done
-    assert env.msg_done_at[msg] >= resent + drain, "message done inside the drain"
+    assert env.msg_done_at[msg] >= first + drain, "message done inside the drain"
     await env.run(100)
     await env.collect_all_tags()
     env.check_counters()

@@ -399,6 +399,31 @@ async def track_ecc_resend(dut):
 
 
 @cocotb.test()
+async def drain_ecc_double(dut):
+    """Two flipped bits in the dynamic word of a packet that waits out its drain after its
+    resend was ACKed, found by a duplicate of that ACK. The duplicate is stale, the packet fails
+    with ECC no earlier than DRAIN after the read, and one report names the entry."""
+    env = EccEnv(dut, seed=56, cfg={"drain": 3000})
+    env.expire_share = 0.0
+    await env.start()
+    drain = env.cfg["drain"]
+    (index, gen), = await launch_pkts(env, 2, [0])
+    await resend_departed(env, index, gen)
+    await env.run(100)
+    entry = env.model.live[index]
+    assert entry.draining and entry.expect[0] == ST_OK, "the packet is not draining"
+    flip_store(dut, "u_dyn_ram", index, [5, 17])
+    env.model.track_lost(index, "dynamic")
+    env.answer(2, index, gen, 1)
+    read_at = env.now() + 2
+    await env.run_until(lambda: env.chan_done, 2 * drain)
+    (_, code, entry), = env.chan_done
+    assert code == ST_ECC and entry.done_time >= read_at + drain, (code, entry.done_time, read_at)
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_TRACK, index, 0)], f"ECC reports {env.reports}"
+    await finish(env)
+
+
+@cocotb.test()
 async def msg_ecc_double(dut):
     """Two flipped bits in an open message's record, one in its generation copy. The record is
     reported once with ECC_RAM_REL_MSG, rebuilt as poisoned with one stop, and the message ends
