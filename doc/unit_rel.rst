@@ -1181,6 +1181,11 @@ Known issues
   ``kh_tx`` launched before it saw the stop finishes stale.
 - A second error in the copy of a lost word (owner copy, message generation)
   is counted but not handled.
+- ``line_rate`` passes on its seed (15) but fails on seeds 16 and 19 to 22,
+  on the RTL before and after the allocation write and drain changes alike.
+  Timer pops of reallocated entries take issue slots from the answers, the
+  answer backlog grows over the 3,000 cycles, and near the end a channel is
+  reused before its completion. Seeds 17 and 18 pass.
 - When the dynamic word is lost while a resend copy waits in ``kh_net``
   longer than ``DRAIN``, the completion can come before that copy leaves.
   ``kh_pkt`` cancels a resend of a finished channel only before it reaches
