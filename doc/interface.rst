@@ -1072,14 +1072,14 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   during the wait turns the packet's failure into OK.
 - The NIC counts a copy as answered only by an answer that carries the
   attempt of the newest copy that has left at the time, and answers to older
-  copies are ignored. The wait therefore ends ``D`` cycles after the later of two
-  departures: the newest copy that has left, unless it has been answered, and
-  the newest of the older copies that still had no answer when the next copy
-  left. A copy that never left (cancelled, or dropped as expired) does not
-  count. An answer to the newest copy during the wait moves its end earlier.
-  The completion follows the end of the wait, or the answer that ends it, by
-  at most ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles while the timers keep
-  up.
+  copies are ignored. The wait therefore ends ``D`` cycles after the later of
+  two departures: the newest copy that has left, unless it has been answered,
+  and the newest of the older copies that still had no answer when the next
+  copy left. A copy that never left (cancelled, or dropped as expired) does
+  not count. An answer to the newest copy during the wait moves its end
+  earlier. While the timers keep up, the completion comes at most
+  ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles after the later of the end of
+  the wait and the decision of the packet's outcome.
 - A packet failure of an RDMA message stops the message when the failure is
   decided, also when the packet still waits out ``D``. From then no further
   packet of the message is launched, beyond at most three already staged
