@@ -52,6 +52,17 @@ teardown epoch) goes to its own RAM, and the entry's live, fresh and linked
 flops are set. Every launch writes its path into a path RAM. Allocation never
 enters the pipeline, so one allocation and one answer are taken every cycle.
 
+The launch comes straight from the descriptor handshake in ``kh_fmt``, so
+only the entry flops and the live count act in the launch cycle. The static
+word, its owner copy and the path word are written one cycle later from a
+register, which keeps the ECC encoders and the epoch lookup off that path. A
+teardown pulse in the launch cycle has flipped the epoch by then, and the
+write stage undoes that flip, so the entry keeps the epoch it was launched
+under. In the write cycle an event of that entry waits at issue (see
+Pipeline), because the RAM would still return the old word. Without the wait,
+a late ACK of the entry's previous generation in that cycle would match the
+old generation and finish the new packet.
+
 Entry storage
 -------------
 
@@ -72,8 +83,9 @@ Each RAM has exactly one writer, so no write port is shared.
        message generation, mailbox, VI, epoch
    * - dynamic RAM
      - pipeline write-back
-     - state, attempt, ACK seen, resent, last copy NACKed, abort owed,
-       departure lost, NACK count, status, last departure, deadline
+     - state, attempt, ACK seen, resent, last copy answered, latest attempt
+       unsent, abort owed, departure lost, NACK count, status, last
+       departure, older unanswered departure and its valid bit, deadline
    * - departure RAM
      - first departure
      - departure time of attempt 0
@@ -142,21 +154,58 @@ Rules applied by the pipeline:
   TIMEOUT, whatever the NACK code, because an earlier copy may have been
   enqueued.
 
-DRAIN applies to every tracked packet, whatever its owner. A packet waits in
-DRAIN on the timer until ``DRAIN`` cycles after its last copy left when:
+DRAIN applies to every tracked packet, whatever its owner, and is counted
+from the last copy that has had no answer. The dynamic word keeps two
+departure times:
 
-- a second copy of it left, whether it finishes with OK or fails, or
-- it fails while the copy that left last has no answer. This is the case at a
-  timer expiry in WAIT, and at a cancel or an expired departure unless the
-  copy before was NACKed (the dynamic word keeps that bit).
+- ``last_depart``, the newest copy that has left, with ``answered`` set once
+  an ACK or NACK carrying that copy's attempt arrives,
+- ``older_depart`` and its valid bit, the newest departure among the older
+  copies that were still unanswered when the next copy left.
 
-A packet that fails on a NACK of its only copy, or whose last copy left
-``DRAIN`` or more cycles ago, completes at once. An ACK of any attempt that
-arrives during the wait turns a pending failure into OK, and is counted in
-``ACK_RX`` and reported to its path. Any other answer in DRAIN is stale.
+When a later copy leaves, ``last_depart`` moves into ``older_depart`` unless
+``answered`` is set, and ``answered`` is cleared. The newest copy's attempt is
+the entry's attempt, or one less in RESEND and after a cancel or an expired
+departure, which set ``last_unsent`` because that attempt never left. An
+answer to an older attempt changes no time, which can only make the wait
+longer.
+
+A packet that finishes, with OK or a failure, waits in DRAIN on the timer
+until ``last_depart + DRAIN`` while ``answered`` is clear, or until
+``older_depart + DRAIN`` when ``answered`` is set and ``older_depart`` is
+valid. Copies leave in attempt order, so ``older_depart`` is the earlier of
+the two (see Departure and path for the one exception). Otherwise, or when
+that time has passed, it completes at once:
+
+- a packet sent once completes at once on an ACK or NACK of that copy, and
+  drains from it after a timer expiry,
+- a packet sent twice whose first copy timed out and whose second is ACKed
+  drains from the first copy, and one whose first copy was NACKed completes
+  at once,
+- after a cancel or an expired departure the copy before counts as the
+  newest, with its ``answered`` bit.
+
+An ACK or NACK of the newest copy during the wait sets ``answered`` and moves
+the end to ``older_depart + DRAIN``. When that time has passed, or no older
+copy is unanswered, the packet completes in that event. Otherwise the new
+deadline is written and the existing timer link finds it within
+``min(TIMEOUT, BACKOFF_BASE)``. An ACK of any attempt that arrives during the
+wait turns a pending failure into OK, and is counted in ``ACK_RX`` and
+reported to its path. Any other answer in DRAIN is stale, also one that moves
+the end. A packet that failed with ``ECC`` drains from the failure and takes
+no answer (see SECDED), and an owed chunk abort comes after the drain, so
+neither takes part in this.
+
 Counters (``TIMEOUT``, ``RETRY_EXHAUSTED``) are pulsed when the failure is
 decided, and the log record and the completion carry the status held at the
 end of the wait.
+
+The rule rests on two facts outside the tracker. A receiver answers a packet
+only after its writes have landed or been refused, and the fabric never
+duplicates a packet (see the Fabric port section of the interface
+specification). An answered copy therefore cannot land later. A fabric that
+duplicated packets could land a copy of an answered one after the
+completion, and the tracker would not see it.
 
 Pipeline
 --------
@@ -164,8 +213,9 @@ Pipeline
 Every event that reads and changes an entry or a message record passes one
 in-order pipeline: issue (RAM reads), stage 1 (RAM data, time arithmetic),
 stage 2 (decision) and stage 3 (write-back and outputs). An event waits at
-issue while its entry is in any of the three stages. Back-to-back events of
-one entry are therefore four cycles apart. The message record is not a hazard
+issue while its entry is in any of the three stages, and in the cycle in
+which a launch writes the entry's words. Back-to-back events of one entry are
+therefore four cycles apart. The message record is not a hazard
 key, so events of one message issue on consecutive cycles.
 
 Sources in priority order: answers, departures of later copies, packetizer
@@ -364,7 +414,9 @@ The first error also posts ``o_msg_stop`` once, unless the same event
 completes the message. Entries of a stopped message are not retransmitted.
 They finish at their next answer or expiry. A packet whose failure waits in
 DRAIN gives its message the error and the stop when the failure is decided,
-and counts as a finished unit when the drain ends. An ACK during the drain
+and counts as a finished unit when the drain ends. ``stop_at_failure`` shows
+this: each stop comes within 64 cycles of the failure, and each completion
+only after the drain. An ACK during the drain
 turns the packet into OK but does not clear the message's error, because
 ``kh_tx`` has stopped launching its packets by then.
 
@@ -401,6 +453,17 @@ the issue stage as an ``EV_NOTE`` event, which issues only with room, reads
 the record and posts the notice. A done replaces an owed stop of the same
 record, so a record owes at most one notice. However long ``kh_tx`` holds its
 ready low, the flags cannot overflow and answers keep flowing.
+
+Reset
+-----
+
+``kh_rel`` resets only with the whole NIC, and its owners (``kh_pkt``
+channels, ``kh_tx`` messages and read jobs) reset with it, so a reset of an
+owner is a reset of the unit. A reset drops every entry, also one in DRAIN,
+and posts no completion for it. Tags start again from generation 0.
+``kh_net`` sends no tracked copy within ``DRAIN`` cycles after reset, which
+covers a copy that was still in the fabric, and an answer from before the
+reset carries the old incarnation, which software replaces after a reset.
 
 Teardown
 --------
@@ -494,8 +557,11 @@ word is used before it was written:
 
 - The tracking words are read at issue for every entry event, but used only
   for an entry that ``live_r`` shows allocated. The allocation writes the
-  static word and its copy in the launch cycle, before the head flit leaves
-  ``kh_net``. The dynamic word is used only once ``fresh`` is clear and the
+  static word and its copy in the cycle after the launch, and no event of
+  the entry issues before the cycle after that. The head flit passes the
+  staging RAM of ``kh_fmt``, the stream FIFO of ``kh_net`` and its output
+  register, so it leaves no earlier than the third cycle after the launch,
+  and no answer can find the word unwritten. The dynamic word is used only once ``fresh`` is clear and the
   departure word only once ``departed`` is set.
 - A message record is used only once its ``rec_valid`` flop is set.
 - The free list FIFO pointers start together at reset, so it reads only words
@@ -505,8 +571,8 @@ word is used before it was written:
   wrote that word. The slot heads and their valid bits are flops.
 
 Every RAM has one writer and one reader, so no port has a priority to
-settle. Events with no ready (allocations, first departures, answers) write
-or read their RAMs in the cycle they arrive. The tracking words need no
+settle. Events with no ready (first departures, answers) write or read their
+RAMs in the cycle they arrive, and allocations one cycle later. The tracking words need no
 forward, since events of one entry are four cycles apart. The message record
 forward holds the three writes ahead of an event, more than the one write
 that ``OUT_REG`` 0 alone needs, because the record is read at issue.
@@ -603,7 +669,10 @@ TIMEOUT after its drain. A mailbox message's age is therefore never made
 younger. For the timeout and the drain the current time stands in, which can
 only delay them. The same event writes the dynamic word with the departure
 lost bit and that time as the last departure, so the word is not used or
-reported again.
+reported again. When the lost word is read by the departure of a later copy,
+the current time becomes ``older_depart`` and can be later than that copy's
+departure. The drain then follows the later copy alone, which still left
+after the real first copy.
 
 A lost path only steers a retransmission. The resend carries the decoded
 value as the path to avoid, which ``kh_net`` takes as a hint, and a timeout in
@@ -826,10 +895,13 @@ or the chunk close may have stopped the message.
 
 A second module (``tb_rel_cases``) holds one directed test for each protocol
 model counterexample that reaches ``kh_rel`` (see ``protocol_check.rst``),
-named after the model variant that shows it. In these tests the testbench
-places every departure, answer and resend copy itself, with ``DRAIN`` set
-above ``TIMEOUT`` (2,000 against 600 cycles) so that a completion posted
-before the end of the drain is visible.
+named after the model variant that shows it, and the directed cases of the
+allocation write and of the drain rule. In these tests the testbench places
+every departure, answer and resend copy itself, with ``DRAIN`` set above
+``TIMEOUT`` (2,000 against 600 cycles) so that a completion posted before the
+end of the drain is visible. Where a test bounds a completion from above, it
+uses the specification's ``min(TIMEOUT, BACKOFF_BASE) + 64``, which is 364
+cycles at these settings.
 
 .. list-table::
    :header-rows: 1
@@ -839,12 +911,13 @@ before the end of the drain is visible.
    * - ``proto_write_no_drain``
      - an RDMA WRITE and a packetizer WRITE whose first copies are held and
        whose resends are ACKed. The held copy's ACK arrives in the drain and
-       is stale, and both complete OK no earlier than ``DRAIN`` after the
-       resend left
+       is stale, and both complete OK ``DRAIN`` to ``DRAIN`` + 364 cycles
+       after the held copy left, the last one without an answer
    * - ``proto_mbx_no_drain``
      - two mailbox packets sent once and stopped at the retry stop. One ends
-       TIMEOUT and the other, whose slow ACK arrives in the drain, ends OK,
-       both no earlier than ``DRAIN`` after their only copy
+       TIMEOUT no earlier than ``DRAIN`` after its only copy. The other,
+       whose slow ACK of its only copy arrives in the drain, ends OK within
+       16 cycles of that ACK
    * - ``proto_mbx_short_drain``
      - eight such packets 7 cycles apart with ``DRAIN`` = 1,013. Every
        completion comes 0 to 64 cycles after the end of its drain
@@ -860,10 +933,11 @@ before the end of the drain is visible.
        generation with a new incarnation. The old ACK is counted in
        ``STALE_INCARNATION`` and the packet completes only on its own ACK
    * - ``proto_mbx_no_nack_unknown``
-     - with a retry limit of 2, mailbox packets sent twice and NACKed FAULT
-       end TIMEOUT, or OK when the first copy's ACK comes in the drain. A
-       WRITE ends FAULT after the drain, and a mailbox packet NACKed PROT on
-       its only copy ends PROT at once
+     - with a retry limit of 2, mailbox packets whose first copy is lost and
+       whose second is NACKed FAULT end TIMEOUT, or OK when the first copy's
+       ACK comes in the drain. A WRITE ends FAULT. Each completes ``DRAIN``
+       to ``DRAIN`` + 364 cycles after the unanswered first copy left, and a
+       mailbox packet NACKed PROT on its only copy ends PROT at once
    * - ``pipe_no_msg_fwd``
      - the ACK of a message's first packet and its final count at offsets
        -3 to +3 cycles. Each message completes once with both packets counted
@@ -882,6 +956,36 @@ before the end of the drain is visible.
        only copy is lost, and a resent message packet NACKed PROT. Each stop
        comes within 64 cycles of the failure, each completion only after the
        drain, and the message ends with the failure
+   * - ``reuse_old_ack``
+     - an entry is freed and taken again, and an ACK of its previous
+       generation reaches the tracker -1 to +2 cycles from the new launch.
+       The ACK is stale each time, at least one of them waits for the
+       allocation write, and the new packet finishes on its own ACK
+   * - ``drain_late_ack_duplicate``
+     - the first copy is lost, and after the resend left a late ACK of the
+       first copy, a duplicate of it 4 cycles later and the resend's ACK 300
+       cycles later arrive. The late ACK finishes the packet OK, the
+       duplicate is stale before and after the completion, and the channel
+       completes ``DRAIN`` to ``DRAIN`` + 364 cycles after the first copy
+       left
+   * - ``drain_old_attempt_answer``
+     - after the resend left, a NACK FAULT of the lost first copy is stale
+       and the resend's ACK still leaves ``DRAIN`` after the first copy to
+       wait out. An ACK of the first copy finishes another packet OK, which
+       waits ``DRAIN`` after its unanswered resend. Both end within 364
+       cycles of the end of the drain
+   * - ``drain_newest_answered``
+     - the resend's ACK with the first copy lost drains from the first copy,
+       and with two copies lost from the second. With the first copy NACKed
+       FAULT instead, every copy has an answer and the channel completes
+       within 16 cycles of the resend's ACK
+   * - ``drain_teardown``
+     - a teardown of the VI while its packet drains. No completion, busy
+       drops at the entry's next timer pop, and the index comes back
+   * - ``drain_reset``
+     - a reset while a packet drains, with a new incarnation after it. No
+       completion, the ACK of the old first copy counts in
+       ``STALE_INCARNATION``, and every index comes back at generation 0
    * - ``pipe_final_after_stop``
      - a PROT NACK for one packet of a message while ``kh_tx`` takes the tag
        of a further packet 0 to 7 cycles later, unless it has seen the stop.
@@ -950,6 +1054,11 @@ tests check that at least the expected reads were counted as corrected.
        Both channels end with ``ECC``, the first no earlier than ``DRAIN``
        after its resend left, the second no earlier than ``DRAIN`` after the
        late copy left
+   * - ``drain_ecc_double``
+     - two flipped bits in the dynamic word of a packet that drains after its
+       resend was ACKed, found by a duplicate of that ACK. The duplicate is
+       stale, one report with ``ECC_RAM_REL_TRACK`` and the entry, and the
+       channel ends ``ECC`` no earlier than ``DRAIN`` after the read
    * - ``msg_ecc_double``
      - two flipped bits in an open message's record, one in its generation
        copy. One report with ``ECC_RAM_REL_MSG`` and the record, one stop,
@@ -990,12 +1099,20 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 12 and
-17 tests) on one build, and all pass in about two minutes with two workers. We
+``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 18 and
+18 tests) on one build, and all pass in about two minutes with two workers. We
 checked the directed tests against broken copies of the RTL. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
-With the drain limited to resent packets and no mailbox TIMEOUT rule, five
-directed tests and seven random tests fail. With the rescue pops switched off,
+Without the wait at issue for the allocation write, ``reuse_old_ack`` fails,
+because the old ACK finishes the new packet for the previous owner.
+Before the drain was counted from the last unanswered copy, with the drain
+limited to resent packets and no mailbox TIMEOUT rule, five directed tests and
+seven random tests failed. With the drain of every resent packet counted from
+its newest copy again, ``tb_rel_cases`` fails four tests
+(``proto_write_no_drain``, ``proto_mbx_no_nack_unknown``,
+``drain_old_attempt_answer``, ``drain_newest_answered``). With the older
+copies never waited for, it fails nine, among them every ``drain_`` test of
+the module. With the rescue pops switched off,
 ``next_ecc_double`` fails, and without the drain extension for a copy that
 leaves during an ``ECC`` drain, ``track_ecc_resend`` fails. With the priority
 boost switched off, ``timer_full_load`` issues no pop in 200,000 cycles and
@@ -1064,6 +1181,11 @@ Known issues
   ``kh_tx`` launched before it saw the stop finishes stale.
 - A second error in the copy of a lost word (owner copy, message generation)
   is counted but not handled.
+- ``line_rate`` passes on its seed (15) but fails on seeds 16 and 19 to 22,
+  on the RTL before and after the allocation write and drain changes alike.
+  Timer pops of reallocated entries take issue slots from the answers, the
+  answer backlog grows over the 3,000 cycles, and near the end a channel is
+  reused before its completion. Seeds 17 and 18 pass.
 - When the dynamic word is lost while a resend copy waits in ``kh_net``
   longer than ``DRAIN``, the completion can come before that copy leaves.
   ``kh_pkt`` cancels a resend of a finished channel only before it reaches
