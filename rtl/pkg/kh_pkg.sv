@@ -13,6 +13,7 @@ package kh_pkg;
   localparam int unsigned NUM_CHAN = 4;  // packetizer channels per VI
   localparam int unsigned LEN_W = 32;
   localparam int unsigned TIME_W = 32;  // free-running cycle counter
+  localparam int unsigned REQ_TIME_W = 25;  // request time of a copy, compared modulo 2^25
 
   localparam int unsigned DATA_W = 512;
   localparam int unsigned STRB_W = DATA_W / 8;
@@ -442,6 +443,7 @@ package kh_pkg;
     logic              avoid_valid;
     logic [PATH_W-1:0] avoid_path;   // path of the failed attempt
     logic [TIME_W-1:0] first_time;   // first departure, for the mailbox retry stop
+    logic [REQ_TIME_W-1:0] req_time; // resend: cycle its launcher took the request
   } kh_tx_desc_t;
 
   typedef struct packed {
@@ -579,6 +581,7 @@ package kh_pkg;
     logic                  mbx;
     logic [TIME_W-1:0]     first_time;  // first departure of a retransmitted copy
     logic                  first;       // first copy, first_time not yet set
+    logic [REQ_TIME_W-1:0] req_time;    // launch or resend request, for the copy age bound
   } kh_tx_side_t;
 
   // MESSAGE EVENTS (kh_tx and kh_rx with kh_rel)
