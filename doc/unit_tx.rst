@@ -92,14 +92,17 @@ Flow
 - A descriptor with a bad opcode, remote VI or node, a descriptor read that
   faulted (``SRC_FAULT``) and a zero length take an entry marked immediate,
   which writes its CQ record and frees without traffic.
-- The scheduler takes one item per cycle, in this order: ``i_msg_done``,
-  ``i_resend``, housekeeping (final counts, immediate records, frees after a
-  teardown), then a new packet of the next entry in round robin. Three
+- The scheduler takes one item per cycle, in this order: a resend,
+  ``i_msg_done``, housekeeping (final counts, immediate records, frees after
+  a teardown), then a new packet of the next entry in round robin. Three
   stages read the table and compute the geometry into the plan queue.
+  Resends and cancels go into a resend plan queue of their own, with credits
+  of their own.
 - ``kh_tx_src`` splits each payload into at most two bursts that neither pass
   16 beats nor cross 4 KiB, reserving landing buffer space per burst. A packet
   launches from the head of a 32-entry queue once all its bursts have landed.
   The tag is taken then, so a packet that faults never holds a tag.
+- Resends pass new packets everywhere inside the unit (see Resend lane).
 - The rotator reads one source line per cycle. When the source offset in the
   line is at or above the destination offset the first line only primes it,
   so a 1 KiB packet takes 16 or 17 cycles, which is no more than its 17
@@ -162,6 +165,42 @@ Served jobs get their owner's ASID from the context RAM. ``kh_tx_job`` holds
 up to two taken jobs, issues one lookup per cycle and writes the job entry
 when the answer comes back a cycle later. ``o_job_ready`` stays high while
 the free job entries outnumber the jobs held.
+
+Resend lane
+-----------
+
+A resend in the same queues as new packets waited for every packet ahead of
+it. On a loaded port the landing buffer holds about 15 landed 1 KiB packets,
+and a READ_REQ resend, which reads nothing, left some 500 cycles after it was
+requested. The fabric cannot tell this from a late timer. Resends and cancels
+therefore take a lane of their own:
+
+- ``kh_tx_sched`` takes every resend from ``kh_rel`` into an 8-entry queue in
+  the cycle it is offered, because ``kh_rel`` has at most 8 resends out. The
+  entry keeps the low 25 bits of ``TIME`` of that cycle, which go out as
+  ``req_time`` in the descriptor for the copy age bound in ``kh_net``. Stage
+  0 picks a resend ahead of every other item when the resend plan queue has
+  credit.
+- ``kh_tx_plan`` pushes resends and cancels into a 4-entry resend plan queue.
+  Only resends in the stages count against its credits.
+- The intake of ``kh_tx_src`` loads a due fault retry first, then a resend,
+  then a new packet. A new packet is loaded only when its landing lines and
+  one more whole packet (17 lines) are free and the 32-entry queue has a
+  slot, so it never holds the intake while it waits for space, and a resend
+  always finds room for its lines. A due retry of a new packet follows the
+  same rule.
+- A resend or cancel goes into a 4-entry resend queue after its first burst.
+  Its slots follow the 32 queue slots in the landing bookkeeping, and the
+  slot number on the memory tag is 6 bits wide.
+- At the launch stage a landed resend or cancel goes ahead of the queue head.
+
+A resend then waits only for its own source read and for the descriptors
+already in the two-entry output queue. The reserve takes 17 of the 256 landing
+lines from new packets.
+
+Against the RTL before this change, ``resend_passes_queue`` failed: the
+READ_REQ resend left 860 cycles after it was offered, with 25 new packets
+ahead of it.
 
 Message completion
 ------------------
@@ -354,7 +393,7 @@ the counts into banks of 64 entries.
 Verification
 ------------
 
-``python3 -m pytest dv/tests/unit/tx`` runs eighteen cocotb tests on the
+``python3 -m pytest dv/tests/unit/tx`` runs nineteen cocotb tests on the
 small build in two modules. ECC
 errors are injected by flipping bits of the RAM model's array
 (``u_ram.g_behav.mem_r``). Register outcomes come from a doorbell model of
@@ -385,6 +424,11 @@ failed on ``o_msg_stop_ready`` before the reset gating.
      - READ_RESP geometry and payload, final counts, one READ_ERR
    * - ``resend_and_stop``
      - resend re-read and fields, stop count, cancel after a stop
+   * - ``resend_passes_queue``
+     - a 192 KiB READ and a 64 KiB WRITE with the payload port taking a beat
+       every other cycle. Once the queue holds landed packets, a READ_REQ and
+       a WRITE are resent. At most 3 new packets leave ahead of the READ_REQ
+       resend and 6 ahead of the WRITE resend, whose payload is checked
    * - ``source_faults``
      - page fault retried, permission and exhausted retries end in SRC_FAULT
    * - ``doorbell_registers``
@@ -440,5 +484,6 @@ failed on ``o_msg_stop_ready`` before the reset gating.
        packets sent, the slot taken again only after the last source beat of
        the job returned, every other job complete and correct
 
-Measured goodput: 1,024 payload beats in 1,087 cycles (94.2% of the data
-channel, which is 16 beats per 17 cycles).
+Measured goodput: 1,024 payload beats in 1,089 cycles (94.0% of the data
+channel, which is 16 beats per 17 cycles). It was 1,087 cycles before the
+landing reserve for resends.

@@ -76,16 +76,17 @@ package kh_tx_pkg;
 
   // Work item from the scheduler pick to the plan stages
   typedef struct packed {
-    kh_tx_item_e      kind;
-    logic [7:0]       entry;
-    logic [15:0]      gen;
-    logic [1:0]       ekind;
-    logic [NUM_W-1:0] number;
-    logic [7:0]       status;
-    kh_resend_t       resend;
-    logic [31:0]      read_tag;
-    logic [VI_W-1:0]  vi;
-    logic             ecc_known;  // the table word already failed
+    kh_tx_item_e           kind;
+    logic [7:0]            entry;
+    logic [15:0]           gen;
+    logic [1:0]            ekind;
+    logic [NUM_W-1:0]      number;
+    logic [7:0]            status;
+    kh_resend_t            resend;
+    logic [REQ_TIME_W-1:0] req_time;   // cycle the resend was taken
+    logic [31:0]           read_tag;
+    logic [VI_W-1:0]       vi;
+    logic                  ecc_known;  // the table word already failed
   } kh_tx_item_t;
 
   // Packet plan from the scheduler to the source reader

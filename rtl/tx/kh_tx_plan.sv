@@ -13,15 +13,19 @@ module kh_tx_plan
 
     input  logic         i_item_valid,
     input  kh_tx_item_t  i_item,
-    input  kh_tx_entry_t i_entry,       // table word of the item, one cycle after it
-    input  logic         i_entry_bad,   // uncorrectable, with i_entry
+    input  kh_tx_entry_t i_entry,             // table word of the item, one cycle after it
+    input  logic         i_entry_bad,         // uncorrectable, with i_entry
     output logic         o_err_drop,
     output logic         o_credit_ok,
+    output logic         o_resend_credit_ok,
     output logic         o_busy,
 
     output logic        o_plan_valid,
     input  logic        i_plan_ready,
     output kh_tx_plan_t o_plan,
+    output logic        o_resend_plan_valid,
+    input  logic        i_resend_plan_ready,
+    output kh_tx_plan_t o_resend_plan,
 
     output logic       o_rec_valid,
     input  logic       i_rec_ready,
@@ -38,16 +42,23 @@ module kh_tx_plan
   localparam int RC_W = $clog2(NUM_RCHUNK);
   localparam int PLAN_DEPTH = 8;
   localparam int REC_DEPTH = 8;
+  localparam int RESEND_DEPTH = 4;
+
+  function automatic logic is_resend(kh_tx_item_e kind);
+    return kind == IT_RESEND || kind == IT_CANCEL;
+  endfunction
 
   // CREDITS
   // Credits cover every item already in the three stages.
-  logic                            s1_valid_r;
-  logic                            s2_valid_r;
-  logic                            s3_valid_r;
-  logic [                     4:0] stages_busy;
-  logic [$clog2(PLAN_DEPTH+1)-1:0] plan_count;
-  logic [ $clog2(REC_DEPTH+1)-1:0] rec_count;
-  logic                            rec_fifo_valid;
+  logic                              s1_valid_r;
+  logic                              s2_valid_r;
+  logic                              s3_valid_r;
+  logic [                       4:0] stages_busy;
+  logic [  $clog2(PLAN_DEPTH+1)-1:0] plan_count;
+  logic [   $clog2(REC_DEPTH+1)-1:0] rec_count;
+  logic [$clog2(RESEND_DEPTH+1)-1:0] resend_count;
+  logic [                       2:0] resends_busy;
+  logic                              rec_fifo_valid;
 
   assign stages_busy = 5'(s1_valid_r) + 5'(s2_valid_r) + 5'(s3_valid_r);
   // Held low in reset, so no done or resend is taken then
@@ -79,6 +90,16 @@ module kh_tx_plan
   logic         [     15:0] s1_low;
 
   assign s1_read = s1_r.ekind == EK_READ;
+
+  // Resend credits count only the resends in the stages
+  assign resends_busy = 3'(s1_valid_r && is_resend(
+      s1_r.kind
+  )) + 3'(s2_valid_r && is_resend(
+      s2_r.kind
+  )) + 3'(s3_valid_r && is_resend(
+      s3_r.kind
+  ));
+  assign o_resend_credit_ok = i_rst_n && 32'(resend_count) + 32'(resends_busy) < RESEND_DEPTH;
 
   always_comb begin
     s1_low = s1_read ? i_entry.cut_va[15:0] : {6'd0, i_entry.cut_va[9:0]};
@@ -133,6 +154,7 @@ module kh_tx_plan
   kh_tx_plan_t s3_plan;
   kh_cq_rec_t s3_rec;
   logic s3_plan_push;
+  logic s3_resend_push;
   logic s3_rec_push;
 
   always_comb begin
@@ -187,6 +209,7 @@ module kh_tx_plan
       s3_plan.desc.avoid_valid = 1'b1;
       s3_plan.desc.avoid_path = s3_r.resend.avoid_path;
       s3_plan.desc.first_time = s3_r.resend.first_time;
+      s3_plan.desc.req_time = s3_r.req_time;
       s3_plan.desc.owner = s3_r.resend.owner;
     end
     if (s3_r.kind == IT_ERR) begin
@@ -221,12 +244,16 @@ module kh_tx_plan
     end
 
     // A READ_ERR whose reply and table words both failed cannot be addressed
-    s3_plan_push = s3_valid_r && s3_r.kind != IT_CQ && !(s3_r.kind == IT_ERR && s3_bad_r);
-    s3_rec_push  = s3_valid_r && s3_r.kind == IT_CQ;
+    s3_plan_push = s3_valid_r && s3_r.kind != IT_CQ && !is_resend(s3_r.kind) &&
+        !(s3_r.kind == IT_ERR && s3_bad_r);
+    s3_resend_push = s3_valid_r && is_resend(s3_r.kind);
+    s3_rec_push = s3_valid_r && s3_r.kind == IT_CQ;
   end
 
   // OUTPUT QUEUES
+  // Resends and cancels have a queue of their own, so they pass the new packets.
   logic plan_in_ready;
+  logic resend_in_ready;
   logic rec_in_ready;
   kh_cq_rec_t rec_fifo;
   logic rec_pop;
@@ -244,6 +271,21 @@ module kh_tx_plan
       .i_ready(i_plan_ready),
       .o_data (o_plan),
       .o_count(plan_count)
+  );
+
+  kh_fifo #(
+      .WIDTH($bits(kh_tx_plan_t)),
+      .DEPTH(RESEND_DEPTH)
+  ) u_resend_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s3_resend_push),
+      .o_ready(resend_in_ready),
+      .i_data (s3_plan),
+      .o_valid(o_resend_plan_valid),
+      .i_ready(i_resend_plan_ready),
+      .o_data (o_resend_plan),
+      .o_count(resend_count)
   );
 
   kh_fifo #(
@@ -309,6 +351,8 @@ module kh_tx_plan
   // ASSERTIONS
   a_plan_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_plan_push |-> plan_in_ready);
+  a_resend_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_resend_push |-> resend_in_ready);
   a_rec_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_rec_push |-> rec_in_ready);
 

@@ -9,8 +9,12 @@ module kh_tx_sched
     localparam int NUM_ENT = NUM_MSG + NUM_SERVED,
     localparam int ENT_W = $clog2(NUM_ENT)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the low bits stamp a resend
+    input logic [TIME_W-1:0] i_time,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Entry state
     input logic       [NUM_ENT-1:0]           i_alloc,
@@ -63,11 +67,49 @@ module kh_tx_sched
     input logic [ENT_W-1:0] i_table_ent,
 
     input  logic        i_credit_ok,
+    input  logic        i_resend_credit_ok,
     output logic        o_item_valid,
     output kh_tx_item_t o_item
 );
 
   localparam int RC_W = $clog2(NUM_RCHUNK);
+  localparam int RESEND_DEPTH = 8;  // kh_rel caps the resends in flight at 8
+
+  // RESEND INTAKE
+  // Every resend is taken in the cycle kh_rel offers it and stamped with that cycle, which kh_net
+  // uses for the copy age bound. Its timer pops then never wait on the packet queues here.
+  typedef struct packed {
+    kh_resend_t            resend;
+    logic [REQ_TIME_W-1:0] time_stamp;
+  } resend_entry_t;
+
+  logic                                       rs_valid;
+  logic                                       rs_pop;
+  resend_entry_t                              rs_entry;
+  resend_entry_t                              rs_in;
+  kh_resend_t                                 rs_head;
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [$clog2(RESEND_DEPTH+1)-1:0] rs_count;  // room comes from o_ready
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign rs_in = '{resend: i_resend, time_stamp: i_time[REQ_TIME_W-1:0]};
+
+  kh_fifo #(
+      .WIDTH($bits(resend_entry_t)),
+      .DEPTH(RESEND_DEPTH)
+  ) u_resend_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_resend_valid),
+      .o_ready(o_resend_ready),
+      .i_data (rs_in),
+      .o_valid(rs_valid),
+      .i_ready(rs_pop),
+      .o_data (rs_entry),
+      .o_count(rs_count)
+  );
+
+  assign rs_head = rs_entry.resend;
 
   // CHUNKS OPENED PER READ-TABLE INDEX
   logic [NUM_RCHUNK-1:0][     NUM_W-1:0] chunk_number_r;
@@ -134,10 +176,10 @@ module kh_tx_sched
       i_gen[done_ent] == i_msg_done.gen && !i_imm[done_ent];
   assign done_status = i_ecc[done_ent] ? ST_ECC :
       i_fault_first[done_ent] ? ST_SRC_FAULT : i_msg_done.status;
-  assign rs_ent = ENT_W'(i_resend.owner.slot);
-  assign rs_alive = 32'(i_resend.owner.slot) < NUM_ENT && i_alloc[rs_ent] && !i_imm[rs_ent] &&
+  assign rs_ent = ENT_W'(rs_head.owner.slot);
+  assign rs_alive = 32'(rs_head.owner.slot) < NUM_ENT && i_alloc[rs_ent] && !i_imm[rs_ent] &&
       !i_halted[rs_ent];
-  assign rs_chunk = RC_W'(i_resend.owner.number);
+  assign rs_chunk = RC_W'(rs_head.owner.number);
   // A new final count waits for the register to empty, so that kh_rel's ready, which comes from
   // its issue select, does not reach the pick.
   assign final_free = !final_valid_r;
@@ -157,14 +199,19 @@ module kh_tx_sched
   end
 
   // STAGE 0
-  // The item's entry is chosen first and its fields are read once at that entry.
+  // The item's entry is chosen first and its fields are read once at that entry. Resends go
+  // first, on credits of their own, so a resend never waits behind new packets.
   logic        [ENT_W-1:0] item_ent;
   logic        [      1:0] item_kind;
   kh_tx_item_t             item;
 
+  logic                    rs_go;
+
+  assign rs_go = rs_valid && i_resend_credit_ok;
+
   always_comb begin
-    if (i_msg_done_valid) item_ent = done_ent;
-    else if (i_resend_valid) item_ent = rs_ent;
+    if (rs_go) item_ent = rs_ent;
+    else if (i_msg_done_valid) item_ent = done_ent;
     else if (house_ok) item_ent = house_pick;
     else item_ent = work_pick;
   end
@@ -178,14 +225,24 @@ module kh_tx_sched
     item.gen = i_gen[item_ent];
     item.ekind = item_kind;
     o_msg_done_ready = 1'b0;
-    o_resend_ready = 1'b0;
+    rs_pop = 1'b0;
     o_resend_take = 1'b0;
     house_accept = 1'b0;
     work_accept = 1'b0;
     o_free = 1'b0;
     o_free_ent = item_ent;
     o_final_load = 1'b0;
-    if (i_msg_done_valid) begin
+    if (rs_go) begin
+      rs_pop = 1'b1;
+      o_resend_take = rs_alive;
+      o_item_valid = 1'b1;
+      item.kind = rs_alive ? IT_RESEND : IT_CANCEL;
+      item.resend = rs_head;
+      item.req_time = rs_entry.time_stamp;
+      item.number = rs_head.owner.kind == OWN_CHUNK ? chunk_number_r[rs_chunk] :
+          rs_head.owner.number;
+      item.read_tag = {chunk_gen_r[rs_chunk], 8'(rs_chunk)};
+    end else if (i_msg_done_valid) begin
       o_msg_done_ready = i_credit_ok;
       if (i_credit_ok && done_match) begin
         o_free = 1'b1;
@@ -200,15 +257,6 @@ module kh_tx_sched
           end
         end
       end
-    end else if (i_resend_valid) begin
-      o_resend_ready = i_credit_ok;
-      o_resend_take = i_credit_ok && rs_alive;
-      o_item_valid = i_credit_ok;
-      item.kind = rs_alive ? IT_RESEND : IT_CANCEL;
-      item.resend = i_resend;
-      item.number = i_resend.owner.kind == OWN_CHUNK ? chunk_number_r[rs_chunk] :
-          i_resend.owner.number;
-      item.read_tag = {chunk_gen_r[rs_chunk], 8'(rs_chunk)};
     end else if (house_ok) begin
       house_accept = 1'b1;
       item.status  = imm_status;
@@ -279,7 +327,7 @@ module kh_tx_sched
       o_item_valid && o_item.kind == IT_ERR |-> 32'(o_item.entry) >= NUM_MSG);
   a_one_item_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_resend_ready, house_accept, work_accept}
+      {rs_pop, o_msg_done_ready, house_accept, work_accept}
   ));
 
 endmodule

@@ -17,6 +17,9 @@ module kh_tx_src
     input  logic                       i_plan_valid,
     output logic                       o_plan_ready,
     input  kh_tx_plan_t                i_plan,
+    input  logic                       i_resend_plan_valid,
+    output logic                       o_resend_plan_ready,
+    input  kh_tx_plan_t                i_resend_plan,
     input  logic         [NUM_ENT-1:0] i_stop,
     output logic                       o_event_valid,
     output kh_tx_event_t               o_event,
@@ -52,6 +55,11 @@ module kh_tx_src
 
   localparam int QUEUE_DEPTH = 32;  // packets between read issue and launch
   localparam int Q_W = $clog2(QUEUE_DEPTH);
+  localparam int RESEND_DEPTH = 4;  // resends and cancels, which pass the new packets
+  localparam int RQ_W = $clog2(RESEND_DEPTH);
+  localparam int NUM_SLOT = QUEUE_DEPTH + RESEND_DEPTH;  // resend slots follow the queue slots
+  localparam int SLOT_W = $clog2(NUM_SLOT);
+  localparam int RESERVE = MAX_PKT_FLITS;  // landing lines new packets leave to one resend
   localparam int RETRY_DEPTH = 4;
   localparam int BEAT_DEPTH = 4;
   localparam int ENT_W = $clog2(NUM_ENT);
@@ -73,62 +81,86 @@ module kh_tx_src
   } read_job_t;
 
   // INTAKE
-  logic                   retry_valid;
-  retry_t                 retry_head;
-  logic                   retry_due;
-  logic                   retry_pop;
-  logic                   cur_valid_r;
-  kh_tx_plan_t            cur_r;
-  logic                   cur_first_r;
-  logic        [VA_W-7:0] cur_line_r;
-  logic        [     4:0] cur_remain_r;
-  logic        [     4:0] cur_nsrc_r;
-  logic        [ Q_W-1:0] cur_slot_r;
-  logic                   cur_burst_r;
+  logic                     retry_valid;
+  retry_t                   retry_head;
+  logic                     retry_due;
+  logic                     retry_pop;
+  logic                     cur_valid_r;
+  kh_tx_plan_t              cur_r;
+  logic                     cur_first_r;
+  logic        [  VA_W-7:0] cur_line_r;
+  logic        [       4:0] cur_remain_r;
+  logic        [       4:0] cur_nsrc_r;
+  logic        [SLOT_W-1:0] cur_slot_r;
+  logic                     cur_burst_r;
 
-  logic                   load;
-  kh_tx_plan_t            load_plan;
-  logic                   load_payload;
-  logic        [    11:0] load_span;
+  logic                     load;
+  kh_tx_plan_t              load_plan;
+  logic        [       4:0] load_lines;
+  logic        [       4:0] retry_lines;
+  logic        [       4:0] plan_lines;
+  logic                     retry_go;
+  logic                     resend_go;
+  logic                     plan_go;
+  logic                     retry_fits;
+  logic                     plan_fits;
 
-  assign retry_due = retry_valid && $signed(i_time - retry_head.due) >= 0;
-  assign load = !cur_valid_r && (retry_due || i_plan_valid);
-  assign retry_pop = load && retry_due;
-  assign o_plan_ready = !cur_valid_r && !retry_due;
-  assign load_plan = retry_due ? retry_head.plan : i_plan;
-  assign load_payload = (load_plan.kind == IT_NEW || load_plan.kind == IT_RESEND) &&
-      (load_plan.desc.opcode == OP_WRITE || load_plan.desc.opcode == OP_READ_RESP) &&
-      load_plan.desc.len != '0;
-  assign load_span = 12'(load_plan.src_va[5:0]) + load_plan.desc.len[11:0] + 12'd63;
+  function automatic logic is_resend(kh_tx_item_e kind);
+    return kind == IT_RESEND || kind == IT_CANCEL;
+  endfunction
+
+  // Source lines a plan reads into the landing buffer
+  function automatic logic [4:0] source_lines(kh_tx_item_e kind, kh_opcode_e opcode,
+                                              logic [5:0] src_low, logic [LEN_W-1:0] len);
+    logic [11:0] span;
+    span = 12'(src_low) + len[11:0] + 12'd63;
+    if ((kind == IT_NEW || kind == IT_RESEND) && (opcode == OP_WRITE || opcode == OP_READ_RESP) &&
+        len != '0) begin
+      return 5'(span >> 6);
+    end
+    return 5'd0;
+  endfunction
 
   // Queue bookkeeping
-  logic                                                   q_push;
-  logic                                                   q_pop;
-  logic                                                   q_in_ready;
-  logic                                                   q_valid;
-  kh_tx_plan_t                                            q_head;
+  logic                                                    cur_resend;
+  logic                                                    lane_ready;
+  logic        [                SLOT_W-1:0]                push_slot;
+  logic                                                    slot_push;
+  logic                                                    q_push;
+  logic                                                    q_pop;
+  logic                                                    q_in_ready;
+  logic                                                    q_valid;
+  kh_tx_plan_t                                             q_head;
+  logic        [ $clog2(QUEUE_DEPTH+1)-1:0]                q_count;
+  logic        [                   Q_W-1:0]                q_wr_ptr_r;
+  logic        [                   Q_W-1:0]                q_rd_ptr_r;
+  logic                                                    rq_push;
+  logic                                                    rq_pop;
+  logic                                                    rq_in_ready;
+  logic                                                    rq_valid;
+  kh_tx_plan_t                                             rq_head;
   // verilator lint_off UNUSEDSIGNAL
-  logic        [$clog2(QUEUE_DEPTH+1)-1:0]                q_count;  // room comes from o_ready
+  logic        [$clog2(RESEND_DEPTH+1)-1:0]                rq_count;  // room comes from o_ready
   // verilator lint_on UNUSEDSIGNAL
-  logic        [                  Q_W-1:0]                q_wr_ptr_r;
-  logic        [                  Q_W-1:0]                q_rd_ptr_r;
-  logic        [          QUEUE_DEPTH-1:0][LB_W-1:0]      q_base_r;
-  logic        [          QUEUE_DEPTH-1:0][     4:0]      q_split_r;
-  logic        [          QUEUE_DEPTH-1:0][     4:0]      q_nsrc_r;
-  logic        [          QUEUE_DEPTH-1:0][     1:0]      q_expect_r;
-  logic        [          QUEUE_DEPTH-1:0][     1:0]      q_landed_r;
-  logic        [          QUEUE_DEPTH-1:0][     1:0]      q_fault_r;
-  logic        [          QUEUE_DEPTH-1:0][     1:0][4:0] q_beat_r;
+  logic        [                  RQ_W-1:0]                rq_wr_ptr_r;
+  logic        [                  RQ_W-1:0]                rq_rd_ptr_r;
+  logic        [              NUM_SLOT-1:0][LB_W-1:0]      q_base_r;
+  logic        [              NUM_SLOT-1:0][     4:0]      q_split_r;
+  logic        [              NUM_SLOT-1:0][     4:0]      q_nsrc_r;
+  logic        [              NUM_SLOT-1:0][     1:0]      q_expect_r;
+  logic        [              NUM_SLOT-1:0][     1:0]      q_landed_r;
+  logic        [              NUM_SLOT-1:0][     1:0]      q_fault_r;
+  logic        [              NUM_SLOT-1:0][     1:0][4:0] q_beat_r;
 
   // Burst issue
-  logic        [                   LB_W:0]                used_r;  // landing buffer beats reserved
-  logic        [                 LB_W-1:0]                alloc_ptr_r;
-  logic        [                      4:0]                burst_beats;
-  logic        [                      6:0]                to_page;
-  logic                                                   space_ok;
-  logic                                                   burst_go;
-  logic                                                   empty_push;
-  logic        [                  Q_W-1:0]                burst_slot;
+  logic        [                    LB_W:0]                used_r;  // landing buffer beats reserved
+  logic        [                  LB_W-1:0]                alloc_ptr_r;
+  logic        [                       4:0]                burst_beats;
+  logic        [                       6:0]                to_page;
+  logic                                                    space_ok;
+  logic                                                    burst_go;
+  logic                                                    empty_push;
+  logic        [                SLOT_W-1:0]                burst_slot;
 
   always_comb begin
     to_page = 7'd64 - 7'(cur_line_r[5:0]);
@@ -138,15 +170,55 @@ module kh_tx_src
     space_ok = (used_r + (LB_W + 1)'(burst_beats)) <= (LB_W + 1)'(LB_DEPTH);
   end
 
-  assign burst_slot = cur_first_r ? q_wr_ptr_r : cur_slot_r;
-  assign o_sr_valid = cur_valid_r && cur_remain_r != '0 && space_ok && (!cur_first_r || q_in_ready);
+  assign cur_resend = is_resend(cur_r.kind);
+  assign lane_ready = cur_resend ? rq_in_ready : q_in_ready;
+  assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rq_wr_ptr_r) : SLOT_W'(q_wr_ptr_r);
+  assign burst_slot = cur_first_r ? push_slot : cur_slot_r;
+  assign o_sr_valid = cur_valid_r && cur_remain_r != '0 && space_ok && (!cur_first_r || lane_ready);
   assign o_sr.addr = {cur_line_r, 6'd0};
   assign o_sr.len = 8'(burst_beats - 1'b1);
   assign o_sr.asid = cur_r.asid;
   assign o_sr.tag = MEM_CLIENT_TAG_W'({burst_slot, cur_burst_r});
   assign burst_go = o_sr_valid && i_sr_ready;
-  assign empty_push = cur_valid_r && cur_first_r && cur_remain_r == '0 && q_in_ready;
-  assign q_push = empty_push || (burst_go && cur_first_r);
+  assign empty_push = cur_valid_r && cur_first_r && cur_remain_r == '0 && lane_ready;
+  assign slot_push = empty_push || (burst_go && cur_first_r);
+  assign q_push = slot_push && !cur_resend;
+  assign rq_push = slot_push && cur_resend;
+
+  // A new packet is taken only with its landing lines and a queue slot free and one whole packet
+  // of landing space left over, so it never holds the intake while a resend waits. Resends and
+  // cancels may use the reserve.
+  assign retry_lines = source_lines(
+      retry_head.plan.kind,
+      retry_head.plan.desc.opcode,
+      retry_head.plan.src_va[5:0],
+      retry_head.plan.desc.len
+  );
+  assign plan_lines = source_lines(
+      i_plan.kind, i_plan.desc.opcode, i_plan.src_va[5:0], i_plan.desc.len
+  );
+  assign retry_fits = is_resend(
+      retry_head.plan.kind
+  ) || (used_r + (LB_W + 1)'(retry_lines) + (LB_W + 1)'(RESERVE) <= (LB_W + 1)'(LB_DEPTH) &&
+        32'(q_count) < QUEUE_DEPTH);
+  assign plan_fits = used_r + (LB_W + 1)'(plan_lines) + (LB_W + 1)'(RESERVE) <=
+      (LB_W + 1)'(LB_DEPTH) && 32'(q_count) < QUEUE_DEPTH;
+
+  assign retry_due = retry_valid && $signed(i_time - retry_head.due) >= 0;
+  assign retry_go = retry_due && retry_fits;
+  assign resend_go = !retry_go && i_resend_plan_valid;
+  assign plan_go = !retry_due && !i_resend_plan_valid && i_plan_valid && plan_fits;
+  assign load = !cur_valid_r && (retry_go || resend_go || plan_go);
+  assign retry_pop = load && retry_go;
+  assign o_resend_plan_ready = !cur_valid_r && resend_go;
+  assign o_plan_ready = !cur_valid_r && plan_go;
+  assign load_plan = retry_go ? retry_head.plan : resend_go ? i_resend_plan : i_plan;
+  assign load_lines = retry_go ? retry_lines : resend_go ? source_lines(
+      i_resend_plan.kind,
+      i_resend_plan.desc.opcode,
+      i_resend_plan.src_va[5:0],
+      i_resend_plan.desc.len
+  ) : plan_lines;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,8 +240,8 @@ module kh_tx_src
       cur_first_r  <= 1'b1;
       cur_burst_r  <= 1'b0;
       cur_line_r   <= load_plan.src_va[VA_W-1:6];
-      cur_remain_r <= load_payload ? 5'(load_span >> 6) : 5'd0;
-      cur_nsrc_r   <= load_payload ? 5'(load_span >> 6) : 5'd0;
+      cur_remain_r <= load_lines;
+      cur_nsrc_r   <= load_lines;
     end else if (burst_go) begin
       cur_first_r  <= 1'b0;
       cur_burst_r  <= 1'b1;
@@ -194,14 +266,29 @@ module kh_tx_src
       .o_count(q_count)
   );
 
+  kh_fifo #(
+      .WIDTH($bits(kh_tx_plan_t)),
+      .DEPTH(RESEND_DEPTH)
+  ) u_resend_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rq_push),
+      .o_ready(rq_in_ready),
+      .i_data (cur_r),
+      .o_valid(rq_valid),
+      .i_ready(rq_pop),
+      .o_data (rq_head),
+      .o_count(rq_count)
+  );
+
   // LANDING
-  logic [   Q_W-1:0] land_slot;
+  logic [SLOT_W-1:0] land_slot;
   logic              land_burst;
   logic              land_wr_r;
   logic [  LB_W-1:0] land_addr_r;
   logic [DATA_W-1:0] land_data_r;
 
-  assign land_slot  = Q_W'(i_r.tag >> 1);
+  assign land_slot  = SLOT_W'(i_r.tag >> 1);
   assign land_burst = i_r.tag[0];
 
   always_ff @(posedge i_clk) begin
@@ -220,23 +307,27 @@ module kh_tx_src
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_wr_ptr_r <= '0;
-      q_rd_ptr_r <= '0;
+      q_wr_ptr_r  <= '0;
+      q_rd_ptr_r  <= '0;
+      rq_wr_ptr_r <= '0;
+      rq_rd_ptr_r <= '0;
     end else begin
       if (q_push) q_wr_ptr_r <= q_wr_ptr_r + 1'b1;
       if (q_pop) q_rd_ptr_r <= q_rd_ptr_r + 1'b1;
+      if (rq_push) rq_wr_ptr_r <= rq_wr_ptr_r + 1'b1;
+      if (rq_pop) rq_rd_ptr_r <= rq_rd_ptr_r + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (q_push) begin
-      q_base_r[q_wr_ptr_r]   <= alloc_ptr_r;
-      q_split_r[q_wr_ptr_r]  <= burst_beats;
-      q_nsrc_r[q_wr_ptr_r]   <= cur_nsrc_r;
-      q_expect_r[q_wr_ptr_r] <= empty_push ? 2'd0 : (cur_remain_r > burst_beats ? 2'd2 : 2'd1);
-      q_landed_r[q_wr_ptr_r] <= '0;
-      q_fault_r[q_wr_ptr_r]  <= MFLT_NONE;
-      q_beat_r[q_wr_ptr_r]   <= '0;
+    if (slot_push) begin
+      q_base_r[push_slot]   <= alloc_ptr_r;
+      q_split_r[push_slot]  <= burst_beats;
+      q_nsrc_r[push_slot]   <= cur_nsrc_r;
+      q_expect_r[push_slot] <= empty_push ? 2'd0 : (cur_remain_r > burst_beats ? 2'd2 : 2'd1);
+      q_landed_r[push_slot] <= '0;
+      q_fault_r[push_slot]  <= MFLT_NONE;
+      q_beat_r[push_slot]   <= '0;
     end
     if (i_sr_r_valid) begin
       q_beat_r[land_slot][land_burst] <= q_beat_r[land_slot][land_burst] + 1'b1;
@@ -263,42 +354,56 @@ module kh_tx_src
   );
 
   // LAUNCH DECISION AT THE QUEUE HEAD
-  logic         [Q_W-1:0] hs;
-  logic                   h_ready;
-  logic                   h_stop;
-  logic                   h_payload;
-  logic                   h_fault;
-  logic                   h_retry;
-  logic                   h_read_req;
-  logic                   desc_room;
-  logic                   reader_room;
-  logic                   cancel_room;
-  logic                   retry_room;
+  // A landed resend or cancel goes ahead of the queue head.
+  logic         [SLOT_W-1:0] hs;
+  logic         [SLOT_W-1:0] rs_slot;
+  logic                      rs_ready;
+  logic                      main_ready;
+  logic                      pick_resend;
+  logic                      h_pop;
+  kh_tx_plan_t               h_plan;
+  logic                      h_ready;
+  logic                      h_stop;
+  logic                      h_payload;
+  logic                      h_fault;
+  logic                      h_retry;
+  logic                      h_read_req;
+  logic                      desc_room;
+  logic                      reader_room;
+  logic                      cancel_room;
+  logic                      retry_room;
 
-  logic                   desc_push;
-  kh_tx_desc_t            desc_in;
-  logic                   job_push;
-  read_job_t              job_in;
-  logic                   cancel_push;
-  logic                   retry_push;
-  retry_t                 retry_in;
-  logic                   event_push;
-  kh_tx_event_t           event_in;
+  logic                      desc_push;
+  kh_tx_desc_t               desc_in;
+  logic                      job_push;
+  read_job_t                 job_in;
+  logic                      cancel_push;
+  logic                      retry_push;
+  retry_t                    retry_in;
+  logic                      event_push;
+  kh_tx_event_t              event_in;
 
-  assign hs = q_rd_ptr_r;
-  assign h_ready = q_valid && q_landed_r[hs] == q_expect_r[hs];
-  assign h_stop = i_stop[ENT_W'(q_head.entry)];
+  assign rs_slot = SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rq_rd_ptr_r);
+  assign rs_ready = rq_valid && q_landed_r[rs_slot] == q_expect_r[rs_slot];
+  assign main_ready = q_valid && q_landed_r[q_rd_ptr_r] == q_expect_r[q_rd_ptr_r];
+  assign pick_resend = rs_ready;
+  assign hs = pick_resend ? rs_slot : SLOT_W'(q_rd_ptr_r);
+  assign h_plan = pick_resend ? rq_head : q_head;
+  assign h_ready = rs_ready || main_ready;
+  assign q_pop = h_pop && !pick_resend;
+  assign rq_pop = h_pop && pick_resend;
+  assign h_stop = i_stop[ENT_W'(h_plan.entry)];
   assign h_payload = q_nsrc_r[hs] != '0;
   assign h_fault = q_fault_r[hs] != MFLT_NONE;
-  assign h_retry = q_fault_r[hs] == MFLT_PAGE && q_head.attempts < i_cfg.retry_limit;
-  assign h_read_req = q_head.desc.opcode == OP_READ_REQ;
+  assign h_retry = q_fault_r[hs] == MFLT_PAGE && h_plan.attempts < i_cfg.retry_limit;
+  assign h_read_req = h_plan.desc.opcode == OP_READ_REQ;
 
   // Retry delay, capped at 2^30 cycles
   logic [ 3:0] backoff_shift;
   logic [54:0] backoff;
 
   always_comb begin
-    backoff_shift = q_head.attempts - 1'b1;
+    backoff_shift = h_plan.attempts - 1'b1;
     if (backoff_shift > i_cfg.backoff_max) backoff_shift = i_cfg.backoff_max;
     backoff = 55'(i_cfg.backoff_base) << backoff_shift;
     if (backoff > 55'(1 << 30)) backoff = 55'(1 << 30);
@@ -309,20 +414,20 @@ module kh_tx_src
   logic [5:0] h_src_low;
 
   always_comb begin
-    h_dst_low = q_head.desc.va[5:0];
-    h_src_low = q_head.src_va[5:0];
+    h_dst_low = h_plan.desc.va[5:0];
+    h_src_low = h_plan.src_va[5:0];
     job_in.skip = !desc_push;
     job_in.base = q_base_r[hs];
     job_in.nsrc = q_nsrc_r[hs];
-    job_in.nout = payload_flits(h_dst_low, q_head.desc.len);
+    job_in.nout = payload_flits(h_dst_low, h_plan.desc.len);
     job_in.prime = h_src_low >= h_dst_low;
     job_in.rot = h_src_low - h_dst_low;
     job_in.lo = h_dst_low;
-    job_in.hi = 6'(h_dst_low + 6'(q_head.desc.len) - 1'b1);
+    job_in.hi = 6'(h_dst_low + 6'(h_plan.desc.len) - 1'b1);
   end
 
   always_comb begin
-    q_pop = 1'b0;
+    h_pop = 1'b0;
     desc_push = 1'b0;
     job_push = 1'b0;
     cancel_push = 1'b0;
@@ -331,46 +436,46 @@ module kh_tx_src
     o_tag_ready = 1'b0;
     o_chunk_ready = 1'b0;
     o_open_valid = 1'b0;
-    desc_in = q_head.desc;
-    retry_in.plan = q_head;
-    retry_in.plan.attempts = q_head.attempts + 1'b1;
+    desc_in = h_plan.desc;
+    retry_in.plan = h_plan;
+    retry_in.plan.attempts = h_plan.attempts + 1'b1;
     retry_in.due = i_time + TIME_W'(backoff);
     event_in = '0;
-    event_in.entry = q_head.entry;
-    event_in.number = q_head.number;
-    event_in.kind = q_head.kind == IT_NEW ? EV_DROP : EV_RESENT;
+    event_in.entry = h_plan.entry;
+    event_in.number = h_plan.number;
+    event_in.kind = h_plan.kind == IT_NEW ? EV_DROP : EV_RESENT;
     if (h_ready) begin
-      case (q_head.kind)
+      case (h_plan.kind)
         IT_CANCEL: begin
           if (cancel_room) begin
-            q_pop = 1'b1;
+            h_pop = 1'b1;
             cancel_push = 1'b1;
           end
         end
         IT_ERR: begin
           if (desc_room) begin
-            q_pop = 1'b1;
+            h_pop = 1'b1;
             desc_push = 1'b1;
           end
         end
         default: begin
           if (h_fault && h_retry) begin
             if (retry_room && reader_room) begin
-              q_pop = 1'b1;
+              h_pop = 1'b1;
               retry_push = 1'b1;
               job_push = 1'b1;
             end
           end else if (h_fault || h_stop) begin
-            if (reader_room && (q_head.kind == IT_NEW || cancel_room)) begin
-              q_pop = 1'b1;
+            if (reader_room && (h_plan.kind == IT_NEW || cancel_room)) begin
+              h_pop = 1'b1;
               job_push = h_payload;
-              cancel_push = q_head.kind != IT_NEW;
+              cancel_push = h_plan.kind != IT_NEW;
               event_push = 1'b1;
               event_in.fault = h_fault;
             end
-          end else if (q_head.kind == IT_RESEND) begin
+          end else if (h_plan.kind == IT_RESEND) begin
             if (desc_room && reader_room) begin
-              q_pop = 1'b1;
+              h_pop = 1'b1;
               desc_push = 1'b1;
               job_push = h_payload;
               event_push = 1'b1;
@@ -378,7 +483,7 @@ module kh_tx_src
           end else if (h_read_req) begin
             o_open_valid = desc_room && i_tag_valid && i_chunk_valid;
             if (o_open_valid && i_open_ready) begin
-              q_pop = 1'b1;
+              h_pop = 1'b1;
               desc_push = 1'b1;
               o_tag_ready = 1'b1;
               o_chunk_ready = 1'b1;
@@ -390,7 +495,7 @@ module kh_tx_src
             end
           end else begin
             if (desc_room && reader_room && i_tag_valid) begin
-              q_pop = 1'b1;
+              h_pop = 1'b1;
               desc_push = 1'b1;
               job_push = 1'b1;
               o_tag_ready = 1'b1;
@@ -401,12 +506,12 @@ module kh_tx_src
         end
       endcase
     end
-    if (q_head.kind == IT_NEW) begin
+    if (h_plan.kind == IT_NEW) begin
       desc_in.tag = '{attempt: '0, gen: i_tag.gen, index: i_tag.index};
       desc_in.retransmit = 1'b0;
       desc_in.avoid_valid = 1'b0;
     end
-    if (q_head.kind == IT_NEW && h_read_req) begin
+    if (h_plan.kind == IT_NEW && h_read_req) begin
       desc_in.read_tag = {i_chunk.gen, i_chunk.index};
       desc_in.owner.number = 24'(i_chunk.index);
     end
@@ -414,12 +519,12 @@ module kh_tx_src
 
   assign o_open.index = i_chunk.index;
   assign o_open.gen = i_chunk.gen;
-  assign o_open.va = q_head.desc.aux_va;
-  assign o_open.len = q_head.desc.len;
-  assign o_open.vi = q_head.desc.src_vi;
-  assign o_open.asid = q_head.asid;
-  assign o_open.msg_slot = q_head.entry;
-  assign o_open.msg_gen = q_head.desc.msg_gen;
+  assign o_open.va = h_plan.desc.aux_va;
+  assign o_open.len = h_plan.desc.len;
+  assign o_open.vi = h_plan.desc.src_vi;
+  assign o_open.asid = h_plan.asid;
+  assign o_open.msg_slot = h_plan.entry;
+  assign o_open.msg_gen = h_plan.desc.msg_gen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -442,7 +547,7 @@ module kh_tx_src
   logic [1:0] job_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign cancel_in.tag = q_head.desc.tag;
+  assign cancel_in.tag = h_plan.desc.tag;
 
   kh_fifo #(
       .WIDTH($bits(kh_tx_desc_t)),
@@ -661,6 +766,12 @@ module kh_tx_src
   // ASSERTIONS
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> q_in_ready);
+  a_resend_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> rq_in_ready);
+  a_new_leaves_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      burst_go && !cur_resend |-> used_r + (LB_W + 1)'(burst_beats) + (LB_W + 1)'(RESERVE) <=
+      (LB_W + 1)'(LB_DEPTH));
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> beat_in_ready);
   a_landing_bound :

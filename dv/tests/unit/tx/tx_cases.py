@@ -245,6 +245,55 @@ async def resend_and_stop(dut):
 
 
 @cocotb.test()
+async def resend_passes_queue(dut):
+    """Resends of a READ_REQ and of a WRITE pass the new packets queued for a slow port."""
+    bench = await setup(dut, seed=19)
+    bench.data_ready_p = 0.5
+    # Messages stay open until both resends are out, so neither resend meets a freed entry
+    bench.auto_done = False
+    writes = Ring(bench, 0)
+    reads = Ring(bench, 1)
+    reads.post(2, 3 * 65536, 0x40_0000, 0xA0_0000)
+    writes.post(1, 65536, 0x20_0040, 0x80_0000)
+    await bench.wait(lambda: sum(p.desc["opcode"] == m.OP_WRITE for p in bench.packets) >= 4, 20000)
+    # Let the source reads of the backlog land, so the queue is full of packets ready to go
+    start = bench.cycle
+    await bench.wait(lambda: bench.cycle >= start + 400, 500)
+    req = next(p for p in bench.packets if p.desc["opcode"] == m.OP_READ_REQ)
+    wr = next(p for p in bench.packets if p.desc["opcode"] == m.OP_WRITE)
+    before = len(bench.packets)
+    for pkt, avoid in ((req, 1), (wr, 3)):
+        tag = dict(pkt.tag)
+        tag["attempt"] = 1
+        bench.resend_queue.append(m.RESEND.pack(owner=pkt.desc["owner"], tag=m.TAG.pack(**tag), avoid_path=avoid))
+    offered = bench.cycle
+    await bench.wait(lambda: sum(p.desc["retransmit"] for p in bench.packets) == 2, 5000)
+    later = bench.packets[before:]
+    for n, pkt in enumerate(later):
+        if not pkt.desc["retransmit"]:
+            continue
+        passed = sum(not p.desc["retransmit"] for p in later[:n])
+        dut._log.info("%s resend left %d cycles after it was offered, %d new packets first",
+                      "READ_REQ" if pkt.desc["opcode"] == m.OP_READ_REQ else "WRITE", pkt.cycle - offered, passed)
+        # Two descriptors can already wait for the port, and the WRITE resend also reads its source
+        limit = 3 if pkt.desc["opcode"] == m.OP_READ_REQ else 6
+        assert passed <= limit, f"resend behind {passed} new packets"
+        assert pkt.desc["avoid_valid"] == 1
+    resent_write = next(p for p in later if p.desc["retransmit"] and p.desc["opcode"] == m.OP_WRITE)
+    await bench.wait(lambda: resent_write.done, 2000)
+    assert resent_write.tag["index"] == wr.tag["index"] and resent_write.desc["avoid_path"] == 3
+    check_packet(bench, resent_write, wr.owner["number"], wr.desc["va"], wr.desc["len"],
+                 0x20_0040 + wr.desc["va"] - 0x80_0000)
+    resent_read = next(p for p in later if p.desc["retransmit"] and p.desc["opcode"] == m.OP_READ_REQ)
+    assert resent_read.desc["read_tag"] == req.desc["read_tag"] and resent_read.desc["aux_va"] == req.desc["aux_va"]
+    bench.auto_done = True
+    bench.waiting_finals.extend(bench.finals)
+    await bench.wait(lambda: len(bench.recs) == 2, 30000)
+    check_records(bench, writes.posted + reads.posted)
+    assert not bench.cancels
+
+
+@cocotb.test()
 async def source_faults(dut):
     """A page fault is retried and the data still arrives; a permission fault ends with SRC_FAULT."""
     bench = await setup(dut, seed=15)

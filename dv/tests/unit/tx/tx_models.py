@@ -42,7 +42,7 @@ DESC = Struct(
     ("err_code", 8), ("opcode", 8), ("dst_node", 16), ("dst_vi", 8), ("src_vi", 8), ("pdid", 16), ("tag", 32),
     ("va", 48), ("aux_va", 48), ("len", 32), ("read_tag", 32), ("peer_inc", 16), ("owner", 34),
     ("msg_gen", 16), ("retransmit", 1), ("avoid_valid", 1), ("avoid_path", 4),
-    ("first_time", 32),
+    ("first_time", 32), ("req_time", 25),
 )
 RB_REQ = Struct(
     ("valid", 1), ("write", 1), ("priv", 1), ("region", 4), ("vi", 8), ("chan", 2), ("line", 6),
