@@ -291,6 +291,12 @@ Resend, completion and teardown
 A resend reads the channel line again and sends the same packet with the
 resend tag, ``retransmit`` and ``avoid_valid`` set. A resend whose VI is
 disabled, or whose channel is not ONGOING, is answered on ``o_cancel``.
+Resends from ``kh_rel`` first enter an 8-entry queue, which takes each one in
+the cycle it is offered and keeps the low 25 bits of ``TIME`` of that cycle.
+The descriptor carries that value as ``req_time``, from which ``kh_net``
+judges the copy's age. ``kh_rel`` has at most 8 resends out, so the queue
+never refuses one, and the liveness check is made when the resend leaves the
+queue.
 ``i_done`` sets the final state of an ONGOING channel of an enabled VI.
 
 A teardown clears ``ENABLE`` of the VI. Packets that already hold a tag are

@@ -429,9 +429,46 @@ module kh_pkt
   );
 
   // ---------------------------------------------------------------------------
+  // RESEND INTAKE
+  // Every resend is taken in the cycle kh_rel offers it and stamped with that cycle, which kh_net
+  // uses for the copy age bound. kh_rel has at most 8 resends out, so the queue never refuses one.
+  localparam int unsigned RESEND_DEPTH = 8;
+
+  typedef struct packed {
+    kh_resend_t            resend;
+    logic [REQ_TIME_W-1:0] time_stamp;
+  } resend_entry_t;
+
+  logic          rs_valid;
+  logic          rs_ready;
+  resend_entry_t rs_entry;
+  resend_entry_t rs_in;
+
+  assign rs_in = '{resend: i_resend, time_stamp: i_time[REQ_TIME_W-1:0]};
+
+  kh_fifo #(
+      .WIDTH($bits(resend_entry_t)),
+      .DEPTH(RESEND_DEPTH)
+  ) u_resend_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_resend_valid),
+      .o_ready(o_resend_ready),
+      .i_data (rs_in),
+      .o_valid(rs_valid),
+      .i_ready(rs_ready),
+      .o_data (rs_entry),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // ---------------------------------------------------------------------------
   // SEND ENGINE
   // Liveness of the resend and the backlog head
-  assign resend_live = vi_live(resend_enable, i_resend.owner.slot) && resend_state == LINE_ONGOING;
+  assign resend_live = vi_live(
+      resend_enable, rs_entry.resend.owner.slot
+  ) && resend_state == LINE_ONGOING;
   assign backlog_live = backlog_state == LINE_QUEUED && vi_live(
       backlog_enable, VI_W'(line_vi(backlog_line))
   );
@@ -473,9 +510,10 @@ module kh_pkt
       .i_tag_valid       (i_tag_valid),
       .o_tag_ready       (o_tag_ready),
       .i_tag             (i_tag),
-      .i_resend_valid    (i_resend_valid),
-      .o_resend_ready    (o_resend_ready),
-      .i_resend          (i_resend),
+      .i_resend_valid    (rs_valid),
+      .o_resend_ready    (rs_ready),
+      .i_resend          (rs_entry.resend),
+      .i_resend_time     (rs_entry.time_stamp),
       .o_cancel_valid    (o_cancel_valid),
       .i_cancel_ready    (i_cancel_ready),
       .o_cancel          (o_cancel),

@@ -48,15 +48,16 @@ module kh_pkt_engine
     output logic [         $clog2(NUM_VI)-1:0] o_send_vi,
 
     // Tags, resends and cancels
-    input  logic          i_tag_valid,
-    output logic          o_tag_ready,
-    input  kh_tag_offer_t i_tag,
-    input  logic          i_resend_valid,
-    output logic          o_resend_ready,
-    input  kh_resend_t    i_resend,
-    output logic          o_cancel_valid,
-    input  logic          i_cancel_ready,
-    output kh_cancel_t    o_cancel,
+    input  logic                           i_tag_valid,
+    output logic                           o_tag_ready,
+    input  kh_tag_offer_t                  i_tag,
+    input  logic                           i_resend_valid,
+    output logic                           o_resend_ready,
+    input  kh_resend_t                     i_resend,
+    input  logic          [REQ_TIME_W-1:0] i_resend_time,
+    output logic                           o_cancel_valid,
+    input  logic                           i_cancel_ready,
+    output kh_cancel_t                     o_cancel,
 
     // Output queues
     output logic        o_desc_valid,
@@ -80,11 +81,12 @@ module kh_pkt_engine
 
   // Work in the send stage that follows a RAM read
   typedef struct packed {
-    logic              resend;
-    logic [LINE_W-1:0] line;
-    kh_tag_t           tag;
-    logic [PATH_W-1:0] avoid_path;
-    logic [TIME_W-1:0] first_time;
+    logic                  resend;
+    logic [LINE_W-1:0]     line;
+    kh_tag_t               tag;
+    logic [PATH_W-1:0]     avoid_path;
+    logic [TIME_W-1:0]     first_time;
+    logic [REQ_TIME_W-1:0] req_time;
   } send_t;
 
   // BACKLOG AND RESENDS
@@ -212,7 +214,8 @@ module kh_pkt_engine
           line: backlog_line,
           tag: tag_next,
           avoid_path: '0,
-          first_time: '0
+          first_time: '0,
+          req_time: '0
       };
     end else if (resend_take) begin
       s1_work_r <= '{
@@ -220,7 +223,8 @@ module kh_pkt_engine
           line: resend_line,
           tag: i_resend.tag,
           avoid_path: i_resend.avoid_path,
-          first_time: i_resend.first_time
+          first_time: i_resend.first_time,
+          req_time: i_resend_time
       };
     end
   end
@@ -285,7 +289,14 @@ module kh_pkt_engine
 
   // ---------------------------------------------------------------------------
   // SEND STAGE
-  assign c_work = '{resend: 1'b0, line: i_line, tag: c_tag_r, avoid_path: '0, first_time: '0};
+  assign c_work = '{
+          resend: 1'b0,
+          line: i_line,
+          tag: c_tag_r,
+          avoid_path: '0,
+          first_time: '0,
+          req_time: '0
+      };
   assign x_valid = i_direct_send || s1_valid_r;
   assign x_work = i_direct_send ? c_work : s1_work_r;
   assign x_vi = x_work.line[LINE_W-1:CHAN_W];
@@ -308,6 +319,7 @@ module kh_pkt_engine
       .i_tag       (x_work.tag),
       .i_avoid_path(x_work.avoid_path),
       .i_first_time(x_work.first_time),
+      .i_req_time  (x_work.req_time),
       .i_payload   (i_line_data),
       .i_va        (x_cmd.va),
       .i_word      (x_cmd.launch),

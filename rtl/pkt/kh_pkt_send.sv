@@ -16,6 +16,7 @@ module kh_pkt_send
     input kh_tag_t                              i_tag,
     input logic            [        PATH_W-1:0] i_avoid_path,
     input logic            [        TIME_W-1:0] i_first_time,
+    input logic            [    REQ_TIME_W-1:0] i_req_time,
     input logic            [        DATA_W-1:0] i_payload,
     input logic            [          VA_W-1:0] i_va,
     input kh_launch_word_t                      i_word,
@@ -85,6 +86,7 @@ module kh_pkt_send
     desc.avoid_valid = i_resend;
     desc.avoid_path = i_avoid_path;
     desc.first_time = i_first_time;
+    desc.req_time = i_req_time;
   end
 
   // OUTPUT QUEUES

@@ -40,6 +40,7 @@ DESC_FIELDS = (
     ("avoid_valid", 1),
     ("avoid_path", 4),
     ("first_time", 32),
+    ("req_time", 25),
 )
 
 
