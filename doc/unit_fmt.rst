@@ -97,6 +97,11 @@ packet, so each CRC engine sees one packet at a time. The beat count comes
 from ``payload_flits`` (``va`` 0 for MBX), and the source's ``last`` flag is
 checked against it by an assertion.
 
+The side of every data packet carries ``req_time`` for the copy age bound in
+``kh_net``. A first copy gets the low 25 bits of ``TIME`` in its accept
+cycle, which is also the time stamp of its launch event, and a resend keeps
+the ``req_time`` of its descriptor, the cycle its launcher took the request.
+
 Each data stream (VC0, VC1) has its own staging FIFO (``kh_fifo_ram`` of
 ``kh_flit_t``), CRC engine and packet-info FIFO. Heads are stored with a zero
 CRC field. When the CRC engine finishes a packet, its CRC and side info are

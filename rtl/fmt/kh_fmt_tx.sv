@@ -154,6 +154,8 @@ module kh_fmt_tx
     side_new.mbx        = desc.opcode == OP_MBX;
     side_new.first_time = desc.first_time;
     side_new.first      = !desc.retransmit;
+    // A first copy counts its age from this launch, a resend from its request
+    side_new.req_time   = desc.retransmit ? desc.req_time : i_time[REQ_TIME_W-1:0];
   end
 
   // PATH AND LAUNCH

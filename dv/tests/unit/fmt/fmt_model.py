@@ -43,13 +43,14 @@ TX_DESC = [
     ("opcode", 8), ("dst_node", 16), ("dst_vi", 8), ("src_vi", 8), ("pdid", 16), ("tag", 32),
     ("va", 48), ("aux_va", 48), ("len", 32), ("read_tag", 32), ("peer_inc", 16), ("owner", 34),
     ("msg_gen", 16), ("retransmit", 1), ("avoid_valid", 1), ("avoid_path", 4), ("first_time", 32),
+    ("req_time", 25),
 ]
 BEAT = [("data", 512), ("last", 1)]
 ANSWER = [("nack", 1), ("code", 8), ("dst_node", 16), ("dst_vi", 8), ("src_vi", 8), ("path", 4),
           ("tag", 32), ("inc", 16)]
 LAUNCH = [("tag", 32), ("first", 1), ("path", 4), ("owner", 34), ("msg_gen", 16), ("mbx", 1),
           ("vi", 8), ("time_stamp", 32)]
-SIDE = [("nflits", 5), ("tracked", 1), ("tag", 32), ("mbx", 1), ("first_time", 32), ("first", 1)]
+SIDE = [("nflits", 5), ("tracked", 1), ("tag", 32), ("mbx", 1), ("first_time", 32), ("first", 1), ("req_time", 25)]
 FLIT = [("head", 1), ("tail", 1), ("data", 512)]
 ANSWER_RX = [("nack", 1), ("code", 8), ("tag", 32), ("inc", 16), ("path", 4), ("src_node", 16)]
 LOG_REC = [("kind", 8), ("vi", 8), ("node", 16), ("tag", 32), ("code", 8)]

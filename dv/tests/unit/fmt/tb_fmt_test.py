@@ -118,6 +118,7 @@ class Env:
             "retransmit": int(retransmit), "avoid_valid": int(retransmit),
             "avoid_path": rng.randrange(self.num_path) if retransmit else 0,
             "first_time": rng.randrange(1 << 32) if retransmit else 0,
+            "req_time": rng.randrange(1 << 25) if retransmit else 0,
         }
         if op == fm.MBX:
             desc["va"] = 0
@@ -151,7 +152,7 @@ class Env:
             self.rx_src[vc].queue.append(flit)
 
     # EXPECTED TX PACKETS
-    def expected_data_packet(self, desc, path):
+    def expected_data_packet(self, desc, path, now):
         fields = {
             "opcode": desc["opcode"], "dst_node": desc["dst_node"], "src_node": NODE_ID, "dst_vi": desc["dst_vi"],
             "src_vi": desc["src_vi"], "pdid": desc["pdid"], "path": path, "tag": desc["tag"], "va": desc["va"],
@@ -161,7 +162,8 @@ class Env:
         flits = fm.seal(fields, desc["_flits"])
         side = {"nflits": len(flits), "tracked": int(desc["opcode"] in fm.TRACKED_OPS), "tag": desc["tag"],
                 "mbx": int(desc["opcode"] == fm.MBX), "first_time": desc["first_time"],
-                "first": int(not desc["retransmit"])}
+                "first": int(not desc["retransmit"]),
+                "req_time": desc["req_time"] if desc["retransmit"] else now % (1 << 25)}
         return {"flits": flits, "side": side}
 
     def expected_answer_packet(self, ans):
@@ -169,7 +171,7 @@ class Env:
                   "dst_node": ans["dst_node"], "src_node": NODE_ID, "dst_vi": ans["dst_vi"],
                   "src_vi": ans["src_vi"], "path": ans["path"], "tag": ans["tag"], "inc": ans["inc"]}
         flits = fm.seal(fields, [])
-        side = {"nflits": 1, "tracked": 0, "tag": ans["tag"], "mbx": 0, "first_time": 0, "first": 0}
+        side = {"nflits": 1, "tracked": 0, "tag": ans["tag"], "mbx": 0, "first_time": 0, "first": 0, "req_time": 0}
         return {"flits": flits, "side": side}
 
     def predict_path(self, avoid_valid, avoid):
@@ -242,7 +244,7 @@ class Env:
             path = self.predict_path(desc["avoid_valid"], desc["avoid_path"])
             assert bits(dut.o_path_id.value) == path
             stream = "vc1" if desc["opcode"] in fm.VC1_OPS else "vc0"
-            self.expect[stream].append(self.expected_data_packet(desc, path))
+            self.expect[stream].append(self.expected_data_packet(desc, path, bits(dut.o_time.value)))
             self.accepts.append(("pkt" if pkt_take else "tx", self.cycle, desc))
             tracked = desc["opcode"] in fm.TRACKED_OPS
             assert launch_valid == int(tracked), "launch event mismatch"
