@@ -496,7 +496,7 @@ Times are in clock cycles.
      - quiet time D after the last copy of a packet sent more than once
 
 ``L``, ``W``, ``H`` and ``D`` must be equal on every node. Software must keep
-``L > W + H``, ``D > W + H + M`` where M is the longest memory write time, and ``TIMEOUT`` and
+``L > W + H``, ``D > 2 * (W + H + M)`` where M is the longest memory write time, and ``TIMEOUT`` and
 ``BACKOFF_BASE`` at least ``2 * NUM_TRACK`` cycles (see Timers below).
 
 Teardown, error log and counters
@@ -1048,7 +1048,10 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   and a WRITE or READ_RESP copy then reads its payload from memory again, so
   it leaves one source read later. While answers arrive on every cycle, the
   timers get one issue slot in 16, and a resend can come up to 18 cycles
-  later for each packet due in the same 32 cycles.
+  later for each packet due in the same 32 cycles. A resend passes every new
+  packet that waits inside the NIC, so apart from that source read its copy
+  waits only for credits, for answers on VC1 and for at most 64 flits of its
+  VC that were staged for the fabric port before it.
 - When a packet's attempts reach ``RETRY_LIMIT``, the packet fails with
   ``TIMEOUT`` or with the code of its last NACK. NACK PROT fails it at once.
 - A mailbox packet also fails with ``TIMEOUT``, without a further copy, once
@@ -1056,6 +1059,17 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   as each copy's head flit is about to leave the NIC, so no copy leaves after
   that time however long it waited inside the sender (counter
   ``MBX_EXPIRED``).
+- A copy of any tracked packet leaves no later than ``D / 2`` cycles (rounded
+  down) after it was requested, which is its launch for a first copy and its
+  resend request for a later one. A copy that would leave later is dropped as
+  its head flit is about to leave, also while it waits for credits. A dropped
+  first copy counts as sent and lost, so the packet times out and is sent
+  again. A dropped later copy ends its packet as a mailbox copy stopped at the
+  retry stop does. A first copy
+  held by the quiet time after reset counts its age from the end of the quiet
+  time. A lost tracking word ends its packet ``D`` cycles after a time later
+  than every request of it, so with ``D > 2 * (W + H + M)`` a copy that
+  leaves has landed before that completion.
 - A receiver drops without an answer a WRITE, MBX or READ_RESP packet whose
   accept decision comes more than ``H`` cycles after its head flit arrived
   (``RX_HOLD_DROP`` or ``MBX_HOLD_DROP``).

@@ -36,6 +36,56 @@ the deadline. A dropped packet is consumed from the stream without using the
 port and is reported on ``o_depart`` with ``expired`` set. Every tracked
 packet sent reports ``o_depart`` with the cycle its head flit leaves.
 
+Copy age bound
+~~~~~~~~~~~~~~
+
+Every tracked copy, first or later, on VC0 and VC1, must leave within
+``DRAIN / 2`` cycles of its request. The side carries the request time as the
+low 25 bits of ``TIME`` (``req_time``). ``kh_fmt`` stamps a first copy with
+its launch cycle, and a resend keeps the cycle in which its launcher took the
+request from ``kh_rel``, which is one cycle after ``kh_rel`` posted it,
+because both launchers take every resend at once. As the head enters its
+FIFO we compute ``req_time + DRAIN / 2`` modulo 2^25, and a head picked at a
+cycle at or past that value is dropped like an expired mailbox copy: the
+packet is consumed without using the port or a credit, and ``o_depart``
+reports it with ``expired`` set. ``MBX_EXPIRED`` counts only the mailbox
+retry stop.
+
+A dropped first copy is reported with ``expired`` clear. ``kh_rel`` acts on
+an expired report only for an entry in RESEND, so an expired first copy
+would leave its entry waiting for a departure that never comes. As a plain
+departure the copy counts as lost in the fabric, and the packet times out
+and is sent again.
+
+We chose ``D / 2`` because it needs no register beyond ``DRAIN``. When
+``kh_rel`` loses a tracking word it writes the packet back as DRAIN with
+status ``ECC`` and a deadline ``D`` ahead, at an event that comes after every
+request of the packet. A copy that leaves does so at most ``D / 2`` after its
+request, and it is written at the receiver ``W + H + M`` later. Software keeps
+``D > 2 * (W + H + M)``, so the write lands before the completion. The bound
+does not rely on ``kh_rel`` seeing the departure during the drain.
+
+The modulo compare is exact while a copy is younger than 2^24 cycles (about
+42 ms at 400 MHz). ``DRAIN`` is 24 bits, so the bound is below 2^23, and a
+head that waits at the arbiter is judged in every cycle, so it is dropped as
+soon as it passes the bound. A copy is judged wrongly only when it spends
+more than 2^24 cycles inside the launchers and ``kh_fmt`` before it reaches
+``kh_net``, for example after source reads that fault again and again with
+long backoffs. We accept this, since the path already waits for
+``BACKOFF_BASE`` times up to ``2^BACKOFF_MAX`` per fault.
+
+A first copy held by the quiet time after reset must not be dropped when the
+quiet time ends. A second flag (``grace_r``) stays high until
+``DRAIN + DRAIN / 2`` cycles after reset, and no copy is dropped for its age
+while it is high. Only a first copy can wait through the quiet time, because
+a resend needs a departure, so this counts its age from the end of the quiet
+time and spares no resend that is past the bound.
+
+The departure check adds a 25-bit subtract on the arbiter path, parallel to
+the 32-bit mailbox subtract that was already there. The add of the bound is
+made as the head enters its FIFO, and the grace limit is registered, so no
+new path is longer than the existing one.
+
 Paths
 -----
 
@@ -88,14 +138,26 @@ Verification
 ------------
 
 ``dv/tests/unit/net`` runs at ``NUM_PATH`` 4 and 16 against a fabric partner
-model with a 24-cycle credit round trip and credit holds. All eight tests pass
-(about 60 s for both builds, Verilator builds included):
+model with a 24-cycle credit round trip and credit holds. The nine tests cover
 random traffic on the three streams with reset in mid-traffic (framing,
 contiguity, credits, order, departures, counters), answer priority and
 alternation, TX latency, the mailbox stop at ages ``L-W-H-1``, ``L-W-H`` and
-``L-W-H+1`` and behind held credits, path spray and health against a Python
-model, the RX buffers with random ready, latency and credit return, and the
-VC1 hold.
+``L-W-H+1`` and behind held credits, the copy age bound, path spray and
+health against a Python model, the RX buffers with random ready, latency and
+credit return, and the VC1 hold. All nine pass at both builds. Unless a test
+sets it, ``DRAIN`` is 0 during
+each reset, so the quiet time ends at once, and 2^22 from the second cycle
+after it, so the age bound stays out of the way.
+
+``tx_age_bound`` runs with ``DRAIN`` 400. On an idle port it offers tracked
+3-flit copies on VC0 and VC1 whose age at departure is 199, 200, 201 and 240,
+each followed by an untracked packet. The first two leave and report their
+departure, the others are dropped and reported as expired with the same
+time, and the packet behind each one leaves whole. A first copy at age 201
+is dropped and reported with ``expired`` clear. Then every VC0 credit is
+held: a tracked copy at the head is dropped at age 201 while no credit has
+returned, and the copy behind it, offered 51 cycles later, leaves once
+credits return, at an age between 161 and 200. ``MBX_EXPIRED`` stays zero.
 
 ``rx_vc1_hold`` sends random packets on both VCs with random ready and holds
 VC1 three times for 300 cycles. During each hold at most one VC1 flit leaves
@@ -110,4 +172,5 @@ cycle after reset. It checks that a tracked VC0 head leaves in exactly cycle
 untracked VC1 packet at once. It also covers ``DRAIN`` from 0 to 4, ``DRAIN``
 lowered from 5000 to 90 during the quiet time, and a held mailbox copy whose
 age at cycle ``DRAIN`` is ``L-W-H-1``, ``L-W-H`` (both sent) and ``L-W-H+1``
-(dropped as expired). The other tests run with ``DRAIN`` 0.
+(dropped as expired). The tracked copies in this test wait through the whole
+quiet time, longer than ``DRAIN / 2``, and none is dropped for its age.

@@ -76,9 +76,10 @@ module kh_net
 
   // Stream entry held in front of the arbiter
   typedef struct packed {
-    kh_flit_t          flit;
-    kh_tx_side_t       side;
-    logic [TIME_W-1:0] deadline;  // last cycle a mailbox copy may leave
+    kh_flit_t              flit;
+    kh_tx_side_t           side;
+    logic [TIME_W-1:0]     deadline;      // last pick cycle of a mailbox copy
+    logic [REQ_TIME_W-1:0] age_deadline;  // last pick cycle of any tracked copy, modulo 2^25
   } stream_entry_t;
 
   typedef struct packed {
@@ -98,6 +99,7 @@ module kh_net
   // ---------------------------------------------------------------------------
   // TX INPUT STAGE
   logic          [    TIME_W-1:0] limit_r;  // L - W - H
+  logic          [REQ_TIME_W-1:0] bound_r;  // D / 2
   logic          [   STREAMS-1:0] in_valid;
   logic          [   STREAMS-1:0] in_ready;
   stream_entry_t                  in_entry              [STREAMS];
@@ -110,21 +112,36 @@ module kh_net
 
   always_ff @(posedge i_clk) begin
     limit_r <= i_cfg.lifetime - TIME_W'(i_cfg.fabric_lat) - TIME_W'(i_cfg.rx_hold);
+    bound_r <= REQ_TIME_W'(i_cfg.drain >> 1);
   end
 
   // QUIET TIME AFTER RESET
   // quiet_r is high in cycle c after reset (c = 0 first) while c + 1 < DRAIN, because a head
   // picked in cycle c leaves in c + 1. The count starts at 2 so the compare stays on flops.
-  logic [DRAIN_W-1:0] quiet_count_r;
-  logic               quiet_r;
+  // grace_r stays high while c + 1 <= DRAIN + DRAIN / 2. No copy is cancelled for its age
+  // meanwhile, so a first copy held by the quiet time counts its age from the end of it.
+  logic [DRAIN_W:0] quiet_count_r;
+  logic [DRAIN_W:0] grace_limit_r;
+  logic             quiet_r;
+  logic             grace_r;
+
+  always_ff @(posedge i_clk) begin
+    grace_limit_r <= (DRAIN_W + 1)'(i_cfg.drain) + (DRAIN_W + 1)'(i_cfg.drain >> 1);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       quiet_r       <= 1'b1;
-      quiet_count_r <= DRAIN_W'(2);
-    end else if (quiet_r) begin
-      quiet_r       <= quiet_count_r < i_cfg.drain;
-      quiet_count_r <= quiet_count_r + 1'b1;
+      grace_r       <= 1'b1;
+      quiet_count_r <= (DRAIN_W + 1)'(2);
+    end else begin
+      if (quiet_r) begin
+        quiet_r <= quiet_count_r < (DRAIN_W + 1)'(i_cfg.drain);
+      end
+      if (grace_r) begin
+        grace_r       <= quiet_r || quiet_count_r <= grace_limit_r;
+        quiet_count_r <= quiet_count_r + 1'b1;
+      end
     end
   end
 
@@ -134,14 +151,20 @@ module kh_net
   assign o_vc1_ready = in_ready[S_VC1];
 
   always_comb begin
-    in_entry[S_ANS] = '{flit: i_ans_flit, side: '0, deadline: '0};
+    in_entry[S_ANS] = '{flit: i_ans_flit, side: '0, deadline: '0, age_deadline: '0};
     in_entry[S_ANS].side.nflits = FLIT_CNT_W'(1);
     in_entry[S_VC0] = '{
         flit: i_vc0_flit,
         side: i_vc0_side,
-        deadline: i_vc0_side.first_time + limit_r
+        deadline: i_vc0_side.first_time + limit_r,
+        age_deadline: i_vc0_side.req_time + bound_r
     };
-    in_entry[S_VC1] = '{flit: i_vc1_flit, side: i_vc1_side, deadline: '0};
+    in_entry[S_VC1] = '{
+        flit: i_vc1_flit,
+        side: i_vc1_side,
+        deadline: '0,
+        age_deadline: i_vc1_side.req_time + bound_r
+    };
   end
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
@@ -165,15 +188,19 @@ module kh_net
   // TX ARBITRATION
   logic [CREDIT_W-1:0] credit_r[NUM_VC];  // credits not yet reserved by a started packet
   logic busy_r[NUM_VC];  // a data packet is part way out on this VC
-  logic drop_r;  // the rest of an expired mailbox packet is being consumed
+  logic drop_r[NUM_VC];  // the rest of a dropped packet is being consumed
   logic last_vc1_r;  // data stream that sent last
   logic ans_ok;
   logic vc0_ok;
   logic vc1_ok;
+  logic vc0_mbx_expired;
+  logic [STREAMS-1:0] aged;
   logic vc0_expired;
+  logic vc1_expired;
   logic vc0_held;
   logic vc1_held;
   logic vc0_drop;
+  logic vc1_drop;
   logic pick_ans;
   logic pick_vc0;
   logic pick_vc1;
@@ -186,29 +213,44 @@ module kh_net
   logic [CREDIT_W-1:0] reserve[NUM_VC];
 
   // Tracked mailbox copies past their first departure must leave by the deadline
-  assign vc0_expired = st_entry[S_VC0].side.tracked && st_entry[S_VC0].side.mbx &&
+  assign vc0_mbx_expired = st_entry[S_VC0].side.tracked && st_entry[S_VC0].side.mbx &&
       !st_entry[S_VC0].side.first && $signed(
       i_time - st_entry[S_VC0].deadline
   ) >= 0;
 
-  // Tracked heads wait out the quiet time. An expired mailbox copy is still dropped, since it
-  // never reaches the port.
+  // Every tracked copy must leave within D / 2 of its launch or resend request. The age is taken
+  // modulo 2^25, which is exact for ages below 2^24.
+  for (genvar stream = S_VC0; stream <= S_VC1; stream++) begin : g_age
+    logic [REQ_TIME_W-1:0] past;
+
+    assign past = i_time[REQ_TIME_W-1:0] - st_entry[stream].age_deadline;
+    assign aged[stream] = st_entry[stream].side.tracked && !grace_r && !past[REQ_TIME_W-1];
+  end
+  assign aged[S_ANS] = 1'b0;
+
+  assign vc0_expired = vc0_mbx_expired || aged[S_VC0];
+  assign vc1_expired = aged[S_VC1];
+
+  // Tracked heads wait out the quiet time. An expired copy is still dropped, since it never
+  // reaches the port.
   assign vc0_held = quiet_r && st_entry[S_VC0].side.tracked;
   assign vc1_held = quiet_r && st_entry[S_VC1].side.tracked;
 
   assign ans_ok = st_valid[S_ANS] && !busy_r[1] && credit_r[1] != '0;
-  assign vc0_ok = st_valid[S_VC0] && !drop_r && (busy_r[0] || (st_entry[S_VC0].flit.head &&
+  assign vc0_ok = st_valid[S_VC0] && !drop_r[0] && (busy_r[0] || (st_entry[S_VC0].flit.head &&
       (vc0_expired || (!vc0_held && credit_r[0] >= CREDIT_W'(st_entry[S_VC0].side.nflits)))));
-  assign vc1_ok = st_valid[S_VC1] && (busy_r[1] || (st_entry[S_VC1].flit.head && !ans_ok &&
-      !vc1_held && credit_r[1] >= CREDIT_W'(st_entry[S_VC1].side.nflits)));
+  assign vc1_ok = st_valid[S_VC1] && !drop_r[1] && (busy_r[1] || (st_entry[S_VC1].flit.head &&
+      !ans_ok && (vc1_expired ||
+      (!vc1_held && credit_r[1] >= CREDIT_W'(st_entry[S_VC1].side.nflits)))));
 
   // Answers first, then data flits alternate between the two VCs
   assign pick_ans = ans_ok;
   assign pick_vc0 = !pick_ans && vc0_ok && (last_vc1_r || !vc1_ok);
   assign pick_vc1 = !pick_ans && vc1_ok && !pick_vc0;
   assign vc0_drop = pick_vc0 && !busy_r[0] && vc0_expired;
+  assign vc1_drop = pick_vc1 && !busy_r[1] && vc1_expired;
 
-  assign send = pick_ans || pick_vc1 || (pick_vc0 && !vc0_drop);
+  assign send = pick_ans || (pick_vc1 && !vc1_drop) || (pick_vc0 && !vc0_drop);
   assign send_vc = !pick_vc0;
 
   always_comb begin
@@ -224,8 +266,8 @@ module kh_net
   end
 
   assign st_pop[S_ANS] = pick_ans;
-  assign st_pop[S_VC0] = pick_vc0 || (drop_r && st_valid[S_VC0]);
-  assign st_pop[S_VC1] = pick_vc1;
+  assign st_pop[S_VC0] = pick_vc0 || (drop_r[0] && st_valid[S_VC0]);
+  assign st_pop[S_VC1] = pick_vc1 || (drop_r[1] && st_valid[S_VC1]);
 
   // A packet reserves credits for all its flits when its head leaves
   always_comb begin
@@ -242,8 +284,8 @@ module kh_net
       for (int vc = 0; vc < NUM_VC; vc++) begin
         credit_r[vc] <= CREDIT_W'(RX_CREDITS);
         busy_r[vc]   <= 1'b0;
+        drop_r[vc]   <= 1'b0;
       end
-      drop_r     <= 1'b0;
       last_vc1_r <= 1'b0;
     end else begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
@@ -253,9 +295,14 @@ module kh_net
         busy_r[send_vc] <= !send_flit.tail;
       end
       if (vc0_drop) begin
-        drop_r <= !st_entry[S_VC0].flit.tail;
-      end else if (drop_r && st_valid[S_VC0] && st_entry[S_VC0].flit.tail) begin
-        drop_r <= 1'b0;
+        drop_r[0] <= !st_entry[S_VC0].flit.tail;
+      end else if (drop_r[0] && st_valid[S_VC0] && st_entry[S_VC0].flit.tail) begin
+        drop_r[0] <= 1'b0;
+      end
+      if (vc1_drop) begin
+        drop_r[1] <= !st_entry[S_VC1].flit.tail;
+      end else if (drop_r[1] && st_valid[S_VC1] && st_entry[S_VC1].flit.tail) begin
+        drop_r[1] <= 1'b0;
       end
       if (pick_vc0) begin
         last_vc1_r <= 1'b0;
@@ -267,9 +314,12 @@ module kh_net
 
   // ---------------------------------------------------------------------------
   // TX OUTPUT REGISTER AND DEPARTURES
+  // A dropped first copy is reported as a plain departure. kh_rel ignores an expired report of
+  // attempt 0, which would leave the packet waiting forever, and as a departure the copy times
+  // out and is sent again like one lost in the fabric.
   logic depart_nxt;
 
-  assign depart_nxt = (send && send_flit.head && send_side.tracked) || vc0_drop;
+  assign depart_nxt = (send && send_flit.head && send_side.tracked) || vc0_drop || vc1_drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -293,8 +343,8 @@ module kh_net
       o_tx_data <= send_flit.data;
     end
     if (depart_nxt) begin
-      o_depart.tag        <= vc0_drop ? st_entry[S_VC0].side.tag : send_side.tag;
-      o_depart.expired    <= vc0_drop;
+      o_depart.tag        <= send_side.tag;
+      o_depart.expired    <= (vc0_drop || vc1_drop) && !send_side.first;
       o_depart.time_stamp <= i_time + 1'b1;
     end
   end
@@ -563,7 +613,7 @@ module kh_net
       o_ctr                  <= '0;
       o_ctr[CTR_TX_PACKETS]  <= send && send_flit.head;
       o_ctr[CTR_TX_FLITS]    <= send;
-      o_ctr[CTR_MBX_EXPIRED] <= vc0_drop;
+      o_ctr[CTR_MBX_EXPIRED] <= vc0_drop && vc0_mbx_expired;
       o_ctr[CTR_PATH_FAILED] <= fail_event;
     end
   end
@@ -608,6 +658,11 @@ module kh_net
   a_data_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_vc1 |-> st_entry[S_VC1].flit.head == !busy_r[1]);
+  a_one_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(vc0_drop && vc1_drop));
+  a_aged_not_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send && send_flit.head && !pick_ans |-> !aged[pick_vc0 ? S_VC0 : S_VC1]);
   a_quiet_no_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quiet_r && send && send_flit.head && !pick_ans |-> !send_side.tracked);

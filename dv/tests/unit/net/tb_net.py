@@ -31,7 +31,18 @@ CFG_FIELDS = (
     ("lifetime_written", 1),
 )
 
-SIDE_FIELDS = (("nflits", 5), ("tracked", 1), ("tag", 32), ("mbx", 1), ("first_time", 32), ("first", 1))
+SIDE_FIELDS = (
+    ("nflits", 5),
+    ("tracked", 1),
+    ("tag", 32),
+    ("mbx", 1),
+    ("first_time", 32),
+    ("first", 1),
+    ("req_time", 25),
+)
+REQ_MASK = (1 << 25) - 1
+# DRAIN once the quiet time after a reset is over, so the copy age bound D / 2 is far away
+RUN_DRAIN = 1 << 22
 
 
 def pack(fields, values):
@@ -51,13 +62,14 @@ def default_cfg(**changes):
         "path_fail_cnt": 3,
         "path_holddown": 200,
         "path_enable": 0xFFFF,
+        "run_drain": RUN_DRAIN,
     }
     cfg.update(changes)
     return cfg
 
 
 class Packet:
-    def __init__(self, stream, nflits, tag, tracked, mbx=False, first=False, first_time=0):
+    def __init__(self, stream, nflits, tag, tracked, mbx=False, first=False, first_time=0, req_time=None):
         self.stream = stream
         self.nflits = nflits
         self.tag = tag
@@ -65,6 +77,7 @@ class Packet:
         self.mbx = mbx
         self.first = first
         self.first_time = first_time
+        self.req_time = req_time  # None: the cycle its head is first offered, as kh_fmt stamps it
         self.flits = [random.getrandbits(512) for _ in range(nflits)]
         self.vc = 0 if stream == "vc0" else 1
 
@@ -78,6 +91,7 @@ class Packet:
                 "mbx": int(self.mbx),
                 "first_time": self.first_time,
                 "first": int(self.first),
+                "req_time": (self.req_time or 0) & REQ_MASK,
             },
         )
 
@@ -106,6 +120,8 @@ class StreamDriver:
             return
         packet = self.queue[0]
         head = int(self.index == 0)
+        if head and packet.req_time is None:
+            packet.req_time = cycle
         tail = int(self.index == packet.nflits - 1)
         self.valid.value = 1
         self.flit.value = (head << 513) | (tail << 512) | packet.flits[self.index]
@@ -134,6 +150,7 @@ class Tb:
         self.tx_open = [None, None]  # flits of the packet being received per VC
         self.tx_packets = []  # (cycle of head, vc, flits)
         self.departs = []
+        self.dropped_first = 0  # first copies dropped for their age, which report no expiry
         self.ctr_totals = {}
         # Fabric partner, RX side
         self.rx_credit = [CREDITS, CREDITS]
@@ -147,6 +164,8 @@ class Tb:
         self.vc1_hold = 0
         self.vc1_hold_prev = 0
         self.vc1_offered = False  # a VC1 flit was shown and not taken last cycle
+        self.after_quiet = False  # run_drain replaces drain from the second cycle after a reset
+        self.release_cycle = 0
         self.held_pops = []  # cycles of VC1 flits taken while held
         self.held_credits = 0  # VC1 credits returned for flits taken while held
         self.set_cfg(cfg or default_cfg())
@@ -171,7 +190,10 @@ class Tb:
 
     def set_cfg(self, cfg):
         self.cfg = cfg
-        self.dut.i_cfg.value = pack(CFG_FIELDS, cfg)
+        value = dict(cfg)
+        if self.after_quiet and cfg.get("run_drain") is not None:
+            value["drain"] = cfg["run_drain"]
+        self.dut.i_cfg.value = pack(CFG_FIELDS, value)
 
     @property
     def limit(self):
@@ -184,6 +206,8 @@ class Tb:
     async def reset(self, cycles=3):
         # The link partner is reset with the NIC, so it drops its returns and flits
         self.dut.i_rst_n.value = 0
+        self.after_quiet = False
+        self.set_cfg(self.cfg)
         self.dut.i_tx_credit.value = 0
         self.dut.i_rx_valid.value = 0
         for stream in self.streams.values():
@@ -203,6 +227,7 @@ class Tb:
         for stream in self.streams.values():
             stream.index = 0
         self.dut.i_rst_n.value = 1
+        self.release_cycle = self.cycle
 
     def check_reset_outputs(self):
         dut = self.dut
@@ -224,6 +249,9 @@ class Tb:
         dut = self.dut
         assert int(dut.i_rst_n.value) == 1
         self.dut.i_time.value = self.cycle & TIME_MASK
+        if not self.after_quiet and self.cycle >= self.release_cycle + 2:
+            self.after_quiet = True
+            self.set_cfg(self.cfg)
         self.add_ctr()
         self.monitor_tx()
         self.monitor_rx_credit()
@@ -345,7 +373,7 @@ class Tb:
         return (
             not any(stream.pending() for stream in self.streams.values())
             and self.tx_open == [None, None]
-            and accepted == len(self.tx_packets) + expired
+            and accepted == len(self.tx_packets) + expired + self.dropped_first
         )
 
     async def drain_credits(self):
