@@ -496,7 +496,7 @@ Times are in clock cycles.
      - quiet time D after the last copy of a packet sent more than once
 
 ``L``, ``W``, ``H`` and ``D`` must be equal on every node. Software must keep
-``L > W + H``, ``D > 2 * (W + H + M)`` where M is the longest memory write time, and ``TIMEOUT`` and
+``L > W + H``, ``D > 2 * (W + H + M)`` where M is the longest memory read or write time, and ``TIMEOUT`` and
 ``BACKOFF_BASE`` at least ``2 * NUM_TRACK`` cycles (see Timers below).
 
 Teardown, error log and counters
@@ -1061,7 +1061,8 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   ``MBX_EXPIRED``).
 - A copy of any tracked packet leaves no later than ``D / 2`` cycles (rounded
   down) after it was requested, which is its launch for a first copy and its
-  resend request for a later one. A copy that would leave later is dropped as
+  resend request for a later one, so the age of a WRITE or READ_RESP resend
+  includes its source read. A copy that would leave later is dropped as
   its head flit is about to leave, also while it waits for credits. A dropped
   first copy counts as sent and lost, so the packet times out and is sent
   again. A dropped later copy ends its packet as a mailbox copy stopped at the

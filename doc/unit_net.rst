@@ -63,7 +63,9 @@ status ``ECC`` and a deadline ``D`` ahead, at an event that comes after every
 request of the packet. A copy that leaves does so at most ``D / 2`` after its
 request, and it is written at the receiver ``W + H + M`` later. Software keeps
 ``D > 2 * (W + H + M)``, so the write lands before the completion. The bound
-does not rely on ``kh_rel`` seeing the departure during the drain.
+does not rely on ``kh_rel`` seeing the departure during the drain. A WRITE or
+READ_RESP resend spends one source read of its age inside ``kh_tx``, which is
+why M in that rule covers reads as well as writes.
 
 The modulo compare is exact while a copy is younger than 2^24 cycles (about
 42 ms at 400 MHz). ``DRAIN`` is 24 bits, so the bound is below 2^23, and a
