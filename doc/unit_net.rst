@@ -85,8 +85,11 @@ time and spares no resend that is past the bound.
 
 The departure check adds a 25-bit subtract on the arbiter path, parallel to
 the 32-bit mailbox subtract that was already there. The add of the bound is
-made as the head enters its FIFO, and the grace limit is registered, so no
-new path is longer than the existing one.
+made as the head enters its FIFO, and the grace limit is registered. We
+synthesized ``kh_net`` alone at the large build with the block's
+configuration after this change. It meets 2,500 ps at the slow corner with
+580.3 ps of setup slack (38,538 cells, 7,564 flops), and the worst path is
+the path choice from ``i_path_avoid`` to ``o_path_id``.
 
 Paths
 -----
