@@ -172,8 +172,7 @@ Resend lane
 A resend in the same queues as new packets waited for every packet ahead of
 it. On a loaded port the landing buffer holds about 15 landed 1 KiB packets,
 and a READ_REQ resend, which reads nothing, left some 500 cycles after it was
-requested. The fabric cannot tell this from a late timer. Resends and cancels
-therefore take a lane of their own:
+requested. Resends and cancels therefore take a lane of their own:
 
 - ``kh_tx_sched`` takes every resend from ``kh_rel`` into an 8-entry queue in
   the cycle it is offered, because ``kh_rel`` has at most 8 resends out. The
@@ -186,10 +185,11 @@ therefore take a lane of their own:
 - The intake of ``kh_tx_src`` loads a due fault retry first, then a resend,
   then a new packet. A new packet is loaded only when its landing lines and
   one more whole packet (17 lines) are free and the 32-entry queue has a
-  slot, so it never holds the intake while it waits for space, and a resend
-  always finds room for its lines. A due retry of a new packet follows the
-  same rule.
-- A resend or cancel goes into a 4-entry resend queue after its first burst.
+  slot, so it never holds the intake while it waits for space, and the next
+  resend always finds room for its lines. A due retry of a new packet follows
+  the same rule.
+- A resend or cancel goes into a 4-entry resend queue with its first burst,
+  or at once when it reads nothing.
   Its slots follow the 32 queue slots in the landing bookkeeping, and the
   slot number on the memory tag is 6 bits wide.
 - At the launch stage a landed resend or cancel goes ahead of the queue head.
