@@ -1064,9 +1064,8 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   resend request for a later one, so the age of a WRITE or READ_RESP resend
   includes its source read. A copy that would leave later is dropped as
   its head flit is about to leave, also while it waits for credits. A dropped
-  first copy counts as sent and lost, so the packet times out and is sent
-  again. A dropped later copy ends its packet as a mailbox copy stopped at the
-  retry stop does. A first copy
+  copy counts as sent and lost, so the packet times out and is sent again
+  within ``RETRY_LIMIT``. A first copy
   held by the quiet time after reset counts its age from the end of the quiet
   time. A lost tracking word ends its packet ``D`` cycles after a time later
   than every request of it, so with ``D > 2 * (W + H + M)`` a copy that

@@ -44,18 +44,24 @@ Every tracked copy, first or later, on VC0 and VC1, must leave within
 low 25 bits of ``TIME`` (``req_time``). ``kh_fmt`` stamps a first copy with
 its launch cycle, and a resend keeps the cycle in which its launcher took the
 request from ``kh_rel``, which is one cycle after ``kh_rel`` posted it,
-because both launchers take every resend at once. As the head enters its
-FIFO we compute ``req_time + DRAIN / 2`` modulo 2^25, and a head picked at a
-cycle at or past that value is dropped like an expired mailbox copy: the
+because both launchers take every resend at once. A register holds the
+current cycle less ``DRAIN / 2`` modulo 2^25, made from ``DRAIN`` as it
+stands, and a head picked in a cycle in which that value is at or past its
+``req_time`` is dropped like an expired mailbox copy. The
 packet is consumed without using the port or a credit, and ``o_depart``
-reports it with ``expired`` set. ``MBX_EXPIRED`` counts only the mailbox
-retry stop.
+reports it as a departure with ``expired`` clear, so ``kh_rel`` takes the
+copy as lost in the fabric and sends the packet again after its timeout.
+Only the mailbox retry stop sets ``expired``, and ``MBX_EXPIRED`` counts only
+those drops.
 
-A dropped first copy is reported with ``expired`` clear. ``kh_rel`` acts on
-an expired report only for an entry in RESEND, so an expired first copy
-would leave its entry waiting for a departure that never comes. As a plain
-departure the copy counts as lost in the fabric, and the packet times out
-and is sent again.
+We report a plain departure rather than an expired copy for two reasons.
+``kh_rel`` acts on an expired report only for an entry in RESEND, so an
+expired first copy would leave its entry waiting for a departure that never
+comes. And an expired later copy ends its packet with TIMEOUT at once, so a
+credit hold longer than ``D / 2`` would fail operations that a retry
+completes (``test_b_hold_reads_both_ways`` holds B responses for 3,000
+cycles with ``DRAIN`` 1,536 and failed that way). As a departure the drain
+also counts from the drop, which can only delay a completion.
 
 We chose ``D / 2`` because it needs no register beyond ``DRAIN``. When
 ``kh_rel`` loses a tracking word it writes the packet back as DRAIN with
@@ -84,8 +90,8 @@ a resend needs a departure, so this counts its age from the end of the quiet
 time and spares no resend that is past the bound.
 
 The departure check adds a 25-bit subtract on the arbiter path, parallel to
-the 32-bit mailbox subtract that was already there. The add of the bound is
-made as the head enters its FIFO, and the grace limit is registered. We
+the 32-bit mailbox subtract that was already there. The cycle less the bound
+and the grace limit are registered. We
 synthesized ``kh_net`` alone at the large build with the block's
 configuration after this change. It meets 2,500 ps at the slow corner with
 580.3 ps of setup slack (38,538 cells, 7,564 flops), and the worst path is
@@ -156,10 +162,10 @@ after it, so the age bound stays out of the way.
 
 ``tx_age_bound`` runs with ``DRAIN`` 400. On an idle port it offers tracked
 3-flit copies on VC0 and VC1 whose age at departure is 199, 200, 201 and 240,
-each followed by an untracked packet. The first two leave and report their
-departure, the others are dropped and reported as expired with the same
-time, and the packet behind each one leaves whole. A first copy at age 201
-is dropped and reported with ``expired`` clear. Then every VC0 credit is
+each followed by an untracked packet, and first copies on VC0 at the same
+ages. The first two of each set leave, the others are dropped, every one
+reports a departure in the same cycle with ``expired`` clear, and the packet
+behind each one leaves whole. Then every VC0 credit is
 held: a tracked copy at the head is dropped at age 201 while no credit has
 returned, and the copy behind it, offered 51 cycles later, leaves once
 credits return, at an age between 161 and 200. ``MBX_EXPIRED`` stays zero.

@@ -76,10 +76,9 @@ module kh_net
 
   // Stream entry held in front of the arbiter
   typedef struct packed {
-    kh_flit_t              flit;
-    kh_tx_side_t           side;
-    logic [TIME_W-1:0]     deadline;      // last pick cycle of a mailbox copy
-    logic [REQ_TIME_W-1:0] age_deadline;  // last pick cycle of any tracked copy, modulo 2^25
+    kh_flit_t          flit;
+    kh_tx_side_t       side;
+    logic [TIME_W-1:0] deadline;  // last pick cycle of a mailbox copy
   } stream_entry_t;
 
   typedef struct packed {
@@ -98,21 +97,21 @@ module kh_net
 
   // ---------------------------------------------------------------------------
   // TX INPUT STAGE
-  logic          [    TIME_W-1:0] limit_r;  // L - W - H
-  logic          [REQ_TIME_W-1:0] bound_r;  // D / 2
-  logic          [   STREAMS-1:0] in_valid;
-  logic          [   STREAMS-1:0] in_ready;
-  stream_entry_t                  in_entry              [STREAMS];
-  logic          [   STREAMS-1:0] st_valid;
-  logic          [   STREAMS-1:0] st_pop;
-  stream_entry_t                  st_entry              [STREAMS];
+  logic [TIME_W-1:0] limit_r;  // L - W - H
+  logic [REQ_TIME_W-1:0] age_base_r;  // this cycle less D / 2, modulo 2^25
+  logic [STREAMS-1:0] in_valid;
+  logic [STREAMS-1:0] in_ready;
+  stream_entry_t in_entry[STREAMS];
+  logic [STREAMS-1:0] st_valid;
+  logic [STREAMS-1:0] st_pop;
+  stream_entry_t st_entry[STREAMS];
   // verilator lint_off UNUSEDSIGNAL
-  logic          [IN_COUNT_W-1:0] st_count              [STREAMS];  // occupancy, not needed
+  logic [IN_COUNT_W-1:0] st_count[STREAMS];  // occupancy, not needed
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge i_clk) begin
     limit_r <= i_cfg.lifetime - TIME_W'(i_cfg.fabric_lat) - TIME_W'(i_cfg.rx_hold);
-    bound_r <= REQ_TIME_W'(i_cfg.drain >> 1);
+    age_base_r <= REQ_TIME_W'(i_time + 1'b1) - REQ_TIME_W'(i_cfg.drain >> 1);
   end
 
   // QUIET TIME AFTER RESET
@@ -151,20 +150,14 @@ module kh_net
   assign o_vc1_ready = in_ready[S_VC1];
 
   always_comb begin
-    in_entry[S_ANS] = '{flit: i_ans_flit, side: '0, deadline: '0, age_deadline: '0};
+    in_entry[S_ANS] = '{flit: i_ans_flit, side: '0, deadline: '0};
     in_entry[S_ANS].side.nflits = FLIT_CNT_W'(1);
     in_entry[S_VC0] = '{
         flit: i_vc0_flit,
         side: i_vc0_side,
-        deadline: i_vc0_side.first_time + limit_r,
-        age_deadline: i_vc0_side.req_time + bound_r
+        deadline: i_vc0_side.first_time + limit_r
     };
-    in_entry[S_VC1] = '{
-        flit: i_vc1_flit,
-        side: i_vc1_side,
-        deadline: '0,
-        age_deadline: i_vc1_side.req_time + bound_r
-    };
+    in_entry[S_VC1] = '{flit: i_vc1_flit, side: i_vc1_side, deadline: '0};
   end
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
@@ -218,12 +211,13 @@ module kh_net
       i_time - st_entry[S_VC0].deadline
   ) >= 0;
 
-  // Every tracked copy must leave within D / 2 of its launch or resend request. The age is taken
-  // modulo 2^25, which is exact for ages below 2^24.
+  // Every tracked copy must leave within D / 2 of its launch or resend request, so a head picked
+  // in cycle a is dropped when a - D / 2 is at or past its request. The age is taken modulo 2^25,
+  // which is exact for ages below 2^24, and DRAIN is used as it stands.
   for (genvar stream = S_VC0; stream <= S_VC1; stream++) begin : g_age
     logic [REQ_TIME_W-1:0] past;
 
-    assign past = i_time[REQ_TIME_W-1:0] - st_entry[stream].age_deadline;
+    assign past = age_base_r - st_entry[stream].side.req_time;
     assign aged[stream] = st_entry[stream].side.tracked && !grace_r && !past[REQ_TIME_W-1];
   end
   assign aged[S_ANS] = 1'b0;
@@ -314,9 +308,9 @@ module kh_net
 
   // ---------------------------------------------------------------------------
   // TX OUTPUT REGISTER AND DEPARTURES
-  // A dropped first copy is reported as a plain departure. kh_rel ignores an expired report of
-  // attempt 0, which would leave the packet waiting forever, and as a departure the copy times
-  // out and is sent again like one lost in the fabric.
+  // A copy dropped for its age is reported as a plain departure, so kh_rel takes it as lost in
+  // the fabric and sends the packet again after its timeout. Only the mailbox retry stop
+  // reports an expired copy, which ends the packet.
   logic depart_nxt;
 
   assign depart_nxt = (send && send_flit.head && send_side.tracked) || vc0_drop || vc1_drop;
@@ -344,7 +338,7 @@ module kh_net
     end
     if (depart_nxt) begin
       o_depart.tag        <= send_side.tag;
-      o_depart.expired    <= (vc0_drop || vc1_drop) && !send_side.first;
+      o_depart.expired    <= vc0_drop && vc0_mbx_expired;
       o_depart.time_stamp <= i_time + 1'b1;
     end
   end

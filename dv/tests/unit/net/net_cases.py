@@ -222,7 +222,7 @@ async def mbx_retry_stop(dut):
 
 @cocotb.test()
 async def tx_age_bound(dut):
-    """A tracked copy leaves at most D / 2 after its request, or it is dropped and reported as expired."""
+    """A tracked copy leaves at most D / 2 after its request, or it is dropped and reported as departed."""
     random.seed(19)
     drain = 400
     bound = drain // 2
@@ -231,37 +231,26 @@ async def tx_age_bound(dut):
     for _ in range(10):
         await tb.step()
 
-    # Idle port: a head offered in the next cycle leaves three cycles from now
-    for stream in ("vc0", "vc1"):
+    # Idle port: a head offered in the next cycle leaves three cycles from now. Later copies on
+    # both VCs and first copies, each followed by an untracked packet.
+    cases = [(stream, False) for stream in ("vc0", "vc1")] + [("vc0", True)]
+    for stream, first in cases:
         for age in (bound - 1, bound, bound + 1, bound + 40):
             departure = tb.cycle + 3
-            copy = Packet(stream, 3, random.getrandbits(32), tracked=True, req_time=(departure - age) & REQ_MASK)
+            copy = Packet(stream, 3, random.getrandbits(32), tracked=True, first=first,
+                          req_time=(departure - age) & REQ_MASK)
             follower = Packet(stream, 2, random.getrandbits(32), tracked=False)
             tb.streams[stream].queue.extend([copy, follower])
+            tb.dropped += int(age > bound)
             await tb.run_until(tb.tx_idle, 100, "age bound")
             for _ in range(3):
                 await tb.step()
             report = [d for d in tb.departs if d["tag"] == copy.tag]
-            assert len(report) == 1, (stream, age, report)
-            assert report[0]["time"] == departure, (stream, age, report)
-            assert report[0]["expired"] == int(age > bound), (stream, age, report)
-            assert (head_cycle(tb, copy) is None) == (age > bound), (stream, age)
+            assert len(report) == 1, (stream, first, age, report)
+            assert report[0]["time"] == departure and report[0]["expired"] == 0, (stream, first, age, report)
+            assert (head_cycle(tb, copy) is None) == (age > bound), (stream, first, age)
             assert head_cycle(tb, follower) is not None, f"{stream}: packet behind a dropped copy lost"
     assert tb.ctr_totals.get(CTR_MBX_EXPIRED, 0) == 0
-
-    # A first copy past the bound is dropped too, but reported as a departure
-    for age in (bound, bound + 1):
-        departure = tb.cycle + 3
-        copy = Packet("vc0", 2, random.getrandbits(32), tracked=True, first=True,
-                      req_time=(departure - age) & REQ_MASK)
-        tb.streams["vc0"].queue.append(copy)
-        await tb.run_until(lambda: any(d["tag"] == copy.tag for d in tb.departs), 100, "first copy")
-        for _ in range(5):
-            await tb.step()
-        report = [d for d in tb.departs if d["tag"] == copy.tag]
-        assert len(report) == 1 and report[0]["expired"] == 0 and report[0]["time"] == departure, (age, report)
-        assert (head_cycle(tb, copy) is None) == (age > bound), age
-        tb.dropped_first += int(age > bound)
 
     # Credits withheld: the head is dropped once it is past the bound, without a credit, and the
     # copy behind it, still under the bound when credits return, leaves
@@ -272,16 +261,18 @@ async def tx_age_bound(dut):
     await tb.run_until(lambda: not tb.streams["vc0"].queue, 300, "filler")
     held = Packet("vc0", 2, 0x300, tracked=True)
     tb.streams["vc0"].queue.append(held)
+    tb.dropped += 1
     for _ in range(50):
         await tb.step()
     under = Packet("vc0", 2, 0x301, tracked=True)
     tb.streams["vc0"].queue.append(under)
     await tb.run_until(lambda: any(d["tag"] == held.tag for d in tb.departs), bound + 20, "held copy dropped")
     report = next(d for d in tb.departs if d["tag"] == held.tag)
-    assert report["expired"] == 1 and (report["time"] - held.req_time) & REQ_MASK == bound + 1, report
+    assert report["expired"] == 0 and (report["time"] - held.req_time) & REQ_MASK == bound + 1, report
     assert tb.tx_outstanding[0] == CREDITS, "a credit came back while held"
     for _ in range(20):
         await tb.step()
+    assert head_cycle(tb, held) is None and not any(d["tag"] == under.tag for d in tb.departs)
     tb.credit_hold = False
     await tb.run_until(tb.tx_idle, 200, "copy under the bound")
     for _ in range(3):

@@ -150,7 +150,7 @@ class Tb:
         self.tx_open = [None, None]  # flits of the packet being received per VC
         self.tx_packets = []  # (cycle of head, vc, flits)
         self.departs = []
-        self.dropped_first = 0  # first copies dropped for their age, which report no expiry
+        self.dropped = 0  # copies dropped for their age, which report a plain departure
         self.ctr_totals = {}
         # Fabric partner, RX side
         self.rx_credit = [CREDITS, CREDITS]
@@ -373,7 +373,7 @@ class Tb:
         return (
             not any(stream.pending() for stream in self.streams.values())
             and self.tx_open == [None, None]
-            and accepted == len(self.tx_packets) + expired + self.dropped_first
+            and accepted == len(self.tx_packets) + expired + self.dropped
         )
 
     async def drain_credits(self):
