@@ -383,6 +383,13 @@ no latch and no constant or self-held flop.
      - 31,125
      - 49
 
+After the resend lane was added we synthesized ``kh_tx`` alone at the small
+build sizes with the same configuration. It meets 2,500 ps at the slow corner
+with 513.4 ps of setup slack, again on the pointer RAM read-modify-write path
+of ``kh_tx_db``, and the worst path ending at a flop of ``kh_tx_src`` has
+859.4 ps (230,056 cells, 36,990 flops). The large build has not been
+synthesized since.
+
 In whole-chip synthesis before the split, ABC was still mapping the single
 table module after more than half an hour. ``kh_tx_count`` still takes most of
 the time. Most of its cells are the 24-bit read trees of the issued, total and
