@@ -1048,10 +1048,10 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   and a WRITE or READ_RESP copy then reads its payload from memory again, so
   it leaves one source read later. While answers arrive on every cycle, the
   timers get one issue slot in 16, and a resend can come up to 18 cycles
-  later for each packet due in the same 32 cycles. A resend passes every new
-  packet that waits inside the NIC, so apart from that source read its copy
-  waits only for credits, for answers on VC1 and for at most 64 flits of its
-  VC that were staged for the fabric port before it.
+  later for each packet due in the same 32 cycles. A resend is not queued
+  behind the new packets that wait inside the NIC, so apart from that source
+  read its copy waits only for credits, for answers on VC1 and for at most 64
+  flits of its VC that were staged for the fabric port before it.
 - When a packet's attempts reach ``RETRY_LIMIT``, the packet fails with
   ``TIMEOUT`` or with the code of its last NACK. NACK PROT fails it at once.
 - A mailbox packet also fails with ``TIMEOUT``, without a further copy, once
