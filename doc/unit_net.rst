@@ -94,8 +94,11 @@ the 32-bit mailbox subtract that was already there. The cycle less the bound
 and the grace limit are registered. We
 synthesized ``kh_net`` alone at the large build with the block's
 configuration after this change. It meets 2,500 ps at the slow corner with
-580.3 ps of setup slack (38,538 cells, 7,564 flops), and the worst path is
-the path choice from ``i_path_avoid`` to ``o_path_id``.
+467.5 ps of setup slack (38,380 cells, 7,564 flops), and the worst path is
+the path choice from ``i_path_avoid`` to ``o_path_id``. Every path into the
+arbiter state (credits, busy and drop flags, departure report, output
+register) has at least 952 ps, and the worst of them starts at ``i_time`` for
+the mailbox stop.
 
 Paths
 -----
