@@ -47,10 +47,10 @@ request from ``kh_rel``, which is one cycle after ``kh_rel`` posted it,
 because both launchers take every resend at once. A register holds the
 current cycle less ``DRAIN / 2`` modulo 2^25, made from ``DRAIN`` as it
 stands, and a head picked in a cycle in which that value is at or past its
-``req_time`` is dropped like an expired mailbox copy. The
-packet is consumed without using the port or a credit, and ``o_depart``
-reports it as a departure with ``expired`` clear, so ``kh_rel`` takes the
-copy as lost in the fabric and sends the packet again after its timeout.
+``req_time`` is dropped like an expired mailbox copy. The packet is consumed
+without using the port or a credit, and ``o_depart`` reports it as a
+departure with ``expired`` clear, so ``kh_rel`` takes the copy as lost in the
+fabric and sends the packet again after its timeout.
 Only the mailbox retry stop sets ``expired``, and ``MBX_EXPIRED`` counts only
 those drops.
 
@@ -59,8 +59,9 @@ We report a plain departure rather than an expired copy for two reasons.
 expired first copy would leave its entry waiting for a departure that never
 comes. And an expired later copy ends its packet with TIMEOUT at once, so a
 credit hold longer than ``D / 2`` would fail operations that a retry
-completes (``test_b_hold_reads_both_ways`` holds B responses for 3,000
-cycles with ``DRAIN`` 1,536 and failed that way). As a departure the drain
+completes. ``test_b_hold_reads_both_ways`` holds B responses for 3,000
+cycles with ``DRAIN`` 1,536, and with expired reports its two WRITEs ended
+with TIMEOUT. As a departure the drain
 also counts from the drop, which can only delay a completion.
 
 We chose ``D / 2`` because it needs no register beyond ``DRAIN``. When
@@ -91,9 +92,8 @@ time and spares no resend that is past the bound.
 
 The departure check adds a 25-bit subtract on the arbiter path, parallel to
 the 32-bit mailbox subtract that was already there. The cycle less the bound
-and the grace limit are registered. We
-synthesized ``kh_net`` alone at the large build with the block's
-configuration after this change. It meets 2,500 ps at the slow corner with
+and the grace limit are registered. We synthesized ``kh_net`` alone at the
+large build with the block's configuration after this change. It meets 2,500 ps at the slow corner with
 467.5 ps of setup slack (38,380 cells, 7,564 flops), and the worst path is
 the path choice from ``i_path_avoid`` to ``o_path_id``. Every path into the
 arbiter state (credits, busy and drop flags, departure report, output
