@@ -85,7 +85,9 @@ Control class room
 Bulk grants stop at 28 outstanding IDs and at two bursts waiting in the order
 FIFO. This keeps four IDs and six order entries for the control class, so a
 control write whose first beat is ready at cycle t has ``o_m_awvalid`` at
-t + 1 while the AW channel is accepting, behind any amount of bulk traffic.
+t + 1 or t + 2 while the AW channel is accepting, behind any amount of bulk
+traffic. The second cycle is taken when the other control client is granted
+first, because the class grants one burst per cycle round-robin.
 
 Signalling
 ----------

@@ -463,6 +463,10 @@ the behavioural array behind a ``kh_ram_ecc_1r1w``, and the tests check
      - two flipped bits in each way of a set holding a delivered message: the
        copy and a new message get NACK BUSY with a report per lookup, no
        second write, BUSY still just before ``L + H`` and the set taken after
+   * - ``poison_delivery_and_clear``
+     - a pending message whose way goes bad is delivered into the poisoned
+       set, and the later clear of the poison leaves its way alone: the slot
+       is written once and the message ACKed once
    * - ``proto_*``
      - the protocol model counterexamples below
 
