@@ -137,7 +137,8 @@ FIFOs
 -----
 
 ``kh_fifo`` (flops) and ``kh_fifo_ram`` (``kh_ram_1r1w`` storage, meant for
-64 or more entries of 512 bits) have the same ports.
+64 or more entries of 512 bits) share these ports. ``kh_fifo_ram`` adds the
+three ECC report outputs at the end of the table.
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +158,12 @@ FIFOs
    * - ``o_count``
      - ``$clog2(DEPTH+1)``
      - out
+   * - ``o_corrected``, ``o_lost``
+     - 1
+     - out
+   * - ``o_lost_addr``
+     - ``$clog2(DEPTH)``
+     - out
 
 - Exactly ``DEPTH`` entries fit, for any ``DEPTH`` of 2 or more.
 - ``o_ready`` is a registered not-full flag gated by ``i_rst_n``. It never
@@ -169,6 +176,27 @@ FIFOs
 - ``kh_fifo_ram`` keeps two output entries in flops, so ``o_data`` comes from
   a register. A push skips the RAM when nothing older is in the RAM or being
   read from it.
+
+ECC option
+~~~~~~~~~~
+
+With ``ECC`` set, ``kh_fifo_ram`` stores ``{check, data}`` code words of
+``WIDTH + CHECK_W`` bits (``kh_secded_enc`` on the write, ``kh_secded_dec`` in
+the cycle after the RAM read), and ``WIDTH`` must be at least 4. Words that
+skip the RAM are never encoded. The reports refer to the RAM read that lands
+in the cycle they are asserted.
+
+- A corrected word continues to the output with its data repaired, and
+  ``o_corrected`` pulses.
+- An uncorrectable word is dropped. ``o_lost`` pulses with the word's RAM slot
+  on ``o_lost_addr``, ``o_count`` goes down as for a pop, and the next word is
+  read in the same cycle. The output buffer does not wait for a dropped word,
+  so ``o_valid`` can be low for a cycle while ``o_count`` is not zero.
+- Without ``ECC`` the three reports are tied low and ``o_valid`` is high
+  exactly when ``o_count`` is not zero.
+
+The free list of ``kh_rel`` uses the option. Its code word is reached by a
+testbench as ``u_ram.g_behav.mem_r[slot]`` under the FIFO instance.
 
 Arbiters
 --------
@@ -258,4 +286,9 @@ fakeram7_64x21). The SECDED pair is checked for every single and double error
 at 32 and 64 data bits, and for every single and 3,000 random double errors at
 512. The ECC RAM test flips stored bits through the array. The FIFO, arbiter
 and CRC tests add random stalls and a reset in mid-traffic, and the CRC is
-compared with ``zlib.crc32``.
+compared with ``zlib.crc32``. The ECC FIFO runs the plain FIFO test, and a
+second test flips one or two bits of words waiting in its RAM and checks the
+reports, the slot of each dropped word, the count and the order of the rest.
+
+The FIFOs also carry bound checkers and formal proofs, described in the
+formal verification notes.

@@ -108,12 +108,37 @@ def test_fifo():
 def test_fifo_ram():
     run(
         toplevel="kh_fifo_ram",
-        sources=src("kh_ram_1r1w", "kh_fifo_ram"),
+        sources=src("kh_ram_1r1w", "kh_secded_enc", "kh_secded_dec", "kh_fifo_ram"),
         module="tb_fifo",
         test_dir=HERE,
         build_name="common/fifo_ram",
         parameters={"WIDTH": 64, "DEPTH": 16},
         seed=108,
+    )
+
+
+def test_fifo_ram_ecc():
+    run(
+        toplevel="kh_fifo_ram",
+        sources=src("kh_ram_1r1w", "kh_secded_enc", "kh_secded_dec", "kh_fifo_ram"),
+        module="tb_fifo_ecc",
+        test_dir=HERE,
+        build_name="common/fifo_ram_ecc",
+        parameters={"WIDTH": 28, "DEPTH": 16, "ECC": 1},
+        seed=112,
+    )
+
+
+def test_fifo_ram_ecc_traffic():
+    """The ECC build must keep the plain FIFO's ordering, flags and throughput."""
+    run(
+        toplevel="kh_fifo_ram",
+        sources=src("kh_ram_1r1w", "kh_secded_enc", "kh_secded_dec", "kh_fifo_ram"),
+        module="tb_fifo",
+        test_dir=HERE,
+        build_name="common/fifo_ram_ecc",
+        parameters={"WIDTH": 28, "DEPTH": 16, "ECC": 1},
+        seed=113,
     )
 
 
