@@ -1,5 +1,4 @@
 rel/kh_rel_pkg.sv
-rel/kh_rel_free_fifo.sv
 rel/kh_rel_free.sv
 rel/kh_rel_wheel.sv
 rel/kh_rel_rescue.sv

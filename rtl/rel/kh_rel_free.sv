@@ -47,6 +47,9 @@ module kh_rel_free
   logic fifo_pop;
   logic [OFFER_W-1:0] fifo_out_bits;
   logic [IDX_W-1:0] fifo_lost_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(NUM_TRACK+1)-1:0] fifo_count;  // the list never fills
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_pkt_tag_valid = offer_valid_r[0] && i_rst_n;
   assign o_tx_tag_valid = offer_valid_r[1] && i_rst_n;
@@ -105,9 +108,10 @@ module kh_rel_free
 
   // FREED ENTRIES
   // The FIFO holds every index at most once, so it never fills.
-  kh_rel_free_fifo #(
+  kh_fifo_ram #(
       .WIDTH(OFFER_W),
-      .DEPTH(NUM_TRACK)
+      .DEPTH(NUM_TRACK),
+      .ECC  (1'b1)
   ) u_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -117,6 +121,7 @@ module kh_rel_free
       .o_valid    (fifo_valid),
       .i_ready    (fifo_pop),
       .o_data     (fifo_out_bits),
+      .o_count    (fifo_count),
       .o_corrected(o_ecc_corrected),
       .o_lost     (o_ecc_lost),
       .o_lost_addr(fifo_lost_addr)
