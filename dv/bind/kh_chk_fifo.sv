@@ -1,0 +1,80 @@
+// Tracked-value checker bound into every kh_fifo.
+module kh_chk_fifo #(
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 4
+) (
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_valid,
+    input logic                       o_ready,
+    input logic [          WIDTH-1:0] i_data,
+    input logic                       o_valid,
+    input logic                       i_ready,
+    input logic [          WIDTH-1:0] o_data,
+    input logic [$clog2(DEPTH+1)-1:0] o_count
+);
+
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  // SHADOW
+  // The next push is tracked whenever no word is, so every word in a gap-free stream gets its turn.
+  logic [COUNT_W-1:0] held_r;
+  logic               tracking_r;
+  logic [  WIDTH-1:0] tracked_r;
+  logic [COUNT_W-1:0] ahead_r;  // entries older than the tracked one still inside
+
+  logic               push;
+  logic               pop;
+
+  assign push = i_valid && o_ready;
+  assign pop  = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r     <= '0;
+      tracking_r <= 1'b0;
+    end else begin
+      held_r <= held_r + COUNT_W'(push) - COUNT_W'(pop);
+      if (!tracking_r && push) begin
+        tracking_r <= 1'b1;
+        tracked_r  <= i_data;
+        ahead_r    <= held_r - COUNT_W'(pop);
+      end else if (tracking_r && pop) begin
+        if (ahead_r == '0) begin
+          tracking_r <= 1'b0;
+        end else begin
+          ahead_r <= ahead_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+  a_fifo_count_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count == held_r);
+  a_fifo_ready_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (held_r < COUNT_W'(DEPTH)));
+  a_fifo_valid_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (held_r != '0));
+  a_fifo_tracked_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracking_r |-> ahead_r < held_r);
+  a_fifo_tracked_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tracking_r && ahead_r == '0 |-> o_data == tracked_r);
+
+endmodule
+
+bind kh_fifo kh_chk_fifo #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_chk_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_valid),
+    .o_ready(o_ready),
+    .i_data (i_data),
+    .o_valid(o_valid),
+    .i_ready(i_ready),
+    .o_data (o_data),
+    .o_count(o_count)
+);
