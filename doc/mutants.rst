@@ -40,8 +40,8 @@ README with the date of the tree it ran on.
 Survivors
 ---------
 
-One row survives its test and is waived with the reason below. No eqy or mcy
-run was made for it.
+One row survives its test. It is proved equivalent to the original by eqy, so
+no waiver is used.
 
 .. list-table::
    :header-rows: 1
@@ -57,6 +57,14 @@ run was made for it.
      - A context line reaches this write only for a VI below ``NUM_VI``, so the
        two extra index bits are always zero and the write goes to the same
        flop.
+
+``make formal`` runs the proof from ``dv/formal/host_if_mutant1.eqy``. It
+compares ``kh_host_if`` with the row applied against the original at the small
+build's parameters (``NUM_VI`` 32), with the submodules, which the row does not
+touch, as black boxes. The result is PASS, in 23 s. The row is run at the
+small build by its unit test as well. At the large build (``NUM_VI`` 256) the
+mutated line does not elaborate in slang, because its index range reaches
+past the eight bits of ``ctx_vi``, so no proof is made there.
 
 Rows that left the table
 ------------------------

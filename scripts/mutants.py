@@ -3,6 +3,7 @@
 
 draw UNIT:C:D...  add C control and D data rows for units that have none yet
 run           apply each enabled row to a copy of rtl/ and run its test
+copy ID DIR   write a copy of rtl/ with row ID applied to DIR/rtl, for an equivalence proof
 """
 
 import argparse
@@ -254,6 +255,22 @@ def run(jobs, ids=None):
     return 1 if bad else 0
 
 
+def copy(row_id, out_dir):
+    rows = [row for row in read_table() if row["id"] == row_id]
+    if not rows:
+        print(f"mutant {row_id} is not in the table")
+        return 1
+    rtl_dir = Path(out_dir) / "rtl"
+    shutil.rmtree(rtl_dir, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", rtl_dir)
+    try:
+        apply(rows[0], rtl_dir)
+    except ValueError as error:
+        print(error)
+        return 1
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -263,7 +280,12 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
+    copy_parser = sub.add_parser("copy")
+    copy_parser.add_argument("id", help="row to apply")
+    copy_parser.add_argument("dir", help="folder that gets the mutated rtl/")
     args = parser.parse_args()
+    if args.command == "copy":
+        return copy(args.id, args.dir)
     if args.command == "draw":
         draw(args.units, args.more)
         return 0
