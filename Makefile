@@ -3,7 +3,7 @@ SHELL := /bin/bash
 JOBS ?= $(shell nproc)
 PYTEST := python3 -m pytest -q -p no:cacheprovider
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all lint test elab model formal mutants clean
 
 all: lint test elab
 
@@ -21,6 +21,9 @@ elab:
 
 model:
 	dv/murphi/run.sh
+
+formal:
+	scripts/formal.sh
 
 mutants:
 	python3 scripts/mutants.py run
