@@ -5,12 +5,14 @@ We prove with SymbiYosys, at small sizes, the properties that simulation
 misses most easily: ordering, exclusive ownership, nothing lost or duplicated,
 and progress within a bound. Every proof lives in ``dv/formal``. ``make
 formal`` runs ``scripts/formal.sh``, which runs each task of every
-``dv/formal/*.sby`` file and every ``dv/formal/*.eqy`` file, two at a time,
-and prints one line per proof with its result, its time and its log under
-``build/formal``. The target fails unless every proof ends in ``PASS``. A
-failed, undecided, erroring or timed-out proof (600 s by default,
+``dv/formal/*.sby`` file and every ``dv/formal/*.eqy`` file, two at a time
+(``FORMAL_JOBS``), and prints one line per proof with its result, its time and
+its log under ``build/formal``. The target fails unless every proof ends in
+``PASS``. A failed, undecided, erroring or timed-out proof (600 s by default,
 ``FORMAL_TIMEOUT``) fails it, and so does a model that contains no assertion,
-because SymbiYosys passes such a model.
+because SymbiYosys passes such a model. SymbiYosys runs in the folder of its
+``.sby`` file, so ``[files]`` paths start there, and eqy runs from the
+repository root.
 
 Method
 ------
