@@ -73,8 +73,11 @@ double error are covered by the SECDED unit tests.
 The free list proof drives ``kh_rel_free`` with free take and free inputs. A
 shadow live bit and the generation of the last free are kept for each index.
 kh_rel frees only an index that a launcher holds, which the proof assumes and
-the bound checker asserts in every kh_rel simulation. The free list RAM has no
-faults in this proof.
+the bound checker asserts in every kh_rel simulation. Generation bits above
+bit 2 only pass through the list, so the proof holds them at zero to stay
+short. It runs at ``NUM_TRACK`` 5, the smallest size at which the list RAM is
+written. At 4 the offers are refilled from the list before it holds more than
+its two output entries. The free list RAM has no faults in this proof.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +96,7 @@ faults in this proof.
      - tracked value across corrections and drops, exact count and
        ``o_ready``, refill after a gap, reports only for faulted words
    * - ``rel_free``
-     - ``kh_rel_free``, ``NUM_TRACK`` 4
+     - ``kh_rel_free``, ``NUM_TRACK`` 5
      - an index is taken only while not live, the two offers taken in one
        cycle differ, an index comes back with the generation it was freed
        with, and after ``NUM_TRACK + 3`` cycles of both launchers ready with
@@ -109,8 +112,17 @@ it. The free list checker counts dropped words and allows for them in the
 return check, and its return bound is also ``NUM_TRACK + 3`` cycles.
 
 Message records are handed out by ``kh_tx`` and not by ``kh_rel``, so this
-proof does not cover them. A ``kh_rel_free`` proof at ``NUM_TRACK`` 8 did not
-finish in 10 minutes and is not part of ``make formal``.
+proof does not cover them. Two more free list proofs did not finish and are
+not part of ``make formal``:
+
+- ``NUM_TRACK`` 8 with every generation bit free, stopped after 10 minutes.
+- ``NUM_TRACK`` 5 on the corrupting RAM stand-in, with one index at a time
+  asking for a drop, stopped after 15 minutes of ``abc pdr``. Bounded model
+  checking of it reached 9 cycles in 2 minutes.
+
+The drop rule is therefore proved on the ECC FIFO alone. At the free list it
+is covered by the kh_rel unit tests ``free_ecc_single`` and
+``free_ecc_double``.
 
 Mutant equivalence
 ~~~~~~~~~~~~~~~~~~
@@ -125,7 +137,7 @@ partition, which the ``sat`` strategy proves by induction.
 Results
 ~~~~~~~
 
-``make formal`` on 2 parallel jobs:
+``make formal`` on 2 parallel jobs, while other jobs shared the machine:
 
 .. list-table::
    :header-rows: 1
@@ -135,21 +147,21 @@ Results
      - Time (s)
    * - ``fifo_depth3``, ``fifo_depth4``
      - PASS
-     - 1, 3
+     - 1, 2
    * - ``fifo_ram_depth3``, ``fifo_ram_depth4``
      - PASS
      - 1, 1
    * - ``fifo_ram_ecc_depth3``, ``fifo_ram_ecc_depth4``
      - PASS
-     - 7, 28
+     - 10, 66
    * - ``rel_free``
      - PASS
-     - 8
+     - 75
    * - ``host_if_mutant1``
      - PASS
-     - 23
+     - 47
 
-The whole run took 41 s.
+The whole run took 116 s.
 
 Unit proofs
 -----------

@@ -5,8 +5,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang --ignore-assertions -G NUM_TRACK=4 --top kh_rel_free kh_pkg.sv kh_ram_1r1w.sv kh_secded_enc.sv kh_secded_dec.sv kh_fifo_ram.sv kh_rel_free.sv
-read_slang -G NUM_TRACK=4 --top rel_free_harness kh_pkg.sv rel_free_harness.sv
+read_slang --ignore-assertions -G NUM_TRACK=5 --top kh_rel_free kh_pkg.sv kh_ram_1r1w.sv kh_secded_enc.sv kh_secded_dec.sv kh_fifo_ram.sv kh_rel_free.sv
+read_slang -G NUM_TRACK=5 --top rel_free_harness kh_pkg.sv rel_free_harness.sv
 prep -top rel_free_harness
 
 [files]

@@ -2,7 +2,7 @@
 module rel_free_harness
   import kh_pkg::*;
 #(
-    parameter int NUM_TRACK = 4
+    parameter int NUM_TRACK = 5
 ) (
     input logic          i_clk,
     input logic          i_rst_n,
@@ -101,6 +101,8 @@ module rel_free_harness
     // kh_rel frees only an entry that a launcher holds
     if (i_free_valid) begin
       assume (32'(i_free.index) < NUM_TRACK && live_r[free_index]);
+      // Generation bits above bit 2 only pass through, so they are held at zero to keep the proof short
+      assume (i_free.gen[TAG_GEN_W-1:3] == '0);
     end
     if (started_r && i_rst_n) begin
       rel_free_pkt_in_range : assert (!pkt_take || 32'(pkt_offer.index) < NUM_TRACK);
