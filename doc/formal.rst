@@ -9,10 +9,10 @@ formal`` runs ``scripts/formal.sh``, which runs each task of every
 (``FORMAL_JOBS``), and prints one line per proof with its result, its time and
 its log under ``build/formal``. The target fails unless every proof ends in
 ``PASS``. A failed, undecided, erroring or timed-out proof (600 s by default,
-``FORMAL_TIMEOUT``) fails it, and so does a model that contains no assertion,
-because SymbiYosys passes such a model. SymbiYosys runs in the folder of its
-``.sby`` file, so ``[files]`` paths start there, and eqy runs from the
-repository root.
+``FORMAL_TIMEOUT``) fails it, and so do a model that contains no assertion and
+an eqy run without a proved partition, because the tools pass both. SymbiYosys
+runs in the folder of its ``.sby`` file, so ``[files]`` paths start there, and
+eqy runs from the repository root.
 
 Method
 ------
@@ -137,7 +137,7 @@ partition, which the ``sat`` strategy proves by induction.
 Results
 ~~~~~~~
 
-``make formal`` on 2 parallel jobs, while other jobs shared the machine:
+``make formal`` on 2 parallel jobs:
 
 .. list-table::
    :header-rows: 1
@@ -150,18 +150,19 @@ Results
      - 1, 2
    * - ``fifo_ram_depth3``, ``fifo_ram_depth4``
      - PASS
-     - 1, 1
+     - 0, 1
    * - ``fifo_ram_ecc_depth3``, ``fifo_ram_ecc_depth4``
      - PASS
-     - 10, 66
+     - 6, 32
    * - ``rel_free``
      - PASS
-     - 75
+     - 37
    * - ``host_if_mutant1``
      - PASS
-     - 47
+     - 29
 
-The whole run took 116 s.
+The run of all 16 proofs under ``dv/formal``, these and the unit proofs below,
+took 76 s.
 
 Unit proofs
 -----------

@@ -36,7 +36,8 @@ done
 [ -s "$list" ] || { echo "formal: no proof under dv/formal"; exit 1; }
 
 # ONE PROOF
-# sby reports PASS for a model with no assertion, so such a model is a failure here.
+# sby reports PASS for a model with no assertion and eqy for a design with no partition, so
+# both are failures here.
 run_proof() {
   local kind=$1 file=$2 task=${3:-}
   local name start status seconds work
@@ -58,10 +59,9 @@ run_proof() {
       status=ERROR
     else
       timeout "$limit" eqy -f -d "$work" "$file" >>"$out/$name.log" 2>&1
-      if grep -q "Successfully proved designs equivalent" "$out/$name.log"; then
-        status=PASS
-      else
-        status=$(grep -oE "DONE \([A-Z]+" "$out/$name.log" | tail -1 | cut -c7-)
+      status=$(grep -oE "DONE \([A-Z]+" "$out/$name.log" | tail -1 | cut -c7-)
+      if [ "$status" = PASS ] && ! grep -q "Successfully proved equivalence of partition" "$out/$name.log"; then
+        status=NO_PARTITION
       fi
     fi
   fi
