@@ -60,11 +60,11 @@ no waiver is used.
 
 ``make formal`` runs the proof from ``dv/formal/host_if_mutant1.eqy``. It
 compares ``kh_host_if`` with the row applied against the original at the small
-build's parameters (``NUM_VI`` 32), with the submodules, which the row does not
-touch, as black boxes. The result is PASS. The row is run at the
-small build by its unit test as well. At the large build (``NUM_VI`` 256) the
-mutated line does not elaborate in slang, because its index range reaches
-past the eight bits of ``ctx_vi``, so no proof is made there.
+build's parameters (``NUM_VI`` 32), with the submodules, which the row does
+not touch, as black boxes. The result is PASS. The row is run at the small
+build by its unit test as well. At the large build (``NUM_VI`` 256) the
+mutated line does not elaborate in slang, because its index range reaches past
+the eight bits of ``ctx_vi``, so no proof is made there.
 
 Rows that left the table
 ------------------------
