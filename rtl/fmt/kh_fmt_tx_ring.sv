@@ -40,15 +40,18 @@ module kh_fmt_tx_ring
       .WIDTH(FLIT_W),
       .DEPTH(DEPTH)
   ) u_flits (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_wr_valid),
-      .o_ready(flits_ready),
-      .i_data (i_wr_flit),
-      .o_valid(flits_valid),
-      .i_ready(flits_pop),
-      .o_data (front),
-      .o_count(flits_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_wr_valid),
+      .o_ready    (flits_ready),
+      .i_data     (i_wr_flit),
+      .o_valid    (flits_valid),
+      .i_ready    (flits_pop),
+      .o_data     (front),
+      .o_count    (flits_count),
+      .o_corrected(),
+      .o_lost     (),
+      .o_lost_addr()
   );
 
   // CRC

@@ -555,15 +555,18 @@ module kh_net
         .WIDTH($bits(rx_entry_t)),
         .DEPTH(RX_DEPTH)
     ) u_ingress (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(push),
-        .o_ready(rx_push_ready[vc]),
-        .i_data (entry),
-        .o_valid(rx_buf_valid[vc]),
-        .i_ready(i_rx_ready[vc] && !rx_gate[vc]),
-        .o_data (rx_out[vc]),
-        .o_count(rx_count[vc])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_valid    (push),
+        .o_ready    (rx_push_ready[vc]),
+        .i_data     (entry),
+        .o_valid    (rx_buf_valid[vc]),
+        .i_ready    (i_rx_ready[vc] && !rx_gate[vc]),
+        .o_data     (rx_out[vc]),
+        .o_count    (rx_count[vc]),
+        .o_corrected(),
+        .o_lost     (),
+        .o_lost_addr()
     );
 
     assign o_rx_valid[vc] = rx_buf_valid[vc] && !rx_gate[vc];

@@ -159,15 +159,18 @@ module kh_pkt_engine
       .WIDTH(LINE_W),
       .DEPTH(NUM_LINE)
   ) u_backlog (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_queue),
-      .o_ready(backlog_push_ready),
-      .i_data (i_line),
-      .o_valid(backlog_valid),
-      .i_ready(backlog_pop),
-      .o_data (backlog_line),
-      .o_count(backlog_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_queue),
+      .o_ready    (backlog_push_ready),
+      .i_data     (i_line),
+      .o_valid    (backlog_valid),
+      .i_ready    (backlog_pop),
+      .o_data     (backlog_line),
+      .o_count    (backlog_count),
+      .o_corrected(),
+      .o_lost     (),
+      .o_lost_addr()
   );
 
   assign out_room = 32'(desc_count) + 32'(x_valid) < OUT_DEPTH &&

@@ -130,15 +130,18 @@ module kh_rel_issue
       .WIDTH($bits(kh_answer_rx_t)),
       .DEPTH(ANS_DEPTH)
   ) u_ans_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_ans_valid),
-      .o_ready(ans_in_ready),
-      .i_data (i_ans),
-      .o_valid(ans_valid),
-      .i_ready(ans_take),
-      .o_data (ans_head),
-      .o_count(ans_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_ans_valid),
+      .o_ready    (ans_in_ready),
+      .i_data     (i_ans),
+      .o_valid    (ans_valid),
+      .i_ready    (ans_take),
+      .o_data     (ans_head),
+      .o_count    (ans_count),
+      .o_corrected(),
+      .o_lost     (),
+      .o_lost_addr()
   );
 
   // The VC1 hold keeps the queue from filling, so a drop means the hold was not obeyed

@@ -255,15 +255,18 @@ module kh_tx_src
       .WIDTH($bits(kh_tx_plan_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(q_push),
-      .o_ready(q_in_ready),
-      .i_data (cur_r),
-      .o_valid(q_valid),
-      .i_ready(q_pop),
-      .o_data (q_head),
-      .o_count(q_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (q_push),
+      .o_ready    (q_in_ready),
+      .i_data     (cur_r),
+      .o_valid    (q_valid),
+      .i_ready    (q_pop),
+      .o_data     (q_head),
+      .o_count    (q_count),
+      .o_corrected(),
+      .o_lost     (),
+      .o_lost_addr()
   );
 
   kh_fifo #(

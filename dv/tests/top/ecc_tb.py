@@ -78,7 +78,7 @@ CQ_RAMS = tuple(
 )
 PKT_COMMAND = tuple(Ram(0x0A, f"u_pkt.u_cmd.g_chan[{chan}].u_ram", f"command lines of channel {chan}") for chan in range(4))
 TX_JOB = Ram(0x22, "u_tx.u_msg.u_table", "served read jobs")
-REL_FREE = Ram(0x12, "u_rel.u_free.u_fifo.u_ram", "kh_rel free list")
+REL_FREE = Ram(0x12, "u_rel.u_free.u_fifo", "kh_rel free list")
 REL_TRACK = Ram(0x10, "u_rel.u_pipe.u_store.u_static_ram", "kh_rel tracking words")
 REL_DEPART = Ram(0x11, "u_rel.u_pipe.u_store.u_depart_ram", "kh_rel departure times")
 REL_NEXT = Ram(0x13, "u_rel.u_wheel.g_next[0].u_next", "kh_rel timer links")

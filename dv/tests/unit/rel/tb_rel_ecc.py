@@ -587,7 +587,7 @@ async def free_ecc(env, bits):
     slot = int(dut.u_free.u_fifo.wr_ptr_r.value)
     ack_all(env, pkts[2:], spacing=10, start=2)
     await env.run(40)
-    word = dut.u_free.u_fifo.u_ram.u_ram.g_behav.mem_r[slot]
+    word = dut.u_free.u_fifo.u_ram.g_behav.mem_r[slot]
     value = int(word.value)
     for bit in bits:
         value ^= 1 << bit
