@@ -14,15 +14,16 @@ vc1_free: abc pdr
 
 [script]
 read_slang -U SYNTHESIS --ignore-assertions kh_pkg.sv kh_fifo.sv kh_ram_1r1w.sv kh_fifo_ram.sv kh_net.sv -G NUM_PATH=4 --top kh_net
-tx_credit: read_slang -DCHECK_TX_CREDIT kh_pkg.sv net_prove.sv --top net_prove
+tx_credit: read_slang -DCHECK_TX_CREDIT -DSTREAM_RULES kh_pkg.sv net_prove.sv --top net_prove
 rx_credit: read_slang -DCHECK_RX_CREDIT kh_pkg.sv net_prove.sv --top net_prove
-vc1_free: read_slang -DCHECK_VC1_FREE kh_pkg.sv net_prove.sv --top net_prove
+vc1_free: read_slang -DCHECK_VC1_FREE -DSTREAM_RULES kh_pkg.sv net_prove.sv --top net_prove
 hierarchy -top net_prove
 proc
 flatten
 memory_collect
 memory_map t:$mem_v2 r:MEMID=*credit_r* %i
 memory_map t:$mem_v2 r:MEMID=*busy_r* %i
+memory_map t:$mem_v2 r:MEMID=*drop_r* %i
 tx_credit: memory_map t:$mem_v2 r:MEMID=*g_stream*mem_r* %i
 tx_credit: connect -nomap -set probe_st_valid u_dut.st_valid
 tx_credit: connect -nomap -set probe_st_pop u_dut.st_pop
@@ -31,7 +32,10 @@ tx_credit: connect -nomap -set probe_credit_0 u_dut.credit_r[0]
 tx_credit: connect -nomap -set probe_credit_1 u_dut.credit_r[1]
 tx_credit: connect -nomap -set probe_busy_0 u_dut.busy_r[0]
 tx_credit: connect -nomap -set probe_busy_1 u_dut.busy_r[1]
-tx_credit: connect -nomap -set probe_drop u_dut.drop_r
+tx_credit: connect -nomap -set probe_drop_0 u_dut.drop_r[0]
+tx_credit: connect -nomap -set probe_drop_1 u_dut.drop_r[1]
+tx_credit: connect -nomap -set probe_vc0_drop u_dut.vc0_drop
+tx_credit: connect -nomap -set probe_vc1_drop u_dut.vc1_drop
 tx_credit: connect -nomap -set probe_ans_mem_0 u_dut.g_stream[0].u_stream.mem_r[0]
 tx_credit: connect -nomap -set probe_ans_mem_1 u_dut.g_stream[0].u_stream.mem_r[1]
 tx_credit: connect -nomap -set probe_ans_count u_dut.g_stream[0].u_stream.count_r

@@ -1,4 +1,4 @@
-// Proof harness for kh_net: TX credits, RX credit return and VC1 independence from VC0.
+// Proof harness for kh_net: TX credits, dropped copies, RX credit return and VC1 independence.
 module net_prove
   import kh_pkg::*;
 (
@@ -119,10 +119,10 @@ module net_prove
     end
   end
 
-`ifdef CHECK_TX_CREDIT
-  // NO FLIT LEAVES WITHOUT A CREDIT OF ITS VC
-  // The link partner's view: credits start at 64 per VC, a flit takes one and a returned
-  // credit gives one back. The partner returns only credits of flits it holds.
+`ifdef STREAM_RULES
+  // STREAM RULES AT THE INPUT PORTS
+  // A flit that follows a packet with left flits still owed is well formed. An answer is one
+  // flit, and a head names the packet's flit count, from 1 to 17.
   localparam int unsigned STREAMS = 3;
 
   typedef struct packed {
@@ -131,8 +131,6 @@ module net_prove
     logic [TIME_W-1:0] deadline;
   } stream_entry_t;
 
-  // A flit that follows a packet with left flits still owed is well formed. An answer is one
-  // flit, and a head names the packet's flit count, from 1 to 17.
   function automatic logic fits(input logic [FLIT_CNT_W-1:0] left, input stream_entry_t entry,
                                 input logic answer);
     if (left == '0) begin
@@ -148,6 +146,59 @@ module net_prove
     return entry.flit.head ? entry.side.nflits - 1'b1 : left - 1'b1;
   endfunction
 
+  logic [FLIT_CNT_W-1:0] in_left_r[STREAMS];  // flits owed by the packet being pushed
+  logic [STREAMS-1:0] in_valid;
+  logic [STREAMS-1:0] in_ready;
+  stream_entry_t in_entry[STREAMS];
+
+  assign in_valid = {i_vc1_valid, i_vc0_valid, i_ans_valid};
+  assign in_ready = {o_vc1_ready, o_vc0_ready, o_ans_ready};
+
+  // Only the fields that the arbiter reads; the unit sets an answer's count to one
+  always_comb begin
+    in_entry[0] = '0;
+    in_entry[0].flit = i_ans_flit;
+    in_entry[0].side.nflits = FLIT_CNT_W'(1);
+    in_entry[1] = '0;
+    in_entry[1].flit = i_vc0_flit;
+    in_entry[1].side = i_vc0_side;
+    in_entry[2] = '0;
+    in_entry[2].flit = i_vc1_flit;
+    in_entry[2].side = i_vc1_side;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        in_left_r[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (in_valid[stream] && in_ready[stream]) begin
+          in_left_r[stream] <= after(in_left_r[stream], in_entry[stream]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (in_valid[stream]) begin
+          assume (fits(in_left_r[stream], in_entry[stream], stream == 0));
+        end
+      end
+      if (i_ans_valid) begin
+        assume (i_ans_flit.head && i_ans_flit.tail);
+      end
+    end
+  end
+`endif
+
+`ifdef CHECK_TX_CREDIT
+  // NO FLIT LEAVES WITHOUT A CREDIT OF ITS VC
+  // The link partner's view: credits start at 64 per VC, a flit takes one and a returned
+  // credit gives one back. The partner returns only credits of flits it holds.
   wire [2:0] probe_st_valid;
   wire [2:0] probe_st_pop;
   wire stream_entry_t [0:2] probe_st_entry;  // entry 0 in the top bits
@@ -155,7 +206,10 @@ module net_prove
   wire [CREDIT_W-1:0] probe_credit_1;
   wire probe_busy_0;
   wire probe_busy_1;
-  wire probe_drop;
+  wire probe_drop_0;
+  wire probe_drop_1;
+  wire probe_vc0_drop;
+  wire probe_vc1_drop;
 
   // Input FIFO state of each stream, for the lemmas
   wire stream_entry_t probe_ans_mem_0;
@@ -181,19 +235,17 @@ module net_prove
   logic [2:0] probe_full;
 
   logic [CREDIT_W-1:0] partner_r[NUM_VC];
-  logic [FLIT_CNT_W-1:0] in_left_r[STREAMS];  // flits owed by the packet being pushed
   logic [FLIT_CNT_W-1:0] left_r[STREAMS];  // flits owed by the packet being popped
-  logic [STREAMS-1:0] in_valid;
-  logic [STREAMS-1:0] in_ready;
-  stream_entry_t in_entry[STREAMS];
   stream_entry_t mem[STREAMS][2];
   logic [1:0] count[STREAMS];
   logic [CREDIT_W-1:0] credit[NUM_VC];
+  logic [NUM_VC-1:0] busy;
+  logic [NUM_VC-1:0] drop;
   logic [FLIT_CNT_W-1:0] reserved[NUM_VC];  // reserved by the packet on its way out
 
-  assign in_valid = {i_vc1_valid, i_vc0_valid, i_ans_valid};
-  assign in_ready = {o_vc1_ready, o_vc0_ready, o_ans_ready};
   assign credit = '{probe_credit_0, probe_credit_1};
+  assign busy = {probe_busy_1, probe_busy_0};
+  assign drop = {probe_drop_1, probe_drop_0};
   assign mem = '{
           '{probe_ans_mem_0, probe_ans_mem_1},
           '{probe_vc0_mem_0, probe_vc0_mem_1},
@@ -204,20 +256,7 @@ module net_prove
   assign probe_wr_ptr = {probe_vc1_wr_ptr, probe_vc0_wr_ptr, probe_ans_wr_ptr};
   assign probe_full = {probe_vc1_full, probe_vc0_full, probe_ans_full};
   assign reserved[0] = probe_busy_0 ? left_r[1] : '0;
-  assign reserved[1] = left_r[2];
-
-  // Only the fields that the arbiter reads; the unit sets an answer's count to one
-  always_comb begin
-    in_entry[0] = '0;
-    in_entry[0].flit = i_ans_flit;
-    in_entry[0].side.nflits = FLIT_CNT_W'(1);
-    in_entry[1] = '0;
-    in_entry[1].flit = i_vc0_flit;
-    in_entry[1].side = i_vc0_side;
-    in_entry[2] = '0;
-    in_entry[2].flit = i_vc1_flit;
-    in_entry[2].side = i_vc1_side;
-  end
+  assign reserved[1] = probe_busy_1 ? left_r[2] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -225,7 +264,6 @@ module net_prove
         partner_r[vc] <= CREDIT_W'(RX_CREDITS);
       end
       for (int stream = 0; stream < STREAMS; stream++) begin
-        in_left_r[stream] <= '0;
         left_r[stream] <= '0;
       end
     end else begin
@@ -234,9 +272,6 @@ module net_prove
             - CREDIT_W'(o_tx_valid && o_tx_vc == 1'(vc));
       end
       for (int stream = 0; stream < STREAMS; stream++) begin
-        if (in_valid[stream] && in_ready[stream]) begin
-          in_left_r[stream] <= after(in_left_r[stream], in_entry[stream]);
-        end
         if (probe_st_pop[stream]) begin
           left_r[stream] <= after(left_r[stream], probe_st_entry[stream]);
         end
@@ -244,22 +279,41 @@ module net_prove
     end
   end
 
-  // Stream rules of the interface at the input ports
+  // The partner returns only credits of flits it holds
   always_comb begin
     if (started_r && i_rst_n) begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        if (in_valid[stream]) begin
-          assume (fits(in_left_r[stream], in_entry[stream], stream == 0));
-        end
-      end
-      if (i_ans_valid) begin
-        assume (i_ans_flit.head && i_ans_flit.tail);
-      end
       for (int vc = 0; vc < NUM_VC; vc++) begin
         if (i_tx_credit[vc]) begin
           assume (32'(partner_r[vc]) < RX_CREDITS);
         end
       end
+    end
+  end
+
+  // DROPPED COPIES
+  // A flit of a data stream is discarded when its copy is dropped at the head or while the rest
+  // of a dropped copy is consumed. The port flit of the next cycle then belongs to another
+  // stream, and the credits of the discarding VC move only by the credits returned and by an
+  // answer that leaves on VC1 in the same cycle.
+  logic [NUM_VC-1:0] discard;
+  logic [NUM_VC-1:0] discard_r;
+  logic [NUM_VC-1:0] credit_in_r;
+  logic ans_pop_r;
+  logic [CREDIT_W-1:0] credit_was_r[NUM_VC];
+
+  assign discard[0] = probe_vc0_drop || (probe_drop_0 && probe_st_pop[1]);
+  assign discard[1] = probe_vc1_drop || (probe_drop_1 && probe_st_pop[2]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r <= '0;
+    end else begin
+      discard_r <= discard;
+    end
+    credit_in_r <= i_tx_credit;
+    ans_pop_r   <= probe_st_pop[0];
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      credit_was_r[vc] <= credit[vc];
     end
   end
 
@@ -275,15 +329,22 @@ module net_prove
         assert (32'(partner_r[vc]) == 32'(credit[vc]) + 32'(reserved[vc])
             + 32'(o_tx_valid && o_tx_vc == 1'(vc)));
         assert (32'(partner_r[vc]) <= RX_CREDITS);
+
+        // Dropped copies send nothing and take or give back no credit
+        if (discard_r[vc]) begin
+          assert (!(o_tx_valid && o_tx_vc == 1'(vc)) || (vc == 1 && ans_pop_r));
+          assert (credit[vc] == credit_was_r[vc] + CREDIT_W'(credit_in_r[vc])
+              - CREDIT_W'(vc == 1 && ans_pop_r));
+        end
       end
 
-      // Lemmas: a VC is inside a packet exactly while its stream owes flits, and the rest of
-      // an expired mailbox copy is being dropped otherwise
+      // Lemmas: a VC is inside a packet exactly while its stream owes flits, sent or dropped
       assert (left_r[0] == '0);
       assert (32'(left_r[1]) < MAX_FLITS && 32'(left_r[2]) < MAX_FLITS);
-      assert (probe_busy_1 == (left_r[2] != '0));
-      assert ((probe_busy_0 || probe_drop) == (left_r[1] != '0));
-      assert (!(probe_busy_0 && probe_drop));
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        assert ((busy[vc] || drop[vc]) == (left_r[vc+1] != '0));
+        assert (!(busy[vc] && drop[vc]));
+      end
 
       // Lemmas: the flits held in each input FIFO continue the popped packet well formed and
       // end where the pushed one stands
@@ -411,13 +472,8 @@ module net_prove
   // A VC1 FLIT WITH A CREDIT IS NOT HELD BACK BY VC0
   // VC1 may send when its stream has a flit and either a packet is part way out, or the flit is
   // a head with credits for the whole packet, no answer may go first and no quiet time holds it.
-  // Such a flit loses at most one cycle, to a VC0 flit taking its turn.
-  typedef struct packed {
-    kh_flit_t          flit;
-    kh_tx_side_t       side;
-    logic [TIME_W-1:0] deadline;
-  } stream_entry_t;
-
+  // Such a flit loses at most one cycle, to a VC0 flit taking its turn. A dropped VC0 copy
+  // also takes a turn, without a flit.
   wire [2:0] probe_st_valid;
   wire stream_entry_t [0:2] probe_st_entry;  // entry 0 in the top bits, as the unit holds it
   wire [CREDIT_W-1:0] probe_credit_vc1;
