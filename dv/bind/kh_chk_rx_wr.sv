@@ -1,4 +1,4 @@
-// Answer checks on kh_rx_wr: an ACK leaves only after every write response of its packet.
+// Answer checks on kh_rx_wr: an ACK or NACK leaves only after every write response of its packet.
 module kh_chk_rx_wr
   import kh_pkg::*;
 #(
@@ -58,10 +58,12 @@ module kh_chk_rx_wr
   end
 
   // ASSERTIONS
+  a_answer_after_responses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid |-> live_r[done_entry] && got_r[done_entry] == need_r[done_entry]);
   a_ack_after_responses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done_valid && !o_done_nack |-> live_r[done_entry] &&
-      got_r[done_entry] == need_r[done_entry] && !bad_r[done_entry]);
+      o_done_valid && !o_done_nack |-> !bad_r[done_entry]);
 
 endmodule
 

@@ -1,5 +1,5 @@
 [tasks]
-ack
+answer
 
 [options]
 mode prove

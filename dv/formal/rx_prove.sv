@@ -1,4 +1,4 @@
-// Proof harness for kh_rx_wr: an ACK leaves only after every write response of its packet.
+// Proof harness for kh_rx_wr: an answer leaves only after every write response of its packet.
 module rx_prove
   import kh_pkg::*;
   import kh_rx_pkg::*;
@@ -152,12 +152,16 @@ module rx_prove
     end
   end
 
+  // Every answer, ACK or NACK, waits for the B responses of all bursts of its packet, and an ACK
+  // also needs every one of them without a fault
   always_comb begin
     if (started_r && i_rst_n) begin
-      if (o_done_valid && !o_done.nack) begin
+      if (o_done_valid) begin
         assert (live_r[probe_done_entry]);
         assert (got_r[probe_done_entry] == need_r[probe_done_entry]);
-        assert (!bad_r[probe_done_entry]);
+        if (!o_done.nack) begin
+          assert (!bad_r[probe_done_entry]);
+        end
       end
     end
   end
