@@ -10,9 +10,10 @@ formal`` runs ``scripts/formal.sh``, which runs each task of every
 its log under ``build/formal``. The target fails unless every proof ends in
 ``PASS``. A failed, undecided, erroring or timed-out proof (600 s by default,
 ``FORMAL_TIMEOUT``) fails it, and so do a model that contains no assertion and
-an eqy run without a proved partition, because the tools pass both. SymbiYosys
-runs in the folder of its ``.sby`` file, so ``[files]`` paths start there, and
-eqy runs from the repository root.
+an eqy run without a proved partition, because the tools pass both.
+``scripts/formal.sh`` starts ``sby`` in ``dv/formal`` for every ``.sby`` file,
+so the ``[files]`` paths of each file are relative to ``dv/formal``. eqy runs
+from the repository root.
 
 Method
 ------
@@ -22,7 +23,8 @@ one expression, so every property is written twice:
 
 - A harness under ``dv/formal`` drives the block from free inputs, keeps a
   small shadow model and checks it with immediate assertions. A harness is
-  named after its block (``fifo_*``, ``fifo_ram_*``, ``rel_free_*``).
+  named after its block (``fifo_*``, ``fifo_ram_*``, ``rel_free_*``,
+  ``net_prove``).
 - A checker under ``dv/bind`` keeps the same shadow and states the same
   properties as concurrent SVA. It is bound into every instance of its block,
   so it runs in every Verilator build under ``make test``.
@@ -30,18 +32,21 @@ one expression, so every property is written twice:
 The design files carry concurrent assertions with implications, which the
 Yosys front end refuses. The block is therefore read on its own with
 ``--ignore-assertions`` and the harness is read in a second ``read_slang``
-call, which instantiates the block without parameters. The harness only sees
-the block's ports, so every property here is stated at the ports. The
-block's own assertions run in Verilator only.
+call, which instantiates the block without parameters. A common-block
+harness sees only the block's ports, so its properties are stated there. The
+unit harnesses also read a few internal signals, as given under Unit proofs.
+The block's own assertions run in Verilator only.
 
 Every harness holds reset in its first cycle and leaves reset free after
 that, so each proof covers a reset in mid-traffic and an access in the first
-cycle after it. We use ``abc pdr``, which proves a property for every reachable
-state, so no proof here is bounded and no depth needs to be stated. Each
-harness was also run once against a broken copy of its block (a wrong pointer
-wrap, a push that skips the RAM past an older word, a dropped word passed on
-or not counted, two equal first offers, a mutant that is not equivalent), and
-each broken copy failed at least one task.
+cycle after it. No proof here is bounded. ``abc pdr`` proves a property for
+every reachable state. The ``smtbmc yices`` tasks run in prove mode, where a
+pass is a k-induction proof, and the results table gives their k. The eqy
+``sat`` strategy proves its partition by induction. Each common-block harness
+was also run once against a broken copy of its block (a wrong pointer wrap, a
+push that skips the RAM past an older word, a dropped word passed on or not
+counted, two equal first offers, a mutant that is not equivalent), and each
+broken copy failed at least one task.
 
 Common blocks and the free list
 -------------------------------
@@ -134,37 +139,311 @@ into ``build/formal/mutants``. ``host_if_mutant1.eqy`` reads both versions of
 boxes, since only ``kh_host_if.sv`` differs. All matched signals form one
 partition, which the ``sat`` strategy proves by induction.
 
-Results
-~~~~~~~
+Unit proofs
+-----------
 
-``make formal`` on 2 parallel jobs:
+We prove ordering, credit and progress properties of ``kh_net``, ``kh_mbx``,
+``kh_rx`` and ``kh_axi_m``. Each harness drives every input freely except
+where an assumption below restricts it. After ``flatten`` the proof script
+connects a few internal signals of the block to undriven wires of the
+harness with ``connect -nomap``. These probes carry the induction lemmas and,
+for some proofs, name the entry or the pick that an event concerns.
+``check -assert`` follows the connections, so a probe that lands on a wrong
+or driven net stops the run.
+
+We prove the ``kh_rx`` and ``kh_mbx`` properties on the submodules that hold
+them, which keeps each proof small, and take the rules of the enclosing unit
+as assumptions at the submodule's ports:
+
+- the ``kh_rx`` answer rule on ``kh_rx_wr``, which holds the in-flight
+  packet table, the burst split and the B responses,
+- the ``kh_mbx`` publication rules on ``kh_mbx_pend``, which holds the
+  pending table, publication and rollback, at 4 entries and 4 sets.
+
+``kh_net`` and ``kh_axi_m`` are proved whole, ``kh_net`` at ``NUM_PATH`` 4.
+The block RAMs are read through their behavioural models, and no property
+depends on their data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 22
+
+   * - Property
+     - Block
+     - Harness, task
+   * - A flit leaves on a VC only while the link partner has a credit of
+       that VC for it
+     - ``kh_net``
+     - ``net_prove``, ``tx_credit``
+   * - A copy dropped at the arbiter (for its age or by the mailbox retry
+       stop) sends none of its flits. In the cycle after a flit of it is
+       discarded, its VC carries no flit other than an answer on VC1, and
+       the VC's credits change only by the credits returned and by that
+       answer, so a drop takes no credit and gives none back
+     - ``kh_net``
+     - ``net_prove``, ``tx_credit``
+   * - Credits returned never exceed flits taken from the ingress buffers,
+       and a partner that sends only on a credit never finds a buffer full
+     - ``kh_net``
+     - ``net_prove``, ``rx_credit``
+   * - A VC1 flit that may go by VC1's own state (credits for its packet,
+       no answer first, no quiet time) loses at most one cycle, to a VC0 flit
+       or a dropped VC0 copy taking its turn
+     - ``kh_net``
+     - ``net_prove``, ``vc1_free``
+   * - The published tail moves only over a slot whose write returned
+       without a fault, with no older slot of its VI unpublished
+     - ``kh_mbx_pend``
+     - ``mbx_prove``, ``publish``
+   * - A reserved slot ends once, published or NACKed by the rollback, and
+       its entry is not taken again before that
+     - ``kh_mbx_pend``
+     - ``mbx_prove``, ``publish``
+   * - With both answer paths ready, no accept and every slot write
+       answered, no reserved slot outlives 4 cycles (``NUM_PEND``)
+     - ``kh_mbx_pend``
+     - ``mbx_prove``, ``publish``
+   * - Every answer, ACK or NACK, leaves only once every burst of its packet
+       has its B response, and an ACK only when none of them returned a
+       fault
+     - ``kh_rx_wr``
+     - ``rx_prove``, ``answer``
+   * - AR, AW and W keep valid and every payload field stable until ready
+     - ``kh_axi_m``
+     - ``axi_m_prove``, ``stable``
+   * - No AR or AW carries an ID that the port still holds, so at most 32
+       reads and 32 writes are outstanding
+     - ``kh_axi_m``
+     - ``axi_m_prove``, ``outstanding``
+   * - Control grant bound, below
+     - ``kh_axi_m``
+     - ``axi_m_prove``, ``control``
+
+``kh_rx_wr`` issues every burst of a packet, also after a fault, and
+answers from its entry table only, so the answer proof covers every answer
+of a WRITE or READ_RESP that has writes. Answers that ``kh_rx`` decides
+without a write (NACK PROT of a disabled VI, NACK STALE, NACK BUSY) have no
+write to wait for. A version of ``kh_rx_wr`` whose entry is answered once a
+permission fault is seen, before the second burst's response, fails the
+answer proof, and it passed the ACK-only property that the proof had before.
+
+Dropped copies
+~~~~~~~~~~~~~~
+
+``kh_net`` drops a tracked copy at its head flit when it is older than
+``DRAIN / 2`` or past the mailbox retry stop, and then consumes the rest of
+the copy from its stream while a drop flag of the VC is set. The proof takes
+a flit as discarded in the cycle in which its head is dropped or in which it
+is popped under the flag. A broken copy that sends a dropped VC1 head, and
+one that gives a VC1 credit back on a drop, each fail ``tx_credit``. A copy in
+which a dropped VC0 head always beats VC1 fails ``vc1_free`` (``abc pdr``
+found the counterexample, and ``sby`` ended in ERROR while writing the
+trace).
+
+Note that a dropped VC0 copy takes VC1's turn in the cycle it is dropped
+although it sends nothing, so that port cycle is idle. The bound of one lost
+cycle still holds, because VC1 has the next turn.
+
+``vc1_free`` needs the stream rules of the input ports. With VC1 drops, a
+flit offered behind a dropped head that had no tail is consumed as the rest
+of that copy, whatever it is. A free VC1 stream may offer a new head there,
+and the proof then failed at step 10 on a VC1 head with credits that had
+lost two cycles. The rules forbid that stream, so the task now assumes them as
+``tx_credit`` does.
+
+Control grant bound
+~~~~~~~~~~~~~~~~~~~
+
+The ``kh_axi_m`` note keeps four IDs and six order entries for the control
+class. We state the bound that follows from it and prove its two halves:
+
+- A bulk write is granted only while more than four IDs are free and fewer
+  than two bursts wait in the order FIFO, and a bulk read only while more
+  than four IDs are free.
+- A control write request (AW and first W beat valid) is granted in the
+  first cycle in which the AW register can load, an ID is free and the order
+  FIFO has room, or in the next such cycle when the other control client is
+  granted first. The control read client is granted in the first cycle in
+  which the AR register can load and an ID is free.
+
+So, behind any amount of bulk traffic, with ``AWREADY`` high and the control
+class holding fewer than four IDs and fewer than six order entries, a control
+write asked at cycle t is granted at t or t + 1 and ``o_m_awvalid`` rises at
+t + 1 or t + 2. The unit note's t + 1 holds for a control write that does not
+meet the other control client. A control read asked at t has ``o_m_arvalid``
+at t + 1 under the same conditions for reads.
+
+Assumptions
+~~~~~~~~~~~
+
+Every harness starts in reset and may assert reset again in any cycle. The
+harness state is reset with the block. The other assumptions are:
+
+- ``kh_net``, ``tx_credit`` and ``vc1_free``: each of the three input streams
+  keeps the stream rules of the interface. A head names the packet's flit
+  count (1 to 17), the flits follow with tail set on the last, and an answer
+  is one flit with head and tail set. ``i_time``, the request time on the
+  side inputs and every configuration field, ``DRAIN`` among them, are free
+  in every cycle, which covers every age and every write of the register.
+- ``kh_net``, ``tx_credit``: the link partner returns a credit only for a
+  flit of that VC that it holds, so the unit never holds more than 64.
+- ``kh_net``, ``rx_credit``: the link partner sends a flit only with a credit
+  of its VC, starting from 64.
+- ``kh_mbx_pend``: an accept comes only with a free entry and never for a VI
+  that is torn down or killed in the same cycle, and each slot write gets
+  exactly one B response, for an entry that is waiting for it. These are the
+  rules that ``kh_mbx`` keeps and that ``kh_mbx_pend`` checks with its own
+  assertions.
+- ``kh_rx_wr``: a job has 1 to 16 beats, and a B response carries the tag of
+  an entry in flight that has not yet had a response for each of its bursts.
+  A B response is not tied to its AW here, which only widens what is checked.
+- ``kh_axi_m``: R and B responses come only for IDs that the port holds.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Assertions
+   * - ``kh_chk_net``
+     - ``kh_net``
+     - ``a_tx_flit_has_credit``, ``a_rx_credit_freed``, ``a_drop_no_flit``,
+       ``a_drop_no_credit``, ``a_vc1_not_held_by_vc0``
+   * - ``kh_chk_mbx_pend``
+     - ``kh_mbx_pend``
+     - ``a_publish_after_response``, ``a_publish_in_order``,
+       ``a_rollback_once``, ``a_rollback_slot``, ``a_one_end_per_cycle``,
+       ``a_slots_end_when_settled``, ``a_slot_ended_before_reuse``
+   * - ``kh_chk_rx_wr``
+     - ``kh_rx_wr``
+     - ``a_answer_after_responses``, ``a_ack_after_responses``
+   * - ``kh_chk_axi_m``
+     - ``kh_axi_m``
+     - ``a_ar_stable``, ``a_aw_stable``, ``a_w_stable``, ``a_ar_id_unique``,
+       ``a_aw_id_unique``, ``a_control_write_wait``, ``a_control_read_wait``,
+       ``a_bulk_write_room``, ``a_bulk_read_room``
+
+The ``kh_chk_net`` and ``kh_chk_rx_wr`` checkers as they stand ran in the
+unit tests of ``kh_net`` and ``kh_rx`` and in the top-level test
+``test_packetizer``. The ``kh_mbx_pend`` and ``kh_axi_m`` checkers ran in the
+unit tests of ``kh_mbx`` and ``kh_axi_m`` and in the top-level tests
+``test_slot_fault_out_of_order``, ``test_burst_two_senders`` and
+``test_reset_receiver_in_traffic``. None of these runs had an assertion
+failure. A failing checker assertion stops the simulation, so the test
+fails.
+
+Each unit proof was also run once with an added assertion that a checked
+event never happens: a VC1 payload flit, a VC1 credit, a lost VC1 turn, a
+rollback with another slot live, a settled table with answered slots, an ACK
+of a split packet, a held W beat, an AW while a write is outstanding and a
+control client that lost its turn. Each such run failed within ten cycles,
+so the assumptions leave the checked events reachable. These runs are not
+part of the ``.sby`` files.
+
+The smtbmc engines reject ``kh_mbx_pend`` because Yosys sees a logic loop at
+word level in its flattened netlist. The ``abc`` engines map it bit by bit
+and take it, so the ``kh_mbx`` proof uses ``abc pdr``. A failing run there
+ends in ERROR rather than FAIL, because ``sby`` writes its trace through the
+same SMT export.
+
+Results
+-------
+
+One run of ``make formal`` (``time make formal``, 2 parallel jobs) gave the
+results below. It took 122 s of wall time, and every time is the wall time
+of one proof as ``scripts/formal.sh`` reports it, including the Yosys read.
+A ``smtbmc`` proof is listed with the k of its induction.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
+     - Depth
+     - Engine
      - Result
      - Time (s)
-   * - ``fifo_depth3``, ``fifo_depth4``
+   * - ``fifo_depth3``
+     - unbounded
+     - abc pdr
      - PASS
-     - 1, 2
-   * - ``fifo_ram_depth3``, ``fifo_ram_depth4``
+     - 1
+   * - ``fifo_depth4``
+     - unbounded
+     - abc pdr
      - PASS
-     - 0, 1
-   * - ``fifo_ram_ecc_depth3``, ``fifo_ram_ecc_depth4``
+     - 2
+   * - ``fifo_ram_depth3``
+     - unbounded
+     - abc pdr
      - PASS
-     - 6, 32
+     - 1
+   * - ``fifo_ram_depth4``
+     - unbounded
+     - abc pdr
+     - PASS
+     - 1
+   * - ``fifo_ram_ecc_depth3``
+     - unbounded
+     - abc pdr
+     - PASS
+     - 8
+   * - ``fifo_ram_ecc_depth4``
+     - unbounded
+     - abc pdr
+     - PASS
+     - 53
    * - ``rel_free``
+     - unbounded
+     - abc pdr
      - PASS
-     - 37
+     - 58
    * - ``host_if_mutant1``
+     - unbounded (induction, depth 5)
+     - eqy, sat
      - PASS
-     - 29
+     - 43
+   * - ``net_prove_tx_credit``
+     - unbounded (k = 4)
+     - smtbmc yices
+     - PASS
+     - 17
+   * - ``net_prove_rx_credit``
+     - unbounded (k = 4)
+     - smtbmc yices
+     - PASS
+     - 2
+   * - ``net_prove_vc1_free``
+     - unbounded
+     - abc pdr
+     - PASS
+     - 5
+   * - ``mbx_prove_publish``
+     - unbounded
+     - abc pdr
+     - PASS
+     - 18
+   * - ``rx_prove_answer``
+     - unbounded
+     - abc pdr
+     - PASS
+     - 11
+   * - ``axi_m_prove_stable``
+     - unbounded (k = 2)
+     - smtbmc yices
+     - PASS
+     - 5
+   * - ``axi_m_prove_outstanding``
+     - unbounded (k = 2)
+     - smtbmc yices
+     - PASS
+     - 2
+   * - ``axi_m_prove_control``
+     - unbounded (k = 2)
+     - smtbmc yices
+     - PASS
+     - 12
 
-The run of all 16 proofs under ``dv/formal``, these and the unit proofs below,
-took 76 s.
-
-Unit proofs
------------
-
-This section holds the proofs of kh_net, kh_mbx, kh_rx and kh_axi_m.
+``scripts/formal.sh`` reported 16 of 16 proofs passed in 121 s.
