@@ -3,21 +3,37 @@ SHELL := /bin/bash
 JOBS ?= $(shell nproc)
 PYTEST := python3 -m pytest -q -p no:cacheprovider
 
-.PHONY: all lint test elab model formal mutants clean
+.PHONY: all lint test elab coverage model formal mutants clean
 
 all: lint test elab
 
 lint:
 	scripts/lint.sh
 
+# KH_COVERAGE=1 builds every test with coverage counters for make coverage
+export KH_COVERAGE
+
 test:
 	rm -f build/results/figures.txt
+ifeq ($(KH_COVERAGE),1)
+	scripts/coverage.py start
+endif
 	$(PYTEST) -n $(JOBS) dv/tests
+ifeq ($(KH_COVERAGE),1)
+	scripts/coverage.py seal
+endif
 	@echo "== measured figures"
 	@sort build/results/figures.txt
 
 elab:
 	scripts/elab.sh
+
+# Reports the counts of the last make test with KH_COVERAGE=1, or runs it first
+coverage:
+ifneq ($(KH_COVERAGE),1)
+	$(MAKE) --no-print-directory test KH_COVERAGE=1
+endif
+	scripts/coverage.py report
 
 model:
 	dv/murphi/run.sh

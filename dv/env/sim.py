@@ -1,6 +1,7 @@
 """Build and run one cocotb test module on Verilator."""
 
 import fcntl
+import hashlib
 import os
 from pathlib import Path
 
@@ -25,6 +26,27 @@ BUILD_ARGS = [
     "unique",
     "-O2",
 ]
+
+# COVERAGE
+# Line, branch and cover-point counters when KH_COVERAGE=1. Mutant runs point
+# KH_RTL at a copy of rtl/ and never collect coverage.
+COVERAGE = os.environ.get("KH_COVERAGE") == "1" and "KH_RTL" not in os.environ
+COVERAGE_DIR = BUILD / "coverage" / "dat"
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+
+
+def coverage_plusargs(name):
+    """Return the plusarg that sends this run's counts to its own .dat file, or none."""
+    if not COVERAGE:
+        return []
+    COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+    test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    stem = "-".join(part for part in (name, test) if part)
+    stem = "".join(c if c.isalnum() or c in "-_." else "_" for c in stem)
+    if len(stem) > 120:
+        stem = stem[:100] + hashlib.sha1(stem.encode()).hexdigest()[:12]
+    return [f"+verilator+coverage+file+{COVERAGE_DIR / f'{stem}-{os.getpid()}.dat'}"]
 
 
 # Bound checkers and cover points, added to every build. A bind to a module
@@ -98,7 +120,7 @@ def run(
         seed=seed,
         testcase=testcase,
         waves=waves,
-        plusargs=list(plusargs),
+        plusargs=list(plusargs) + coverage_plusargs(f"{build_name}-{module}-{testcase or 'all'}"),
         results_xml=str(build_dir / f"{module}_results.xml"),
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir), os.environ.get("PYTHONPATH", "")])},
     )
