@@ -1,0 +1,87 @@
+// Cover points of kh_net seen at its ports: both VCs out of credit, and a path failing with packets on it.
+module kh_cover_net #(
+    parameter int NUM_PATH = 4,
+    parameter int PATH_W   = 4,
+    parameter int TIME_W   = 32,
+    parameter int CREDITS  = 64
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_tx_valid,
+    input logic              i_tx_vc,
+    input logic [       1:0] i_tx_credit,
+    input logic              i_path_req,
+    input logic [PATH_W-1:0] i_path_id,
+    input logic [      15:0] i_path_status,
+    input logic [TIME_W-1:0] i_time,
+    input logic [      23:0] i_timeout
+);
+
+  localparam int CREDIT_W = $clog2(CREDITS + 1);
+
+  // LINK CREDITS
+  logic [CREDIT_W-1:0] credit_r[2];
+
+  always_ff @(posedge i_clk) begin
+    for (int vc = 0; vc < 2; vc++) begin
+      if (!i_rst_n) begin
+        credit_r[vc] <= CREDIT_W'(CREDITS);
+      end else begin
+        credit_r[vc] <= credit_r[vc] + CREDIT_W'(i_tx_credit[vc])
+            - CREDIT_W'(i_tx_valid && i_tx_vc == vc[0]);
+      end
+    end
+  end
+
+  // PATHS
+  // A packet counts as on its path until its timeout has run.
+  logic [  NUM_PATH-1:0] sent_r;
+  logic [    TIME_W-1:0] sent_time_r    [NUM_PATH];
+  logic [          15:0] status_r;
+  logic [  NUM_PATH-1:0] loaded;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r   <= '0;
+      status_r <= '0;
+    end else begin
+      status_r <= i_path_status;
+      if (i_path_req && 32'(i_path_id) < NUM_PATH) begin
+        sent_r[i_path_id]      <= 1'b1;
+        sent_time_r[i_path_id] <= i_time;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int path = 0; path < NUM_PATH; path++) begin
+      loaded[path] = sent_r[path] && i_time - sent_time_r[path] < TIME_W'(i_timeout);
+    end
+  end
+
+  // COVER POINTS
+  c_both_vcs_out_of_credit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[0] == '0 && credit_r[1] == '0);
+  c_path_fails_loaded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_path_status[NUM_PATH-1:0] & ~status_r[NUM_PATH-1:0] & loaded) != '0);
+
+endmodule
+
+bind kh_net kh_cover_net #(
+    .NUM_PATH(NUM_PATH),
+    .PATH_W  ($bits(o_path_id)),
+    .TIME_W  ($bits(i_time)),
+    .CREDITS (RX_CREDITS)
+) u_cover_net (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_tx_valid   (o_tx_valid),
+    .i_tx_vc      (o_tx_vc),
+    .i_tx_credit  (i_tx_credit),
+    .i_path_req   (i_path_req),
+    .i_path_id    (o_path_id),
+    .i_path_status(o_path_status),
+    .i_time       (i_time),
+    .i_timeout    (i_cfg.timeout)
+);
