@@ -10,6 +10,11 @@ module kh_cover_net #(
     input logic              i_tx_valid,
     input logic              i_tx_vc,
     input logic [       1:0] i_tx_credit,
+    input logic              i_vc0_wait,
+    input logic [       4:0] i_vc0_need,
+    input logic              i_vc1_wait,
+    input logic [       4:0] i_vc1_need,
+    input logic              i_ans_wait,
     input logic              i_path_req,
     input logic [PATH_W-1:0] i_path_id,
     input logic [      15:0] i_path_status,
@@ -32,6 +37,14 @@ module kh_cover_net #(
       end
     end
   end
+
+  // A VC is out of credit when what waits on it needs more flits than the link has credits for
+  logic vc0_starved;
+  logic vc1_starved;
+
+  assign vc0_starved = i_vc0_wait && 32'(credit_r[0]) < 32'(i_vc0_need);
+  assign vc1_starved = (i_vc1_wait && 32'(credit_r[1]) < 32'(i_vc1_need)) ||
+      (i_ans_wait && credit_r[1] == '0);
 
   // PATHS
   // A packet counts as on its path until its timeout has run.
@@ -61,7 +74,7 @@ module kh_cover_net #(
 
   // COVER POINTS
   c_both_vcs_out_of_credit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[0] == '0 && credit_r[1] == '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) vc0_starved && vc1_starved);
   c_path_fails_loaded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_path_status[NUM_PATH-1:0] & ~status_r[NUM_PATH-1:0] & loaded) != '0);
@@ -79,6 +92,11 @@ bind kh_net kh_cover_net #(
     .i_tx_valid   (o_tx_valid),
     .i_tx_vc      (o_tx_vc),
     .i_tx_credit  (i_tx_credit),
+    .i_vc0_wait   (i_vc0_valid),
+    .i_vc0_need   (5'(i_vc0_side.nflits)),
+    .i_vc1_wait   (i_vc1_valid),
+    .i_vc1_need   (5'(i_vc1_side.nflits)),
+    .i_ans_wait   (i_ans_valid),
     .i_path_req   (i_path_req),
     .i_path_id    (o_path_id),
     .i_path_status(o_path_status),
