@@ -34,3 +34,7 @@ def test_rel_cases():
 
 def test_rel_ecc():
     run_module("tb_rel_ecc")
+
+
+def test_rel_race():
+    run_module("tb_rel_race")
