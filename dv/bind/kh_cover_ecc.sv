@@ -3,12 +3,14 @@ module kh_cover_ecc (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_corrected,
-    input logic i_uncorrectable
+    input logic i_uncorrectable,
+    input logic i_job            // the word is a served job's, in the RDMA message table
 );
 
   // RAM CODE FROM THE INSTANCE PATH
-  // The wrapper has no code of its own, so the code comes from where it sits. A served
-  // job's word in the RDMA message table counts under 0x21, because the table holds both.
+  // The wrapper has no code of its own, so the code comes from where it sits. The RDMA
+  // message table holds messages (0x21) and served jobs (0x22), so it is counted from a
+  // second instance bound into kh_tx_msg, which knows the entry, and not from its wrapper.
   function automatic bit ends_with(string path, string suffix);
     if (suffix.len() > path.len()) begin
       return 1'b0;
@@ -42,7 +44,7 @@ module kh_cover_ecc (
     if (ends_with(path, "_rtab.u_ram.u_cover_ecc")) return 8'h19;
     if (ends_with(path, "_db.u_ctx_ram.u_cover_ecc")) return 8'h20;
     if (ends_with(path, "_db.u_ptr_ram.u_cover_ecc")) return 8'h20;
-    if (ends_with(path, "_msg.u_table.u_cover_ecc")) return 8'h21;
+    if (ends_with(path, "_msg.u_cover_ecc_table")) return 8'h21;
     if (ends_with(path, "_job.u_reply.u_cover_ecc")) return 8'h22;
     if (ends_with(path, "_mbx.u_ctx.u_ram.u_cover_ecc")) return 8'h28;
     if (ends_with(path, "_ptr.u_head_rb_ram.u_cover_ecc")) return 8'h29;
@@ -113,7 +115,7 @@ module kh_cover_ecc (
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && (i_corrected || i_uncorrectable)) begin
-      cg.sample(code, i_uncorrectable);
+      cg.sample(code == 8'h21 && i_job ? 8'h22 : code, i_uncorrectable);
     end
   end
 
@@ -123,5 +125,14 @@ bind kh_ram_ecc_1r1w kh_cover_ecc u_cover_ecc (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_corrected    (o_err_corrected),
-    .i_uncorrectable(o_err_uncorrectable)
+    .i_uncorrectable(o_err_uncorrectable),
+    .i_job          (1'b0)
+);
+
+bind kh_tx_msg kh_cover_ecc u_cover_ecc_table (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_corrected    (table_fixed),
+    .i_uncorrectable(table_bad),
+    .i_job          (32'(s1_entry_r) >= NUM_MSG)
 );
