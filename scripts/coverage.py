@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Merge the Verilator coverage files of a test run and report them per unit.
-
-start   clear the counts of an earlier run and stamp the sources
-seal    mark the run complete, after every test passed
-report  merge, report and check against the sign-off targets
-"""
-
 import hashlib
 import os
 import re
