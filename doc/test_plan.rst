@@ -621,6 +621,331 @@ Every ECC test also checks that ``ECC_UNCORRECTED`` equals the type 6
 records plus ``LOG_OVERFLOW``, that the other node counts nothing, that no
 mailbox ring holds a message twice, and that the watchdog never fires.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and counts the
+cover points below. With ``KH_COVERAGE=1`` every Verilator build of ``make
+test`` gets ``--coverage-line`` and ``--coverage-user``, and each simulation
+writes its counts to its own file under ``build/coverage/dat``. ``make
+coverage`` then merges these files with ``verilator_coverage --write`` and
+reports the files under ``rtl/`` only, per unit folder and for the whole RTL
+(``rtl/pkg`` is reported as ``pkg``, and ``rtl/kh_nic.sv`` holds only
+instances, so it has no point). It
+fails when the whole RTL is below 90% of its lines or of its branches, when a
+cover point was never hit, and when the counts are missing or were taken
+before the last change to a file under ``rtl/`` or ``dv/``. CI sets
+``KH_COVERAGE=1``, so its one test run serves both targets. Without it,
+``make coverage`` runs ``make test`` with coverage first. Testbenches and the
+bound cover modules are not measured.
+
+The merged counts stay in ``build/coverage``: ``merged.dat``, ``merged.info``
+(lcov), an annotated copy of every source under ``annotate/``, the report in
+``report.txt`` and every line and branch not hit in ``uncovered.txt``.
+
+How lines and branches are counted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 gives each point in its ``.dat`` file a type and a source
+span. It places points on procedural code only: each ``always`` block and
+function body, and each arm of an ``if``, ``case`` or ``?:``. Continuous
+assignments without ``?:``, declarations and instances carry no point, so
+they are neither counted nor missed.
+
+- A line is a source line inside the span of a ``line`` or ``branch``
+  point. It is covered when any point that spans it was hit in any build,
+  instance or test. These are the ``DA`` lines of ``verilator_coverage
+  --write-info``, less the lines of the few cover statements inside the RTL,
+  which are cover points of their designers and not part of this report.
+- A branch is one arm of a decision. Verilator types the two arms of an
+  ``if`` that is not part of an ``else if`` chain (its implied ``else``
+  included) and the two arms of a ``?:`` as ``branch`` points. It types the
+  arms of a ``case`` statement and of an ``if``/``else if`` chain as ``line``
+  points with the comment ``case``, ``if``, ``elsif`` or ``else``. We count
+  both kinds as branches, so every arm of every ``if``, ``case`` and ``?:``
+  is one branch. A branch is covered when its point was hit in any build,
+  instance or test.
+
+The large and small unit builds and the two NICs of the top-level bench are
+merged, so a line counts as covered when either build or instance reaches it.
+
+Waivers
+~~~~~~~
+
+Every exclusion sits in ``dv/coverage_waivers.txt``, one a line: the file,
+the text of the waived line or of the first and last line of a waived range,
+and the reason. A waived line and every branch that starts on it leave both
+counts. A waiver whose text matches no line fails the report, so waivers
+cannot outlive the code. Code that is only untested is never waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Waived
+     - Reason
+   * - ``kh_ram_1r1w``, ``kh_ram_1rw``: the macro choice functions
+     - evaluated only at elaboration, for the ``SYNTHESIS`` branch
+   * - ``kh_secded_enc``, ``kh_secded_dec``: the parity matrix functions
+     - evaluated only at elaboration
+   * - ``kh_crc32_512``: ``shift_zero``, ``data_rows`` and ``state_rows``
+     - evaluated only at elaboration, for the CRC matrices
+   * - ``kh_host_regs``: ``slot_mask``
+     - evaluated only at elaboration, for ``SLOT_MASK``
+
+Code under ``ifdef SYNTHESIS`` is not seen by the testbench builds and needs
+no waiver.
+
+Figures
+~~~~~~~
+
+These are the figures that ``make coverage`` reported after one run of
+``KH_COVERAGE=1 make test JOBS=2`` (132 tests passed, 1 expected
+failure), with the waivers above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``axi_m``
+     - 150 of 151 (99.3%)
+     - 85 of 86 (98.8%)
+   * - ``common``
+     - 263 of 263 (100.0%)
+     - 128 of 129 (99.2%)
+   * - ``cq``
+     - 377 of 380 (99.2%)
+     - 148 of 151 (98.0%)
+   * - ``err``
+     - 177 of 178 (99.4%)
+     - 54 of 57 (94.7%)
+   * - ``fmt``
+     - 300 of 307 (97.7%)
+     - 99 of 106 (93.4%)
+   * - ``host_if``
+     - 374 of 374 (100.0%)
+     - 118 of 118 (100.0%)
+   * - ``mbx``
+     - 638 of 644 (99.1%)
+     - 264 of 269 (98.1%)
+   * - ``net``
+     - 180 of 180 (100.0%)
+     - 75 of 75 (100.0%)
+   * - ``pkg``
+     - 4 of 4 (100.0%)
+     - none
+   * - ``pkt``
+     - 318 of 319 (99.7%)
+     - 137 of 138 (99.3%)
+   * - ``rel``
+     - 1,087 of 1,103 (98.5%)
+     - 404 of 430 (94.0%)
+   * - ``rx``
+     - 599 of 606 (98.8%)
+     - 262 of 269 (97.4%)
+   * - ``tx``
+     - 828 of 829 (99.9%)
+     - 359 of 367 (97.8%)
+   * - whole RTL
+     - 5,295 of 5,338 (99.2%)
+     - 2,133 of 2,195 (97.2%)
+
+Cover points
+~~~~~~~~~~~~
+
+Each point is an SVA cover property, or a bin of a covergroup with a plain
+cross, in a module under ``dv/bind`` that is bound into the RTL module named.
+The bound modules watch ports where they can, so they follow the RTL through
+internal changes. A hit of a property is a cycle in which it held, summed over
+every test and both NICs. A point with no hit fails ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 8 30
+
+   * - Cover point
+     - Property, bound into
+     - Hits
+     - Hit by
+   * - A full answer queue holding VC1: the VC1 hold on while answers still arrive
+     - ``c_answer_queue_holds_vc1``, ``kh_rel``
+     - 368
+     - ``test_rel``, ``test_rel_ecc``, ``test_b_hold_ack_burst``
+   * - A resend requested while its packet's ACK arrives: an ACK of the entry within 16 cycles of its resend request
+     - ``c_resend_meets_ack``, ``kh_rel``
+     - 101
+     - ``test_rel``, ``test_rel_cases``, ``test_rel_race``
+   * - A mailbox ring full: NACK FULL decided
+     - ``c_ring_full``, ``kh_mbx``
+     - 72
+     - ``test_mbx_small``, ``test_ring_full``
+   * - A dedup set busy: every way of the set taken, NACK BUSY decided
+     - ``c_dedup_set_busy``, ``kh_mbx``
+     - 5
+     - ``test_mbx_small``
+   * - A page fault on a middle beat: a B response with a page fault for a packet whose other burst was written
+     - ``c_fault_mid_packet``, ``kh_rx_wr``
+     - 6
+     - ``test_rx_small``, ``test_page_straddle_fault``
+   * - A path failing with packets on it: a path marked failed less than ``TIMEOUT`` after a packet was given it
+     - ``c_path_fails_loaded``, ``kh_net``
+     - 20
+     - ``test_path_fails_loaded``, ``test_recovery``, ``test_recovery_sustained``, four reset tests
+   * - Teardown under traffic: the teardown waits on a unit that still holds work of the VI
+     - ``c_teardown_under_traffic``, ``kh_err``
+     - 1,496
+     - ``test_teardown_under_traffic``, the ECC teardown tests, ``test_err``
+   * - Both VCs out of credit: on each VC, what waits needs more flits than the link credits left
+     - ``c_both_vcs_out_of_credit``, ``kh_net``
+     - 1,352
+     - ``test_both_vcs_out_of_credit``
+   * - 32 reads outstanding on the memory port
+     - ``c_reads_outstanding_32``, ``kh_axi_m``
+     - 917
+     - ``test_axi_m``
+   * - 32 writes outstanding on the memory port
+     - ``c_writes_outstanding_32``, ``kh_axi_m``
+     - 550
+     - ``test_axi_m``
+   * - 32 reads and 32 writes outstanding at once
+     - ``c_reads_and_writes_outstanding_32``, ``kh_axi_m``
+     - 272
+     - ``test_axi_m``
+   * - Every ECC RAM code with one and with two bits in error
+     - ``cg_ecc_ram``, ``kh_ram_ecc_1r1w`` and ``kh_tx_msg``
+     - 56 bins
+     - see below
+
+The ECC point is a covergroup in ``kh_cover_ecc``, bound into every
+``kh_ram_ecc_1r1w``. It takes the RAM code of the table of ECC RAM codes in
+the interface specification from the wrapper's place in the hierarchy, because
+the wrapper has no code of its own, and crosses it with one or two bits in
+error. The RDMA message table holds both messages (``0x21``) and served jobs
+(``0x22``), so its hits are taken from a second instance bound into
+``kh_tx_msg``, which sees which entry was read. Every one of the 56 bins was
+hit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM code
+     - One bit
+     - Two bits
+   * - ``0x01``
+     - 2
+     - 4
+   * - ``0x08``
+     - 13
+     - 9
+   * - ``0x09``
+     - 3
+     - 3
+   * - ``0x0A``
+     - 21
+     - 25
+   * - ``0x10``
+     - 9
+     - 19
+   * - ``0x11``
+     - 15
+     - 10
+   * - ``0x12``
+     - 2
+     - 2
+   * - ``0x13``
+     - 2
+     - 3
+   * - ``0x14``
+     - 5
+     - 3
+   * - ``0x15``
+     - 7
+     - 4
+   * - ``0x16``
+     - 6
+     - 6
+   * - ``0x18``
+     - 13
+     - 7
+   * - ``0x19``
+     - 12
+     - 11
+   * - ``0x20``
+     - 12
+     - 6
+   * - ``0x21``
+     - 41
+     - 2
+   * - ``0x22``
+     - 18
+     - 3
+   * - ``0x28``
+     - 2
+     - 5
+   * - ``0x29``
+     - 9
+     - 12
+   * - ``0x2A``
+     - 2
+     - 21
+   * - ``0x2B``
+     - 44
+     - 22
+   * - ``0x2C``
+     - 43
+     - 22
+   * - ``0x2D``
+     - 42
+     - 20
+   * - ``0x30``
+     - 2
+     - 2
+   * - ``0x31``
+     - 3
+     - 2
+   * - ``0x32``
+     - 2
+     - 2
+   * - ``0x33``
+     - 2
+     - 2
+   * - ``0x34``
+     - 2
+     - 3
+   * - ``0x35``
+     - 2
+     - 3
+
+Cost of coverage
+~~~~~~~~~~~~~~~~
+
+We timed the same work plain and with coverage on a machine shared with other
+jobs (load average between 15 and 45 on 8 cores), so the CPU times compare
+better than the wall times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - Plain, wall and CPU
+     - Coverage, wall and CPU
+   * - ``kh_axi_m`` and ``kh_net`` unit tests, ``-n 2``
+     - 237 s, 81 s
+     - 226 s, 90 s
+   * - ``test_bringup`` alone, with the build of the two-NIC bench
+     - 477 s, 238 s
+     - 562 s, 324 s
+   * - every test, ``-n 2``
+     - not run
+     - 1,731 s, 2,786 s
+
+A coverage build costs about a tenth more CPU for the unit tests and about a
+third more for the two-NIC bench, most of it in compiling the larger model.
+Running the tests twice, once plain and once with coverage, would cost well
+over the whole test time again, so CI runs them once with ``KH_COVERAGE=1``.
+``make coverage`` then only merges and reports, which takes a few seconds.
+
 Not covered
 -----------
 
