@@ -4,7 +4,7 @@ module kh_cover_ecc (
     input logic i_rst_n,
     input logic i_corrected,
     input logic i_uncorrectable,
-    input logic i_job            // the word is a served job's, in the RDMA message table
+    input logic i_job             // the word is a served job's, in the RDMA message table
 );
 
   // RAM CODE FROM THE INSTANCE PATH
@@ -64,8 +64,8 @@ module kh_cover_ecc (
     return 8'h00;
   endfunction
 
-  string      path;
-  logic [7:0] code;
+  string       path;
+  logic  [7:0] code;
 
   initial begin
     path = $sformatf("%m");
@@ -104,10 +104,7 @@ module kh_cover_ecc (
       bins ram_34 = {8'h34};
       bins ram_35 = {8'h35};
     }
-    cp_bits: coverpoint two_bits {
-      bins one = {1'b0};
-      bins two = {1'b1};
-    }
+    cp_bits: coverpoint two_bits {bins one = {1'b0}; bins two = {1'b1};}
     x_ram_bits: cross cp_ram, cp_bits;
   endgroup
 

@@ -48,10 +48,10 @@ module kh_cover_net #(
 
   // PATHS
   // A packet counts as on its path until its timeout has run.
-  logic [  NUM_PATH-1:0] sent_r;
-  logic [    TIME_W-1:0] sent_time_r    [NUM_PATH];
-  logic [          15:0] status_r;
-  logic [  NUM_PATH-1:0] loaded;
+  logic [NUM_PATH-1:0] sent_r;
+  logic [  TIME_W-1:0] sent_time_r[NUM_PATH];
+  logic [        15:0] status_r;
+  logic [NUM_PATH-1:0] loaded;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -19,10 +19,10 @@ module kh_cover_rel #(
 
   // LATEST RESEND OF EACH REQUESTER
   logic [        1:0] resend_valid;
-  logic [INDEX_W-1:0] resend_index   [2];
+  logic [INDEX_W-1:0] resend_index  [2];
   logic [        1:0] recent_r;
-  logic [INDEX_W-1:0] recent_index_r [2];
-  logic [  AGE_W-1:0] recent_age_r   [2];
+  logic [INDEX_W-1:0] recent_index_r[2];
+  logic [  AGE_W-1:0] recent_age_r  [2];
   logic [        1:0] meets;
 
   assign resend_valid = {i_tx_resend_valid, i_pkt_resend_valid};
