@@ -813,7 +813,7 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - 272
      - ``test_axi_m``
    * - Every ECC RAM code with one and with two bits in error
-     - ``cg_ecc_ram``, ``kh_ram_ecc_1r1w`` and ``kh_tx_msg``
+     - ``cg_ecc_ram``, ``kh_ram_ecc_1r1w``, ``kh_tx_msg`` and ``kh_rel_free``
      - 56 bins
      - see below
 
@@ -823,8 +823,9 @@ the interface specification from the wrapper's place in the hierarchy, because
 the wrapper has no code of its own, and crosses it with one or two bits in
 error. The RDMA message table holds both messages (``0x21``) and served jobs
 (``0x22``), so its hits are taken from a second instance bound into
-``kh_tx_msg``, which sees which entry was read. Every one of the 56 bins was
-hit:
+``kh_tx_msg``, which sees which entry was read. The kh_rel free list keeps its
+code words inside ``kh_fifo_ram``, so a third instance is bound into
+``kh_rel_free``. Every one of the 56 bins was hit:
 
 .. list-table::
    :header-rows: 1

@@ -30,7 +30,7 @@ module kh_cover_ecc (
     if (ends_with(path, "_store.u_owner_ram.u_cover_ecc")) return 8'h10;
     if (ends_with(path, "_store.u_dyn_ram.u_cover_ecc")) return 8'h10;
     if (ends_with(path, "_store.u_depart_ram.u_cover_ecc")) return 8'h11;
-    if (ends_with(path, "_free.u_fifo.u_ram.u_cover_ecc")) return 8'h12;
+    if (ends_with(path, "_free.u_cover_ecc_free")) return 8'h12;
     if (ends_with(path, "_wheel.g_next[0].u_next.u_cover_ecc")) return 8'h13;
     if (ends_with(path, "_wheel.g_next[1].u_next.u_cover_ecc")) return 8'h13;
     if (ends_with(path, "_store.u_msg_ram.u_cover_ecc")) return 8'h14;
@@ -132,4 +132,13 @@ bind kh_tx_msg kh_cover_ecc u_cover_ecc_table (
     .i_corrected    (table_fixed),
     .i_uncorrectable(table_bad),
     .i_job          (32'(s1_entry_r) >= NUM_MSG)
+);
+
+// The kh_rel free list keeps its SECDED words inside kh_fifo_ram, with no wrapper
+bind kh_rel_free kh_cover_ecc u_cover_ecc_free (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_corrected    (o_ecc_corrected),
+    .i_uncorrectable(o_ecc_lost),
+    .i_job          (1'b0)
 );
