@@ -16,7 +16,13 @@ set output_delay_min -20
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 
-set_input_delay -max $input_delay_max -clock core_clock $data_inputs
-set_input_delay -min $input_delay_min -clock core_clock $data_inputs
-set_output_delay -max $output_delay_max -clock core_clock [all_outputs]
-set_output_delay -min $output_delay_min -clock core_clock [all_outputs]
+# The partners' flops hang on the same clock tree as ours, so port delays are
+# taken from the clock at one of our own flops and follow the tree's insertion
+# delay at each corner. Taken from the ideal clock edge instead, every input
+# bit fails hold by the insertion delay after clock tree synthesis.
+set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+
+set_input_delay -max $input_delay_max -clock core_clock -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min -clock core_clock -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock core_clock -reference_pin $reference_pin [all_outputs]
