@@ -31,12 +31,17 @@ clean:
 # SYNTHESIS AND LAYOUT
 # OpenROAD flow on ASAP7, run in build/syn/<build>
 SYN_BUILD ?= large
-PNR_BUILD ?= small
-PNR_UNITS ?= host_if err pkt fmt net rel rx mbx cq tx axi_m
+PNR_BUILD ?= layout
+# Units under about 60,000 cells at the layout set go whole, the other five
+# as their largest submodules, smallest first
+PNR_UNITS ?= axi_m err net host_if cq fmt \
+	mbx_wr mbx_ptr rel_wheel rel_issue rx_vc1 rx_wr tx_db pkt_engine pkt_cmd \
+	mbx_dedup tx_src tx_msg rel_store mbx_pend
+PNR_CORES ?= 4
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-.PHONY: synth pnr flops flow_home
+.PHONY: synth pnr flops flow_home netlist_test netlist_reset
 
 flow_home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set: point it at the OpenROAD flow"; exit 1; }
@@ -57,8 +62,21 @@ synth: flow_home
 flops:
 	syn/scripts/vi_flops.sh
 
+# Every unit (or submodule, named without its kh_ prefix) is laid out alone at
+# the layout sizes, and each run is checked before the next one starts.
 pnr: flow_home
+	failed=""; \
 	for unit in $(PNR_UNITS); do \
 		$(SYN_FLOW) WORK_HOME=$(CURDIR)/build/syn/pnr/$$unit KH_BUILD=$(PNR_BUILD) \
-			KH_UNIT=$$unit finish || exit 1; \
-	done
+			KH_UNIT=$$unit NUM_CORES=$(PNR_CORES) finish && \
+		syn/scripts/check_pnr.py build/syn/pnr/$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr failed:$$failed"; exit 1; }
+
+# NETLIST SIMULATION
+# Both read the kh_nic netlist of make synth SYN_BUILD=layout.
+netlist_test: flow_home
+	$(PYTEST) dv/netlist/test_netlist.py
+
+netlist_reset: flow_home
+	dv/netlist/reset_x.py

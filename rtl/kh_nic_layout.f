@@ -5,4 +5,7 @@
 -GNUM_MSG=8
 -GNUM_RCHUNK=4
 -GNUM_SERVED=8
+-GNUM_SETS=16
+-GNUM_REC=16
+-GNUM_ENT=16
 -F kh_nic.f

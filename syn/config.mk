@@ -4,9 +4,10 @@ SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 # BUILD AND TOP
-# KH_BUILD selects rtl/kh_nic_large.f or rtl/kh_nic_small.f. KH_UNIT names one
-# unit (kh_<unit>) as the top for layout unit by unit, with the build's
-# parameters wherever the unit has them.
+# KH_BUILD selects rtl/kh_nic_large.f, rtl/kh_nic_small.f or the reduced
+# layout set rtl/kh_nic_layout.f. KH_UNIT names one unit (kh_<unit>) as the
+# top for layout unit by unit, with the build's parameters wherever the unit
+# has them.
 KH_BUILD ?= large
 KH_UNIT  ?=
 
@@ -31,7 +32,7 @@ export SDC_FILE             = $(SYN_DIR)/constraint.sdc
 # SYNTHESIS
 export SYNTH_ARGS     = -noabc
 export ADDER_MAP_FILE =
-export NUM_CORES     := $(shell nproc)
+export NUM_CORES     ?= $(shell nproc)
 
 # Flat synthesis of the whole block does not finish, because ABC takes the
 # full netlist at once. Modules above the keep size are mapped one at a time.
@@ -67,3 +68,13 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# A unit laid out alone has thousands of ports (several 512-bit buses), more
+# than one layer pair holds along the edge of a die sized by its cells, so
+# pins go on two layers in each direction.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
+# REPORTS
+# Setup and hold per corner after the final report, read by check_pnr.py
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/scripts/pnr_corners.tcl
