@@ -4,9 +4,13 @@ Synthesis and timing
 We synthesize ``kh_nic`` with the OpenROAD flow on the ASAP7 PDK and time the
 netlist at the slow corner against one 400 MHz clock. The flow reads the RTL
 through ``read_slang`` from the same file lists as simulation
-(``rtl/kh_nic_large.f`` or ``rtl/kh_nic_small.f``) with ``SYNTHESIS`` defined,
-so every RAM over 4,096 bits is tiled onto ASAP7 macros by its wrapper. The configuration is ``syn/config.mk`` and the
-constraints are ``syn/constraint.sdc``.
+(``rtl/kh_nic_large.f``, ``rtl/kh_nic_small.f`` or the reduced layout set
+``rtl/kh_nic_layout.f``) with ``SYNTHESIS`` defined, so every RAM over 4,096
+bits is tiled onto ASAP7 macros by its wrapper. The configuration is
+``syn/config.mk`` and the constraints are ``syn/constraint.sdc``. Both builds
+are far past the specification's limit of 40,000 cells for laying out a
+block whole, so ``make pnr`` lays out the units one at a time at the layout
+set.
 
 Running
 -------
@@ -21,12 +25,23 @@ Running
        ``build/syn/large``
    * - ``make synth SYN_BUILD=small``
      - The same for the small build, in ``build/syn/small``
+   * - ``make synth SYN_BUILD=layout``
+     - The same at the layout set, in ``build/syn/layout``. Its netlist is
+       the one that the netlist simulations run
    * - ``make pnr``
      - The stock flow through routing and the final report, unit by unit at
-       the small build's sizes, in ``build/syn/pnr/<unit>`` (``PNR_UNITS``
-       and ``PNR_BUILD`` select the units and the build)
+       the layout set, in ``build/syn/pnr/<unit>``, each run checked by
+       ``check_pnr.py`` (``PNR_UNITS``, ``PNR_BUILD`` and ``PNR_CORES``
+       select the units, the build and the flow's thread count)
+   * - ``make netlist_test``
+     - One two-NIC cocotb test on the layout netlist in Icarus
+   * - ``make netlist_reset``
+     - The layout netlist started from X in Icarus, with every control
+       output checked after reset
    * - ``syn/scripts/constant_flops.sh large``
      - The register bits that Yosys ties to a constant
+   * - ``syn/scripts/flop_groups.py <netlist>``
+     - Flops of a synthesized netlist grouped by register, largest first
 
 ``make synth`` writes three reports into the build folder:
 
@@ -101,7 +116,18 @@ paths are timed after placement by ``make pnr``.
      - -20
      - partner hold time
 
-The synchronous reset ``i_rst_n`` is timed as an ordinary input.
+The synchronous reset ``i_rst_n`` is timed as an ordinary input. Every
+input except ``i_clk`` gets both a minimum and a maximum input delay, and
+every output both output delays.
+
+The port delays are taken from the clock at one of the block's own flops
+(``-reference_pin``, the first edge-triggered register clock pin), because
+the host, memory and fabric partners hang on the same clock tree. Before
+clock tree synthesis that pin sees the ideal clock, so synthesis timing is
+unchanged. After it, the port delays follow the tree's insertion delay at
+each corner. Taken from the ideal clock edge instead, every input bit of
+kh_axi_m failed hold by up to 125 ps after clock tree synthesis, and the
+flow stopped at its hold buffer limit after 3,649 buffers.
 
 Because ``VERILOG_FILES`` holds only the package, the flow does not notice an
 RTL change, so ``make synth`` starts with the flow's ``clean_synth``.
@@ -122,6 +148,222 @@ by hand.
 
 Results
 -------
+
+Small build after the fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYN_BUILD=small`` was run again on this release with the two
+fixes at the end of this section. It meets the clock before placement, and
+its netlist check passed (156,914 flops, no latch, no constant-driven or
+self-held flop). ``constant_flops.sh`` lists the same six kh_tx_plan bits as
+before.
+
+.. list-table:: Small build (``make synth SYN_BUILD=small``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 995,608
+   * - flops
+     - 156,914
+   * - area (um2)
+     - 162,377
+   * - macros
+     - fakeregfile 128x64: 40, 64x64: 58, 32x46: 24
+   * - setup WNS (ps)
+     - 151.5
+   * - setup TNS (ps)
+     - 0
+   * - failing endpoints
+     - 0
+   * - hold WNS, WC / BC (ps)
+     - 47.8 / -2.0
+   * - Yosys and ABC wall time
+     - 23 min 46 s, 2.0 GB peak
+
+The worst hold path is the one described below, a flop into the write data
+pin of a fakeregfile macro (here in kh_cq's record store), with ideal
+clocks. The 20 worst setup endpoints share one path, from kh_mbx_pend's
+valid register to kh_mbx_ptr's published-tail RAM, whose 32 entries sit
+below the macro size and are flops.
+
+.. list-table:: Small build after the fixes, 20 worst endpoints
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``u_mbx/u_pend/valid_r[18]``
+     - ``u_mbx/u_ptr/u_ptail_ram`` entries 10 to 29, bit 38
+     - 151.5 each
+
+.. list-table:: Cells and flops per unit, small build after the fixes
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+   * - top level
+     - 2,948
+     - 2
+     - 265
+   * - kh_axi_m
+     - 14,393
+     - 2,637
+     - 2,069
+   * - kh_cq
+     - 81,855
+     - 13,568
+     - 11,560
+   * - kh_err
+     - 26,371
+     - 4,346
+     - 3,609
+   * - kh_fmt
+     - 56,047
+     - 6,619
+     - 12,526
+   * - kh_host_if
+     - 38,802
+     - 7,587
+     - 6,491
+   * - kh_mbx
+     - 155,119
+     - 20,804
+     - 22,381
+   * - kh_net
+     - 35,209
+     - 6,995
+     - 9,429
+   * - kh_pkt
+     - 144,211
+     - 23,856
+     - 21,723
+   * - kh_rel
+     - 138,918
+     - 22,392
+     - 21,043
+   * - kh_rx
+     - 102,620
+     - 16,716
+     - 17,586
+   * - kh_tx
+     - 199,115
+     - 31,392
+     - 33,696
+
+Largest flop groups
+~~~~~~~~~~~~~~~~~~~
+
+``flop_groups.py`` groups the flops of the small-build netlist by register.
+The 20 largest groups hold 61,028 of the 156,914 flops. Eleven of them are
+RAM wrappers (one under a FIFO) whose arrays sit just below the 4,096-bit
+macro threshold, so the wrapper builds them from flops, and one more is the
+32-entry error log FIFO. These twelve hold 35,616 flops and are marked
+below, because a fakeregfile tile holds them in a fraction of the area (a
+64x64 tile is 234 um2 for 4,096 bits). The shallow wide FIFOs and staging
+registers are read and written in the same cycle at full rate, and the
+pending-message table is searched by key in every entry, so they stay in
+flops.
+
+.. list-table:: 20 largest flop groups, small build
+   :header-rows: 1
+
+   * - Register
+     - Flops
+     - Module
+     - Purpose
+     - RAM cheaper
+   * - ``u_host_if.u_r_fifo``
+     - 4,184
+     - kh_fifo
+     - host read-data FIFO, 8 x 523
+     - no
+   * - ``u_pkt.u_engine.u_send.u_data``
+     - 4,100
+     - kh_fifo
+     - packetizer payload FIFO, 4 x 1,025
+     - no
+   * - ``u_rel.u_pipe.u_store.u_msg_ram``
+     - 4,032
+     - kh_ram_ecc_1r1w
+     - message records, 48 x 84 with ECC (table)
+     - yes
+   * - ``u_mbx.u_pend.msg_r``
+     - 3,712
+     - kh_mbx_pend
+     - pending mailbox messages, 32 entries searched by key (table)
+     - no
+   * - ``u_tx.u_msg.u_plan.u_plan_fifo``
+     - 3,704
+     - kh_fifo
+     - planned packets, 8 x 463 (pipeline staging)
+     - no
+   * - ``u_pkt.u_cmd.g_chan[0..3].u_ram``
+     - 4 x 3,328
+     - kh_ram_ecc_1r1w
+     - per-VI command lines of each channel, 32 x 104 (table)
+     - yes
+   * - ``u_rel.u_wheel.g_next.u_next``
+     - 3,328
+     - kh_ram_ecc_1r1w
+     - timer wheel links, 128 x 26 (table)
+     - yes
+   * - ``u_net.g_stream.u_stream``
+     - 3,304
+     - kh_fifo
+     - transmit stream skid buffer, 2 x 1,652
+     - no
+   * - ``u_mbx.u_ctx.u_ram``
+     - 2,784
+     - kh_ram_ecc_1r1w
+     - mailbox context per VI, 32 x 87 (table)
+     - yes
+   * - ``u_tx.u_db.u_ctx_ram``
+     - 2,784
+     - kh_ram_ecc_1r1w
+     - descriptor ring context per VI, 32 x 87 (table)
+     - yes
+   * - ``u_rel.u_pipe.u_issue.u_ans_fifo``
+     - 2,464
+     - kh_fifo_ram
+     - answers waiting to issue, 32 x 77 (FIFO on a RAM wrapper)
+     - yes
+   * - ``u_rx.u_wr.u_w``
+     - 2,308
+     - kh_fifo
+     - memory write beats, 4 x 577
+     - no
+   * - ``u_err.u_log_fifo``
+     - 2,304
+     - kh_fifo
+     - error log records, 32 x 72 (FIFO)
+     - yes
+   * - ``u_cq.u_ctx.u_ctx_ram``
+     - 2,304
+     - kh_ram_ecc_1r1w
+     - completion queue context per VI, 32 x 72 (table)
+     - yes
+   * - ``u_tx.u_db.u_ptr_ram``
+     - 2,304
+     - kh_ram_ecc_1r1w
+     - doorbell pointers per VI, 32 x 72 (table)
+     - yes
+   * - ``u_tx.u_src.u_beat_fifo``
+     - 2,052
+     - kh_fifo
+     - source read beats, 4 x 513
+     - no
+   * - ``u_mbx.u_wr.payload_r``
+     - 2,048
+     - kh_mbx_wr
+     - mailbox slot payloads, 4 x 512 (staging)
+     - no
+
+The earlier runs below came before the fixes.
+
 
 All figures are before placement, after ``repair_design``, at the slow corner
 (``WC``) for setup and at both corners for hold, with ideal clocks and no wire
@@ -313,7 +555,8 @@ Fixes after the runs
 ~~~~~~~~~~~~~~~~~~~~
 
 Two changes came after these runs and were checked by the unit and
-top-level tests, but not by another whole-chip synthesis:
+top-level tests. The small build was synthesized again with both (see the
+start of this section), but the large build was not:
 
 - ``kh_tx_sched`` loads a new final count only into an empty register, so
   kh_rel's ready reaches nothing but that register's valid bit. This cuts
@@ -437,6 +680,222 @@ Five units failed at first and were fixed in the RTL:
   through the issue select and an index net of 65 loads into the stage-1
   live lookup.
 
+Layout
+------
+
+``make pnr`` runs the stock flow (floorplan, placement, clock tree, global
+and detailed routing, final report) on one unit at a time at the layout set
+of ``rtl/kh_nic_layout.f``, from the same configuration and constraints as
+synthesis. A unit gets the layout parameters wherever it has parameters of
+the same name. A unit that is still over about 60,000 cells at that size is
+laid out as its largest submodules instead, named in ``PNR_UNITS`` without
+the ``kh_`` prefix (``tx_msg`` for ``kh_tx_msg``).
+
+.. list-table:: Layout parameter set
+   :header-rows: 1
+
+   * - Parameter
+     - Layout
+     - Small
+     - Large
+   * - ``NUM_VI``
+     - 16
+     - 32
+     - 256
+   * - ``NUM_TRACK``
+     - 32
+     - 128
+     - 1,024
+   * - ``NUM_PATH``
+     - 2
+     - 4
+     - 16
+   * - ``NUM_DEDUP``
+     - 64
+     - 512
+     - 4,096
+   * - ``NUM_MSG``
+     - 8
+     - 32
+     - 128
+   * - ``NUM_RCHUNK``
+     - 4
+     - 16
+     - 64
+   * - ``NUM_SERVED``
+     - 8
+     - 16
+     - 64
+
+``NUM_VI`` cannot go below 16, because kh_tx_db picks a VI with
+``kh_prio_enc2`` in groups of 16, and kh_tx_sched's pickers need
+``NUM_MSG + NUM_SERVED`` to be a multiple of 16 as well. slang elaborates
+``kh_nic`` and each of the eleven units alone with this set and no error.
+``NUM_DEDUP`` of 8 and ``NUM_RCHUNK`` of 2 also elaborate, but no test has
+run at those sizes, and the netlist test below passes on the RTL at 64 and 4.
+
+The settings that only layout uses are:
+
+- ``NUM_CORES`` comes from ``PNR_CORES`` (4 by default).
+- A unit alone has several 512-bit buses on its ports, more pins than one
+  layer pair holds along the edge of a die sized by its cells (kh_axi_m has
+  4,011 pins against 2,988 places on M4 and M5). Pins go on M4 and M6
+  across and M5 and M7 up and down.
+- ``pnr_corners.tcl`` runs after the flow's final report
+  (``POST_FINAL_REPORT_TCL``) and writes ``6_corners.rpt`` with the clock
+  period, whether every net is routed, and the worst slack and TNS for setup
+  and hold at each corner.
+
+``syn/scripts/check_pnr.py`` reads one run and fails on an unrouted net, on
+any router DRC violation left after the last detailed-routing iteration, on
+negative setup or hold slack at ``WC`` or ``BC``, on a clock period other
+than 2,500 ps, and on any report or report line that it cannot find.
+``make pnr`` calls it after each unit and fails at the end if any unit
+failed. It also prints the cell count and area from the final report, the
+summed run time of the flow steps and the largest peak memory of any step.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Every run used ``PNR_CORES=4`` on a shared machine whose load average stayed
+near 40, so the run times are long for the cell counts. Cells and area are
+the final standard-cell figures, after clock tree, buffering and hold
+repair. Peak memory is the largest of any flow step (detailed routing).
+
+.. list-table:: ``make pnr`` at the layout set
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WNS / TNS, WC (ps)
+     - Setup WNS / TNS, BC (ps)
+     - Hold WNS, WC / BC (ps)
+     - DRC
+     - Run time
+     - Peak memory
+   * - kh_axi_m
+     - 18,240
+     - 2,360
+     - +934.0 / 0
+     - +1,290.2 / 0
+     - +80.2 / +34.1
+     - 0
+     - 49 min
+     - 6.1 GB
+
+Every net of kh_axi_m is routed, and the detailed router went from 3,505
+violations after its first iteration to none. Clock tree synthesis found no
+setup or hold violation, so no hold buffer was added.
+
+The cell counts of the units at the layout set decide which go whole. They
+come from the Yosys statistics of the flow's synthesis of ``kh_nic`` at that
+set (the synthesis step of ``make synth SYN_BUILD=layout``, run without its
+timing and netlist checks):
+
+.. list-table:: Units at the layout set
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Laid out as
+   * - kh_mbx
+     - 166,807
+     - ``mbx_pend`` (66,174), ``mbx_dedup`` (44,633), ``mbx_ptr``
+       (15,894), ``mbx_wr`` (13,793)
+   * - kh_tx
+     - 144,102
+     - ``tx_msg`` (59,810), ``tx_src`` (58,460), ``tx_db`` (25,832)
+   * - kh_rel
+     - 134,055
+     - ``rel_store`` (62,303), ``rel_issue`` (17,996), ``rel_wheel``
+       (17,828)
+   * - kh_pkt
+     - 98,359
+     - ``pkt_cmd`` (40,436), ``pkt_engine`` (34,338)
+   * - kh_rx
+     - 74,308
+     - ``rx_wr`` (25,630), ``rx_vc1`` (18,733)
+   * - kh_fmt
+     - 55,713
+     - whole
+   * - kh_cq
+     - 55,102
+     - whole
+   * - kh_host_if
+     - 38,173
+     - whole
+   * - kh_net
+     - 33,762
+     - whole
+   * - kh_err
+     - 26,094
+     - whole
+   * - kh_axi_m
+     - 14,232
+     - whole
+
+Reducing the sizes removes little, because most of the logic is 512-bit
+datapath that no size parameter scales (the whole block is 845,890 cells at
+the layout set against 995,608 in the small build). A submodule laid out
+alone gets ``NUM_SETS``, ``NUM_REC`` and ``NUM_ENT`` from the layout file
+list, the sizes that its parent derives at the layout set.
+
+Netlist simulation
+------------------
+
+Both netlist simulations run the ``kh_nic`` netlist that ``make synth
+SYN_BUILD=layout`` writes (``1_2_yosys.v``) in Icarus, with the platform's
+RVT cell models and ``empty.v`` read from the flow's platform folder, and
+the fakeregfile models of ``rtl/common/asap7_macros``. The layout netlist
+has 845,890 cells. ``dv/netlist/netlist.py`` copies it into
+``build/netlist`` with the seven size parameters added to its top module, so
+that the testbench top can pass them, and elaboration stops if any differs
+from the layout set.
+
+``make netlist_test`` runs ``netlist_tb.py`` on the two-NIC testbench top.
+Both NICs enable four VIs, read the ``BUILD`` word against the model, and
+each sends two RDMA writes through the packetizer (64 bytes, and 23 bytes
+at an unaligned address) and two mailbox messages (64 and 17 bytes) to the
+other. The test waits for every channel to show ``ACKED`` and then runs the
+usual end checks against the reference model (memory, mailbox rings and
+counters). The models take the layout sizes. The same test passes on the
+RTL at the layout sizes in Verilator (about 1,800 cycles).
+
+``make netlist_reset`` compiles ``kh_reset_x_tb.sv`` with the netlist. Every
+flop and macro word starts at X, every input is idle and known, and reset is
+held for 8 cycles. For 64 cycles after reset the bench checks that the
+host port's ``awready``, ``wready``, ``bvalid``, ``bresp``, ``arready``,
+``rvalid`` and ``rresp``, the memory port's ``awvalid``, ``wvalid``,
+``bready``, ``arvalid`` and ``rready``, and the fabric port's ``o_tx_valid``
+and ``o_rx_credit`` are known.
+
+.. list-table:: Netlist simulation results
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make netlist_reset``
+     - Fails. Every valid, ready and credit output is known from the first
+       cycle after reset, but ``o_s_bresp[1]`` and both bits of
+       ``o_s_rresp`` stay X for all 64 cycles, with no request sent and
+       no response pending. They are the head entries of kh_host_if's B
+       and R FIFOs, whose storage is not reset.
+   * - ``make netlist_test``
+     - Fails, and is marked as an expected failure. Programming, the
+       quiet period and the ``BUILD`` read pass on both gate-level NICs,
+       and the launch stores sent before the failure are accepted. At
+       3,437.5 ns, during the
+       first packets, one NIC's ``o_m_awvalid`` goes X and the memory
+       model stops. The cause is not found yet. The RTL passes the same
+       test at the layout sizes in Verilator, where storage starts at
+       random values instead of X. The run took 29 minutes.
+
+Icarus needed 15.1 GB to compile the two-NIC netlist testbench, and about
+8 GB for the reset bench with one NIC. Verilator reads the cell models too
+(it skips their specify blocks), but it ran out of 10 GB on the two-NIC
+testbench.
+
 Per-VI flops
 ------------
 
@@ -488,6 +947,10 @@ some units, which is why several figures sit a little above a multiple of
 Not run
 -------
 
-- Either build again after the two fixes above, so the chip-level timing of
-  this release is not shown closed.
-- ``make pnr``.
+- The large build again after the two fixes above, so its chip-level timing
+  in this release is not shown closed.
+- ``make pnr`` on every unit. Only the units in the layout results table
+  have finished. The others were queued behind them in the order of
+  ``PNR_UNITS``.
+- ``make synth SYN_BUILD=layout`` with its timing and netlist checks. Only
+  its synthesis step was run, to produce the netlist for the simulations.
