@@ -783,10 +783,22 @@ repair. Peak memory is the largest of any flow step (detailed routing).
      - 0
      - 49 min
      - 6.1 GB
+   * - kh_err
+     - 27,069
+     - 3,708
+     - +265.2 / 0
+     - +1,137.0 / 0
+     - +29.5 / +31.1
+     - 0
+     - 51 min
+     - 8.8 GB
 
-Every net of kh_axi_m is routed, and the detailed router went from 3,505
-violations after its first iteration to none. Clock tree synthesis found no
-setup or hold violation, so no hold buffer was added.
+Every net of both units is routed, and the detailed router went from 3,505
+(kh_axi_m) and 5,720 (kh_err) violations after its first iteration to none.
+Clock tree synthesis found no setup or hold violation in either unit. kh_err
+alone takes its own defaults for the number of log and teardown sources (8
+and 10, against 9 and 6 inside ``kh_nic``), because the top sets them as
+local parameters.
 
 The cell counts of the units at the layout set decide which go whole. They
 come from the Yosys statistics of the flow's synthesis of ``kh_nic`` at that
