@@ -586,10 +586,12 @@ module kh_host_if
   assign o_s_bvalid = b_valid && i_rst_n;
   assign o_s_rid = r_head.id;
   assign o_s_rdata = r_head.data;
-  assign o_s_rresp = r_head.resp;
-  assign o_s_rlast = r_head.last;
   assign o_s_bid = b_head.id;
-  assign o_s_bresp = b_head.resp;
+
+  // Queue storage is not reset, so response and last are forced known while no beat is offered
+  assign o_s_rresp = o_s_rvalid ? r_head.resp : 2'b00;
+  assign o_s_rlast = o_s_rvalid && r_head.last;
+  assign o_s_bresp = o_s_bvalid ? b_head.resp : 2'b00;
   assign r_pop = o_s_rvalid && i_s_rready;
   assign b_pop = o_s_bvalid && i_s_bready;
 
