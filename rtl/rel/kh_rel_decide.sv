@@ -147,10 +147,14 @@ module kh_rel_decide
   kh_status_e                 d_status;
   logic                       d_poison;
   logic                       d_rec_used;
+  logic                       d_older_drop;  // an older departure DRAIN old is forgotten
 
   always_comb begin
     logic fin;
     logic fin_now;
+    logic nack_apply;
+    logic older_check;
+    kh_status_e nack_result;
     logic fence_free;
     logic stopped;
     logic drain_wait;
@@ -193,9 +197,12 @@ module kh_rel_decide
     d_status = ST_OK;
     d_poison = 1'b0;
     d_rec_used = 1'b0;
+    d_older_drop = 1'b0;
 
     fin = 1'b0;
     fin_now = 1'b0;
+    nack_apply = 1'b0;
+    older_check = 1'b0;
     fence_free = 1'b0;
     fin_status = ST_OK;
     msg_count = 1'b0;
@@ -206,6 +213,7 @@ module kh_rel_decide
     want_done = 1'b0;
     stopped = i_s2_msg_same && i_s2_base.first_err != ST_OK;
     code_status = nack_status(i_s2_ev.code);
+    nack_result = (i_s2_ev.code == NACK_STALE) ? ST_OK : code_status;
 
     // EVENT
     // An entry whose tracking word cannot be read fails with ECC whatever the event was.
@@ -262,6 +270,13 @@ module kh_rel_decide
             end else begin
               fin = 1'b1;
             end
+          end else if (i_s2_dyn.state == ES_RESEND && i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
+            // The resend's NACK overtook its departure report. Keep its outcome in the status
+            // and act on it when the departure issues.
+            d_nack = 1'b1;
+            d_dyn.nack_held = 1'b1;
+            d_dyn.status = nack_result;
+            d_dyn_we = 1'b1;
           end else if (i_s2_ev.tag.attempt != i_s2_dyn.attempt || i_s2_dyn.state != ES_WAIT) begin
             // A NACK of the copy that left before a pending resend still answers that copy
             d_stale = 1'b1;
@@ -271,35 +286,16 @@ module kh_rel_decide
             end
           end else begin
             d_nack = 1'b1;
-            d_dyn.answered = 1'b1;
-            if (i_s2_ev.code == NACK_STALE) begin
-              fin = 1'b1;
-            end else if (i_s2_ev.code == NACK_FAULT || i_s2_ev.code == NACK_FULL ||
-                       i_s2_ev.code == NACK_BUSY) begin
-              if (stopped || i_s2_last_try) begin
-                d_exhausted = !stopped;
-                fin = 1'b1;
-                fin_status = code_status;
-              end else begin
-                d_dyn.state = ES_BACKOFF;
-                d_dyn.deadline = i_s2_backoff_deadline;
-                d_dyn.nacks = (i_s2_dyn.nacks == 4'hf) ? 4'hf : i_s2_dyn.nacks + 4'd1;
-                d_dyn.status = code_status;
-                d_dyn_we = 1'b1;
-                d_hold = 1'b1;
-                d_deadline = i_s2_backoff_deadline;
-              end
-            end else begin
-              fin = 1'b1;
-              fin_status = ST_PROT;
-            end
+            nack_apply = 1'b1;
           end
+          older_check = i_s2_match;
         end
 
         EV_POP: begin
           if (i_s2_fenced) begin
             fence_free = 1'b1;
           end else begin
+            older_check = i_s2_match;
             case (i_s2_dyn.state)
               ES_WAIT: begin
                 if (!i_s2_wait_expired) begin
@@ -357,18 +353,25 @@ module kh_rel_decide
               fin = 1'b1;
               fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC : ST_TIMEOUT;
               d_dyn.last_unsent = 1'b1;
+              d_dyn.nack_held = 1'b0;
             end else begin
               d_dyn.resent = 1'b1;
               d_dyn.last_depart = i_s2_ev.time_stamp;
               d_dyn.answered = 1'b0;
+              d_dyn.nack_held = 1'b0;
               d_dyn.older_valid = i_s2_older_valid;
+              d_dyn.older_seen = i_s2_dyn.older_seen || i_s2_older_valid;
               d_dyn.older_depart = i_s2_older;
               d_dyn_we = 1'b1;
+              older_check = 1'b1;
               if (i_s2_dyn.status == ST_ECC) begin
                 fin = 1'b1;
                 fin_status = ST_ECC;
               end else if (i_s2_dyn.ack_seen) begin
                 fin = 1'b1;
+              end else if (i_s2_dyn.nack_held) begin
+                nack_apply  = 1'b1;
+                nack_result = i_s2_dyn.status;
               end else begin
                 d_dyn.state = ES_WAIT;
                 d_hold = 1'b1;
@@ -387,6 +390,7 @@ module kh_rel_decide
               fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
                   i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
               d_dyn.last_unsent = 1'b1;
+              d_dyn.nack_held = 1'b0;
             end
           end
         end
@@ -417,6 +421,37 @@ module kh_rel_decide
       endcase
     end
 
+    // NACK OF THE LATEST COPY
+    if (nack_apply) begin
+      d_dyn.answered = 1'b1;
+      if (nack_result == ST_OK) begin
+        fin = 1'b1;
+      end else if (nack_result == ST_PROT) begin
+        fin = 1'b1;
+        fin_status = ST_PROT;
+      end else if (stopped || i_s2_last_try) begin
+        d_exhausted = !stopped;
+        fin = 1'b1;
+        fin_status = nack_result;
+      end else begin
+        d_dyn.state = ES_BACKOFF;
+        d_dyn.deadline = i_s2_backoff_deadline;
+        d_dyn.nacks = (i_s2_dyn.nacks == 4'hf) ? 4'hf : i_s2_dyn.nacks + 4'd1;
+        d_dyn.status = nack_result;
+        d_dyn_we = 1'b1;
+        d_hold = 1'b1;
+        d_deadline = i_s2_backoff_deadline;
+      end
+    end
+
+    // An older copy that left DRAIN or more cycles ago no longer counts. Forget it at every
+    // event that looks, so its time is never old enough to read as ahead modulo 2^32.
+    if (older_check && !i_s2_track_fail && d_dyn.older_valid && i_s2_older_done) begin
+      d_dyn.older_valid = 1'b0;
+      d_dyn_we = 1'b1;
+      d_older_drop = 1'b1;
+    end
+
     // RESEND
     if (d_resend) begin
       d_retransmit = 1'b1;
@@ -430,8 +465,10 @@ module kh_rel_decide
     drain_wait = d_dyn.answered ? !i_s2_older_done : !i_s2_drain_done;
     drain_deadline = d_dyn.answered ? i_s2_older_deadline : i_s2_drain_deadline;
 
-    // An earlier mailbox copy may have been enqueued, so a NACK code is not the outcome
-    if (fin && i_s2_sta.mbx && d_dyn.resent && fin_status != ST_OK && fin_status != ST_ECC) begin
+    // An earlier mailbox copy left unanswered may have been enqueued, so a NACK code is not the
+    // outcome. With every earlier copy NACKed, none was.
+    if (fin && i_s2_sta.mbx && d_dyn.resent && d_dyn.older_seen && fin_status != ST_OK &&
+        fin_status != ST_ECC) begin
       fin_status = ST_TIMEOUT;
     end
 
@@ -727,8 +764,17 @@ module kh_rel_decide
       i_s2_valid && i_s2_ev.kind == EV_ANS && i_s2_dyn.state == ES_DRAIN && d_finish);
   a_resent_mbx_no_nack_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_s2_valid && d_finish && i_s2_sta.mbx && d_dyn.resent
+      i_s2_valid && d_finish && i_s2_sta.mbx && d_dyn.resent && d_dyn.older_seen
       |-> d_status == ST_OK || d_status == ST_TIMEOUT || d_status == ST_ECC);
+  a_nack_held_in_resend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && i_s2_entry && d_dyn_we && !d_free && d_dyn.nack_held
+      |-> d_dyn.state == ES_RESEND);
+  c_nack_before_departure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && i_s2_ev.kind == EV_DEPART && i_s2_dyn.nack_held && !d_dyn.nack_held);
+  c_older_forgotten :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid && d_older_drop);
   a_poison_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_valid && d_poison |-> d_msg_we && d_rec.poison);

@@ -49,12 +49,14 @@ package kh_rel_pkg;
     logic                     resent;
     logic                     answered;      // the newest copy that left has an answer
     logic                     last_unsent;   // the latest attempt never left
+    logic                     nack_held;     // the resend was NACKed before it was seen to leave
     logic                     abort_owed;    // failed READ_REQ waiting for room to post its abort
     logic                     first_lost;    // departure word lost, last_depart holds the time
     logic [3:0]               nacks;
     kh_status_e               status;
     logic [TIME_W-1:0]        last_depart;
     logic                     older_valid;   // an older copy was unanswered when the next left
+    logic                     older_seen;    // older_valid was ever set, for the mailbox status
     logic [TIME_W-1:0]        older_depart;  // newest departure among those
     logic [TIME_W-1:0]        deadline;
   } kh_rel_dyn_t;

@@ -114,12 +114,14 @@ module kh_rel_read
       resent: 1'b0,
       answered: 1'b0,
       last_unsent: 1'b0,
+      nack_held: 1'b0,
       abort_owed: 1'b0,
       first_lost: 1'b0,
       nacks: '0,
       status: ST_OK,
       last_depart: '0,
       older_valid: 1'b0,
+      older_seen: 1'b0,
       older_depart: '0,
       deadline: '0
   };

@@ -77,6 +77,8 @@ class Entry:
         self.ack_seen = False
         self.answered = False  # the newest copy that left has an answer with its attempt
         self.older = None  # newest departure among older copies unanswered when superseded
+        self.older_seen = False  # some copy was unanswered when the next one left
+        self.held_nack = None  # NACK code of the resend that came before its departure
         self.unsent = False  # the latest attempt never left (cancelled or expired)
         self.draining = False
         self.backoff_deadline = None
@@ -229,8 +231,12 @@ class RelModel:
             self.finish(entry, ST_TIMEOUT, time)
             return
         self.newer_copy(entry, time)
+        held, entry.held_nack = entry.held_nack, None
         if entry.ack_seen:
             self.finish(entry, ST_OK, time)
+        elif held is not None:
+            entry.state = "WAIT"
+            self.apply_nack(entry, held, time)
         else:
             entry.state = "WAIT"
 
@@ -240,6 +246,7 @@ class RelModel:
         own attempt was answered."""
         if not entry.answered:
             entry.older = entry.last_depart
+            entry.older_seen = True
         entry.answered = False
         entry.resent = True
         entry.last_depart = time
@@ -297,10 +304,20 @@ class RelModel:
             else:
                 self.finish(entry, ST_OK, time)
             return
+        if entry.state == "RESEND" and attempt == entry.attempt:
+            # The resend's NACK came before its departure, which then applies it
+            self.ctr[CTR_NACK_RX] += 1
+            entry.held_nack = code
+            return
         if attempt != entry.attempt or entry.state != "WAIT":
             self.ctr[CTR_STALE_ANSWER] += 1
             return
         self.ctr[CTR_NACK_RX] += 1
+        self.apply_nack(entry, code, time)
+
+    def apply_nack(self, entry, code, time):
+        """A NACK of the latest copy, in WAIT."""
+        entry.answered = True
         if code == NACK_STALE:
             self.finish(entry, ST_OK, time)
         elif code in NACK_STATUS:
@@ -328,8 +345,9 @@ class RelModel:
         return [e for e in self.live.values() if e.expect is None and (vi is None or e.vi == vi)]
 
     def final_status(self, entry, status):
-        """A resent mailbox packet that fails reports TIMEOUT, whatever ended it."""
-        if entry.mbx and entry.resent and status not in (ST_OK, ST_ECC):
+        """A resent mailbox packet that fails reports TIMEOUT, whatever ended it, once one of
+        its copies was unanswered when the next one left."""
+        if entry.mbx and entry.resent and entry.older_seen and status not in (ST_OK, ST_ECC):
             return ST_TIMEOUT
         return status
 

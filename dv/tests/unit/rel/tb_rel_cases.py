@@ -2,9 +2,9 @@
 
 import cocotb
 
-from rel_model import (CFG, NACK_BUSY, NACK_FAULT, NACK_PROT, OWN_MSG, OWN_PKT, ST_FAULT, ST_OK,
-                       ST_PROT, ST_TIMEOUT, TAG, pack, unpack)
-from tb_rel import INC, RESEND_BOUND, Env
+from rel_model import (CFG, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE, OWN_MSG,
+                       OWN_PKT, ST_FAULT, ST_FULL, ST_OK, ST_PROT, ST_TIMEOUT, TAG, pack, unpack)
+from tb_rel import INC, NUM_TRACK, RESEND_BOUND, Env
 
 DIRECTED_CFG = {"timeout": 600, "backoff_base": 300, "backoff_max": 2, "retry_limit": 4,
                 "drain": 2000}
@@ -656,6 +656,113 @@ async def pipe_final_after_stop(dut):
         statuses = env.model.messages[msg]["statuses"]
         assert len(statuses) == count and ST_PROT in statuses, (msg, statuses)
     assert len(counts) > sum(count == 3 for count in counts.values()) > 0, counts
+    env.check_counters()
+
+
+@cocotb.test()
+async def drain_nack_before_departure(dut):
+    """The NACK of the last allowed copy is taken before that copy's departure report. Once the
+    report arrives after the NACK, and once it waits in the departure queue behind a stream
+    of answers while the NACK passes it. The packet ends with the NACK's outcome, not TIMEOUT,
+    and drains from the lost first copy."""
+    env = directed_env(dut, 47, cfg={"retry_limit": 2})
+    await env.start()
+    drain = env.cfg["drain"]
+    fill = iter(range(10_000))
+    cases = [(NACK_PROT, ST_PROT, False), (NACK_FAULT, ST_FAULT, False),
+             (NACK_STALE, ST_OK, False), (NACK_PROT, ST_PROT, True),
+             (NACK_FAULT, ST_FAULT, True)]
+    for vi, (code, want, stream) in enumerate(cases):
+        count = len(env.resends)
+        (index, gen), = await take_tags(env, 1, "pkt")
+        env.launch(index, gen, OWN_PKT, vi, 0, 0)
+        first, = await wait_departed(env, [(index, gen, 0)])
+        await env.run_until(lambda: len(env.resends) > count, 1000)
+        if stream:
+            # Stale answers on every cycle keep the departure queued until a boost
+            for delay in range(2, 40):
+                env.answer(delay, NUM_TRACK + next(fill) % NUM_TRACK, 0, 0)
+            send_copy(env, env.resends[-1], 5)
+            env.answer(9, index, gen, 1, 1, code)
+        else:
+            env.answer(5, index, gen, 1, 1, code)
+            send_copy(env, env.resends[-1], 20)
+        await wait_departed(env, [(index, gen, 1)])
+        await env.run_until(lambda: len(env.chan_done) == vi + 1, 2 * drain)
+        done_between(env, vi, 0, want, first + drain, first + drain + HORIZON + 64)
+    await env.run(100)
+    env.check_counters()
+
+
+@cocotb.test()
+async def mbx_full_every_copy(dut):
+    """With a retry limit of 2, a mailbox packet whose two copies are both NACKed FULL was never
+    enqueued and ends FULL at the second NACK. One whose first copy was lost and whose second
+    is NACKed FULL ends TIMEOUT, DRAIN after the lost copy."""
+    env = directed_env(dut, 48, cfg={"retry_limit": 2})
+    await env.start()
+    drain = env.cfg["drain"]
+    env.resend_hook = lambda item: send_copy(env, item, 5)
+
+    (index, gen), = await take_tags(env, 1, "pkt")
+    env.launch(index, gen, OWN_PKT, 2, 0, 1)
+    await wait_departed(env, [(index, gen, 0)])
+    env.answer(10, index, gen, 0, 1, NACK_FULL)
+    await wait_departed(env, [(index, gen, 1)], 1000)
+    env.answer(10, index, gen, 1, 1, NACK_FULL)
+    nack_at = env.cycle + 10
+    await env.run_until(lambda: env.chan_done, 200)
+    done_between(env, 2, 0, ST_FULL, nack_at, nack_at + 16)
+
+    (index, gen), = await take_tags(env, 1, "pkt")
+    env.launch(index, gen, OWN_PKT, 2, 1, 1)
+    first, = await wait_departed(env, [(index, gen, 0)])
+    await wait_departed(env, [(index, gen, 1)], 1000)
+    env.answer(10, index, gen, 1, 1, NACK_FULL)
+    await env.run_until(lambda: len(env.chan_done) == 2, 2 * drain)
+    done_between(env, 2, 1, ST_TIMEOUT, first + drain, first + drain + HORIZON + 64)
+    await env.run(100)
+    env.check_counters()
+
+
+def jump_time(env, cycles):
+    """Move the cycle counter ahead, and the wheel's cursor with it, as if the wheel had
+    walked that far with nothing due. Only a deadline that passes in the jump notices."""
+    env.time0 += cycles
+    env.dut.i_time.value = env.now()
+    wheel = env.dut.u_wheel
+    for name in ("cursor_time_r", "cursor_end_r"):
+        reg = getattr(wheel, name)
+        reg.value = (int(reg.value) + cycles) & 0xFFFFFFFF
+
+
+@cocotb.test()
+async def drain_time_wrap(dut):
+    """With BACKOFF_BASE and DRAIN at 2^24 - 1, a backoff cap of 6 and a retry limit of 10,
+    the first copy is lost and copies 1 to 8 are NACKed FAULT. The backoffs take the cycle
+    counter about 3.2e9 cycles past the lost copy, which the tracker must forget once it is
+    DRAIN old, or its time reads as ahead modulo 2^32. The time jumps to 1,000 cycles before
+    each backoff deadline. The ACK of copy 9 completes the packet at once."""
+    cfg = {"timeout": 600, "backoff_base": 0xFFFFFF, "backoff_max": 6, "retry_limit": 10,
+           "drain": 0xFFFFFF}
+    env = directed_env(dut, 49, cfg=cfg)
+    await env.start()
+    index, gen, first, _ = await lose_first_copy(env, 3, 0)
+    for attempt in range(1, 9):
+        env.answer(10, index, gen, attempt, 1, NACK_FAULT)
+        nack_at = env.now() + 10
+        await env.run(30)
+        deadline = nack_at + (cfg["backoff_base"] << min(attempt - 1, cfg["backoff_max"]))
+        jump_time(env, deadline - 1000 - env.now())
+        await env.run_until(lambda: len(env.resends) == attempt + 1, 1200)
+        send_copy(env, env.resends[-1], 5)
+        await wait_departed(env, [(index, gen, attempt + 1)])
+    assert env.now() - first > (1 << 31) + cfg["drain"], "the time did not pass 2^31 + DRAIN"
+    env.answer(10, index, gen, 9)
+    ack_at = env.now() + 10
+    await env.run_until(lambda: env.chan_done, 2000)
+    done_between(env, 3, 0, ST_OK, ack_at, ack_at + 16)
+    await env.run(100)
     env.check_counters()
 
 
