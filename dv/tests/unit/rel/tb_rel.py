@@ -607,27 +607,30 @@ async def drain_and_resend_pending(dut):
 
 
 @cocotb.test()
-async def line_rate(dut):
+@cocotb.parametrize(seed=(15, 16, 17, 18, 19, 20, 21, 22))
+async def line_rate(dut, seed):
     """One allocation and one ACK every cycle, with no stale answer and no lost completion."""
-    env = Env(dut, seed=15)
+    env = Env(dut, seed=seed)
     env.backpressure = 0.0
     await env.start()
     cycles = 3000
     launched = []
+    # A channel takes its next packet only after its completion, as in kh_pkt
+    idle = [(vi, chan) for chan in range(4) for vi in range(NUM_VI)]
+    seen = 0
 
     def take(index, gen):
-        chan_key = (len(launched) % NUM_VI, (len(launched) // NUM_VI) % 4)
+        vi, chan = idle.pop(0)
         launched.append((index, gen))
-        env.chan_owner.pop(chan_key, None)
-        fields_vi, chan = chan_key
-        env.launch(index, gen, OWN_PKT, fields_vi, chan, 0, delay=1)
+        env.launch(index, gen, OWN_PKT, vi, chan, 0, delay=1)
 
     env.on_depart = lambda index, gen, attempt: env.answer(20, index, gen, attempt)
-    # Completions are checked by index here since channels are reused back to back
-    env.model.check = lambda cond, text: None
     start = env.cycle
     while env.cycle - start < cycles:
-        if not env.tag_want["pkt"]:
+        while seen < len(env.chan_done):
+            idle.append(env.chan_done[seen][0])
+            seen += 1
+        if not env.tag_want["pkt"] and idle:
             env.tag_want["pkt"].append(take)
         await env.step()
     assert len(launched) > cycles * 0.95, f"only {len(launched)} launches in {cycles} cycles"
@@ -636,6 +639,7 @@ async def line_rate(dut):
     assert env.ctr.get(14, 0) == 0, f"{env.ctr.get(14)} stale answers"
     assert acks == len(launched), f"{acks} ACKs matched for {len(launched)} packets"
     assert len(env.chan_done) == len(launched), "lost completions"
+    env.check_counters()
 
 
 @cocotb.test()
