@@ -1037,10 +1037,12 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   attempt answers for itself. An answer that matches no live entry is dropped
   and counted. A late ACK after a retransmission, followed by a duplicate ACK,
   therefore finishes the packet once.
-- A receiver ACKs a WRITE or READ_RESP only after every memory write of the
-  packet has its B response without a fault. A page fault on any write of the
-  packet, including one after earlier beats were written, gets NACK FAULT. A
-  permission or other fault gets NACK PROT.
+- A receiver answers a WRITE or READ_RESP, with an ACK or a NACK, only after
+  every memory write of the packet that it issued has its B response, and it
+  ACKs only when none of them returned a fault. A page fault on any write of
+  the packet, including one after earlier beats were written, gets NACK FAULT.
+  A permission or other fault gets NACK PROT. No write of a packet can
+  therefore land after its answer has left.
 - Retransmission is selective. Only the packet that timed out or was NACKed is
   sent again, with the same index and generation and the next attempt, on
   another healthy path when there is one.
@@ -1085,11 +1087,11 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   enqueued after the operation's completion is reported. An ACK that arrives
   during the wait turns the packet's failure into OK.
 - The NIC counts a copy as answered only by an answer that carries the
-  attempt of the newest copy that has left at the time, and answers to older
-  copies are ignored. The wait therefore ends ``D`` cycles after the later of
-  two departures: the newest copy that has left, unless it has been answered,
-  and the newest of the older copies that still had no answer when the next
-  copy left. A copy that never left (cancelled, or dropped as expired) does
+  attempt of the newest copy whose departure has been recorded, and answers
+  to older copies are ignored. The wait therefore ends ``D`` cycles after the
+  later of two departures: the newest copy that has left, unless it has been
+  answered, and the newest of the older copies that still had no answer when
+  the next copy left. A copy that never left (cancelled, or dropped as expired) does
   not count. An answer to the newest copy during the wait moves its end
   earlier. While the timers keep up, the completion comes at most
   ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles after the later of the end of
@@ -1100,9 +1102,11 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   for the fabric port. The message completes with the first error once every
   launched packet has finished, even if an ACK during a drain turns the
   failed packet into OK.
-- A mailbox packet that was sent more than once and fails on a NACK reports
-  ``TIMEOUT``, not the NACK's code, because an earlier copy may have been
-  enqueued.
+- A mailbox packet that fails after one of its copies still had no answer
+  when the next copy's departure was recorded reports ``TIMEOUT``, not the
+  NACK's code, because that copy may have been enqueued. When every earlier
+  copy was NACKed before the next copy's departure was recorded, no copy was
+  enqueued, and the packet reports the code of its last NACK.
 - No tracked packet leaves the NIC within ``D`` cycles after reset, so a copy
   sent before the reset cannot land after a newer write has completed.
   Counting the first cycle after reset as cycle 0, a tracked packet offered
@@ -1113,6 +1117,10 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   left is not finished by an ACK that arrives meanwhile. It finishes when that
   copy leaves or is cancelled, so a payload or source buffer is never read
   after its completion is reported.
+- An answer can overtake the departure report of its own copy inside the NIC.
+  A NACK that carries the attempt of a requested copy whose departure has not
+  been recorded yet is kept, and takes effect when the departure is recorded,
+  as if it had arrived just after it.
 
 Timers
 ~~~~~~
