@@ -419,9 +419,10 @@ Drain from the last unanswered copy
 
 The change that counts the drain from the last copy without an answer came
 with a timing change that writes a new entry's words a cycle after its launch.
-The rows below were found while the two were specified and built. A reset of
-the owner during the drain (``drain_reset``) showed no fault: the entry is
-dropped with no completion, and the quiet time after reset covers its copies.
+Rows D1 to D8 were found while the two were specified and built, and rows D9
+to D15 in a review of the change once it was built. A reset of the owner
+during the drain (``drain_reset``) showed no fault: the entry is dropped with
+no completion, and the quiet time after reset covers its copies.
 
 .. list-table::
    :header-rows: 1
@@ -501,3 +502,88 @@ dropped with no completion, and the quiet time after reset covers its copies.
      - One rule, the one the RTL follows: the stop when the failure is
        decided.
      - kh_rel ``stop_at_failure``
+   * - D9
+     - A NACK FAULT or PROT of a WRITE or READ_RESP sent while another write
+       of the packet is still outstanding at the receiver's memory. Every
+       copy then counts as answered, the packet completes at once, and that
+       write can land after the completion. The specification ordered only
+       the ACK after the B responses.
+     - high
+     - The Reliability section now orders every answer, ACK or NACK, after
+       the B response of every write of the packet that was issued. The
+       Writes section of the ``kh_rx`` note already folds every B response
+       into the entry before the answer.
+     - kh_rx ``fault_on_later_burst``; kh_rel ``drain_newest_answered``
+       shows the completion at once. A kh_rx case whose earlier burst faults
+       while a later B response is slow is still to be added.
+   * - D10
+     - An RDMA WRITE resend whose source re-read page-faults and backs off
+       4,096 and then 8,192 cycles. A late ACK meanwhile finds the dynamic
+       word with two bad bits, the entry drains with ``ECC`` and ends
+       ``DRAIN`` later, and nothing holds the end for the copy still in
+       ``kh_tx``.
+     - high
+     - None in ``kh_rel``. The copy age bound of ``kh_net`` counts a
+       resend's age from its launcher's take of the request, which ``kh_tx``
+       keeps through its fault retries, and the request comes before the
+       event that finds the word lost. The copy therefore leaves within
+       ``DRAIN / 2`` of a time before the drain starts, or is dropped, and
+       with ``DRAIN > 2 * (W + H + M)`` it lands before the completion. This
+       holds while a copy spends less than about 2^24 cycles in the
+       launchers (Known issues of the ``kh_rel`` note).
+     - kh_net ``tx_age_bound``; kh_rel ``track_ecc_resend`` for a copy that
+       leaves during the ``ECC`` drain
+   * - D11
+     - With ``BACKOFF_BASE`` and ``DRAIN`` at 2^24 - 1, ``BACKOFF_MAX`` 6 and
+       a retry limit of 10, copy 0 lost and copies 1 to 8 NACKed FAULT. The
+       older time stays at copy 0's departure through about 3.2e9 cycles of
+       backoff, and at the ACK of copy 9 its end reads as 1.1e9 cycles ahead
+       modulo 2^32, so the packet completes seconds late.
+     - medium
+     - Every pop, answer and later departure that finds the older time
+       ``DRAIN`` or more cycles old clears its valid bit. Pops come at least
+       once per ``min(TIMEOUT, BACKOFF_BASE)``, below 2^24 cycles.
+     - kh_rel ``drain_time_wrap``, which sees no completion without the fix
+   * - D12
+     - Under a stream of answers the departure of the last allowed copy waits
+       in the departure queue. Its NACK PROT or FAULT issues first, finds the
+       entry in RESEND, and is counted stale. The entry later ends TIMEOUT
+       instead of PROT or FAULT.
+     - medium
+     - A NACK in RESEND carrying the entry's attempt is held in the dynamic
+       word with its outcome and applied when the departure issues, as an
+       ACK in RESEND is remembered. The specification says an answer can
+       overtake its departure report and how such a NACK acts.
+     - kh_rel ``drain_nack_before_departure``, which ends TIMEOUT without the
+       fix
+   * - D13
+     - With a retry limit of 2, both copies of a mailbox packet NACKed FULL.
+       It ended TIMEOUT, though no copy can have been enqueued.
+     - low
+     - A resent mailbox packet reports TIMEOUT only once one of its copies
+       was unanswered when the next one left (``older_seen``, kept apart from
+       the older time's valid bit, which D11 clears). Otherwise it reports
+       the NACK code. The mailbox rule in Reliability says so.
+     - kh_rel ``mbx_full_every_copy``, which ends TIMEOUT without the fix,
+       and ``proto_mbx_no_nack_unknown`` for a lost first copy
+   * - D14
+     - The Entry states table of the ``kh_rel`` note gave timer expiry as the
+       only way out of DRAIN, and the chunk abort of a draining READ_REQ was
+       described through the decision. The specification spoke of the
+       newest copy that has left at the time, though an answer can overtake
+       its copy's departure report.
+     - low
+     - The table adds the answer to the newest copy, the note says that the
+       abort is posted at the end of the drain, and the specification names
+       the newest copy whose departure has been recorded.
+     - documents only
+   * - D15
+     - ``line_rate`` failed on seeds 16 and 19 to 22 with a completion for a
+       channel the testbench had already given a new packet.
+     - low
+     - Testbench fault. It gave each channel a packet every 128 launches,
+       whether or not the last one had completed. The completions were late
+       because answers lose issue slots to timer pops, not wrong, and no
+       live index was offered. The test now reuses a channel only after its
+       completion, as ``kh_pkt`` does, with the model's checks on.
+     - kh_rel ``line_rate`` on seeds 15 to 22

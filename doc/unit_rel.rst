@@ -84,8 +84,9 @@ Each RAM has exactly one writer, so no write port is shared.
    * - dynamic RAM
      - pipeline write-back
      - state, attempt, ACK seen, resent, last copy answered, latest attempt
-       unsent, abort owed, departure lost, NACK count, status, last
-       departure, older unanswered departure and its valid bit, deadline
+       unsent, NACK held, abort owed, departure lost, NACK count, status, last
+       departure, older unanswered departure with its valid and seen bits,
+       deadline
    * - departure RAM
      - first departure
      - departure time of attempt 0
@@ -130,13 +131,14 @@ Entry states
      - departure or cancel of that attempt
    * - DRAIN
      - finished, the completion waits for DRAIN with its status
-     - timer expiry
+     - timer expiry, answer to the newest copy with no older copy left to
+       wait for
 
 Rules applied by the pipeline:
 
 - An ACK matches on index and generation (and the incarnation, checked on
   entry). A NACK must also carry the latest attempt and find the entry in
-  WAIT. Everything else is counted in ``STALE_ANSWER``.
+  WAIT or RESEND. Everything else is counted in ``STALE_ANSWER``.
 - WAIT expires ``TIMEOUT`` cycles after the last copy left. The first copy's
   time comes from the departure RAM, later copies from the pipeline. An entry
   whose first copy has not left never expires.
@@ -148,27 +150,48 @@ Rules applied by the pipeline:
   once. NACK PROT fails at once, NACK STALE finishes with OK.
 - An ACK in RESEND is remembered. The packet finishes when the copy leaves or
   is cancelled. A cancel without an ACK fails the packet with TIMEOUT.
+- A NACK in RESEND that carries the resend's attempt is held. It counts in
+  ``NACK_RX``, sets ``nack_held`` and puts its outcome in ``status`` (OK for
+  NACK STALE). When the departure issues, the NACK acts as in WAIT, unless an
+  ACK came meanwhile. Such a NACK overtakes its departure when the departure
+  waits in its queue while answers take the issue slots.
 - A departure report with ``expired`` set fails the packet with TIMEOUT.
   The expired copy never left, so the copy before it counts as the last one.
 - A mailbox packet that had a second copy leave and then fails reports
-  TIMEOUT, whatever the NACK code, because an earlier copy may have been
-  enqueued.
+  TIMEOUT, whatever the NACK code, once one of its copies was unanswered when
+  the next one left (``older_seen``), because that copy may have been
+  enqueued. When every earlier copy had its NACK by then, none was enqueued
+  and the NACK code stands.
 
 DRAIN applies to every tracked packet, whatever its owner, and is counted
 from the last copy that has had no answer. The dynamic word keeps two
 departure times:
 
-- ``last_depart``, the newest copy that has left, with ``answered`` set once
-  an ACK or NACK carrying that copy's attempt arrives,
+- ``last_depart``, the newest copy whose departure has issued, with
+  ``answered`` set once an ACK or NACK carrying that copy's attempt arrives,
 - ``older_depart`` and its valid bit, the newest departure among the older
   copies that were still unanswered when the next copy left.
 
 When a later copy leaves, ``last_depart`` moves into ``older_depart`` unless
 ``answered`` is set, and ``answered`` is cleared. The newest copy's attempt is
 the entry's attempt, or one less in RESEND and after a cancel or an expired
-departure, which set ``last_unsent`` because that attempt never left. An
-answer to an older attempt changes no time, which can only make the wait
-longer.
+departure, which set ``last_unsent`` because that attempt never left. A NACK
+held in RESEND sets ``answered`` when its departure issues. An answer to an
+older attempt changes no time, which can only make the wait longer.
+
+Every pop, answer and departure of a later copy that finds ``older_depart``
+``DRAIN`` or more cycles old clears ``older_valid``, because that copy no
+longer holds the completion. This also keeps the time from aging past 2^31
+cycles, where it would read as ahead modulo 2^32. An entry in WAIT, BACKOFF
+or DRAIN is popped at least once per ``min(TIMEOUT, BACKOFF_BASE)``, and
+both that and ``DRAIN`` are below 2^24, so the time is cleared long before,
+however long the backoffs add up to. In RESEND the copy leaves, or is
+dropped, within the copy age bound. Before this, with ``BACKOFF_BASE`` and
+``DRAIN`` at 2^24 - 1 and ``BACKOFF_MAX`` 6, a lost first copy followed by
+eight copies NACKed FAULT kept the first copy's time through about 3.2e9
+cycles of backoff, and the ACK of the tenth copy left the packet waiting
+about 1.1e9 cycles (``drain_time_wrap``). ``older_seen`` is set with
+``older_valid`` and never cleared, for the mailbox rule above.
 
 A packet that finishes, with OK or a failure, waits in DRAIN on the timer
 until ``last_depart + DRAIN`` while ``answered`` is clear, or until
@@ -193,17 +216,20 @@ deadline is written and the existing timer link finds it within
 wait turns a pending failure into OK, and is counted in ``ACK_RX`` and
 reported to its path. Any other answer in DRAIN is stale, also one that moves
 the end. A packet that failed with ``ECC`` drains from the failure and takes
-no answer (see SECDED), and an owed chunk abort comes after the drain, so
-neither takes part in this.
+no answer (see SECDED). A READ_REQ that fails posts its chunk abort at the end
+of its drain, or at once when it needs none (see Messages).
 
 Counters (``TIMEOUT``, ``RETRY_EXHAUSTED``) are pulsed when the failure is
 decided, and the log record and the completion carry the status held at the
 end of the wait.
 
-The rule rests on two facts outside the tracker. A receiver answers a packet
-only after its writes have landed or been refused, and the fabric never
-duplicates a packet (see the Fabric port section of the interface
-specification). An answered copy therefore cannot land later. A fabric that
+The rule rests on two facts outside the tracker. A receiver answers a packet,
+with an ACK or a NACK, only after every write of it that was issued has its B
+response, and the fabric never duplicates a packet (see the Reliability and
+Fabric port sections of the interface specification). An answered copy
+therefore cannot land later. A NACK FAULT or PROT of the newest copy, with no
+older copy unanswered, completes the packet at once, so ``kh_rx`` must not
+send it while another write of the packet is outstanding. A fabric that
 duplicated packets could land a copy of an answered one after the
 completion, and the tracker would not see it.
 
@@ -275,8 +301,9 @@ cap, and by rescues.
 We chose 15 because a smaller value costs the answer rate. In ``line_rate``
 (one allocation and one ACK every cycle) the lazy wheel finds a reallocated
 entry live at about one cycle in eight. With 15 the test keeps its launch
-rate and completion order, and with 7 the answers fall so far behind that a
-channel is reused before its completion.
+rate on all eight seeds. With 7 the answers fall behind, the channels wait for
+their completions, and only 2,824 to 2,848 packets launch in the 3,000 cycles,
+below the 95% that the test asks.
 
 Message record forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,8 +451,9 @@ An ``OWN_CHUNK`` entry that finishes with an error also posts a chunk abort
 (``o_chunk_abort``, ``kh_chunk_abort_t``) so that ``kh_rx`` closes the chunk
 without waiting for its read timeout. The abort carries ``owner.number`` as
 the read-table index, the entry's message slot and generation, and the
-failure status. It is posted when the failure is decided, which for a READ_REQ
-that waits in DRAIN is the end of the drain. No abort is posted for OK, for
+failure status. A READ_REQ whose failure waits out a drain posts its abort at
+the end of the drain, not when the failure is decided. One that needs no
+drain posts it at once. No abort is posted for OK, for
 NACK STALE (which finishes OK) or for a fenced entry.
 
 Aborts leave through a queue of 8, and every event carries a second room bit
@@ -652,6 +680,32 @@ Two cases keep the drain counted from the last copy that left:
   after it, whatever its attempt, since a lost dynamic word forgets the
   attempt.
 
+A lost dynamic word also forgets a resend whose copy has not left, and
+nothing in the tracker then holds the end of the drain for that copy. An
+RDMA WRITE resend can wait long in ``kh_tx``, for example when its source
+re-read page-faults and backs off 4,096 and then 8,192 cycles while a late
+ACK finds the word lost. We keep no flop per entry for this case, because the
+copy age bound of ``kh_net`` covers it (see Reliability in the interface
+specification):
+
+- The age of a resend counts from the cycle in which its launcher took the
+  request from ``kh_rel``, not from the re-read. Both launchers take a resend
+  in the cycle it is offered, and ``kh_tx`` keeps that time in the plan
+  through its fault retries.
+- The launcher takes the resend no later than the cycle whose time the event
+  that finds the word lost reads in stage 1. The resend reaches the port two
+  cycles after its pop's decision, and the next event of the entry issues at
+  least four cycles after the pop. The drain ends no earlier than ``DRAIN``
+  after that time.
+- The copy leaves within ``DRAIN / 2`` of the request or is dropped, and one
+  that leaves is written at the receiver within ``W + H + M``. With ``DRAIN >
+  2 * (W + H + M)`` it has landed before the completion. A dropped copy is
+  reported as a departure and moves the end as above.
+
+The bound in ``kh_net`` compares times modulo 2^25, so this holds while a copy
+spends less than about 2^24 cycles inside the launchers. Fault retries in
+``kh_tx`` at the reset values take about 2.6e5 cycles in all.
+
 Any answer to an entry that failed with ``ECC`` is stale, because the tag it
 matched may come from a bad word. The mailbox TIMEOUT rule does not apply to
 ``ECC``. A static word
@@ -838,7 +892,9 @@ or the chunk close may have stopped the message.
    * - ``drain_and_resend_pending``
      - mostly late ACKs around retransmissions
    * - ``line_rate``
-     - one allocation and one ACK every cycle for 3,000 cycles
+     - one allocation and one ACK every cycle for 3,000 cycles, each channel
+       taking its next packet only after its completion, as in ``kh_pkt``, on
+       seeds 15 to 22
    * - ``teardown_fence``
      - teardown of one VI under traffic
    * - ``messages``
@@ -986,6 +1042,26 @@ cycles at these settings.
      - a reset while a packet drains, with a new incarnation after it. No
        completion, the ACK of the old first copy counts in
        ``STALE_INCARNATION``, and every index comes back at generation 0
+   * - ``drain_nack_before_departure``
+     - with a retry limit of 2, the first copy is lost and the NACK of the
+       resend reaches the tracker before its departure: three times with the
+       departure report 14 cycles behind the NACK (PROT, FAULT, STALE), and
+       twice with the departure held in its queue by stale answers on every
+       cycle while the NACK, arriving 5 cycles after it, passes it (PROT,
+       FAULT). Each ends with the NACK's outcome ``DRAIN`` to ``DRAIN`` + 364 cycles
+       after the lost copy left
+   * - ``mbx_full_every_copy``
+     - with a retry limit of 2, a mailbox packet whose two copies are NACKed
+       FULL ends FULL within 16 cycles of the second NACK. One whose first
+       copy is lost and whose second is NACKed FULL ends TIMEOUT ``DRAIN`` to
+       ``DRAIN`` + 364 cycles after the lost copy left
+   * - ``drain_time_wrap``
+     - ``BACKOFF_BASE`` and ``DRAIN`` at 2^24 - 1, ``BACKOFF_MAX`` 6 and a
+       retry limit of 10. The first copy is lost and copies 1 to 8 are NACKed
+       FAULT. During each backoff the testbench moves the cycle counter, and
+       the wheel cursor with it, to 1,000 cycles before the deadline, so the
+       time passes 2^31 + ``DRAIN`` after the lost copy. The ACK of copy 9
+       completes the channel OK within 16 cycles
    * - ``pipe_final_after_stop``
      - a PROT NACK for one packet of a message while ``kh_tx`` takes the tag
        of a further packet 0 to 7 cycles later, unless it has seen the stop.
@@ -1099,9 +1175,19 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 18 and
-18 tests) on one build, and all pass in about two minutes with two workers. We
-checked the directed tests against broken copies of the RTL. Without the
+``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (25, 21 and
+18 tests, ``line_rate`` once per seed) on one build, and all pass in about a
+minute with two workers. We checked the directed tests against broken copies
+of the RTL. On the RTL before the held NACK, the mailbox rule on
+``older_seen`` and the clearing of old departures,
+``drain_nack_before_departure`` and ``mbx_full_every_copy`` end TIMEOUT, and
+``drain_time_wrap`` sees no completion within 2,000 cycles of the ACK.
+``line_rate`` used to give channels their packets in a fixed rotation, one
+every 128 launches whether or not the last one had completed, and failed on
+seeds 16 and 19 to 22. The completions there were late, not wrong, because
+answers lose issue slots to timer pops and the VC1 hold then slows them, and
+the tracker offered no live index. It passes on all eight seeds, with the
+model's checks on, on the RTL before and after these changes. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 Without the wait at issue for the allocation write, ``reuse_old_ack`` fails,
 because the old ACK finishes the new packet for the previous owner.
@@ -1181,12 +1267,7 @@ Known issues
   ``kh_tx`` launched before it saw the stop finishes stale.
 - A second error in the copy of a lost word (owner copy, message generation)
   is counted but not handled.
-- ``line_rate`` passes on its seed (15) but fails on seeds 16 and 19 to 22,
-  on the RTL before and after the allocation write and drain changes alike.
-  Timer pops of reallocated entries take issue slots from the answers, the
-  answer backlog grows over the 3,000 cycles, and near the end a channel is
-  reused before its completion. Seeds 17 and 18 pass.
-- When the dynamic word is lost while a resend copy waits in ``kh_net``
-  longer than ``DRAIN``, the completion can come before that copy leaves.
-  ``kh_pkt`` cancels a resend of a finished channel only before it reaches
-  ``kh_net``.
+- A resend copy that spends more than about 2^24 cycles inside the launchers
+  can pass the copy age bound of ``kh_net``, whose compare is modulo 2^25. If
+  the entry's dynamic word is lost meanwhile, the completion can come before
+  that copy lands (see Tracking words).
