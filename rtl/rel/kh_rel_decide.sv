@@ -17,6 +17,7 @@ module kh_rel_decide
     input kh_rel_event_t i_s2_ev,  // message fields are consumed in stage 1
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [IDX_W-1:0] i_s2_idx,
+    input logic i_s2_resend_out,  // a resend of the entry has not left or been cancelled
     input logic i_s2_entry,
     input logic i_s2_has_msg,
     input logic [REC_W-1:0] i_s2_msg,
@@ -327,6 +328,13 @@ module kh_rel_decide
               ES_DRAIN: begin
                 if (!i_s2_deadline_expired) begin
                   d_hold = 1'b1;
+                end else if (i_s2_dyn.status == ST_ECC && i_s2_resend_out) begin
+                  // The lost word forgot this resend. Look again a slot later, and its
+                  // departure will move the end.
+                  d_dyn.deadline = i_s2_retry_deadline;
+                  d_dyn_we = 1'b1;
+                  d_hold = 1'b1;
+                  d_deadline = i_s2_retry_deadline;
                 end else begin
                   fin_now = 1'b1;
                   fin_status = i_s2_dyn.status;

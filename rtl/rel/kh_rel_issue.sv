@@ -51,6 +51,7 @@ module kh_rel_issue
     input logic i_resend_room,  // both resend queues can take four more
     input logic i_abort_room,  // the chunk abort queue can take four more
     input logic i_resend_valid,  // a resend leaves the pipeline
+    input logic [IDX_W-1:0] i_resend_idx,
 
     // Issued event
     output logic                      o_rd_entry,
@@ -65,7 +66,8 @@ module kh_rel_issue
     output logic             o_s1_entry,
     output logic             o_s1_has_msg,
     output logic [IDX_W-1:0] o_s1_idx,
-    output logic [REC_W-1:0] o_s1_rec
+    output logic [REC_W-1:0] o_s1_rec,
+    output logic             o_s2_resend_out  // the stage 2 entry has a resend out
 );
 
   localparam int NUM_STAGE = 3;
@@ -429,7 +431,51 @@ module kh_rel_issue
     end
   end
 
+  // ENTRIES WITH A RESEND OUT
+  // A lost dynamic word forgets a resend that has not left, so an ECC drain asks here before it
+  // ends. The cap keeps this to RESEND_LIMIT slots instead of a flop per entry.
+  logic [RESEND_LIMIT-1:0] out_valid_r;
+  logic [       IDX_W-1:0] out_idx_r   [RESEND_LIMIT];
+  logic [RESEND_LIMIT-1:0] out_clear;
+  logic [RESEND_LIMIT-1:0] out_set;
+  logic [RESEND_LIMIT-1:0] out_hit;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < RESEND_LIMIT; slot++) begin
+      out_clear[slot] = resend_back && o_idx_ok && out_valid_r[slot] && out_idx_r[slot] == o_idx;
+      out_set[slot]   = i_resend_valid && !out_valid_r[slot] && !found;
+      found |= !out_valid_r[slot];
+      out_hit[slot] = out_valid_r[slot] && out_idx_r[slot] == o_s1_idx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= '0;
+      o_s2_resend_out <= 1'b0;
+    end else begin
+      out_valid_r <= (out_valid_r & ~out_clear) | out_set;
+      o_s2_resend_out <= |out_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < RESEND_LIMIT; slot++) begin
+      if (out_set[slot]) begin
+        out_idx_r[slot] <= i_resend_idx;
+      end
+    end
+  end
+
   // ASSERTIONS
+  a_resend_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resend_valid |-> |out_set);
+  a_resend_back_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resend_back && o_idx_ok |-> $onehot(
+      out_clear
+  ));
   a_ans_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ans_dropped);
   a_ans_issue_unless_entry_busy :

@@ -136,6 +136,7 @@ module kh_rel_pipe
   logic s1_has_msg;
   logic [IDX_W-1:0] s1_idx;
   logic [REC_W-1:0] s1_rec_idx;
+  logic s2_resend_out;
 
   kh_rel_issue #(
       .NUM_TRACK(NUM_TRACK),
@@ -180,6 +181,7 @@ module kh_rel_pipe
       .i_resend_room     (i_resend_room),
       .i_abort_room      (i_abort_room),
       .i_resend_valid    (o_resend_valid),
+      .i_resend_idx      (tag_idx(o_resend.tag)),
       .o_rd_entry        (rd_entry),
       .o_rd_msg          (rd_msg),
       .o_idx             (rd_idx),
@@ -190,7 +192,8 @@ module kh_rel_pipe
       .o_s1_entry        (s1_entry),
       .o_s1_has_msg      (s1_has_msg),
       .o_s1_idx          (s1_idx),
-      .o_s1_rec          (s1_rec_idx)
+      .o_s1_rec          (s1_rec_idx),
+      .o_s2_resend_out   (s2_resend_out)
   );
 
   // ALLOCATION
@@ -550,6 +553,7 @@ module kh_rel_pipe
       .i_s2_valid            (s2_valid),
       .i_s2_ev               (s2_ev),
       .i_s2_idx              (s2_idx),
+      .i_s2_resend_out       (s2_resend_out),
       .i_s2_entry            (s2_entry),
       .i_s2_has_msg          (s2_has_msg),
       .i_s2_msg              (s2_msg),

@@ -399,6 +399,47 @@ async def track_ecc_resend(dut):
 
 
 @cocotb.test()
+async def drain_ecc_resend_late(dut):
+    """A dynamic word lost while the entry's resend waits in its launcher for longer than
+    DRAIN, as an RDMA WRITE resend does whose source re-read faults and backs off. The ECC
+    drain does not end while the resend is out. One resend leaves 2 * DRAIN after the loss and
+    its channel ends ECC no earlier than DRAIN after it. The other is cancelled then and its
+    channel ends ECC within 100 cycles of the cancel."""
+    env = EccEnv(dut, seed=56)
+    env.expire_share = 0.0
+    await env.start()
+    drain = env.cfg["drain"]
+    (left_idx, left_gen), (gone_idx, gone_gen) = await launch_pkts(env, 5, [0, 1])
+    held = {}
+    env.on_resend = lambda port, fields: held.setdefault(unpack(TAG, fields["tag"])["index"],
+                                                         (port, fields))
+    await env.run_until(lambda: len(held) == 2, 1500)
+    for index, gen in ((left_idx, left_gen), (gone_idx, gone_gen)):
+        env.model.resend(index, gen, 1, held[index][1]["avoid_path"], env.now(), env.slack)
+        flip_store(dut, "u_dyn_ram", index, [3, 8])
+        env.model.track_lost(index, "dynamic")
+        env.answer(1, index, gen, 0)
+        await env.run(8)
+
+    fields = {"tag": held[left_idx][1]["tag"], "first": 0, "path": 0,
+              "owner": held[left_idx][1]["owner"], "vi": 5}
+    env.push(env.launch_q, 2 * drain, (fields, lambda t: env.push(env.depart_q, 2,
+                                                                  (left_idx, left_gen, 1, 0))))
+    env.push(env.cancel_q[held[gone_idx][0]], 2 * drain, (gone_idx, gone_gen, 1))
+    cancel_at = env.now() + 2 * drain
+    await env.run_until(lambda: len(env.chan_done) == 2, 4 * drain)
+    done = {key: entry for key, _, entry in env.chan_done}
+    assert [code for _, code, _ in env.chan_done] == [ST_ECC, ST_ECC], env.chan_done
+    assert (left_idx, left_gen, 1) in env.depart_time, "completion before the resend left"
+    left = env.depart_time[(left_idx, left_gen, 1)][0]
+    assert done[(5, 0)].done_time >= left + drain, \
+        f"completion at {done[(5, 0)].done_time}, copy left at {left}"
+    assert cancel_at <= done[(5, 1)].done_time <= cancel_at + 100, \
+        f"completion at {done[(5, 1)].done_time}, cancel at {cancel_at}"
+    await finish(env)
+
+
+@cocotb.test()
 async def drain_ecc_double(dut):
     """Two flipped bits in the dynamic word of a packet that waits out its drain after its
     resend was ACKed, found by a duplicate of that ACK. The duplicate is stale, the packet fails
