@@ -523,16 +523,19 @@ no completion, and the quiet time after reset covers its copies.
        ``DRAIN`` later, and nothing holds the end for the copy still in
        ``kh_tx``.
      - high
-     - None in ``kh_rel``. The copy age bound of ``kh_net`` counts a
+     - The copy age bound of ``kh_net`` closes this case. It counts a
        resend's age from its launcher's take of the request, which ``kh_tx``
-       keeps through its fault retries, and the request comes before the
-       event that finds the word lost. The copy therefore leaves within
-       ``DRAIN / 2`` of a time before the drain starts, or is dropped, and
-       with ``DRAIN > 2 * (W + H + M)`` it lands before the completion. This
-       holds while a copy spends less than about 2^24 cycles in the
-       launchers (Known issues of the ``kh_rel`` note).
-     - kh_net ``tx_age_bound``; kh_rel ``track_ecc_resend`` for a copy that
-       leaves during the ``ECC`` drain
+       keeps through its fault retries, and the take comes no later than the
+       time read by the event that finds the word lost. The copy leaves
+       within ``DRAIN / 2`` of it or is dropped, and with ``DRAIN > 2 * (W +
+       H + M)`` it lands before the completion. The bound compares modulo
+       2^25, so a copy held more than about 2^24 cycles (a large
+       ``BACKOFF_BASE``) escapes it. ``kh_rel`` therefore also keeps the
+       entries of its at most 8 outstanding resends, and a pop that would end
+       an ``ECC`` drain while its entry has one looks again a wheel slot
+       later.
+     - kh_rel ``drain_ecc_resend_late``, where both channels complete before
+       the held resend leaves without the slots; kh_net ``tx_age_bound``
    * - D11
      - With ``BACKOFF_BASE`` and ``DRAIN`` at 2^24 - 1, ``BACKOFF_MAX`` 6 and
        a retry limit of 10, copy 0 lost and copies 1 to 8 NACKed FAULT. The

@@ -24,7 +24,7 @@ packetizer channels and RDMA messages. It is split into these modules:
      - tracking RAMs and message record RAMs
    * - ``kh_rel_issue``
      - answer and departure queues, VC1 hold, source priority, entry hazard
-       key, resend cap
+       key, resend cap and the entries of outstanding resends
    * - ``kh_rel_read``
      - stage 1 (RAM data, ECC substitutes, message record forwarding, time
        arithmetic)
@@ -680,13 +680,11 @@ Two cases keep the drain counted from the last copy that left:
   after it, whatever its attempt, since a lost dynamic word forgets the
   attempt.
 
-A lost dynamic word also forgets a resend whose copy has not left, and
-nothing in the tracker then holds the end of the drain for that copy. An
-RDMA WRITE resend can wait long in ``kh_tx``, for example when its source
-re-read page-faults and backs off 4,096 and then 8,192 cycles while a late
-ACK finds the word lost. We keep no flop per entry for this case, because the
-copy age bound of ``kh_net`` covers it (see Reliability in the interface
-specification):
+A lost dynamic word also forgets a resend whose copy has not left. An RDMA
+WRITE resend can wait long in ``kh_tx``, for example when its source re-read
+page-faults and backs off 4,096 and then 8,192 cycles while a late ACK finds
+the word lost. The copy age bound of ``kh_net`` (see Reliability in the
+interface specification) covers this case on its own:
 
 - The age of a resend counts from the cycle in which its launcher took the
   request from ``kh_rel``, not from the re-read. Both launchers take a resend
@@ -702,9 +700,19 @@ specification):
   2 * (W + H + M)`` it has landed before the completion. A dropped copy is
   reported as a departure and moves the end as above.
 
-The bound in ``kh_net`` compares times modulo 2^25, so this holds while a copy
-spends less than about 2^24 cycles inside the launchers. Fault retries in
-``kh_tx`` at the reset values take about 2.6e5 cycles in all.
+The bound compares times modulo 2^25, so it holds only while a copy spends
+less than about 2^24 cycles inside the launchers. Fault retries in ``kh_tx``
+take about 2.6e5 cycles in all at the reset values, but a large
+``BACKOFF_BASE`` can take them past that. The tracker therefore also keeps the
+entries of its outstanding resends, those requested and not yet departed or
+cancelled, in ``kh_rel_issue``. The resend cap limits them to 8, so this costs
+8 slots of an index and a valid bit (88 flops in the large build) instead of
+a flop per entry. A slot is filled when a resend leaves the pipeline and
+cleared when a departure or cancel of that entry issues. A pop that would end
+an ``ECC`` drain while its entry has a slot writes a deadline one wheel slot
+ahead instead, and the departure of the copy then moves the end as above.
+``drain_ecc_resend_late`` shows both ends: a resend that leaves ``2 * DRAIN``
+after the loss, and one cancelled then.
 
 Any answer to an entry that failed with ``ECC`` is stale, because the tag it
 matched may come from a bad word. The mailbox TIMEOUT rule does not apply to
@@ -1130,6 +1138,12 @@ tests check that at least the expected reads were counted as corrected.
        Both channels end with ``ECC``, the first no earlier than ``DRAIN``
        after its resend left, the second no earlier than ``DRAIN`` after the
        late copy left
+   * - ``drain_ecc_resend_late``
+     - two dynamic words lost while their resends are held by the launcher.
+       One resend leaves ``2 * DRAIN`` after the loss, and its channel ends
+       ``ECC`` no earlier than ``DRAIN`` after it left. The other is
+       cancelled then, and its channel ends ``ECC`` within 100 cycles of the
+       cancel
    * - ``drain_ecc_double``
      - two flipped bits in the dynamic word of a packet that drains after its
        resend was ACKed, found by a duplicate of that ACK. The duplicate is
@@ -1176,12 +1190,14 @@ the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
 ``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (25, 21 and
-18 tests, ``line_rate`` once per seed) on one build, and all pass in about a
+19 tests, ``line_rate`` once per seed) on one build, and all pass in about a
 minute with two workers. We checked the directed tests against broken copies
 of the RTL. On the RTL before the held NACK, the mailbox rule on
 ``older_seen`` and the clearing of old departures,
 ``drain_nack_before_departure`` and ``mbx_full_every_copy`` end TIMEOUT, and
 ``drain_time_wrap`` sees no completion within 2,000 cycles of the ACK.
+Without the entries of outstanding resends, both channels of
+``drain_ecc_resend_late`` complete before the held resend leaves.
 ``line_rate`` used to give channels their packets in a fixed rotation, one
 every 128 launches whether or not the last one had completed, and failed on
 seeds 16 and 19 to 22. The completions there were late, not wrong, because
@@ -1267,7 +1283,3 @@ Known issues
   ``kh_tx`` launched before it saw the stop finishes stale.
 - A second error in the copy of a lost word (owner copy, message generation)
   is counted but not handled.
-- A resend copy that spends more than about 2^24 cycles inside the launchers
-  can pass the copy age bound of ``kh_net``, whose compare is modulo 2^25. If
-  the entry's dynamic word is lost meanwhile, the completion can come before
-  that copy lands (see Tracking words).
