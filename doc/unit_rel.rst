@@ -1250,6 +1250,36 @@ interface figure for the launcher and ``kh_net``. In the random tests most of
 the 128 entries start together and expire together, and the resend cap and
 the launcher latency set the pace, so they bound the delay at 1,200 cycles.
 
+Synthesis
+---------
+
+We synthesized ``kh_rel`` alone at the large build with the flow and timing
+script of ``make synth`` and ``KH_UNIT=rel``, after the held NACK, the
+clearing of old departures and the outstanding resend entries were added. The
+figures are taken after ``repair_design``, at 2,500 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - setup WNS, slow corner
+     - 96.6 ps (-991.7 ps as mapped)
+   * - failing endpoints
+     - 0
+   * - hold WNS, slow and fast corners
+     - 0.0 ps
+   * - cells, flops, macros
+     - 218,395, 28,075, 110 (``fakeregfile_128x64``)
+   * - area
+     - 58,552.9 um2
+
+The worst path runs from the registered allocation link index to the stage 1
+``live`` flop. Stage 1 decodes SECDED on the tracking, departure and record
+words ahead of the time arithmetic, with ``OUT_REG`` 0, and the path from the
+dynamic RAM to the stage 2 deadlines has 231 ps. No path through the new
+logic is among the 20 worst endpoints, which reach 310 ps.
+
 Known issues
 ------------
 
@@ -1260,10 +1290,6 @@ Known issues
   message's stop as it stood at the entry's deadline, and learns of a
   sibling's timer failure from the stop queue. A stop and a sibling's
   failure within the pop delay of each other can be judged either way.
-- Stage 1 now decodes SECDED on the tracking, departure and record words
-  ahead of the time arithmetic, with ``OUT_REG`` 0. Synthesis has not been
-  run on this path yet. If it misses 400 MHz, the decode moves to ``OUT_REG``
-  1 and the record forward grows by one write.
 - With no pop waiting, the boost lets the highest waiting source pass the
   answers, so a final count or an owed notice can still wait behind chunk
   completions offered on every cycle. ``kh_rx`` offers one per read chunk,
