@@ -12,7 +12,7 @@ packetizer channels and RDMA messages. It is split into these modules:
      - Contents
    * - ``kh_rel``
      - incarnation check, output queues, counters, log and the ECC report
-   * - ``kh_rel_free``, ``kh_rel_free_fifo``
+   * - ``kh_rel_free``
      - free list, the two tag offers and the freed-tag FIFO
    * - ``kh_rel_wheel``
      - lazy timer wheel
@@ -576,9 +576,10 @@ this case.
 SECDED
 ------
 
-Every kh_rel RAM sits behind ``kh_ram_ecc_1r1w`` with ``OUT_REG`` 0. A read
-is counted only when the event uses its data, and a single-bit error changes
-nothing else.
+Every kh_rel RAM sits behind ``kh_ram_ecc_1r1w`` with ``OUT_REG`` 0, except
+the freed-tag FIFO, whose ``kh_fifo_ram`` encodes and decodes its own code
+words. A read is counted only when the event uses its data, and a single-bit
+error changes nothing else.
 
 No kh_rel RAM needs a reset sweep or a written-since-reset bit, because no
 word is used before it was written:
@@ -766,8 +767,8 @@ finishes.
 Free list
 ~~~~~~~~~
 
-``kh_rel_free_fifo`` is the freed-tag FIFO on ``kh_ram_ecc_1r1w``. A word
-that cannot be read is dropped, the FIFO count goes down as for a pop, and
+The freed-tag FIFO is a ``kh_fifo_ram`` with its ECC option, which stores
+SECDED code words. A word that cannot be read is dropped, the FIFO count goes down as for a pop, and
 the report names the FIFO slot. The entry it held is lost to the free list
 until reset, which is safer than handing out an index that may be live. The
 report makes ``kh_err`` count and log it.
