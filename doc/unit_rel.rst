@@ -12,7 +12,7 @@ packetizer channels and RDMA messages. It is split into these modules:
      - Contents
    * - ``kh_rel``
      - incarnation check, output queues, counters, log and the ECC report
-   * - ``kh_rel_free``, ``kh_rel_free_fifo``
+   * - ``kh_rel_free``
      - free list, the two tag offers and the freed-tag FIFO
    * - ``kh_rel_wheel``
      - lazy timer wheel
@@ -24,7 +24,7 @@ packetizer channels and RDMA messages. It is split into these modules:
      - tracking RAMs and message record RAMs
    * - ``kh_rel_issue``
      - answer and departure queues, VC1 hold, source priority, entry hazard
-       key, resend cap
+       key, resend cap and the entries of outstanding resends
    * - ``kh_rel_read``
      - stage 1 (RAM data, ECC substitutes, message record forwarding, time
        arithmetic)
@@ -84,8 +84,9 @@ Each RAM has exactly one writer, so no write port is shared.
    * - dynamic RAM
      - pipeline write-back
      - state, attempt, ACK seen, resent, last copy answered, latest attempt
-       unsent, abort owed, departure lost, NACK count, status, last
-       departure, older unanswered departure and its valid bit, deadline
+       unsent, NACK held, abort owed, departure lost, NACK count, status, last
+       departure, older unanswered departure with its valid and seen bits,
+       deadline
    * - departure RAM
      - first departure
      - departure time of attempt 0
@@ -130,13 +131,14 @@ Entry states
      - departure or cancel of that attempt
    * - DRAIN
      - finished, the completion waits for DRAIN with its status
-     - timer expiry
+     - timer expiry, answer to the newest copy with no older copy left to
+       wait for
 
 Rules applied by the pipeline:
 
 - An ACK matches on index and generation (and the incarnation, checked on
   entry). A NACK must also carry the latest attempt and find the entry in
-  WAIT. Everything else is counted in ``STALE_ANSWER``.
+  WAIT or RESEND. Everything else is counted in ``STALE_ANSWER``.
 - WAIT expires ``TIMEOUT`` cycles after the last copy left. The first copy's
   time comes from the departure RAM, later copies from the pipeline. An entry
   whose first copy has not left never expires.
@@ -148,27 +150,48 @@ Rules applied by the pipeline:
   once. NACK PROT fails at once, NACK STALE finishes with OK.
 - An ACK in RESEND is remembered. The packet finishes when the copy leaves or
   is cancelled. A cancel without an ACK fails the packet with TIMEOUT.
+- A NACK in RESEND that carries the resend's attempt is held. It counts in
+  ``NACK_RX``, sets ``nack_held`` and puts its outcome in ``status`` (OK for
+  NACK STALE). When the departure issues, the NACK acts as in WAIT, unless an
+  ACK came meanwhile. Such a NACK overtakes its departure when the departure
+  waits in its queue while answers take the issue slots.
 - A departure report with ``expired`` set fails the packet with TIMEOUT.
   The expired copy never left, so the copy before it counts as the last one.
 - A mailbox packet that had a second copy leave and then fails reports
-  TIMEOUT, whatever the NACK code, because an earlier copy may have been
-  enqueued.
+  TIMEOUT, whatever the NACK code, once one of its copies was unanswered when
+  the next one left (``older_seen``), because that copy may have been
+  enqueued. When every earlier copy had its NACK by then, none was enqueued
+  and the NACK code stands.
 
 DRAIN applies to every tracked packet, whatever its owner, and is counted
 from the last copy that has had no answer. The dynamic word keeps two
 departure times:
 
-- ``last_depart``, the newest copy that has left, with ``answered`` set once
-  an ACK or NACK carrying that copy's attempt arrives,
+- ``last_depart``, the newest copy whose departure has issued, with
+  ``answered`` set once an ACK or NACK carrying that copy's attempt arrives,
 - ``older_depart`` and its valid bit, the newest departure among the older
   copies that were still unanswered when the next copy left.
 
 When a later copy leaves, ``last_depart`` moves into ``older_depart`` unless
 ``answered`` is set, and ``answered`` is cleared. The newest copy's attempt is
 the entry's attempt, or one less in RESEND and after a cancel or an expired
-departure, which set ``last_unsent`` because that attempt never left. An
-answer to an older attempt changes no time, which can only make the wait
-longer.
+departure, which set ``last_unsent`` because that attempt never left. A NACK
+held in RESEND sets ``answered`` when its departure issues. An answer to an
+older attempt changes no time, which can only make the wait longer.
+
+Every pop, answer and departure of a later copy that finds ``older_depart``
+``DRAIN`` or more cycles old clears ``older_valid``, because that copy no
+longer holds the completion. This also keeps the time from aging past 2^31
+cycles, where it would read as ahead modulo 2^32. An entry in WAIT, BACKOFF
+or DRAIN is popped at least once per ``min(TIMEOUT, BACKOFF_BASE)``, and
+both that and ``DRAIN`` are below 2^24, so the time is cleared long before,
+however long the backoffs add up to. In RESEND the copy leaves, or is
+dropped, within the copy age bound. Before this, with ``BACKOFF_BASE`` and
+``DRAIN`` at 2^24 - 1 and ``BACKOFF_MAX`` 6, a lost first copy followed by
+eight copies NACKed FAULT kept the first copy's time through about 3.2e9
+cycles of backoff, and the ACK of the tenth copy left the packet waiting
+about 1.1e9 cycles (``drain_time_wrap``). ``older_seen`` is set with
+``older_valid`` and never cleared, for the mailbox rule above.
 
 A packet that finishes, with OK or a failure, waits in DRAIN on the timer
 until ``last_depart + DRAIN`` while ``answered`` is clear, or until
@@ -193,17 +216,20 @@ deadline is written and the existing timer link finds it within
 wait turns a pending failure into OK, and is counted in ``ACK_RX`` and
 reported to its path. Any other answer in DRAIN is stale, also one that moves
 the end. A packet that failed with ``ECC`` drains from the failure and takes
-no answer (see SECDED), and an owed chunk abort comes after the drain, so
-neither takes part in this.
+no answer (see SECDED). A READ_REQ that fails posts its chunk abort at the end
+of its drain, or at once when it needs none (see Messages).
 
 Counters (``TIMEOUT``, ``RETRY_EXHAUSTED``) are pulsed when the failure is
 decided, and the log record and the completion carry the status held at the
 end of the wait.
 
-The rule rests on two facts outside the tracker. A receiver answers a packet
-only after its writes have landed or been refused, and the fabric never
-duplicates a packet (see the Fabric port section of the interface
-specification). An answered copy therefore cannot land later. A fabric that
+The rule rests on two facts outside the tracker. A receiver answers a packet,
+with an ACK or a NACK, only after every write of it that was issued has its B
+response, and the fabric never duplicates a packet (see the Reliability and
+Fabric port sections of the interface specification). An answered copy
+therefore cannot land later. A NACK FAULT or PROT of the newest copy, with no
+older copy unanswered, completes the packet at once, so ``kh_rx`` must not
+send it while another write of the packet is outstanding. A fabric that
 duplicated packets could land a copy of an answered one after the
 completion, and the tracker would not see it.
 
@@ -275,8 +301,9 @@ cap, and by rescues.
 We chose 15 because a smaller value costs the answer rate. In ``line_rate``
 (one allocation and one ACK every cycle) the lazy wheel finds a reallocated
 entry live at about one cycle in eight. With 15 the test keeps its launch
-rate and completion order, and with 7 the answers fall so far behind that a
-channel is reused before its completion.
+rate on all eight seeds. With 7 the answers fall behind, the channels wait for
+their completions, and only 2,824 to 2,848 packets launch in the 3,000 cycles,
+below the 95% that the test asks.
 
 Message record forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,8 +451,9 @@ An ``OWN_CHUNK`` entry that finishes with an error also posts a chunk abort
 (``o_chunk_abort``, ``kh_chunk_abort_t``) so that ``kh_rx`` closes the chunk
 without waiting for its read timeout. The abort carries ``owner.number`` as
 the read-table index, the entry's message slot and generation, and the
-failure status. It is posted when the failure is decided, which for a READ_REQ
-that waits in DRAIN is the end of the drain. No abort is posted for OK, for
+failure status. A READ_REQ whose failure waits out a drain posts its abort at
+the end of the drain, not when the failure is decided. One that needs no
+drain posts it at once. No abort is posted for OK, for
 NACK STALE (which finishes OK) or for a fenced entry.
 
 Aborts leave through a queue of 8, and every event carries a second room bit
@@ -548,9 +576,10 @@ this case.
 SECDED
 ------
 
-Every kh_rel RAM sits behind ``kh_ram_ecc_1r1w`` with ``OUT_REG`` 0. A read
-is counted only when the event uses its data, and a single-bit error changes
-nothing else.
+Every kh_rel RAM sits behind ``kh_ram_ecc_1r1w`` with ``OUT_REG`` 0, except
+the freed-tag FIFO, whose ``kh_fifo_ram`` encodes and decodes its own code
+words. A read is counted only when the event uses its data, and a single-bit
+error changes nothing else.
 
 No kh_rel RAM needs a reset sweep or a written-since-reset bit, because no
 word is used before it was written:
@@ -652,6 +681,40 @@ Two cases keep the drain counted from the last copy that left:
   after it, whatever its attempt, since a lost dynamic word forgets the
   attempt.
 
+A lost dynamic word also forgets a resend whose copy has not left. An RDMA
+WRITE resend can wait long in ``kh_tx``, for example when its source re-read
+page-faults and backs off 4,096 and then 8,192 cycles while a late ACK finds
+the word lost. The copy age bound of ``kh_net`` (see Reliability in the
+interface specification) covers this case on its own:
+
+- The age of a resend counts from the cycle in which its launcher took the
+  request from ``kh_rel``, not from the re-read. Both launchers take a resend
+  in the cycle it is offered, and ``kh_tx`` keeps that time in the plan
+  through its fault retries.
+- The launcher takes the resend no later than the cycle whose time the event
+  that finds the word lost reads in stage 1. The resend reaches the port two
+  cycles after its pop's decision, and the next event of the entry issues at
+  least four cycles after the pop. The drain ends no earlier than ``DRAIN``
+  after that time.
+- The copy leaves within ``DRAIN / 2`` of the request or is dropped, and one
+  that leaves is written at the receiver within ``W + H + M``. With ``DRAIN >
+  2 * (W + H + M)`` it has landed before the completion. A dropped copy is
+  reported as a departure and moves the end as above.
+
+The bound compares times modulo 2^25, so it holds only while a copy spends
+less than about 2^24 cycles inside the launchers. Fault retries in ``kh_tx``
+take about 2.6e5 cycles in all at the reset values, but a large
+``BACKOFF_BASE`` can take them past that. The tracker therefore also keeps the
+entries of its outstanding resends, those requested and not yet departed or
+cancelled, in ``kh_rel_issue``. The resend cap limits them to 8, so this costs
+8 slots of an index and a valid bit (88 flops in the large build) instead of
+a flop per entry. A slot is filled when a resend leaves the pipeline and
+cleared when a departure or cancel of that entry issues. A pop that would end
+an ``ECC`` drain while its entry has a slot writes a deadline one wheel slot
+ahead instead, and the departure of the copy then moves the end as above.
+``drain_ecc_resend_late`` shows both ends: a resend that leaves ``2 * DRAIN``
+after the loss, and one cancelled then.
+
 Any answer to an entry that failed with ``ECC`` is stale, because the tag it
 matched may come from a bad word. The mailbox TIMEOUT rule does not apply to
 ``ECC``. A static word
@@ -704,8 +767,8 @@ finishes.
 Free list
 ~~~~~~~~~
 
-``kh_rel_free_fifo`` is the freed-tag FIFO on ``kh_ram_ecc_1r1w``. A word
-that cannot be read is dropped, the FIFO count goes down as for a pop, and
+The freed-tag FIFO is a ``kh_fifo_ram`` with its ECC option, which stores
+SECDED code words. A word that cannot be read is dropped, the FIFO count goes down as for a pop, and
 the report names the FIFO slot. The entry it held is lost to the free list
 until reset, which is safer than handing out an index that may be live. The
 report makes ``kh_err`` count and log it.
@@ -838,7 +901,9 @@ or the chunk close may have stopped the message.
    * - ``drain_and_resend_pending``
      - mostly late ACKs around retransmissions
    * - ``line_rate``
-     - one allocation and one ACK every cycle for 3,000 cycles
+     - one allocation and one ACK every cycle for 3,000 cycles, each channel
+       taking its next packet only after its completion, as in ``kh_pkt``, on
+       seeds 15 to 22
    * - ``teardown_fence``
      - teardown of one VI under traffic
    * - ``messages``
@@ -986,6 +1051,26 @@ cycles at these settings.
      - a reset while a packet drains, with a new incarnation after it. No
        completion, the ACK of the old first copy counts in
        ``STALE_INCARNATION``, and every index comes back at generation 0
+   * - ``drain_nack_before_departure``
+     - with a retry limit of 2, the first copy is lost and the NACK of the
+       resend reaches the tracker before its departure: three times with the
+       departure report 14 cycles behind the NACK (PROT, FAULT, STALE), and
+       twice with the departure held in its queue by stale answers on every
+       cycle while the NACK, arriving 5 cycles after it, passes it (PROT,
+       FAULT). Each ends with the NACK's outcome ``DRAIN`` to ``DRAIN`` + 364 cycles
+       after the lost copy left
+   * - ``mbx_full_every_copy``
+     - with a retry limit of 2, a mailbox packet whose two copies are NACKed
+       FULL ends FULL within 16 cycles of the second NACK. One whose first
+       copy is lost and whose second is NACKed FULL ends TIMEOUT ``DRAIN`` to
+       ``DRAIN`` + 364 cycles after the lost copy left
+   * - ``drain_time_wrap``
+     - ``BACKOFF_BASE`` and ``DRAIN`` at 2^24 - 1, ``BACKOFF_MAX`` 6 and a
+       retry limit of 10. The first copy is lost and copies 1 to 8 are NACKed
+       FAULT. During each backoff the testbench moves the cycle counter, and
+       the wheel cursor with it, to 1,000 cycles before the deadline, so the
+       time passes 2^31 + ``DRAIN`` after the lost copy. The ACK of copy 9
+       completes the channel OK within 16 cycles
    * - ``pipe_final_after_stop``
      - a PROT NACK for one packet of a message while ``kh_tx`` takes the tag
        of a further packet 0 to 7 cycles later, unless it has seen the stop.
@@ -1054,6 +1139,12 @@ tests check that at least the expected reads were counted as corrected.
        Both channels end with ``ECC``, the first no earlier than ``DRAIN``
        after its resend left, the second no earlier than ``DRAIN`` after the
        late copy left
+   * - ``drain_ecc_resend_late``
+     - two dynamic words lost while their resends are held by the launcher.
+       One resend leaves ``2 * DRAIN`` after the loss, and its channel ends
+       ``ECC`` no earlier than ``DRAIN`` after it left. The other is
+       cancelled then, and its channel ends ``ECC`` within 100 cycles of the
+       cancel
    * - ``drain_ecc_double``
      - two flipped bits in the dynamic word of a packet that drains after its
        resend was ACKed, found by a duplicate of that ACK. The duplicate is
@@ -1099,9 +1190,21 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (18, 18 and
-18 tests) on one build, and all pass in about two minutes with two workers. We
-checked the directed tests against broken copies of the RTL. Without the
+``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (25, 21 and
+19 tests, ``line_rate`` once per seed) on one build, and all pass in about a
+minute with two workers. We checked the directed tests against broken copies
+of the RTL. On the RTL before the held NACK, the mailbox rule on
+``older_seen`` and the clearing of old departures,
+``drain_nack_before_departure`` and ``mbx_full_every_copy`` end TIMEOUT, and
+``drain_time_wrap`` sees no completion within 2,000 cycles of the ACK.
+Without the entries of outstanding resends, both channels of
+``drain_ecc_resend_late`` complete before the held resend leaves.
+``line_rate`` used to give channels their packets in a fixed rotation, one
+every 128 launches whether or not the last one had completed, and failed on
+seeds 16 and 19 to 22. The completions there were late, not wrong, because
+answers lose issue slots to timer pops and the VC1 hold then slows them, and
+the tracker offered no live index. It passes on all eight seeds, with the
+model's checks on, on the RTL before and after these changes. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 Without the wait at issue for the allocation write, ``reuse_old_ack`` fails,
 because the old ACK finishes the new packet for the previous owner.
@@ -1148,6 +1251,36 @@ interface figure for the launcher and ``kh_net``. In the random tests most of
 the 128 entries start together and expire together, and the resend cap and
 the launcher latency set the pace, so they bound the delay at 1,200 cycles.
 
+Synthesis
+---------
+
+We synthesized ``kh_rel`` alone at the large build with the flow and timing
+script of ``make synth`` and ``KH_UNIT=rel``, after the held NACK, the
+clearing of old departures and the outstanding resend entries were added. The
+figures are taken after ``repair_design``, at 2,500 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - setup WNS, slow corner
+     - 96.6 ps (-991.7 ps as mapped)
+   * - failing endpoints
+     - 0
+   * - hold WNS, slow and fast corners
+     - 0.0 ps
+   * - cells, flops, macros
+     - 218,395, 28,075, 110 (``fakeregfile_128x64``)
+   * - area
+     - 58,552.9 um2
+
+The worst path runs from the registered allocation link index to the stage 1
+``live`` flop. Stage 1 decodes SECDED on the tracking, departure and record
+words ahead of the time arithmetic, with ``OUT_REG`` 0, and the path from the
+dynamic RAM to the stage 2 deadlines has 231 ps. No path through the new
+logic is among the 20 worst endpoints, which reach 310 ps.
+
 Known issues
 ------------
 
@@ -1158,10 +1291,6 @@ Known issues
   message's stop as it stood at the entry's deadline, and learns of a
   sibling's timer failure from the stop queue. A stop and a sibling's
   failure within the pop delay of each other can be judged either way.
-- Stage 1 now decodes SECDED on the tracking, departure and record words
-  ahead of the time arithmetic, with ``OUT_REG`` 0. Synthesis has not been
-  run on this path yet. If it misses 400 MHz, the decode moves to ``OUT_REG``
-  1 and the record forward grows by one write.
 - With no pop waiting, the boost lets the highest waiting source pass the
   answers, so a final count or an owed notice can still wait behind chunk
   completions offered on every cycle. ``kh_rx`` offers one per read chunk,
@@ -1181,12 +1310,3 @@ Known issues
   ``kh_tx`` launched before it saw the stop finishes stale.
 - A second error in the copy of a lost word (owner copy, message generation)
   is counted but not handled.
-- ``line_rate`` passes on its seed (15) but fails on seeds 16 and 19 to 22,
-  on the RTL before and after the allocation write and drain changes alike.
-  Timer pops of reallocated entries take issue slots from the answers, the
-  answer backlog grows over the 3,000 cycles, and near the end a channel is
-  reused before its completion. Seeds 17 and 18 pass.
-- When the dynamic word is lost while a resend copy waits in ``kh_net``
-  longer than ``DRAIN``, the completion can come before that copy leaves.
-  ``kh_pkt`` cancels a resend of a finished channel only before it reaches
-  ``kh_net``.
