@@ -1075,7 +1075,11 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   held by the quiet time after reset counts its age from the end of the quiet
   time. A lost tracking word ends its packet ``D`` cycles after a time later
   than every request of it, so with ``D > 2 * (W + H + M)`` a copy that
-  leaves has landed before that completion.
+  leaves has landed before that completion. The age is kept modulo ``2^25``
+  cycles, so a copy held upstream of the port for more than ``2^24`` cycles
+  (a resend whose source read backs off that long) can leave past the bound.
+  Such a packet's completion still waits until its resend has left or been
+  cancelled, also after its tracking word is lost.
 - A receiver drops without an answer a WRITE, MBX or READ_RESP packet whose
   accept decision comes more than ``H`` cycles after its head flit arrived
   (``RX_HOLD_DROP`` or ``MBX_HOLD_DROP``).
