@@ -371,6 +371,11 @@ reference.
    * - ``fault_on_later_burst``
      - a fault on the second burst of a crossing packet gives NACK FAULT or
        PROT after the first burst has landed
+   * - ``write_fault_waits_for_slow_burst``, ``read_resp_fault_waits_for_slow_burst``
+     - a WRITE and a READ_RESP across 4 KiB, with a page or permission fault
+       on the first or the second burst whose B returns at once and the
+       other B held 1,000 cycles, answered exactly once with NACK FAULT or
+       PROT after the held B, the burst without a fault in memory
    * - ``hold_bound``
      - late writes dropped without answer, counted and logged
    * - ``teardown_drains``
