@@ -34,7 +34,11 @@ The model contains:
   older copies that had no answer when they were replaced
 - the departure report of a resend, which reaches the tracking entry at any
   time after the copy left and carries its departure time. Answers can be
-  taken before or after it. A first copy is recorded as it leaves.
+  taken before or after it. A NACK with the resend's attempt that is taken
+  before it is held in the entry and applied with it. A first copy is
+  recorded as it leaves.
+- a sticky bit per entry (``older_seen``), set when a departure is recorded
+  while the copy before it still has no answer
 - a receiver with a two-packet hold buffer stamped at head arrival, the hold
   bound ``H``, one dedup set of 2 ways in RAM plus a 3-entry pending flop
   table, a RAM read that can happen at any time between head arrival and the
@@ -91,15 +95,20 @@ The model runs in four configurations:
 Common sizes are ``W = H = M = 1``, ``L = 4``, a retry limit of 2, 2 packets
 in flight each way and a completion drain ``D = W + H + M + 1``.
 
-A time is kept as an age that saturates at ``D``, and an answered newest copy
-is written as age ``D``, so a drain time that can no longer delay anything
-takes a single value. A cover asks for an entry whose newest copy is answered
-and whose drain is still held by an older copy, so every passing
-configuration reaches the case that the older time exists for.
+A time is kept as an age that saturates at ``D``, so a drain time that can no
+longer delay anything takes a single value. The time of the newest copy has
+one more value, for a copy with an answer, because ``older_seen`` must tell
+an answered copy from one that is only old. A cover asks for an entry whose
+newest copy is answered and whose drain is still held by an older copy, so
+every passing configuration reaches the case that the older time exists
+for. Two more
+covers ask for a NACK held for its departure report and for a mailbox
+message that ends with a NACK code, the cases that the held NACK and
+``older_seen`` exist for.
 
-We also ran ``proto_write`` and ``proto_mbx`` once, outside ``make model``,
-on a copy of the model that matches answers against the entry's attempt
-instead. That attempt is one ahead of the newest recorded copy while a resend
+We also ran ``proto_write`` and ``proto_mbx`` once, outside ``make model``
+and before the held NACK and ``older_seen`` were added, on a copy of the
+model that matches answers against the entry's attempt instead. That attempt is one ahead of the newest recorded copy while a resend
 waits for its report or after the resend was cancelled, so the copy ignores
 more answers. Both passed (1,037,897 and 825,948 states), so either
 comparison is safe at these sizes.
@@ -162,8 +171,9 @@ The checks are:
 
 With rumur 2025.02.02, gcc 12 at ``-O2 -mcx16`` and rumur's default of one
 verifier thread per core, the ``pipe`` run passes with 2,507,448 states in
-194 seconds, most of it in the single-threaded liveness check. ``pipe_no_msg_fwd`` fails with "message
-counter update lost" after a few hundred states.
+108 seconds, most of it in the single-threaded liveness check.
+``pipe_no_msg_fwd`` fails with "message counter update lost" after a few
+hundred states.
 
 Run times and state counts
 --------------------------
@@ -171,10 +181,12 @@ Run times and state counts
 These were measured on an 8-core machine with ``make model`` (that is,
 ``dv/murphi/run.sh``), rumur 2025.02.02 and gcc 12 at ``-O2 -mcx16``. The
 time is the model run alone, taken while other jobs loaded the machine (load
-average 25 to 40). The last ``make model``, after the drain was changed to
-count from the last copy without an answer, passed every check in 12 minutes
-9 seconds including the builds, and the largest run, ``pipe``, took 194
-seconds. A failing variant stops at the first counterexample one of its
+average 3 to 15). The last ``make model``, after the held NACK and the
+``older_seen`` rule for the mailbox status were added, passed every check in
+5 minutes 9 seconds including the builds, and the largest run, ``pipe``, took
+108 seconds. An earlier run under a load average of 25 to 40 took 12 minutes
+including the builds, with ``pipe`` at 194 seconds, so every run stays within
+five minutes. A failing variant stops at the first counterexample one of its
 threads finds, so its state count and sometimes its message change from run
 to run.
 
@@ -189,143 +201,153 @@ to run.
    * - ``proto_mbx``
      - pass
      - pass
-     - 806,068
-     - 46
+     - 872,800
+     - 22
    * - ``proto_dedup``
      - pass
      - pass
-     - 585,620
-     - 36
+     - 640,516
+     - 19
    * - ``proto_write``
      - pass
      - pass
-     - 980,608
-     - 42
+     - 1,061,561
+     - 29
    * - ``proto_read``
      - pass
      - pass
-     - 1,072,873
-     - 50
+     - 1,114,511
+     - 30
    * - ``proto_write_no_drain``
      - fail
      - data written after its completion
-     - 497
+     - 824
      - 0
    * - ``proto_mbx_no_drain``
      - fail
      - mailbox message enqueued after its completion
-     - 1,791
+     - 5,599
      - 0
    * - ``proto_mbx_short_drain``
      - fail
      - mailbox message enqueued after its completion
-     - 6,118
+     - 5,228
      - 0
    * - ``proto_write_newest_only``
      - fail
      - data written after its completion
-     - 4,727
+     - 3,124
      - 0
    * - ``proto_mbx_newest_only``
      - fail
      - mailbox message enqueued after its completion
-     - 22,514
-     - 1
+     - 15,170
+     - 0
    * - ``proto_write_report_late``
      - fail
      - data written after its completion
-     - 6,716
+     - 3,755
      - 0
    * - ``proto_write_fabric_dup``
      - fail
      - data written after its completion
-     - 1,343
+     - 498
      - 0
    * - ``proto_write_no_hold_drop``
      - fail
      - data written after its completion
-     - 5,450
+     - 3,756
      - 0
    * - ``proto_write_no_resend_hold``
      - fail
      - resend read the source after completion
-     - 1,664
+     - 779
      - 0
    * - ``proto_dedup_no_pending_way``
      - fail
      - no free dedup way for a delivered message
-     - 864
+     - 2,157
      - 0
    * - ``proto_dedup_no_way_margin``
      - fail
      - mailbox message enqueued twice
-     - 328,634
-     - 11
+     - 284,366
+     - 3
    * - ``proto_mbx_no_pending_keep``
      - fail
      - no free dedup way for a delivered message
-     - 16,090
+     - 25,644
      - 0
    * - ``proto_mbx_no_sweep_margin``
      - fail
      - mailbox message enqueued twice
-     - 317,600
-     - 11
+     - 103,652
+     - 1
    * - ``proto_mbx_no_stop_at_depart``
      - fail
      - mailbox message enqueued twice
-     - 45,145
-     - 2
+     - 114,972
+     - 1
    * - ``proto_mbx_no_inc_echo``
      - fail
      - answer for an entry that never sent
-     - 42,233
-     - 1
+     - 40,323
+     - 0
    * - ``proto_read_one_inc``
      - fail
      - stale READ_RESP placed in a newer read
-     - 908
+     - 6,836
      - 0
    * - ``proto_read_no_close_drained``
      - fail
      - stale READ_RESP placed in a newer read
-     - 4,718
+     - 283
      - 0
    * - ``proto_mbx_no_rx_quiet``
      - fail
      - mailbox message enqueued twice
-     - 47,592
+     - 61,004
      - 1
    * - ``proto_write_no_tx_quiet``
      - fail
      - newer write data overwritten
-     - 2,464
+     - 45,009
      - 0
    * - ``proto_mbx_no_nack_unknown``
      - fail
      - NACK status for a message that was enqueued
-     - 26,069
+     - 14,866
+     - 0
+   * - ``proto_mbx_no_older_sticky``
+     - fail
+     - NACK status for a message that was enqueued
+     - 58,498
      - 1
+   * - ``proto_mbx_seen_by_age``
+     - fail
+     - NACK status for a message that was enqueued
+     - 14,752
+     - 0
    * - ``pipe``
      - pass
      - pass
      - 2,507,448
-     - 194
+     - 108
    * - ``pipe_no_msg_fwd``
      - fail
      - message counter update lost
-     - 686
+     - 451
      - 0
    * - ``pipe_no_link_min``
      - fail
      - timer popped an entry after its deadline
-     - 54,839
-     - 2
+     - 5,432
+     - 0
    * - ``pipe_no_drop_first``
      - fail
      - busy entry off the timer wheel
-     - 17,297
-     - 1
+     - 1,991
+     - 0
 
 What the models leave out
 -------------------------
@@ -406,10 +428,19 @@ off is given in parentheses.
 #. After a sender reset, nothing is launched for ``D`` cycles, so no copy sent
    before the reset can land after a completion posted after it
    (``RULE_TX_QUIET``).
-#. A mailbox packet that was sent more than once and fails on a NACK reports
-   TIMEOUT, because an earlier copy may have been enqueued. An ACK that
-   arrives before the completion is posted turns any failure into OK
-   (``RULE_NACK_UNKNOWN``).
+#. A mailbox packet that fails on a NACK reports TIMEOUT when one of its
+   copies still had no answer as the departure of the next copy was
+   recorded, because that copy may have been enqueued. Otherwise every
+   earlier copy was NACKed, and the packet reports the code of its last
+   NACK. An ACK that arrives before the completion is posted turns any
+   failure into OK (``RULE_NACK_UNKNOWN``). The entry keeps this in the
+   sticky ``older_seen`` bit, set whenever the older unanswered departure
+   time is taken. The older time itself cannot stand in for the bit,
+   because it runs out ``D`` after that copy left while the NACK of the
+   next copy can come much later (``RULE_OLDER_STICKY``). For the same
+   reason the bit is set from the answer state of the copy before, never
+   from its age. A copy whose time has run out without an answer may still
+   have been enqueued (``RULE_SEEN_ANSWER``).
 #. The message record is forwarded to every event behind its writer in the
    kh_rel pipeline, so answers of one message need no hazard wait
    (``RULE_MSG_FWD``).
@@ -430,7 +461,13 @@ off is given in parentheses.
    overtake its own copy's report. Such an answer clears nothing, and the
    report does not mark the resend answered (``RULE_REPORT_FIRST``). Taken
    as an answer to the newest copy, it would clear the time of the copy
-   before, which may still be in the fabric.
+   before, which may still be in the fabric. A NACK that carries the
+   resend's attempt and is taken before the report is kept, and the report
+   applies it as if it had arrived just after the departure. It clears the
+   resend's time, and then backs off or finishes the packet with its code.
+   Dropping it as stale would also be safe, and the packet would end
+   TIMEOUT, so this part has no failing variant. The cover for a held NACK
+   shows that the passing runs reach it.
 
 Counterexamples as directed tests
 ---------------------------------
@@ -550,6 +587,29 @@ one is printed by running its variant (for example
        after the rollback, and its ACK is lost.
      - The message reports TIMEOUT, not FAULT, and is enqueued once.
      - kh_rel and kh_mbx ``proto_mbx_no_nack_unknown``
+   * - 14
+     - As above, with the NACK FAULT of the second copy delayed in the
+       fabric until more than ``D`` after the first copy left.
+     - The message still reports TIMEOUT.
+     - not yet covered by a unit test (``proto_mbx_no_older_sticky``)
+   * - 14
+     - A mailbox message whose first copy times out and whose resend leaves
+       at once, while a foreign message fills the ring. The resend is
+       NACKed FULL, and the NACK is taken before its departure report. The
+       ring is read, the first copy is enqueued and its ACK is lost. The
+       report comes more than ``D`` after the first copy left.
+     - The message reports TIMEOUT, not FULL.
+     - not yet covered by a unit test (``proto_mbx_seen_by_age``)
+   * - 14
+     - A mailbox message whose first copy is NACKed FULL before its resend
+       leaves, and whose resend is NACKed FULL at the retry limit.
+     - The message reports FULL, and nothing is enqueued.
+     - kh_rel ``mbx_full_every_copy``
+   * - 19
+     - A resend whose NACK FAULT is taken before its departure report.
+     - The NACK takes effect when the report is taken, and the packet ends
+       FAULT at the retry limit, not TIMEOUT.
+     - kh_rel ``drain_nack_before_departure``
    * - 15
      - An ACK of a message's first packet and the final-count event of the
        same message on consecutive cycles.

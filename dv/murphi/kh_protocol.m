@@ -38,13 +38,16 @@ const
   RULE_INC_ECHO       : true;  -- answers echo the requester incarnation
   RULE_RX_QUIET       : true;  -- receiver drops mailbox packets for L after reset
   RULE_TX_QUIET       : true;  -- sender launches nothing for W + H + M after reset
-  RULE_NACK_UNKNOWN   : true;  -- a resent message that ends on a NACK reports TIMEOUT
+  RULE_NACK_UNKNOWN   : true;  -- TIMEOUT instead of the NACK code once a replaced copy was unanswered
+  RULE_OLDER_STICKY   : true;  -- that unanswered copy is remembered after its drain time has run out
+  RULE_SEEN_ANSWER    : true;  -- and is judged by its answer, not by the age of its departure
   RULE_WAY_MARGIN     : true;  -- a dedup way is free only once older than L + H
   RULE_CLOSE_DRAINED  : true;  -- a read chunk closes only with no write into it in flight
 
   NUM_OPS   : NUM_MBX + NUM_WRITE + NUM_READ;
   STOP      : L - W - H;
   DRAIN     : W + H + M + 1;
+  ANSWERED  : DRAIN + 1;
   DEDUP_MAX : L + H + 1;
 
 -- TYPES
@@ -84,10 +87,13 @@ type
     att       : Attempt;  -- latest attempt assigned
     sent      : Sent;     -- copies whose departure is recorded
     first_age : 0..STOP + 1;
-    last_age  : 0..DRAIN; -- newest recorded copy, DRAIN once it is answered
+    last_age  : 0..ANSWERED; -- newest recorded copy, saturates at DRAIN
     old_age   : 0..DRAIN; -- newest of the older copies that were unanswered when replaced
     reporting : boolean;  -- a resend has left and its departure report is not taken yet
     report_age: 0..DRAIN;
+    older_seen: boolean;  -- some copy was unanswered when the next departure was recorded
+    held_nack : boolean;  -- NACK of the reporting resend, applied with its report
+    held_code : Status;
     early     : boolean;  -- answered before its report, broken variant only
     acked     : boolean;
     result    : Status;
@@ -304,7 +310,7 @@ end;
 
 function drained(e : EntryId) : boolean;
 begin
-  return entries[e].last_age = DRAIN & entries[e].old_age = DRAIN & !entries[e].reporting;
+  return entries[e].last_age >= DRAIN & entries[e].old_age = DRAIN & !entries[e].reporting;
 end;
 
 procedure finish(e : EntryId; s_in : Status);
@@ -313,7 +319,7 @@ begin
   -- an earlier copy of a resent message may still be enqueued
   s := s_in;
   if RULE_NACK_UNKNOWN & kind(entries[e].op) = K_MBX & s != S_OK
-     & (entries[e].sent > 1 | FABRIC_DUP) then
+     & ((RULE_OLDER_STICKY ? entries[e].older_seen : entries[e].old_age < DRAIN) | FABRIC_DUP) then
     s := S_TIMEOUT;
   endif;
   entries[e].state := E_DRAIN;
@@ -321,6 +327,17 @@ begin
   if !RULE_DRAIN | drained(e) then
     complete(entries[e].op, s);
     clear_entry(e);
+  endif;
+end;
+
+procedure take_nack(e : EntryId; code : Status);
+begin
+  if code = S_PROT | code = S_STALE then
+    finish(e, code);
+  elsif entries[e].sent = RETRY then
+    finish(e, code);
+  else
+    entries[e].state := E_BACKOFF;
   endif;
 end;
 
@@ -356,6 +373,8 @@ ruleset o : OpId do
     entries[e].att := 1;
     entries[e].sent := 0;
     entries[e].reporting := false;
+    entries[e].older_seen := false;
+    entries[e].held_nack := false;
     entries[e].acked := false;
     gen_next[e] := gen_next[e] + 1;
     preps[e].valid := true;
@@ -431,21 +450,40 @@ ruleset e : EntryId do
   rule "departure report"
     entries[e].state != E_FREE & entries[e].reporting
   ==>
+  var held : boolean;
+  var code : Status;
   begin
     entries[e].reporting := false;
     entries[e].sent := entries[e].sent + 1;
+    if (RULE_SEEN_ANSWER ? entries[e].last_age != ANSWERED : entries[e].last_age < DRAIN) then
+      entries[e].older_seen := true;
+    endif;
     if RULE_OLDER_DRAIN & entries[e].last_age < entries[e].old_age then
       entries[e].old_age := entries[e].last_age;
     endif;
     entries[e].last_age := entries[e].report_age;
     if !RULE_REPORT_FIRST & entries[e].early then
-      entries[e].last_age := DRAIN;
+      entries[e].last_age := ANSWERED;
     endif;
     undefine entries[e].report_age;
     undefine entries[e].early;
+    held := entries[e].held_nack;
+    if held then
+      code := entries[e].held_code;
+    endif;
+    entries[e].held_nack := false;
+    undefine entries[e].held_code;
+
+    -- a NACK that overtook the report counts as arriving just after it
+    if held then
+      entries[e].last_age := ANSWERED;
+    endif;
     if entries[e].state = E_SEND then
       if entries[e].acked then
         finish(e, S_OK);
+      elsif held then
+        entries[e].state := E_WAIT;
+        take_nack(e, code);
       else
         entries[e].state := E_WAIT;
       endif;
@@ -511,9 +549,9 @@ ruleset s : BwdSlot do
     else
       -- only the newest recorded copy is matched, answers to older ones are ignored
       if a.att = entries[e].sent then
-        entries[e].last_age := DRAIN;
+        entries[e].last_age := ANSWERED;
       elsif !RULE_REPORT_FIRST & entries[e].reporting & a.att = entries[e].att then
-        entries[e].last_age := DRAIN;
+        entries[e].last_age := ANSWERED;
         entries[e].early := true;
       endif;
 
@@ -531,13 +569,10 @@ ruleset s : BwdSlot do
             entries[e].result := S_OK;
         endswitch;
       elsif a.att = entries[e].att & entries[e].state = E_WAIT then
-        if a.code = S_PROT | a.code = S_STALE then
-          finish(e, a.code);
-        elsif entries[e].sent = RETRY then
-          finish(e, a.code);
-        else
-          entries[e].state := E_BACKOFF;
-        endif;
+        take_nack(e, a.code);
+      elsif RULE_REPORT_FIRST & a.att = entries[e].att & entries[e].reporting then
+        entries[e].held_nack := true;
+        entries[e].held_code := a.code;
       endif;
     endif;
   end;
@@ -1090,9 +1125,17 @@ cover "ended on a NACK" NUM_WRITE + NUM_READ = 0
   | exists o : OpId do ops[o].state = O_DONE & ops[o].status != S_OK & ops[o].status != S_TIMEOUT endexists;
 cover "message enqueued" NUM_MBX = 0 | exists o : OpId do ops[o].enq = 1 endexists;
 cover "write data replaced" NUM_WRITE < 2 | last_ok = NUM_WRITE;
+cover "NACK held for its departure report" NUM_MBX + NUM_WRITE = 0
+  | exists e : EntryId do
+      entries[e].state != E_FREE & entries[e].reporting & entries[e].held_nack
+    endexists;
+cover "resent message ended on its NACK code" NUM_MBX = 0 | NUM_FOREIGN = 0
+  | exists o : OpId do
+      kind(o) = K_MBX & ops[o].state = O_DONE & ops[o].status != S_OK & ops[o].status != S_TIMEOUT
+    endexists;
 cover "drain held by an older copy"
   exists e : EntryId do
-    entries[e].state = E_DRAIN & entries[e].last_age = DRAIN & entries[e].old_age < DRAIN
+    entries[e].state = E_DRAIN & entries[e].last_age = ANSWERED & entries[e].old_age < DRAIN
   endexists;
 
 liveness "every operation ends"

@@ -45,6 +45,8 @@ add proto_read_no_close_drained kh_protocol fail "${READ[@]}" RULE_CLOSE_DRAINED
 add proto_mbx_no_rx_quiet kh_protocol fail "${MBX[@]}" RULE_RX_QUIET=false
 add proto_write_no_tx_quiet kh_protocol fail "${WRITE[@]}" RULE_TX_QUIET=false
 add proto_mbx_no_nack_unknown kh_protocol fail "${MBX[@]}" RULE_NACK_UNKNOWN=false
+add proto_mbx_no_older_sticky kh_protocol fail "${MBX[@]}" RULE_OLDER_STICKY=false
+add proto_mbx_seen_by_age kh_protocol fail "${MBX[@]}" RULE_SEEN_ANSWER=false
 
 add pipe kh_rel_pipe pass
 add pipe_no_msg_fwd kh_rel_pipe fail RULE_MSG_FWD=false
