@@ -7,9 +7,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from test_recovery import KnownFailure, run_case  # noqa: E402
 
-# The known failure of test_ecc_drain_hold, as its assertion words it
-DRAIN_HOLD = "after its completion was seen at"
-
 # The known failures of test_ecc_double_copies, by the titles of its steps
 DOUBLE_COPIES = ("0x10 static word and owner copy: ", "0x14 record and generation copy: ")
 
@@ -37,17 +34,10 @@ TESTS = [
             " leave the operation without a completion",
         ),
     ),
-    pytest.param(
-        "test_ecc_drain_hold",
-        marks=pytest.mark.xfail(
-            raises=KnownFailure,
-            strict=True,
-            reason="a resend copy held in the sender past DRAIN leaves after the completion when its dynamic word is lost",
-        ),
-    ),
+    pytest.param("test_ecc_drain_hold"),
 ]
 
-KNOWN = {"test_ecc_drain_hold": DRAIN_HOLD, "test_ecc_double_copies": DOUBLE_COPIES}
+KNOWN = {"test_ecc_double_copies": DOUBLE_COPIES}
 
 
 @pytest.mark.parametrize("testcase", TESTS)

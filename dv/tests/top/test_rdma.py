@@ -18,20 +18,9 @@ sys.path.insert(0, str(HERE))
 
 from test_recovery import KnownFailure, failure_text  # noqa: E402
 
-# A READ_REQ refused BUSY is resent 173 cycles after its backoff ran out, 91
-# cycles past the resend bound beyond every busy cycle of the port
-RESEND_LATE = "resend late"
-
 TESTS = [
     "test_write_sizes",
-    pytest.param(
-        "test_read_sizes",
-        marks=pytest.mark.xfail(
-            raises=KnownFailure,
-            strict=True,
-            reason="a READ_REQ resend after NACK BUSY leaves past the resend bound",
-        ),
-    ),
+    "test_read_sizes",
     "test_both_ways_many_vis",
     "test_one_mib",
     "test_overlap",
@@ -88,9 +77,6 @@ def run_case(module, testcase, seed, known=None):
     assert failed == 0, f"{module}: {testcase} failed"
 
 
-KNOWN = {"test_read_sizes": RESEND_LATE}
-
-
 @pytest.mark.parametrize("testcase", TESTS)
 def test_rdma(testcase):
-    run_case("rdma_tb", testcase, seed=400, known=KNOWN.get(testcase))
+    run_case("rdma_tb", testcase, seed=400)
