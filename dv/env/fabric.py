@@ -157,6 +157,7 @@ class Fabric:
 
         # Log
         self.packets = []
+        self.by_seq = {}  # sequence number -> packet
         self.on_send = []
         self.on_deliver = []
         self.event = Event()
@@ -422,6 +423,7 @@ class Fabric:
         epoch = self.ports[src].epoch if src is not None else 0
         packet = Packet(seq=self._seq, src=src, epoch=epoch, vc=vc, head=head)
         self.packets.append(packet)
+        self.by_seq[packet.seq] = packet
         return packet
 
     def _sample_tx(self, index, port, now):
@@ -659,11 +661,20 @@ class Fabric:
 TRACKED = (Opcode.WRITE, Opcode.MBX, Opcode.READ_REQ, Opcode.READ_RESP)
 SOURCE_READ = (Opcode.WRITE, Opcode.READ_RESP)
 BACKOFF_CODES = (Nack.FAULT, Nack.FULL, Nack.BUSY)
-TIMER_RESET = {"TIMEOUT": 16384, "BACKOFF_BASE": 4096, "BACKOFF_MAX": 4}
+TIMER_RESET = {
+    "TIMEOUT": 16384,
+    "BACKOFF_BASE": 4096,
+    "BACKOFF_MAX": 4,
+    "LIFETIME": 1048576,
+    "FABRIC_LAT": 4096,
+    "RX_HOLD": 2048,
+    "DRAIN": 8192,
+}
 REQUEST_SLACK = 64  # resend requested within this many cycles of its due time
 PER_DUE = 18  # and this much later for each other packet due in the same 32 cycles
 DUE_WINDOW = 32
 BACKOFF_CAP = 1 << 30
+STAGED_FLITS = 64  # flits of its VC that may leave ahead of a resend
 LATE_TEXT = "resend late"
 
 
@@ -686,28 +697,29 @@ class Resend:
     bound: int  # latest allowed departure on an idle port
     others: int  # other packets due in the same 32 cycles
     source_read: int
-    wait: int  # cycles the port sent other flits or lacked credits for this copy
+    wait: int  # cycles the specification lets credits, answers and staged flits add
     previous: object = None  # the copy before
     verdict: str = "ok"  # ok, early, late, undecided
     read: tuple = None  # (AR, last R) of the longest source read counted
-    usage: dict = None  # flits on this VC, flits on the other VC, cycles short of credits
+    usage: dict = None  # port cycles from the due time to the departure, by use
+    reason: str = ""  # why an undecided copy could not be judged
 
     @property
     def late_by(self):
-        return self.depart - self.bound
+        return self.depart - self.bound - self.wait
 
 
 class ResendCheck:
     """Holds every retransmission seen on a NIC's TX port to the Reliability section's bound.
 
-    A copy must leave no earlier than its due time and no later than the due
-    time plus the request slack, 18 cycles for each other packet due in the
-    same 32 cycles, and one source read for a WRITE or READ_RESP. The
-    specification does not say how credits or other flits on the port enter
-    this bound. A copy whose port was idle from its due time to its departure
-    is held to the bound exactly. A busy port fails a copy only when it is late
-    by more than every cycle that the port sent other flits or lacked credits
-    for it, and a copy late by less is counted as undecided.
+    A copy must leave no earlier than its due time. On an idle port it leaves
+    no later than the due time plus the request slack, 18 cycles for each
+    other packet due in the same 32 cycles, and one source read for a WRITE or
+    READ_RESP. Beyond that it may wait only for credits, for answers sent on
+    VC1 and for at most 64 flits of its own VC staged ahead of it, so a copy
+    later than the sum fails. A copy whose attempt skips one that never left
+    the port is undecided, because the port does not show when that copy was
+    dropped.
     """
 
     def __init__(self, fabric):
@@ -811,20 +823,23 @@ class ResendCheck:
             a[4] for a in self.allowances if a[0] == port and a[1] == key[3] and a[2] <= due_high and a[3] >= due_low
         )
         bound = due_high + REQUEST_SLACK + PER_DUE * others + source + extra
-        wait, usage = self._port_wait(port, copy, due_low, depart, bound)
+        wait, usage = self._port_wait(port, copy, due_low, depart)
         record = Resend(port, copy.head, depart, kind, due_low, bound, others, source, wait, last, read=read, usage=usage)
         self.seen.append(record)
 
-        if depart < due_low:
+        skipped = copy.head["tag_attempt"] - attempt - 1
+        if skipped > 0:
+            # The copy between was dropped inside the sender, at a time the port does not show
+            record.verdict = "undecided"
+            record.reason = f"{skipped} attempt(s) between never left the port"
+            self.fabric.log.warning("port %d %s: undecided, %s", port, describe(copy.head), record.reason)
+        elif depart < due_low:
             record.verdict = "early"
             self._fail(record, f"left {due_low - depart} cycles before its due time {due_low}")
-        elif depart > bound and (wait == 0 or depart > bound + wait):
+        elif depart > bound + wait:
             record.verdict = "late"
-            where = "on an idle port" if wait == 0 else f"beyond the {wait} cycles the port was busy or short of credits"
-            self._fail(record, f"{LATE_TEXT} by {depart - bound} cycles {where}")
-        elif depart > bound:
-            record.verdict = "undecided"
-            self.fabric.log.warning("port %d %s: undecided, %s", port, describe(copy.head), self.details(record))
+            where = "on an idle port" if wait == 0 else f"beyond the {wait} cycles of credits, answers and staged flits"
+            self._fail(record, f"{LATE_TEXT} by {depart - bound - wait} cycles {where}")
 
     def _others_due(self, port, key, first, last):
         """Other packets of the port whose timeout or backoff fell due between first and last."""
@@ -859,26 +874,40 @@ class ResendCheck:
                 longest = (start, end)
         return longest
 
-    def _port_wait(self, port, copy, first, depart, bound):
-        """Cycles from first to depart in which the port sent another flit or held too few credits for copy."""
+    def _port_wait(self, port, copy, first, depart):
+        """Cycles from first to depart that the Reliability section lets delay copy.
+
+        These are the cycles in which the port sent an answer, or held fewer
+        credits on the copy's VC than the next packet to start there needs,
+        and at most 64 of the cycles that carried another flit of its VC.
+        """
         state = self.fabric.ports[port]
-        busy = set()
-        usage = {"same VC": 0, "other VC": 0, "of them resent copies": 0, "short of credits": 0}
-        started = set()  # packets on the copy's VC whose head left after its bound
         low = bisect.bisect_left(state.flit_cycles, first)
         high = bisect.bisect_left(state.flit_cycles, depart)
-        packets = {p.seq: p for p in self.fabric.packets[-4096:]}
+        packets = self.fabric.by_seq
+        answers, same, other = set(), set(), set()
+        heads = []  # (head cycle, flits) of the packets that started on the copy's VC
+        resent = 0
         for n in range(low, high):
+            cycle = state.flit_cycles[n]
             seq = state.flit_packets[n]
-            if seq != copy.seq:
-                busy.add(state.flit_cycles[n])
-                other = packets.get(seq)
-                usage["same VC" if other is not None and other.vc == copy.vc else "other VC"] += 1
-                if other is not None and other.opcode in TRACKED and other.head["tag_attempt"]:
-                    usage["of them resent copies"] += 1
-                if other is not None and other.vc == copy.vc and other.head_cycle > bound:
-                    started.add(seq)
-        need = packet_flit_count(copy.head)
+            packet = packets.get(seq)
+            if seq == copy.seq or packet is None:
+                continue
+            if packet.opcode in (Opcode.ACK, Opcode.NACK):
+                answers.add(cycle)
+            elif packet.vc == copy.vc:
+                same.add(cycle)
+            else:
+                other.add(cycle)
+            if packet.vc == copy.vc and packet.head_cycle == cycle:
+                heads.append((cycle, packet_flit_count(packet.head)))
+            if packet.opcode in TRACKED and packet.head["tag_attempt"]:
+                resent += 1
+        heads.append((depart, packet_flit_count(copy.head)))
+
+        # Credit waits, each cycle judged by the next packet to start on the VC
+        short = set()
         log = state.credit_log[copy.vc]
         start = max(0, bisect.bisect_right(log, (first, 1 << 30)) - 1)
         for n in range(start, len(log)):
@@ -886,22 +915,44 @@ class ResendCheck:
             if cycle >= depart:
                 break
             until = log[n + 1][0] if n + 1 < len(log) else depart
-            if held < need:
-                short = range(max(cycle, first), min(until, depart))
-                usage["short of credits"] += len(short)
-                busy.update(short)
-        usage["packets started on its VC after its bound"] = len(started)
-        return len(busy), usage
+            for c in range(max(cycle, first), min(until, depart)):
+                if c in same or c in answers:
+                    continue
+                following = heads[bisect.bisect_left(heads, (c, -1))]
+                if held < following[1] and not self._inside(state, copy.vc, c, packets):
+                    short.add(c)
+
+        staged = same - short - answers
+        wait = len(answers | short) + min(STAGED_FLITS, len(staged))
+        usage = {
+            "answers": len(answers),
+            "short of credits": len(short),
+            "same VC": len(same),
+            "other VC data": len(other),
+            "of them resent copies": resent,
+            "packets started on its VC": len(heads) - 1,
+        }
+        return wait, usage
+
+    @staticmethod
+    def _inside(state, vc, cycle, packets):
+        """A packet of vc started before cycle and ends after it, so no credit is needed then."""
+        n = bisect.bisect_left(state.flit_cycles, cycle) - 1
+        for n in range(n, max(-1, n - 256), -1):
+            packet = packets.get(state.flit_packets[n])
+            if packet is not None and packet.vc == vc:
+                return not (packet.complete and packet.tail_cycle < cycle)
+        return False
 
     @staticmethod
     def details(record):
         read = f" (AR {record.read[0]}, last R {record.read[1]})" if record.read else ""
         usage = ", ".join(f"{name} {count}" for name, count in record.usage.items())
         return (
-            f"left at {record.depart}, {record.depart - record.bound} cycles after its bound {record.bound}"
+            f"left at {record.depart}, {record.depart - record.bound} cycles after its idle bound {record.bound}"
             f" = due {record.due} ({record.kind}) + {REQUEST_SLACK} + {PER_DUE} x {record.others} others due"
-            f" + source read {record.source_read}{read}; port busy {record.wait} cycles from due to departure"
-            f" ({usage}); last copy left at {record.previous.head_cycle}"
+            f" + source read {record.source_read}{read}, allowed {record.wait} more for credits, answers and"
+            f" staged flits; port cycles from due to departure: {usage}; last copy left at {record.previous.head_cycle}"
         )
 
     def _fail(self, record, text):
@@ -918,10 +969,12 @@ class ResendCheck:
         assert not self.late, "\n".join(self.late[:20])
 
     def summary(self):
-        idle = [r for r in self.seen if r.wait == 0]
+        idle = [r for r in self.seen if not r.wait]
         worst = max((r.depart - r.due for r in self.seen), default=0)
-        counts = {v: sum(r.verdict == v for r in self.seen) for v in ("late", "early", "undecided")}
+        counts = {v: sum(r.verdict == v for r in self.seen) for v in ("ok", "late", "early", "undecided")}
+        decided = counts["ok"] + counts["late"] + counts["early"]
         return (
-            f"{len(self.seen)} resends, {len(idle)} on an idle port, worst {worst} cycles after due,"
-            f" {counts['late']} late, {counts['early']} early, {counts['undecided']} undecided (port busy)"
+            f"{len(self.seen)} resends, {decided} decided, {counts['undecided']} undecided,"
+            f" {counts['late'] + counts['early']} failed ({counts['late']} late, {counts['early']} early);"
+            f" {len(idle)} on an idle port, worst {worst} cycles after due"
         )

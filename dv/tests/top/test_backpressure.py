@@ -7,8 +7,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from test_recovery import KnownFailure, run_case  # noqa: E402
 
-# A WRITE resend with B responses held at both nodes leaves 1,252 cycles past
-# the resend bound while VC0 carries nothing else
+# With B responses held at both nodes, a WRITE resend leaves 177 cycles after
+# the last beat of its source read, 31 cycles past the resend bound, while VC0
+# carries nothing else
 RESEND_LATE = "resend late"
 
 TESTS = [

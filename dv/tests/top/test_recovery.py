@@ -19,27 +19,18 @@ class KnownFailure(AssertionError):
     """A test failed with exactly the message of a design failure already reported."""
 
 
-# The lossy run's last packet loses its first copy, and its next two copies
-# meet the same receive page fault. The timeout, two backoffs and drain add
-# about 2,300 cycles to a run of about 9,600
-RECOVERY_SHORT = "below 60% of"
-
-# Two resends of that packet after its backoffs leave 3 and 7 cycles past the
-# bound on an idle port, 27 cycles after the last beat of their source read.
-# The check runs before the goodput check, so either text is the known failure
+# A burst of timeouts after the path loss queues about 20 resends of node 0
+# within 300 cycles. Each waits for the source reads and flits of those ahead
+# of it, which the resend bound does not allow for, and leaves up to 162
+# cycles past it. The goodput checks run before the resend check
 RESEND_LATE = "resend late"
+RESEND_REASON = "resends queued behind other resends after the path loss leave past the resend bound"
 
 TESTS = [
+    pytest.param("test_recovery", marks=pytest.mark.xfail(raises=KnownFailure, strict=True, reason=RESEND_REASON)),
     pytest.param(
-        "test_recovery",
-        marks=pytest.mark.xfail(
-            raises=KnownFailure,
-            strict=True,
-            reason="two WRITE resends after backoff leave past the resend bound on an idle port,"
-            " and recovery goodput is under the 0.60 target on this seed",
-        ),
+        "test_recovery_sustained", marks=pytest.mark.xfail(raises=KnownFailure, strict=True, reason=RESEND_REASON)
     ),
-    "test_recovery_sustained",
     "test_late_ack_duplicate",
     "test_fault_mid_packet",
     "test_prot_with_siblings",
@@ -110,5 +101,5 @@ def run_case(module, testcase, seed, known=None):
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_recovery(testcase):
-    known = (RESEND_LATE, RECOVERY_SHORT) if testcase == "test_recovery" else None
+    known = RESEND_LATE if testcase in ("test_recovery", "test_recovery_sustained") else None
     run_case("recovery_tb", testcase, seed=700, known=known)
