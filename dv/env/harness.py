@@ -16,7 +16,16 @@ MAX_NICS = 3
 # Timer registers that the fabric's resend check follows: (offset in the global line, width)
 GLOBAL_BASE = 0x108000
 WINDOW_MASK = 0x1FFFFF
-TIMER_REGISTERS = {0x010: ("TIMEOUT", 24), 0x018: ("BACKOFF_BASE", 24), 0x020: ("BACKOFF_MAX", 4)}
+TIMER_REGISTERS = {
+    0x010: ("TIMEOUT", 24),
+    0x018: ("BACKOFF_BASE", 24),
+    0x020: ("BACKOFF_MAX", 4),
+    0x030: ("LIFETIME", 32),
+    0x038: ("FABRIC_LAT", 24),
+    0x040: ("RX_HOLD", 24),
+    0x088: ("DRAIN", 24),
+}
+NUM_TRACK = 128  # small build, the one every testbench top instantiates
 
 
 def nic_pins(dut, index):
@@ -270,9 +279,34 @@ class Harness:
             await RisingEdge(self.clock)
         raise Watchdog(f"watchdog: test still running at cycle {self.cycle}")
 
+    def software_rules(self):
+        """The DRAIN register rules that the run's own settings and memory times break, one line per node."""
+        lines = []
+        for nic in self.nics:
+            value = lambda name, k=nic.index: self.fabric.resend.register(k, name)  # noqa: E731
+            reads = [end - start for start, end in self.fabric.resend.reads.get(nic.index, []) if end is not None]
+            writes = [w.cycle - w.aw_valid_cycle for w in nic.memory.writes]
+            longest = max(reads + writes, default=0)
+            limit = value("FABRIC_LAT") + value("RX_HOLD")
+            broken = []
+            if value("LIFETIME") <= limit:
+                broken.append(f"L {value('LIFETIME')} <= W + H {limit}")
+            if value("DRAIN") <= 2 * (limit + longest):
+                broken.append(f"D {value('DRAIN')} <= 2 * (W + H + M) {2 * (limit + longest)}")
+            for name in ("TIMEOUT", "BACKOFF_BASE"):
+                if value(name) < 2 * NUM_TRACK:
+                    broken.append(f"{name} {value(name)} < 2 * NUM_TRACK")
+            lines.append(
+                f"nic{nic.index} W + H {limit}, M {longest} (read {max(reads, default=0)}, write"
+                f" {max(writes, default=0)}): " + ("; ".join(broken) if broken else "within the rules")
+            )
+        return lines
+
     def check(self):
         """Fail on any protocol violation recorded by a model in non-strict mode, or a late resend."""
         self.log.info("resend bound: %s", self.fabric.resend.summary())
+        for line in self.software_rules():
+            self.log.info("software rules: %s", line)
         if not self.fabric.resend.defer:
             self.fabric.resend.check()
         problems = list(self.fabric.violations)

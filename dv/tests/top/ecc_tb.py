@@ -22,7 +22,8 @@ REASON_CONTEXT_ECC = 10
 TD_BUSY, TD_DONE, TD_ECC = 1, 2, 4
 
 # Short lifetime so the quiet period and a poisoned dedup set pass quickly.
-# TIMEOUT and BACKOFF_BASE stay at least 2 * NUM_TRACK, L > W + H and D > W + H + M.
+# TIMEOUT and BACKOFF_BASE stay at least 2 * NUM_TRACK, L > W + H and D > 2 * (W + H + M) with M up
+# to 440 cycles, except where a test slows memory on purpose.
 ECC_GLOBALS = {
     "TIMEOUT": 1024,
     "BACKOFF_BASE": 512,
@@ -30,7 +31,7 @@ ECC_GLOBALS = {
     "RETRY_LIMIT": 4,
     "FABRIC_LAT": 200,
     "RX_HOLD": 200,
-    "DRAIN": 1000,
+    "DRAIN": 1700,
     "LIFETIME": 3000,
     "READ_TIMEOUT": 20000,
     "PATH_FAIL_CNT": 4,

@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from rdma_tb import INCARNATIONS, NODES
-from recovery_tb import KIB64, RecoveryBench
+from recovery_tb import KIB64, RULE_GLOBALS, RecoveryBench
 
 from khmodel import packet as pk
 from khmodel import regs as R
@@ -10,7 +10,7 @@ from khmodel.rdma import DESC_READ
 
 OWNER = 1
 NEW_INCARNATION = INCARNATIONS[OWNER] ^ 0x8000
-READ_GLOBALS = {"READ_TIMEOUT": 12000}
+READ_GLOBALS = dict(RULE_GLOBALS, READ_TIMEOUT=12000)
 VIS = (1, 2)
 
 

@@ -30,7 +30,8 @@ CQ_BASE = 0x2800_0000
 MBX_BASE = 0x3000_0000
 RING_STRIDE = 0x1_0000
 
-# Long timeout so a loaded fabric causes no resend, short backoff for the fault cases
+# Long timeout so a loaded fabric causes no resend, short backoff for the fault cases.
+# D > 2 * (W + H + M) with M up to 700 cycles, a read behind a full read queue
 RDMA_GLOBALS = {
     "TIMEOUT": 8192,
     "BACKOFF_BASE": 512,
@@ -38,7 +39,7 @@ RDMA_GLOBALS = {
     "RETRY_LIMIT": 4,
     "FABRIC_LAT": 200,
     "RX_HOLD": 1024,
-    "DRAIN": 1600,
+    "DRAIN": 4000,
     "LIFETIME": 6000,
     "READ_TIMEOUT": 60000,
 }

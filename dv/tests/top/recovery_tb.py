@@ -45,6 +45,9 @@ RECOVERY_GLOBALS = {
     "PATH_FAIL_CNT": 4,
     "PATH_HOLDDOWN": (1 << 24) - 1,  # no probe of a failed path within a test
 }
+# The two recovery runs keep DRAIN 1536, under 2 * (W + H + M), so their figures stay comparable with
+# earlier runs. The other tests of this bench set a DRAIN within that rule for M up to 620 cycles
+RULE_GLOBALS = {"DRAIN": 3072}
 assert RECOVERY_GLOBALS["TIMEOUT"] >= 2 * NUM_TRACK and RECOVERY_GLOBALS["BACKOFF_BASE"] >= 2 * NUM_TRACK
 assert RECOVERY_GLOBALS["LIFETIME"] > RECOVERY_GLOBALS["FABRIC_LAT"] + RECOVERY_GLOBALS["RX_HOLD"]
 
@@ -390,10 +393,21 @@ class Timeline:
 
     def finish(self, key, copies):
         end = self.answered(key, copies)
-        if len(copies) > 1:
-            # Sent more than once, so it waits DRAIN after its last copy
-            end = max(end, copies[-1].head_cycle + self.settings["DRAIN"])
-        return end
+        return max([end] + [copy.head_cycle + self.settings["DRAIN"] for copy in self.unanswered(key, copies)])
+
+    def unanswered(self, key, copies):
+        """Copies with no answer of their attempt while they were the newest to have left."""
+        copies = sorted(copies, key=lambda p: p.head_cycle)
+        answers = self.answers(key)
+        out = []
+        for copy, after in zip(copies, copies[1:] + [None]):
+            end = after.head_cycle if after is not None else 1 << 40
+            attempt = copy.head["tag_attempt"]
+            if not any(
+                a.head["tag_attempt"] == attempt and copy.head_cycle < a.delivered_tail_cycle < end for a in answers
+            ):
+                out.append(copy)
+        return out
 
     def split(self, key, copies):
         port = key[0]
@@ -548,7 +562,6 @@ async def recovery_run(bench, rng, work, label, clean_wait, lossy_wait):
         f" {len(resent)} resent copies taking {sum(len(p.flits) for p in resent)} port cycles",
     )
     record_figure(bench.log, f"{label} resend bound: {fabric.resend.summary()}")
-    fabric.resend.check()
 
     # Every corrupted packet that reached a node failed its CRC there
     for k in range(2):
@@ -557,6 +570,9 @@ async def recovery_run(bench, rng, work, label, clean_wait, lossy_wait):
         assert errors == hit, f"nic{k} RX_CRC_ERR {errors}, {hit} corrupted packets arrived"
     assert all((k, KILLED_PATH) in seen for k in range(2)), f"killed path not shown failed: {seen}"
     assert lossy >= GOODPUT_RATIO_MIN * clean, f"lossy goodput {100 * lossy:.1f}% below 60% of {100 * clean:.1f}%"
+
+    # Last, so a late resend never hides a missed goodput target
+    fabric.resend.check()
 
 
 @cocotb.test()
@@ -595,7 +611,7 @@ async def test_recovery_sustained(dut):
 async def test_late_ack_duplicate(dut):
     bench = RecoveryBench(dut, seed=702, watchdog=120000)
     rng = random.Random(702)
-    await bench.setup(vis=(1, 2, 5))
+    await bench.setup(vis=(1, 2, 5), globals_=RULE_GLOBALS)
     timeout = bench.settings["TIMEOUT"]
     # The lazy timer wheel may resend up to min(TIMEOUT, BACKOFF_BASE) late
     late = timeout + min(timeout, bench.settings["BACKOFF_BASE"]) + 200
@@ -661,7 +677,7 @@ async def test_late_ack_duplicate(dut):
 async def test_fault_mid_packet(dut):
     bench = RecoveryBench(dut, seed=703, watchdog=100000)
     rng = random.Random(703)
-    await bench.setup(vis=(1, 2))
+    await bench.setup(vis=(1, 2), globals_=RULE_GLOBALS)
     memory = bench.memory(1)
     remote = bench.buffer(1, 1, 1, 0x30)
     op = bench.post(0, 1, DESC_WRITE, 5000, bench.buffer(0, 1, 0, 0x10), remote, 1)
@@ -711,7 +727,7 @@ async def test_fault_mid_packet(dut):
 async def test_prot_with_siblings(dut):
     bench = RecoveryBench(dut, seed=704, watchdog=100000)
     rng = random.Random(704)
-    await bench.setup(vis=(1, 2))
+    await bench.setup(vis=(1, 2), globals_=RULE_GLOBALS)
     remote = bench.buffer(1, 1, 1, 0x30)
     op = bench.post(0, 1, DESC_WRITE, KIB64, bench.buffer(0, 1, 0, 0x200), remote, 1)
     bench.model.expect_status(op, R.ST_PROT)
@@ -761,7 +777,7 @@ async def test_prot_with_siblings(dut):
 async def test_path_fails_loaded(dut):
     bench = RecoveryBench(dut, seed=705, watchdog=200000)
     rng = random.Random(705)
-    await bench.setup()
+    await bench.setup(globals_=RULE_GLOBALS)
     bench.mailboxes.start_consumers(VIS + MAILBOX_VIS)
     seen = {}
     watcher = cocotb.start_soon(watch_paths(bench, seen, poll=64))
@@ -811,7 +827,7 @@ async def test_path_fails_loaded(dut):
 @cocotb.test()
 async def test_mailbox_retry_stop(dut):
     # L - W - H = 4300. RETRY_LIMIT 15 leaves the retry stop as the only end of an unanswered message
-    settings = {"LIFETIME": 6000, "FABRIC_LAT": 1500, "RX_HOLD": 200, "RETRY_LIMIT": 15, "DRAIN": 2500}
+    settings = {"LIFETIME": 6000, "FABRIC_LAT": 1500, "RX_HOLD": 200, "RETRY_LIMIT": 15, "DRAIN": 4608}
     bench = RecoveryBench(dut, seed=706, watchdog=150000)
     rng = random.Random(706)
     await bench.setup(vis=(1, 2, 5), globals_=settings)
@@ -868,7 +884,7 @@ STAGED_PACKETS = 3
 @cocotb.test()
 async def test_prot_stops_message(dut):
     bench = RecoveryBench(dut, seed=707, watchdog=60000)
-    await bench.setup(vis=(1,), odd_vi=7, wait_quiet=False)
+    await bench.setup(vis=(1,), globals_=RULE_GLOBALS, odd_vi=7, wait_quiet=False)
     # VI 7 of node 1 has another PDID, so the first packet draws NACK PROT
     remote = bench.buffer(1, 7, 1, 0)
     op = bench.post(0, 1, DESC_WRITE, KIB64, bench.buffer(0, 1, 0, 0), remote, 7)

@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from cocotb.triggers import Lock
-from recovery_tb import KIB64, SLVERR, TRACKED, RecoveryBench
+from recovery_tb import KIB64, RULE_GLOBALS, SLVERR, TRACKED, RecoveryBench
 
 from env.harness import Watchdog
 from khmodel import packet as pk
@@ -17,7 +17,7 @@ CQ_LOG2 = 6
 # Packets already staged in the sender when TD_START lands may still leave
 STAGED_CYCLES = 200
 # READ_TIMEOUT stays above the owner's worst retry time of RETRY_LIMIT timeouts and a drain
-TEARDOWN_GLOBALS = {"RETRY_LIMIT": 4, "READ_TIMEOUT": 12000}
+TEARDOWN_GLOBALS = dict(RULE_GLOBALS, RETRY_LIMIT=4, READ_TIMEOUT=12000)
 # An answer this close to TD_START may be taken either side of it
 SETTLE_CYCLES = 32
 

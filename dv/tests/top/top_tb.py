@@ -27,7 +27,7 @@ VI_STRIDE = 0x10_0000
 TX_LATENCY_MAX = 12
 RX_LATENCY_MAX = 10
 
-# Short timers keep retries inside a test. L > W + H, D >= W + H plus the write time
+# Short timers keep retries inside a test. L > W + H, and D > 2 * (W + H + M) with M up to 200 cycles
 TEST_GLOBALS = {
     "TIMEOUT": 1024,
     "BACKOFF_BASE": 512,
@@ -35,7 +35,7 @@ TEST_GLOBALS = {
     "RETRY_LIMIT": 4,
     "FABRIC_LAT": 200,
     "RX_HOLD": 200,
-    "DRAIN": 600,
+    "DRAIN": 1200,
     "LIFETIME": 6000,
 }
 
