@@ -78,41 +78,119 @@ after the due time and ended before the copy left (AR to the last R beat).
 The tests that damage a timer link add the ``4096 + 4 * NUM_TRACK`` cycles of
 the ECC table for the entries involved.
 
-The specification does not say how credits or other flits on the port enter
-this bound. We therefore fail a copy that leaves after its bound when the
-port sent no other flit and held enough credits for the copy from the due
-time to the departure, or when it is late by more than all the cycles in
-which the port was busy or short of credits. A later copy that passes
-neither test is counted as undecided, is logged with the flits on each VC
-and the credit waits, and does not fail the test. The end checks of a test
-log the count of resends, those on an idle port, and those late, early and
-undecided.
+Beyond this bound the specification lets a resend wait only for credits,
+for answers on VC1 and for at most 64 flits of its VC staged ahead of it, and
+never behind new packets. From the due time to the departure we therefore
+add:
 
-Three tests fail the check today and are kept as expected failures:
+- every cycle in which the port sent an ACK or NACK,
+- every cycle in which the copy's VC held fewer credits than the next packet
+  to start on it needs, outside a packet already started there,
+- at most 64 cycles in which the port sent another flit of the copy's VC.
+
+Flits of the other VC that are not answers (READ_RESP and READ_ERR for a VC0
+copy, VC0 packets for a READ_RESP) add nothing. A copy that leaves later than
+the bound plus these cycles fails. A copy whose attempt is more than one
+above the copy before it follows a copy dropped inside the sender for its
+age, and the port does not show when that happened. Such a copy is counted
+as undecided and logged, and does not fail the test. The end checks of a
+test log the resends, how many were decided, undecided and failed, and how
+many left on an idle port.
+
+Three tests fail the check and are kept as expected failures:
 
 .. list-table::
    :header-rows: 1
    :widths: 28 72
 
    * - Test
-     - Late copy
+     - Late copies
    * - ``test_recovery``
-     - two WRITE resends after NACK FAULT backoffs, 3 and 7 cycles past the
-       bound on an idle port. Each source read starts 40 to 44 cycles after
-       the due time, and the head flit leaves 27 cycles after its last R beat
-   * - ``test_read_sizes``
-     - a READ_REQ after NACK BUSY, 173 cycles after its due time and 91
-       cycles past the bound beyond the 24 busy port cycles
+     - 21 resends of node 0 (13 READ_RESP, 8 WRITE), all in one burst of
+       timeouts after the path loss, with about 20 resends due within 300
+       cycles. Their source reads start 4 to 307 cycles after the due time,
+       and each copy leaves 15 to 162 cycles past its bound and allowance,
+       while the port sends 68 to 170 flits of other resends and 154 to 303
+       data flits of the other VC from the due time
+   * - ``test_recovery_sustained``
+     - two copies of node 0 in the same kind of burst: an MBX 35 cycles and
+       a READ_RESP 47 cycles past the bound plus the allowance
    * - ``test_b_hold_reads_both_ways``
      - a WRITE resend due at its timeout while B responses are held. Its
-       source read starts 448 cycles after the due time, and the copy leaves
-       1,252 cycles past the bound with nothing else on VC0
+       source read starts 24 cycles after the due time, and the copy leaves
+       177 cycles after the last R beat, 31 cycles past the bound, with no
+       other VC0 flit and 68 VC1 data flits on the port
 
-In ``test_recovery`` 54 of its 60 resends are undecided. The latest is 816
-cycles past its bound, and a READ_REQ of node 0 leaves 433 cycles past its
-bound while the port carries 243 other VC0 flits and 254 VC1 flits and
-starts 12 new VC0 packets after that bound. In
-``test_recovery_sustained`` 145 of 156 resends are undecided and none fails.
+The per-packet allowance of 18 cycles covers the timer issue slot of a
+packet due in the same 32 cycles, but not its source read or its flits, and
+the specification names no wait behind other resends or behind data flits
+of the other VC. The goodput checks of the two recovery tests run before the
+resend check, so their targets stay checked.
+
+The resends of every test that sends any, from the run after the resend
+lane change (the earlier check, which called a copy on a busy port undecided
+when it could not judge it, is shown for comparison):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Resends
+     - Decided
+     - Undecided
+     - Failed
+     - Undecided before
+   * - ``test_recovery``
+     - 62
+     - 62
+     - 0
+     - 21
+     - 35
+   * - ``test_recovery_sustained``
+     - 150
+     - 150
+     - 0
+     - 2
+     - 86
+   * - ``test_path_fails_loaded``
+     - 38
+     - 38
+     - 0
+     - 0
+     - 5
+   * - ``test_ecc_served_reuse``
+     - 11
+     - 11
+     - 0
+     - 0
+     - 6
+   * - ``test_remote_fault_permanent``
+     - 12
+     - 12
+     - 0
+     - 0
+     - 1
+   * - ``test_one_mib``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 1
+   * - ``test_ecc_double_tables``
+     - 8
+     - 8
+     - 0
+     - 0
+     - 1
+   * - 22 other tests
+     - 203
+     - 203
+     - 0
+     - 0
+     - 0
+
+``test_b_hold_reads_both_ways`` stops at its first late copy, so it logs no
+count.
 
 Setup
 -----
@@ -136,13 +214,93 @@ quiet period is checked against ``LIFETIME``.
    * - ``LIFETIME``, ``FABRIC_LAT``, ``RX_HOLD``
      - 6,000, 200, 200
    * - ``DRAIN``
-     - 600
+     - 1,200
 
 Each test ends by waiting until the model expects no packet and no answer and
 the fabric is empty, then checks every channel state, the memory written by
 each WRITE, every mailbox ring and ``MBX_TAIL``, every event counter of both
 instances, and the protocol checkers of the fabric, memory and host models.
 Every test has a cycle watchdog.
+
+Software rules
+~~~~~~~~~~~~~~
+
+The DRAIN register notes of the specification ask software for
+``L > W + H``, ``D > 2 * (W + H + M)`` and ``TIMEOUT`` and ``BACKOFF_BASE``
+of at least ``2 * NUM_TRACK``. The end checks of every test log the rules
+that its registers break, with M taken as the longest read (AR to the last R
+beat) or write (AW to the beat landing) that the test's memory models saw.
+Every test keeps the first and the last rule. The DRAIN rule stands as
+follows after the settings were raised where that changes no measured
+target's workload or seed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 10 36
+
+   * - Tests
+     - W + H
+     - D
+     - M seen
+     - State
+   * - packetizer, mailbox, errors, reset and bring-up tests
+     - 400
+     - 1,200
+     - 81
+     - within the rule (was 600)
+   * - RDMA and goodput tests
+     - 1,224
+     - 4,000
+     - 431
+     - within the rule (was 1,600), goodput figures unchanged
+   * - ECC tests
+     - 400
+     - 1,700
+     - 400
+     - within the rule (was 1,000)
+   * - ``test_ecc_served_reuse``
+     - 400
+     - 1,700
+     - 3,385
+     - broken, because the test slows one job's source reads by 3,000
+       cycles on purpose
+   * - recovery corner cases, teardown and owner reset tests
+     - 912
+     - 3,072
+     - 397
+     - within the rule (was 1,536)
+   * - ``test_mailbox_retry_stop``
+     - 1,700
+     - 4,608
+     - 396
+     - within the rule (was 2,500)
+   * - ``test_recovery``, ``test_recovery_sustained``
+     - 912
+     - 1,536
+     - 403
+     - broken (the rule needs more than 2,630). We keep the value, because
+       ``DRAIN`` sets the drain part of the recovery time, and a new value
+       would make the figures below incomparable with earlier runs
+   * - ``test_mailbox_hold_drop``
+     - 912
+     - 3,500
+     - 2,004
+     - broken, because the test holds AW for 2,000 cycles
+   * - ``test_b_hold_ack_burst``
+     - 6,400
+     - 12,000
+     - 2,000 or more
+     - broken, because the test holds B for 2,000 cycles
+   * - ``test_b_hold_reads_both_ways``
+     - 912
+     - 1,536
+     - 3,000 or more
+     - broken, because the test holds B for 3,000 cycles on both nodes
+
+The held memory of the last four rows is the stimulus of those tests and
+goes beyond the M that software would plan ``DRAIN`` for. The M logged for
+the two B-hold tests ends at the landing of the beat and does not show the
+B hold.
 
 Tests
 -----
@@ -311,7 +469,8 @@ Recovery, corner cases and teardown
 These tests share the RDMA bench and add mailbox senders with exactly-once
 checks. The timers are set for the small build (``TIMEOUT`` 1024,
 ``BACKOFF_BASE`` 512, ``RETRY_LIMIT`` 8, ``FABRIC_LAT`` 400, ``RX_HOLD`` 512,
-``DRAIN`` 1536, ``LIFETIME`` 16384).
+``DRAIN`` 1536, ``LIFETIME`` 16384). The tests other than the two recovery
+runs set ``DRAIN`` 3072 (see Software rules).
 
 .. list-table::
    :header-rows: 1
@@ -408,8 +567,9 @@ Recovery time by cause
 cause and prints the split with its goodput figure under ``make test``. The
 last CQ record ends the run, so we follow the operation that wrote it. Of
 its packets we take the one that finished last, counting the ``DRAIN`` wait
-of a packet sent more than once. For a READ the chain starts at its
-READ_REQ. The chain's waits are split as follows:
+after its last copy without an answer (a copy with no answer of its attempt
+before the next copy left). For a READ the chain starts at its READ_REQ. The
+chain's waits are split as follows:
 
 - a copy without an answer waits ``TIMEOUT`` from its departure, charged to
   the failing path when the copy was lost there before the node showed the
@@ -421,38 +581,81 @@ READ_REQ. The chain's waits are split as follows:
 
 The same split of the clean run is subtracted, the later departure of the
 chain's first copy is shown as such, and what is left is listed as other.
-The rows then add up to the extra cycles. The run measured here had 6,462
-clean and 11,892 lossy cycles.
+The rows then add up to the extra cycles. ``test_recovery_sustained`` (seed
+711) prints the same split.
+
+The figures below come from ``test_recovery`` and
+``test_recovery_sustained`` as ``make test`` runs them, before and after the
+changes to the drain start, the resend lane and the copy age bound. Before,
+the drain of a packet sent more than once was counted from its last copy.
+The workload, seeds and registers are the same in both. ``test_recovery``
+ran 6,462 clean and 11,892 lossy cycles before and 6,449 and 7,936 after.
+``test_recovery_sustained`` ran 25,266 and 27,837 after, and its cycle
+counts from before were not kept.
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
-     - Cycles
+     - ``test_recovery`` before
+     - ``test_recovery`` after
+     - ``test_recovery_sustained`` before
+     - ``test_recovery_sustained`` after
    * - timeouts after lost copies
+     - 1,024
+     - 1,024
+     - 1,024
      - 1,024
    * - timeouts after copies lost on the failing path before it failed
      - 0
+     - 0
+     - 0
+     - 0
    * - NACK round trips and backoffs
      - 1,734
+     - 0
+     - 0
+     - 0
    * - resend requests and source reads
      - 835
+     - 274
+     - 265
+     - 274
    * - drains past the last answer
      - 1,420
+     - 131
+     - 1,442
+     - 130
    * - later first copy of the last packet
      - 430
+     - -216
+     - 851
+     - 852
    * - other (round trips, queueing, record writes)
      - -13
-   * - total
+     - 274
+     - -16
+     - 291
+   * - total extra cycles
      - 5,430
+     - 1,487
+     - 3,566
+     - 2,571
 
-The last packet is a WRITE of four copies: its first copy was lost, and the
-next two met the same receive page fault. The later first copy (430 cycles)
-is where the rest of the recovery shows. Off this chain, 36 copies were lost
-on the killed path before the nodes showed it failed, and 60 resent copies
-took 974 port cycles. ``test_recovery_sustained`` prints the same split. In
-its run 3,566 extra cycles split into 1,024 of timeout, 265 of resend, 1,442
-of drain, 851 of later first copy and -16 of other.
+Before the change, the last packet of ``test_recovery`` was a WRITE of four
+copies: its first copy was lost, and the next two met the same receive page
+fault. Off that chain, 36 copies were lost on the killed path before the
+nodes showed it failed, and 60 resent copies took 974 port cycles.
+
+After the change, the last packet of each run is a WRITE of two copies whose
+first copy was lost. Its drain now counts from that lost copy, and it ends
+131 and 130 cycles after the resend's ACK, where the earlier rule waited a
+full ``DRAIN`` after the resend. In ``test_recovery`` the lossy goodput is
+64.5% against 79.4% clean (ratio 0.81), and in ``test_recovery_sustained``
+77.2% against 85.1% (ratio 0.91). Off the chain of ``test_recovery``, 38
+copies were lost on the killed path before the nodes showed it failed, and
+62 resent copies took 1,023 port cycles (40 and 148 copies taking 2,274
+cycles in ``test_recovery_sustained``).
 
 SECDED error injection
 ----------------------
@@ -614,8 +817,7 @@ lost, so its one-bit case is paired with two bits in that word.
        resend is due, credits returned after the channel is seen final or
        after three ``DRAIN`` periods
      - the write ends ``NACKED`` ``ECC``, and no copy of it leaves or lands
-       after its completion is seen. This is an expected failure: a copy
-       leaves and lands after the completion
+       after its completion is seen
 
 Every ECC test also checks that ``ECC_UNCORRECTED`` equals the type 6
 records plus ``LOG_OVERFLOW``, that the other node counts nothing, that no
