@@ -97,7 +97,7 @@ as undecided and logged, and does not fail the test. The end checks of a
 test log the resends, how many were decided, undecided and failed, and how
 many left on an idle port.
 
-Three tests fail the check and are kept as expected failures:
+Four tests fail the check and are kept as expected failures:
 
 .. list-table::
    :header-rows: 1
@@ -120,11 +120,17 @@ Three tests fail the check and are kept as expected failures:
        source read starts 24 cycles after the due time, and the copy leaves
        177 cycles after the last R beat, 31 cycles past the bound, with no
        other VC0 flit and 68 VC1 data flits on the port
+   * - ``test_both_vcs_out_of_credit``
+     - a WRITE resend due with three others. It leaves 199 cycles after the
+       last R beat of its source read and 18 cycles past its bound and the
+       64 staged flits, while 310 VC0 flits of new packets and resends leave
+       ahead of it
 
 The per-packet allowance of 18 cycles covers the timer issue slot of a
 packet due in the same 32 cycles, but not its source read or its flits, and
 the specification names no wait behind other resends or behind data flits
-of the other VC. The goodput checks of the two recovery tests run before the
+of the other VC. In ``test_both_vcs_out_of_credit`` new packets also leave
+ahead of a resend whose source read has returned. The goodput checks of the two recovery tests run before the
 resend check, so their targets stay checked.
 
 The resends of every test that sends any, from the run after the resend
@@ -189,8 +195,8 @@ when it could not judge it, is shown for comparison):
      - 0
      - 0
 
-``test_b_hold_reads_both_ways`` stops at its first late copy, so it logs no
-count.
+``test_b_hold_reads_both_ways`` and ``test_both_vcs_out_of_credit`` stop at
+their first late copy, so they log no count.
 
 Setup
 -----
