@@ -54,7 +54,7 @@ module kh_rel_decide
     input logic i_s2_path_lost,
     input logic [TIME_W-1:0] i_s2_ecc_deadline,
     input logic [2:0] i_s2_track_corrected,
-    input logic [2:0] i_s2_track_uncorrected,
+    input logic [1:0] i_s2_track_uncorrected,
     input logic i_s2_rec_lost,
     input logic i_s2_poison_wait,
     input logic [1:0] i_s2_rec_corrected,
@@ -631,7 +631,7 @@ module kh_rel_decide
   assign path_lost = path_used && i_s2_path_lost;
   assign rpt_corrected = i_s2_track_corrected + (d_rec_used ? 3'(i_s2_rec_corrected) : 3'd0) +
       3'(path_used && i_s2_path_corrected);
-  assign rpt_uncorrected = i_s2_track_uncorrected +
+  assign rpt_uncorrected = 3'(i_s2_track_uncorrected) +
       (d_rec_used ? 3'(i_s2_rec_uncorrected) : 3'd0) + 3'(i_s2_depart_lost) + 3'(path_lost);
 
   always_ff @(posedge i_clk) begin

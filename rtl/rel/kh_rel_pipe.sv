@@ -447,7 +447,7 @@ module kh_rel_pipe
   logic                        s2_path_lost;
   logic           [TIME_W-1:0] s2_ecc_deadline;
   logic           [       2:0] s2_track_corrected;
-  logic           [       2:0] s2_track_uncorrected;
+  logic           [       1:0] s2_track_uncorrected;
   logic                        s2_rec_lost;
   logic                        s2_poison_wait;
   logic           [       1:0] s2_rec_corrected;

@@ -98,7 +98,7 @@ module kh_rel_read
     output logic              o_s2_path_lost,
     output logic [TIME_W-1:0] o_s2_ecc_deadline,       // drain end counted from now
     output logic [       2:0] o_s2_track_corrected,
-    output logic [       2:0] o_s2_track_uncorrected,
+    output logic [       1:0] o_s2_track_uncorrected,  // at most three words lost
     output logic              o_s2_rec_lost,           // record read uncorrectable
     output logic              o_s2_poison_wait,
     output logic [       1:0] o_s2_rec_corrected,
@@ -361,8 +361,8 @@ module kh_rel_read
     o_s2_track_corrected <= 3'(s1_used && i_static_corrected) +
         3'(s1_static_lost && i_owner_corrected) + 3'(s1_dyn_used && i_dyn_corrected) +
         3'(s1_depart_used && i_depart_corrected);
-    o_s2_track_uncorrected <= 3'(s1_static_lost && !s1_ecc_failed) +
-        3'(s1_static_lost && !s1_ecc_failed && i_owner_uncorrectable) + 3'(s1_dyn_lost);
+    o_s2_track_uncorrected <= 2'(s1_static_lost && !s1_ecc_failed) +
+        2'(s1_static_lost && !s1_ecc_failed && i_owner_uncorrectable) + 2'(s1_dyn_lost);
     s2_rd_rec_lost <= s1_rec_lost;
     s2_rd_rec_corrected <= {1'b0, s1_rec_read && i_msg_corrected} +
         {1'b0, s1_rec_lost && i_msg_tag_corrected};
