@@ -254,6 +254,63 @@ below the macro size and are flops.
      - 31,392
      - 33,696
 
+Large build after the fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` of the large build was run twice in this release. The first
+run took the RTL of the small run above with the kh_rel allocation register
+added (the allocation words written a cycle after the launch). The second
+took a later tree that also has the drain counted from the last unanswered
+copy, the resend lane of kh_tx and kh_pkt, and kh_net's copy age bound, but
+not the kh_rel review fixes that followed. Yosys and ABC took 41 minutes in
+the first run, at 3.2 GB peak.
+
+.. list-table:: Large build (``make synth``)
+   :header-rows: 1
+
+   * - Figure
+     - First run
+     - Second run
+   * - cells
+     - 1,179,747
+     - 1,212,137
+   * - flops
+     - 155,906
+     - 163,057
+   * - area (um2)
+     - 262,832
+     - 270,270
+   * - macros
+     - 414
+     - 422
+   * - setup WNS (ps), after ``repair_design``
+     - 23.8
+     - -18.5
+   * - setup WNS (ps), as mapped
+     - -944.8
+     - -1,108.6
+   * - failing endpoints
+     - 0
+     - 1
+   * - hold WNS, WC / BC (ps)
+     - 47.8 / -2.0
+     - 47.8 / -2.0
+   * - netlist check
+     - passed
+     - one constant flop
+
+In both runs the worst endpoints start at kh_rel's registered allocation
+index (``u_rel/u_pipe/o_alloc_link_index``), which the issue select compares
+so that an event of the entry being written waits a cycle, and end at the
+stage-1 live, fresh and departed bits that are looked up by the issued index
+(``s1_live`` 23.8 ps and -18.5 ps, ``s1_fresh`` 65.6 ps and 23.4 ps). The next
+path runs from a kh_tx_src flop into kh_fmt's VC1 CRC terms (105.3 ps and
+59.2 ps). The second run grew kh_tx by 5,600 flops for the resend lane and
+queues. Its netlist check found bit 2 of kh_rel's count of uncorrectable
+tracking words tied low, because at most three words of an entry can be
+lost in one read. That count is now two bits wide. The kh_rel path is not
+fixed, and neither build was synthesized on the final tree.
+
 Largest flop groups
 ~~~~~~~~~~~~~~~~~~~
 
