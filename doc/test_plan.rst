@@ -906,9 +906,9 @@ no waiver.
 Figures
 ~~~~~~~
 
-These are the figures that ``make coverage`` reported after one run of
-``KH_COVERAGE=1 make test JOBS=2`` (132 tests passed, 1 expected
-failure), with the waivers above.
+These are the figures that ``make coverage`` reported in one ``.ci/run``
+(``make test`` with ``KH_COVERAGE=1``: 138 tests passed, 5 expected
+failures), with the waivers above.
 
 .. list-table::
    :header-rows: 1
@@ -920,7 +920,7 @@ failure), with the waivers above.
      - 150 of 151 (99.3%)
      - 85 of 86 (98.8%)
    * - ``common``
-     - 263 of 263 (100.0%)
+     - 265 of 265 (100.0%)
      - 128 of 129 (99.2%)
    * - ``cq``
      - 377 of 380 (99.2%)
@@ -929,35 +929,35 @@ failure), with the waivers above.
      - 177 of 178 (99.4%)
      - 54 of 57 (94.7%)
    * - ``fmt``
-     - 300 of 307 (97.7%)
-     - 99 of 106 (93.4%)
+     - 301 of 308 (97.7%)
+     - 101 of 108 (93.5%)
    * - ``host_if``
-     - 374 of 374 (100.0%)
-     - 118 of 118 (100.0%)
+     - 376 of 376 (100.0%)
+     - 122 of 122 (100.0%)
    * - ``mbx``
      - 638 of 644 (99.1%)
      - 264 of 269 (98.1%)
    * - ``net``
-     - 180 of 180 (100.0%)
-     - 75 of 75 (100.0%)
+     - 191 of 191 (100.0%)
+     - 79 of 79 (100.0%)
    * - ``pkg``
      - 4 of 4 (100.0%)
      - none
    * - ``pkt``
-     - 318 of 319 (99.7%)
+     - 321 of 322 (99.7%)
      - 137 of 138 (99.3%)
    * - ``rel``
-     - 1,087 of 1,103 (98.5%)
-     - 404 of 430 (94.0%)
+     - 1,139 of 1,152 (98.9%)
+     - 410 of 432 (94.9%)
    * - ``rx``
      - 599 of 606 (98.8%)
      - 262 of 269 (97.4%)
    * - ``tx``
-     - 828 of 829 (99.9%)
-     - 359 of 367 (97.8%)
+     - 854 of 857 (99.6%)
+     - 374 of 383 (97.7%)
    * - whole RTL
-     - 5,295 of 5,338 (99.2%)
-     - 2,133 of 2,195 (97.2%)
+     - 5,392 of 5,434 (99.2%)
+     - 2,164 of 2,223 (97.3%)
 
 Cover points
 ~~~~~~~~~~~~
@@ -978,11 +978,11 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - Hit by
    * - A full answer queue holding VC1: the VC1 hold on while answers still arrive
      - ``c_answer_queue_holds_vc1``, ``kh_rel``
-     - 368
+     - 630
      - ``test_rel``, ``test_rel_ecc``, ``test_b_hold_ack_burst``
    * - A resend requested while its packet's ACK arrives: an ACK of the entry within 16 cycles of its resend request
      - ``c_resend_meets_ack``, ``kh_rel``
-     - 101
+     - 97
      - ``test_rel``, ``test_rel_cases``, ``test_rel_race``
    * - A mailbox ring full: NACK FULL decided
      - ``c_ring_full``, ``kh_mbx``
@@ -990,7 +990,7 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - ``test_mbx_small``, ``test_ring_full``
    * - A dedup set busy: every way of the set taken, NACK BUSY decided
      - ``c_dedup_set_busy``, ``kh_mbx``
-     - 5
+     - 7
      - ``test_mbx_small``
    * - A page fault on a middle beat: a B response with a page fault for a packet whose other burst was written
      - ``c_fault_mid_packet``, ``kh_rx_wr``
@@ -1002,11 +1002,11 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - ``test_path_fails_loaded``, ``test_recovery``, ``test_recovery_sustained``, four reset tests
    * - Teardown under traffic: the teardown waits on a unit that still holds work of the VI
      - ``c_teardown_under_traffic``, ``kh_err``
-     - 1,496
+     - 4,844
      - ``test_teardown_under_traffic``, the ECC teardown tests, ``test_err``
    * - Both VCs out of credit: on each VC, what waits needs more flits than the link credits left
      - ``c_both_vcs_out_of_credit``, ``kh_net``
-     - 1,352
+     - 336
      - ``test_both_vcs_out_of_credit``
    * - 32 reads outstanding on the memory port
      - ``c_reads_outstanding_32``, ``kh_axi_m``
@@ -1054,26 +1054,26 @@ code words inside ``kh_fifo_ram``, so a third instance is bound into
      - 21
      - 25
    * - ``0x10``
-     - 9
-     - 19
+     - 16
+     - 37
    * - ``0x11``
-     - 15
-     - 10
+     - 13
+     - 12
    * - ``0x12``
      - 2
      - 2
    * - ``0x13``
-     - 2
      - 3
-   * - ``0x14``
-     - 5
-     - 3
-   * - ``0x15``
-     - 7
      - 4
+   * - ``0x14``
+     - 6
+     - 11
+   * - ``0x15``
+     - 9
+     - 9
    * - ``0x16``
      - 6
-     - 6
+     - 9
    * - ``0x18``
      - 13
      - 7
@@ -1084,11 +1084,11 @@ code words inside ``kh_fifo_ram``, so a third instance is bound into
      - 12
      - 6
    * - ``0x21``
-     - 41
+     - 43
      - 2
    * - ``0x22``
-     - 18
-     - 3
+     - 19
+     - 5
    * - ``0x28``
      - 2
      - 5
@@ -1097,16 +1097,16 @@ code words inside ``kh_fifo_ram``, so a third instance is bound into
      - 12
    * - ``0x2A``
      - 2
-     - 21
+     - 22
    * - ``0x2B``
-     - 44
-     - 22
+     - 48
+     - 25
    * - ``0x2C``
-     - 43
-     - 22
+     - 46
+     - 26
    * - ``0x2D``
-     - 42
-     - 20
+     - 45
+     - 24
    * - ``0x30``
      - 2
      - 2

@@ -74,19 +74,25 @@ fakeram and fakeregfile macros under `SYNTHESIS`.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, cocotb 2.1 and
-cocotbext-axi 0.1.28, rumur for the protocol models, and the OpenROAD flow for
-synthesis. `.ci/run` installs the Python and Debian packages and runs lint,
-test, elab and mutants.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
+eqy, cocotb 2.1 and cocotbext-axi 0.1.28, rumur for the protocol models, and
+the OpenROAD flow for synthesis and layout. `.ci/run` installs the Python and
+Debian packages and runs lint, test, elab, coverage, formal and mutants. It
+sets `KH_COVERAGE=1`, so the one test run also leaves the counts that
+`make coverage` reports.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
-| `make test` | every unit and top-level cocotb test: `python3 -m pytest -q -p no:cacheprovider -n $(nproc) dv/tests` |
+| `make test` | every unit and top-level cocotb test: `python3 -m pytest -q -p no:cacheprovider -n $(nproc) dv/tests`, with coverage counters when `KH_COVERAGE=1` |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a loop, an undriven or multiply driven net, or an initial value |
+| `make coverage` | line, branch and cover-point report of the last coverage test run (runs the tests first without `KH_COVERAGE=1`), failing below 90% |
+| `make formal` | every SymbiYosys and eqy proof under `dv/formal` |
 | `make mutants` | the 30 one-line RTL mutants against their unit tests |
 | `make model` | the two Murphi models under rumur (outside CI) |
 | `make synth` | OpenROAD synthesis and timing of the large build, `SYN_BUILD=small` for the small one (outside CI) |
+| `make pnr` | layout of each unit or large submodule at the layout parameter set, each run checked (outside CI) |
+| `make netlist_reset`, `make netlist_test` | gate-level simulation of the layout-size netlist in Icarus (outside CI) |
 | `make flops` | per-VI flops of the large build by unit (Yosys, outside CI) |
 
 ## Measured results
@@ -99,105 +105,113 @@ round trip.
 |---|---|---|---|
 | TX latency, launching store to head flit | at most 12 cycles | 12 cycles worst over 354 launches on an idle port | `test_sizes_alignments` |
 | RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
-| Goodput, 64 KiB RDMA writes one way | at least 85% | 94.1% | `test_goodput_one_way` |
+| Goodput, 64 KiB RDMA writes one way | at least 85% | 93.7% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
-| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 88% over 42 operations (74.6% against 85.2% clean, about 25,000 clean cycles) | `test_recovery_sustained` |
-| Recovery, short run of 10 operations | at least 60% of clean goodput | 54% (43.1% against 79.2% clean), missed | `test_recovery` |
+| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.81 of clean (64.5% against 79.4%, 7,936 cycles against 6,449) | `test_recovery` |
+| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.91 of clean (77.2% against 85.1%, 27,837 cycles against 25,266) | `test_recovery_sustained` |
 
-`make mutants` kills 29 of the 30 mutants. The survivor (row 1) is waived
-with its reason in the mutation notes. `make model` passes both protocol
-models in 7 minutes 50 seconds (state counts are in the protocol check
-notes). `make flops` counts 7,828 per-VI flops in the large build against a
-budget of 8,192.
+Both recovery runs meet the goodput target and are expected failures only
+on the resend bound (see the known issues).
 
-Synthesis (`make synth`, both builds whole from one tree, before placement,
-after `repair_design`, slow corner for setup):
-
-| Figure | Small build | Large build |
+| Check | Result | Wall time in CI |
 |---|---|---|
-| cells | 995,371 | 1,176,625 |
-| flops | 156,915 | 155,816 |
-| area | 162,346 um2 | 262,641 um2 |
-| macros | fakeregfile 128x64: 40, 64x64: 58, 32x46: 24 | fakeregfile 128x64: 340, fakeregfile 32x46: 20, fakeregfile 64x64: 54 |
-| setup WNS / TNS | -389.3 ps / -35,050 ps (114 endpoints) | -271.0 ps / -8,091 ps (127 endpoints) |
-| hold WNS, slow / fast corner | 47.8 ps / -2.0 ps | 47.8 / -2.0 ps |
+| `make lint` | clean on both builds | 17 s |
+| `make test` | 138 passed, 5 expected failures (listed below) | 8 min 45 s |
+| `make elab` | clean on both builds | 36 s |
+| `make coverage` | 99.2% of lines (5,392 of 5,434), 97.3% of branches (2,164 of 2,223), every cover point hit | 2 s |
+| `make formal` | 16 of 16 proofs pass, each unbounded (depths and engines in the formal notes) | 67 s |
+| `make mutants` | 29 of 30 killed, row 1 proved equivalent by eqy under `make formal`, no waiver | 3 min 17 s |
 
-The small build's 20 worst endpoints all end one path, from a kh_tx_src flop
-through kh_fmt, kh_rel's issue select and kh_tx's scheduler pick into
-`err_left_r` of kh_tx (-389.3 to -366.1 ps, 7 bits) and the served-job reply
-RAM's read register (-348.9 ps, 13 bits). In the large build the same path fails at -271.0 ps (79 endpoints in
-kh_tx, also the work pick and the message table's read enables), and a
-second one from the same kh_tx_src flop through kh_fmt into kh_rel's
-allocation write to the static tracking RAM fails at -118.3 ps (48
-endpoints). The synthesis
-notes give flops per unit and the paths in full.
+The CI figures are from one `.ci/run` on 8 cores, 14 minutes 9 seconds in
+all. `make model` passes both protocol models in 5 minutes 9 seconds
+(state counts are in the protocol check notes). `make flops` counted 7,828
+per-VI flops in the large build against a budget of 8,192 before this
+release and was not run again.
+
+Synthesis (`make synth`, before placement, after `repair_design`, slow corner
+for setup, hold with ideal clocks):
+
+| Figure | Small build | Large build | Large build, later tree |
+|---|---|---|---|
+| RTL | release start | release start with the kh_rel allocation register | also the drain rule, the resend lane and the copy age bound |
+| cells | 995,608 | 1,179,747 | 1,212,137 |
+| flops | 156,914 | 155,906 | 163,057 |
+| area | 162,377 um2 | 262,832 um2 | 270,270 um2 |
+| setup WNS / TNS | +151.5 ps / 0 | +23.8 ps / 0 | -18.5 ps / -18.5 ps (1 endpoint) |
+| hold WNS, slow / fast corner | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
+| netlist check | passed | passed | one constant flop in kh_rel, cut in the RTL since |
+
+The one failing endpoint runs from kh_rel's registered allocation index
+through the issue select's allocation wait into the live-bit lookup of stage
+1 (`u_rel/u_pipe/s1_live`). Neither build was synthesized on the final tree.
+The synthesis notes give flops per unit, the 20 largest flop groups and the
+paths.
+
+Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
+paths, WC and BC corners at 400 MHz): kh_axi_m (18,240 cells) and kh_err
+(27,069 cells) are routed with no DRC violation and no negative setup or
+hold slack. The other units and the large submodules had not finished when
+this was written.
 
 ## Known issues
 
-- Timing at 400 MHz is not shown closed at the chip level. This was the
-  second attempt at the clock. The last whole-chip runs (`make synth`, both
-  builds) fail setup on one path that crosses kh_tx, kh_fmt and kh_rel, at
-  -389.3 ps in the small build and -271.0 ps in the large build. kh_tx now
-  loads a final count only into an empty register, which takes kh_rel's
-  ready off that path, but neither build was synthesized again after the
-  change. The large build also fails on a second path, from the same
-  kh_tx_src flop through kh_fmt into kh_rel's allocation write to its static
-  tracking RAM, at -118.3 ps, which is not fixed. The netlist check of the
-  small build found one kh_pkt report flop tied to a constant, cut in the
-  RTL since and not re-synthesized. `make pnr` has not been run.
-- The large build's ABC spends 18 minutes on kh_tx_count, and the whole
-  `make synth` of the large build takes about 1 hour 50 minutes on 8 cores.
-- The short recovery run (`test_recovery`) measures 54% of clean on its
-  seed and stays an expected failure on that assertion only. Its clean run
-  is about 6,500 cycles, and its last packet loses its first copy and then
-  meets one receive page fault twice. The timeout, two backoffs and the
-  drain (4,096 cycles by the timers alone) add about 2,300 cycles. The
-  sustained run over 42 operations measures 88%.
-- An RDMA resend reads its source again only once it is due, so on an idle
-  port the copy leaves 242 to 316 cycles after its timeout or backoff (one
-  200-cycle memory read in the testbench). The specification now bounds the
-  resend request by 64 cycles and lets the copy leave one source read later.
-  Reading ahead would need a payload buffer per waiting resend. In the
-  recovery runs three READ_REQ resends, which read no source, left about
-  500 cycles after their due time on a loaded port. This was seen in the
-  fabric records and is not explained yet.
-- Files with more than 600 lines of logic are gone, but several top modules
-  pass 600 lines with their port lists and instance wiring (`kh_rx.sv`,
-  `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`, `kh_rel_pipe.sv`).
+- Timing at 400 MHz is not closed on the final tree. The large build on the
+  tree with the drain rule, the resend lane and the copy age bound fails
+  setup by 18.5 ps on one kh_rel path (allocation index to the stage-1 live
+  bit). The review fixes in kh_rel that came after were synthesized only as
+  a unit alone (worst 96.6 ps at the large build). Hold is negative at the
+  fast corner before clock tree synthesis (-2.0 ps, into a macro's write
+  data).
+- `make pnr` has finished only for kh_axi_m and kh_err. The layout set
+  cannot go below 16 VIs, because kh_tx picks VIs and message slots in
+  groups of 16. At that set the whole block is still 845,890 cells, so five
+  units are laid out as their submodules.
+- `make netlist_test` fails and is an expected failure: in two gate-level
+  NICs in Icarus, `o_m_awvalid` of one NIC goes unknown during the first
+  launches. The cause is not found. `make netlist_reset` found the AXI slave
+  read and write responses unknown after reset; kh_host_if now forces them
+  known while no beat is offered, and the bench was not run again.
+- Resends are late under bursts of resends. After the loss of a path about
+  20 resends fall due within 300 cycles, and a WRITE or READ_RESP resend
+  waits behind the source reads and flits of the resends ahead of it, by 15
+  to 162 cycles beyond the bound that the specification gives. kh_rel also
+  holds at most four or five resends outstanding while each WRITE or
+  READ_RESP resend holds its slot for a whole source read. The fabric model
+  checks every resend, so `test_recovery`, `test_recovery_sustained`,
+  `test_b_hold_reads_both_ways` and `test_both_vcs_out_of_credit` are strict
+  expected failures on that check alone.
+- Two bits in a kh_rel tracking word and its owner copy, or in a message
+  record and its generation copy, leave the operation without a completion
+  (`test_ecc_double_copies`, a strict expected failure). This is a hang, so
+  it blocks a release.
+- The drain rule is safe only if the fabric never delivers a packet twice.
+  The specification states it as a condition on the fabric, and the protocol
+  model shows the failure with a duplicating fabric.
+- Some top-level tests set `DRAIN` below the specification's software rule
+  `D > 2 * (W + H + M)`: both recovery runs (their drain is part of the
+  measured figure) and the tests whose stimulus is a long memory hold
+  (`test_ecc_served_reuse`, `test_mailbox_hold_drop` and the two B-hold
+  tests). The test plan lists them.
+- A teardown can report done while a copy of the VI is still in the fabric,
+  because a fenced entry is freed at its next timer pop rather than after
+  `DRAIN`.
+- The 20 largest flop groups of the small build are listed in the synthesis
+  notes, 12 of them storage that a RAM would hold more cheaply (35,616
+  flops). None was moved yet.
+- Coverage leaves 43 lines and 62 branches unhit, with no test or waiver
+  yet. The test-level cover points of the test plan (sizes, alignments,
+  ring wraps) are not written as SVA.
+- Several top modules pass 600 lines with their port lists and instance
+  wiring (`kh_rx.sv`, `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`,
+  `kh_rel_pipe.sv`).
 - A corrected ECC error is not written back, so a word with a stuck bit is
   counted at every read until it is rewritten.
 - A served read job whose two protected words both fail sends no READ_ERR,
   so the initiator's READ ends at its read timeout.
-- A second uncorrectable error in the owner copy of a lost kh_rel tracking
-  word, or in the generation copy of a lost message record, is counted but
-  not handled.
-- If kh_rel loses a dynamic tracking word while a resend copy waits in
-  kh_net longer than `DRAIN`, the completion can come before that copy
-  leaves.
-- A delivery into a poisoned dedup set takes its way out of the later clear.
-  This has no directed test.
-- Top-level ECC injection reaches every RAM code. It does not reach the
-  other words behind codes 0x10, 0x13, 0x14, 0x15 and 0x22 (owner copy and
-  dynamic tracking word, second timer link RAM, message generation copy,
-  launched counts, teardown copies, served-job reply word), which only unit
-  tests inject. At the top level, the 0x16 rule that the timeout is not
-  counted against a path and the 0x22 rule that a job slot is reused only
-  after its source reads return are not checked.
-- kh_rel_free_fifo repeats the pointers, count and output buffer of
-  kh_fifo_ram around a SECDED RAM. An ECC option in kh_fifo_ram would remove
-  the copy.
 - While answers arrive on every cycle, kh_rel gives timer pops one issue
-  slot in 16 (a timer-link rescue at once). The wheel keeps up while at most
-  two pops per 32 cycles fall due, and beyond that retransmissions are late
-  by the backlog. A timer-link rescue adds at most 4,096 + 4 x `NUM_TRACK`
-  cycles while the wheel keeps up.
-- A failed CQ record write leaves the old record in its slot, so software that
-  polls the phase bit stops there and must read the error log.
-- The protocol model leaves out two own mailbox messages at once, a fabric
-  that duplicates packets, teardown, paths and the served-read table (see the
-  protocol check notes).
-- One mutant survives (row 1) and is waived with its reason. No eqy or mcy
-  proof was made.
-- CI takes about 35 minutes on 8 cores while two synthesis runs share the
-  machine (the top-level tests alone 24 minutes), over its 10-minute aim.
-- Formal proofs and line and branch coverage are not set up yet.
+  slot in 16 (a timer-link rescue at once).
+- A failed CQ record write leaves the old record in its slot, so software
+  that polls the phase bit stops there and must read the error log.
+- The protocol model leaves out two own mailbox messages at once, teardown,
+  paths and the served-read table, and finishes a NACK STALE with status
+  STALE where kh_rel finishes it OK (see the protocol check notes).
