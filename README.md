@@ -41,9 +41,10 @@ one 400 MHz clock on ASAP7.
 - Mailbox delivery with a 4-way dedup table, ordered tail publication and
   slot-fault rollback, so a message is enqueued once or reported failed.
 - Reliability in hardware: tags with generation and attempt, selective
-  retransmission, exponential backoff on NACK, retry limit, a drain wait after
-  resent packets, multipath spray with path failure and probes, and
-  incarnation checks across resets.
+  retransmission from a resend lane ahead of new packets, exponential backoff
+  on NACK, retry limit, a drain wait after the last copy without an answer, an
+  age bound on every copy at the port, multipath spray with path failure and
+  probes, and incarnation checks across resets.
 - Answers taken one per cycle, none dropped inside the NIC: VC1 ingress is
   held, and its credits with it, while the answer queue could fill.
 - Per-VI context copies and ring pointers in 1R1W RAMs with their own
