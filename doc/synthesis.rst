@@ -945,11 +945,12 @@ and ``o_rx_credit`` are known.
    * - Target
      - Result
    * - ``make netlist_reset``
-     - Fails. Every valid, ready and credit output is known from the first
-       cycle after reset, but ``o_s_bresp[1]`` and both bits of
-       ``o_s_rresp`` stay X for all 64 cycles, with no request sent and
-       no response pending. They are the head entries of kh_host_if's B
-       and R FIFOs, whose storage is not reset.
+     - Passes on the final tree: all 14 control outputs are known for the
+       64 cycles after reset. The first run failed, because
+       ``o_s_bresp[1]`` and both bits of ``o_s_rresp`` stayed X. They came
+       from the head entries of kh_host_if's B and R FIFOs, whose storage
+       is not reset, and kh_host_if now drives them to zero while no beat
+       is offered.
    * - ``make netlist_test``
      - Fails, and is marked as an expected failure. Programming, the
        quiet period and the ``BUILD`` read pass on both gate-level NICs,
@@ -959,6 +960,12 @@ and ``o_rx_credit`` are known.
        model stops. The cause is not found yet. The RTL passes the same
        test at the layout sizes in Verilator, where storage starts at
        random values instead of X. The run took 29 minutes.
+
+The netlist of the final tree came from ``make synth SYN_BUILD=layout``,
+which also timed it before placement: 870,979 cells, 138,724 flops, 111
+macros, setup WNS +235.4 ps with no failing endpoint, hold 47.8 ps at WC and
+-2.0 ps at BC with ideal clocks, and the netlist check passed. Yosys and ABC
+took 21 minutes. ``make netlist_test`` was not run on this netlist.
 
 Icarus needed 15.1 GB to compile the two-NIC netlist testbench, and about
 8 GB for the reset bench with one NIC. Verilator reads the cell models too

@@ -142,6 +142,9 @@ for setup, hold with ideal clocks):
 | hold WNS, slow / fast corner | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
 | netlist check | passed | passed | one constant flop in kh_rel, cut in the RTL since |
 
+The layout parameter set of the final tree, synthesized whole by
+`make synth SYN_BUILD=layout`, meets setup with +235.4 ps (870,979 cells).
+
 The one failing endpoint runs from kh_rel's registered allocation index
 through the issue select's allocation wait into the live-bit lookup of stage
 1 (`u_rel/u_pipe/s1_live`). Neither build was synthesized on the final tree.
@@ -169,9 +172,9 @@ this was written.
   units are laid out as their submodules.
 - `make netlist_test` fails and is an expected failure: in two gate-level
   NICs in Icarus, `o_m_awvalid` of one NIC goes unknown during the first
-  launches. The cause is not found. `make netlist_reset` found the AXI slave
-  read and write responses unknown after reset; kh_host_if now forces them
-  known while no beat is offered, and the bench was not run again.
+  launches. The cause is not found. `make netlist_reset` passes on the
+  final tree after kh_host_if was changed to drive the AXI slave responses
+  to zero while no beat is offered.
 - Resends are late under bursts of resends. After the loss of a path about
   20 resends fall due within 300 cycles, and a WRITE or READ_RESP resend
   waits behind the source reads and flits of the resends ahead of it, by 15
