@@ -849,8 +849,19 @@ repair. Peak memory is the largest of any flow step (detailed routing).
      - 0
      - 51 min
      - 8.8 GB
+   * - kh_net
+     - 43,082
+     - 5,818
+     - +622.3 / 0
+     - +1,230.2 / 0
+     - +55.2 / +22.9
+     - 0
+     - 51 min
+     - 15.9 GB
 
-Every net of both units is routed, and the detailed router went from 3,505
+kh_axi_m and kh_err were laid out from the tree before the copy age bound,
+and kh_net from the final tree, with the machine less loaded. Every net of
+the three units is routed, and the detailed router went from 3,505
 (kh_axi_m) and 5,720 (kh_err) violations after its first iteration to none.
 Clock tree synthesis found no setup or hold violation in either unit. kh_err
 alone takes its own defaults for the number of log and teardown sources (8

@@ -152,10 +152,10 @@ The synthesis notes give flops per unit, the 20 largest flop groups and the
 paths.
 
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
-paths, WC and BC corners at 400 MHz): kh_axi_m (18,240 cells) and kh_err
-(27,069 cells) are routed with no DRC violation and no negative setup or
-hold slack. The other units and the large submodules had not finished when
-this was written.
+paths, WC and BC corners at 400 MHz): kh_axi_m (18,240 cells), kh_err
+(27,069 cells) and kh_net (43,082 cells) are routed with no DRC violation
+and no negative setup or hold slack. The other units and the large
+submodules were not laid out.
 
 ## Known issues
 
@@ -166,7 +166,7 @@ this was written.
   a unit alone (worst 96.6 ps at the large build). Hold is negative at the
   fast corner before clock tree synthesis (-2.0 ps, into a macro's write
   data).
-- `make pnr` has finished only for kh_axi_m and kh_err. The layout set
+- `make pnr` has finished only for kh_axi_m, kh_err and kh_net. The layout set
   cannot go below 16 VIs, because kh_tx picks VIs and message slots in
   groups of 16. At that set the whole block is still 845,890 cells, so five
   units are laid out as their submodules.
