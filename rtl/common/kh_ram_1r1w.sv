@@ -13,7 +13,10 @@ module kh_ram_1r1w #(
 );
 
 `ifdef SYNTHESIS
-  localparam int MACRO_MIN_BITS = 4096;  // flow limit for inferred arrays
+  // Arrays over 2,048 bits go on macros. The flow refuses inferred arrays over
+  // 4,096 bits, and from about 2,048 bits a 32x46 tile pair is a third of the
+  // area of the same array in flops.
+  localparam int MACRO_MIN_BITS = 2048;
   localparam bit TILED = DEPTH * WIDTH > MACRO_MIN_BITS;
 `else
   localparam bit TILED = 1'b0;
