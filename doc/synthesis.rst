@@ -419,6 +419,113 @@ flops.
      - mailbox slot payloads, 4 x 512 (staging)
      - no
 
+
+Small RAMs on macros
+~~~~~~~~~~~~~~~~~~~~
+
+Eleven of the twelve storage groups above are RAM wrappers whose arrays lie
+between 2,048 and 4,096 bits. ``kh_ram_1r1w`` now places every array over
+2,048 bits on fakeregfile tiles instead of 4,096, because from that size two
+32x46 tiles take about a third of the area of the same bits in flops. The
+error log FIFO is a ``kh_fifo`` and stays in flops. Simulation is not
+affected, since the wrapper builds its behavioural array outside
+``SYNTHESIS``.
+
+We ran ``make synth SYN_BUILD=small`` twice on the same tree (this release
+before the changes of the release review), once with each threshold. Both
+runs meet setup. Units that did not change are left out of the table.
+
+.. list-table:: Small build, macro threshold 4,096 and 2,048 bits (``make synth SYN_BUILD=small``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells, 4,096
+     - Cells, 2,048
+     - Flops, 4,096
+     - Flops, 2,048
+     - Area um2, 4,096
+     - Area um2, 2,048
+   * - kh_axi_m
+     - 14,306
+     - 14,303
+     - 2,637
+     - 2,637
+     - 2,066
+     - 2,018
+   * - kh_cq
+     - 82,086
+     - 69,950
+     - 13,568
+     - 11,192
+     - 11,573
+     - 10,048
+   * - kh_err
+     - 26,371
+     - 26,394
+     - 4,346
+     - 4,346
+     - 3,609
+     - 3,606
+   * - kh_fmt
+     - 56,145
+     - 56,123
+     - 6,919
+     - 6,919
+     - 12,618
+     - 12,615
+   * - kh_host_if
+     - 38,813
+     - 38,723
+     - 7,587
+     - 7,587
+     - 6,492
+     - 6,486
+   * - kh_mbx
+     - 154,708
+     - 140,047
+     - 20,804
+     - 17,933
+     - 22,344
+     - 20,463
+   * - kh_pkt
+     - 149,532
+     - 78,228
+     - 25,012
+     - 11,284
+     - 22,478
+     - 13,709
+   * - kh_rel
+     - 141,059
+     - 103,922
+     - 22,683
+     - 16,027
+     - 21,629
+     - 17,222
+   * - kh_tx
+     - 227,311
+     - 200,678
+     - 36,990
+     - 31,743
+     - 37,830
+     - 34,440
+   * - whole block
+     - 1,030,757
+     - 868,794
+     - 164,412
+     - 133,534
+     - 167,842
+     - 147,811
+
+The block loses 30,878 flops (19%) and 12% of its area, and the macros go
+from 123 to 149 (26 more 32x46 tiles). Setup WNS is +233.6 ps with the old
+threshold and +188.4 ps with the new one, and hold is 47.8 ps (WC) and
+-2.0 ps (BC) in both, into a macro's write data pin with ideal clocks. The
+worst path of the new run goes from kh_mbx_pend's delivered flags into the
+published-tail RAM of kh_mbx_ptr, whose 32 words stay below the threshold
+and in flops.
+The netlist check passed on the new run (133,534 flops, no latch, no
+constant flop). The large build was not synthesized with the new threshold.
+
 The earlier runs below came before the fixes.
 
 
