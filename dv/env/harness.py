@@ -3,6 +3,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
@@ -26,6 +27,12 @@ TIMER_REGISTERS = {
     0x088: ("DRAIN", 24),
 }
 NUM_TRACK = 128  # small build, the one every testbench top instantiates
+
+# Error log and ECC counters
+LOG_POP = 0x10A000
+LOG_ECC = 6
+LOG_DEPTH = 32
+ECC_COUNTERS = {"ECC_CORRECTED": 0x10B000 + 8 * 36, "ECC_UNCORRECTED": 0x10B000 + 8 * 37}
 
 
 def nic_pins(dut, index):
@@ -229,9 +236,11 @@ class Harness:
 
     async def start(self, reset_cycles=8, watchdog=None):
         """Start the clock, reset every NIC, attach the models."""
+        # Inputs start from random values, and the clock's first edge is
+        # applied before scheduled writes, so reset is written at once
         for nic in self.nics:
             if nic.reset is not None:
-                nic.reset.value = 0
+                nic.reset.value = Immediate(0)
         Clock(self.clock, PERIOD_PS, unit="ps").start(start_high=True)
         await RisingEdge(self.clock)
         for nic in self.nics:
@@ -301,6 +310,37 @@ class Harness:
                 f" {max(writes, default=0)}): " + ("; ".join(broken) if broken else "within the rules")
             )
         return lines
+
+    async def check_ecc_quiet(self):
+        """In a run without injected errors, fail on any ECC count or type 6 record of any node.
+
+        The runner passes +kh_ecc_quiet to such runs. The log is read out, so
+        this goes last among the end checks.
+        """
+        if "kh_ecc_quiet" not in cocotb.plusargs:
+            return
+        problems = []
+        for nic in self.nics:
+            for name, addr in ECC_COUNTERS.items():
+                value, resp = await nic.host.read64(addr, 1)
+                assert resp == OKAY, f"nic{nic.index} {name} read refused"
+                if value & 0xFFFF_FFFF:
+                    problems.append(f"nic{nic.index} {name} = {value & 0xFFFF_FFFF}")
+
+            # One more read than the log holds, so an empty read ends it
+            for _ in range(LOG_DEPTH + 1):
+                data, resp = await nic.host.read(LOG_POP, 16, 1)
+                assert resp == OKAY, f"nic{nic.index} LOG_POP read refused"
+                word = int.from_bytes(data[0:8], "little")
+                if not word >> 63:
+                    break
+                if word & 0xFF == LOG_ECC:
+                    tag = int.from_bytes(data[8:12], "little")
+                    problems.append(
+                        f"nic{nic.index} log record type 6, VI {(word >> 24) & 0xFF},"
+                        f" RAM {(tag >> 16) & 0xFF:#04x} index {tag & 0xFFFF}"
+                    )
+        assert not problems, "ECC errors in a run without injected errors: " + "; ".join(problems)
 
     def check(self):
         """Fail on any protocol violation recorded by a model in non-strict mode, or a late resend."""

@@ -1,8 +1,11 @@
 """Build and run one cocotb test module on Verilator."""
 
+import ast
 import fcntl
 import hashlib
 import os
+import re
+import zlib
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -49,6 +52,59 @@ def coverage_plusargs(name):
     return [f"+verilator+coverage+file+{COVERAGE_DIR / f'{stem}-{os.getpid()}.dat'}"]
 
 
+# RANDOM INITIAL STATE AND ECC CHECK
+# Every run starts its flops and arrays from values drawn by Verilator, with a
+# seed taken from the pytest node ID, so a rerun of one test sees the same
+# start. KH_INIT_SEED overrides it to try another start.
+def init_seed(name=""):
+    """Return the seed of this run's initial values, from KH_INIT_SEED or the pytest node ID."""
+    if os.environ.get("KH_INIT_SEED"):
+        return int(os.environ["KH_INIT_SEED"])
+    test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0] or name
+    # Verilator takes seed 0 as a request for a random seed
+    return zlib.crc32(test.encode()) % 0x7FFF_FFFF + 1
+
+
+def ecc_quiet():
+    """True unless the pytest test carries the injects_ecc mark (see conftest.py)."""
+    return not os.environ.get("KH_INJECTS_ECC")
+
+
+def ecc_injecting():
+    """The cocotb tests that the injects_ecc mark names, empty when it names none."""
+    marked = os.environ.get("KH_INJECTS_ECC", "")
+    return [] if marked in ("", "*") else marked.split(",")
+
+
+def cocotb_tests(path):
+    """Names of the cocotb tests in a test module, in file order."""
+    names = []
+    for node in ast.parse(Path(path).read_text()).body:
+        if not isinstance(node, (ast.FunctionDef, ast.AsyncFunctionDef)):
+            continue
+        for decorator in node.decorator_list:
+            target = decorator.func if isinstance(decorator, ast.Call) else decorator
+            if isinstance(target, ast.Attribute) and target.attr == "test":
+                names.append(node.name)
+                break
+    return names
+
+
+def name_filter(names):
+    """COCOTB_TEST_FILTER for exactly these tests, with their parametrized variants."""
+    return r"\.(" + "|".join(re.escape(name) for name in names) + r")(/.*)?$"
+
+
+def run_plusargs(name="", seed=None, quiet=None):
+    """Return the plusargs of random initial values and, for a run without injected errors, of the ECC check."""
+    seed = init_seed(name) if seed is None else seed
+    print(f"initial state seed {seed}")
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if ecc_quiet() if quiet is None else quiet:
+        plusargs.append("+kh_ecc_quiet")
+    return plusargs
+
+
 # Bound checkers and cover points, added to every build. A bind to a module
 # that the build does not contain is ignored.
 CHECKERS = sorted((ROOT / "dv" / "bind").glob("*.sv"))
@@ -90,6 +146,7 @@ def run(
     extra_args=(),
     waves=False,
     plusargs=(),
+    init=None,
 ):
     """Compile sources with Verilator into build/<build_name>, run a cocotb module, check results."""
     build_dir = BUILD / build_name
@@ -112,19 +169,38 @@ def run(
             )
         except Exception as error:
             raise BuildError(f"{build_name}: build failed") from error
-    results = runner.test(
-        hdl_toplevel=toplevel,
-        test_module=module,
-        test_dir=Path(test_dir),
-        build_dir=build_dir,
-        seed=seed,
-        testcase=testcase,
-        waves=waves,
-        plusargs=list(plusargs) + coverage_plusargs(f"{build_name}-{module}-{testcase or 'all'}"),
-        results_xml=str(build_dir / f"{module}_results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir), os.environ.get("PYTHONPATH", "")])},
-    )
-    # A run that executed no test is a failure, never a pass
-    total, failed = get_results(results)
-    assert total > 0, f"{module}: no test ran"
-    assert failed == 0, f"{module}: {failed} of {total} tests failed"
+    # A test marked with the names of its injecting cocotb tests runs the
+    # others first in a run of their own with the ECC check on
+    wanted = testcase.split(",") if isinstance(testcase, str) else testcase
+    groups = [(wanted, ecc_quiet())]
+    injecting = ecc_injecting()
+    if injecting:
+        names = cocotb_tests(Path(test_dir) / f"{module}.py")
+        missing = set(injecting) - set(names)
+        assert not missing, f"{module} has no cocotb test {', '.join(sorted(missing))}"
+        names = [name for name in names if not wanted or name in wanted]
+        groups = [
+            ([name for name in names if name not in injecting], True),
+            ([name for name in names if name in injecting], False),
+        ]
+    for tests, quiet in groups:
+        if tests is not None and not tests:
+            continue
+        label = f"{module}-{'quiet' if quiet else 'ecc'}" if injecting else module
+        name = f"{build_name}-{label}-{testcase or 'all'}"
+        results = runner.test(
+            hdl_toplevel=toplevel,
+            test_module=module,
+            test_dir=Path(test_dir),
+            build_dir=build_dir,
+            seed=seed,
+            test_filter=None if tests is None else name_filter(tests),
+            waves=waves,
+            plusargs=list(plusargs) + run_plusargs(name, init, quiet) + coverage_plusargs(name),
+            results_xml=str(build_dir / f"{label}_results.xml"),
+            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir), os.environ.get("PYTHONPATH", "")])},
+        )
+        # A run that executed no test is a failure, never a pass
+        total, failed = get_results(results)
+        assert total > 0, f"{module}: no test ran"
+        assert failed == 0, f"{module}: {failed} of {total} tests failed"

@@ -215,6 +215,7 @@ class RdmaBench:
         self.model.final_checks(self.memories())
         self.raise_errors()
         self.h.check()
+        await self.h.check_ecc_quiet()
 
     def raise_errors(self):
         assert not self.model.errors, "\n".join(self.model.errors[:30])

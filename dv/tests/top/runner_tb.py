@@ -7,7 +7,7 @@ from cocotb_tools.runner import get_results, get_runner
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from env.sim import BUILD, BUILD_ARGS, ROOT, RTL, coverage_plusargs, filelist, with_checkers  # noqa: E402
+from env.sim import BUILD, BUILD_ARGS, ROOT, RTL, coverage_plusargs, filelist, run_plusargs, with_checkers  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 BUILD_DIR = BUILD / "model" / "top"
@@ -51,7 +51,8 @@ def run_top(module, seed, testcase=None):
         build_dir=BUILD_DIR,
         seed=seed,
         testcase=testcase,
-        plusargs=coverage_plusargs(f"top-{module}-{testcase or 'all'}"),
+        plusargs=run_plusargs(f"top-{module}-{testcase or 'all'}")
+        + coverage_plusargs(f"top-{module}-{testcase or 'all'}"),
         results_xml=str(BUILD_DIR / f"{module}_{testcase or 'all'}_results.xml"),
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(HERE), os.environ.get("PYTHONPATH", "")])},
     )

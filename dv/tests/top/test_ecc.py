@@ -40,6 +40,7 @@ TESTS = [
 KNOWN = {"test_ecc_double_copies": DOUBLE_COPIES}
 
 
+@pytest.mark.injects_ecc
 @pytest.mark.parametrize("testcase", TESTS)
 def test_ecc(testcase):
     run_case("ecc_tb", testcase, seed=900, known=KNOWN.get(testcase))

@@ -386,6 +386,7 @@ class Bench:
                 await self.check_counters(k)
         self.h.check()
         self._raise_errors()
+        await self.h.check_ecc_quiet()
 
 
 def ring_base(ctx):

@@ -2,12 +2,17 @@
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 PERIOD_NS = 10
 
 
 def start_clock(dut):
+    # Inputs start from random values, and the clock's first edge is applied
+    # before scheduled writes, so reset is written at once
+    if hasattr(dut, "i_rst_n"):
+        dut.i_rst_n.value = Immediate(0)
     cocotb.start_soon(Clock(dut.i_clk, PERIOD_NS, unit="ns").start())
 
 

@@ -81,6 +81,7 @@ def test_secded(data_w):
     )
 
 
+@pytest.mark.injects_ecc
 def test_ram_ecc_1r1w():
     run(
         toplevel="kh_ram_ecc_1r1w",
@@ -117,6 +118,7 @@ def test_fifo_ram():
     )
 
 
+@pytest.mark.injects_ecc
 def test_fifo_ram_ecc():
     run(
         toplevel="kh_fifo_ram",

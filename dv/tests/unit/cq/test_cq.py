@@ -28,7 +28,7 @@ SOURCES = [
 @pytest.mark.parametrize(
     "build,num_vi,testcase",
     [
-        ("small", 32, None),
+        pytest.param("small", 32, None, marks=pytest.mark.injects_ecc("ecc_single_and_double", "ecc_two_vis_at_once")),
         ("large", 256, "full_rate"),
     ],
 )

@@ -23,7 +23,15 @@ SOURCES = [
 @pytest.mark.parametrize(
     "build,num_vi,num_dedup,testcase",
     [
-        ("small", 32, 512, None),
+        pytest.param(
+            "small",
+            32,
+            512,
+            None,
+            marks=pytest.mark.injects_ecc(
+                "ecc_single_bit", "ecc_double_bit_packet_path", "ecc_double_bit_register_path", "ecc_double_bit_dedup_way"
+            ),
+        ),
         ("large", 256, 4096, "burst_latency,same_vi_back_to_back"),
     ],
 )
@@ -40,6 +48,7 @@ def test_mbx(build, num_vi, num_dedup, testcase):
     )
 
 
+@pytest.mark.injects_ecc
 def test_mbx_poison():
     run(
         toplevel="kh_mbx",

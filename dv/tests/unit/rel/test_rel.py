@@ -3,12 +3,34 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from env.sim import RTL, filelist, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("rel.f")
+# The cocotb tests of tb_rel_ecc that flip bits
+REL_ECC_INJECTING = (
+    "count_ecc_single",
+    "count_ecc_double",
+    "count_ecc_teardown_copy",
+    "track_ecc_single",
+    "track_ecc_double",
+    "track_ecc_resend",
+    "drain_ecc_resend_late",
+    "drain_ecc_double",
+    "msg_ecc_double",
+    "depart_path_ecc_single",
+    "depart_path_ecc_double",
+    "msg_ecc_owed",
+    "free_ecc_single",
+    "free_ecc_double",
+    "next_ecc_single",
+    "next_ecc_double",
+    "next_ecc_full_load",
+)
 SMALL = {"NUM_VI": 32, "NUM_TRACK": 128, "NUM_MSG": 32, "NUM_SERVED": 16}
 
 
@@ -32,6 +54,7 @@ def test_rel_cases():
     run_module("tb_rel_cases")
 
 
+@pytest.mark.injects_ecc(*REL_ECC_INJECTING)
 def test_rel_ecc():
     run_module("tb_rel_ecc")
 

@@ -25,6 +25,7 @@ def test_tx():
     )
 
 
+@pytest.mark.injects_ecc("ecc_context_word", "ecc_pointer_word", "ecc_message_table", "ecc_job_table")
 def test_tx_doorbells():
     run(
         toplevel="kh_tx",
