@@ -64,7 +64,9 @@ module kh_fifo_ram #(
   // after the read data landing this cycle.
   assign bypass = push && ram_count_r == '0 && (buf_after_pop + {1'b0, inflight_r}) < 2'd2;
   assign ram_push = push && !bypass;
-  assign ram_read = ram_count_r != '0 && (buf_after_pop + {1'b0, inflight_r}) < 2'd2;
+  // The read port stays idle in reset, because the count and pointer flops hold
+  // their power-up values until the first reset edge.
+  assign ram_read = i_rst_n && ram_count_r != '0 && (buf_after_pop + {1'b0, inflight_r}) < 2'd2;
 
   // RAM
   // Only written words are read, because the pointers start together at reset.

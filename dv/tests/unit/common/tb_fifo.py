@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 import cocotb
+from cocotb.triggers import Timer
 
 from common_tb import Watchdog, drive_edge, settle, start_clock
 
@@ -69,6 +70,24 @@ class FifoBench:
             self.pushes += 1
         await drive_edge(dut)
         return pushed, popped
+
+
+# Runs first, so the flops still hold their power-up values
+@cocotb.test(timeout_time=1000, timeout_unit="ns")
+async def ram_idle_in_reset(dut):
+    """kh_fifo_ram leaves its RAM ports idle in reset, before the first clock edge too."""
+    if not hasattr(dut, "u_ram"):
+        return
+    bench = FifoBench(dut)
+    dut.i_rst_n.value = 0
+    bench.quiet()
+    await Timer(1, unit="ns")
+    for edge in range(4):
+        assert not int(dut.u_ram.i_rd_en.value), f"RAM read enabled in reset before edge {edge}"
+        assert not int(dut.u_ram.i_wr_en.value), f"RAM write enabled in reset before edge {edge}"
+        if edge == 0:
+            start_clock(dut)
+        await drive_edge(dut)
 
 
 @cocotb.test(timeout_time=10 * PHASE_CYCLES * 20, timeout_unit="ns")
