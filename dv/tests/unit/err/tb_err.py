@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge
 
 NUM_COUNTERS = 40
@@ -61,6 +62,8 @@ class Env:
 
     async def start(self):
         dut = self.dut
+        # The first clock edge comes before scheduled writes, so reset is written at once
+        dut.rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         for name in ("rb_valid", "rb_write", "rb_region", "rb_line", "rb_wdata", "rb_wstrb", "ctr",
                      "ecc", "log_valid", "log_data", "log_lost",

@@ -5,6 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
 NUM_VC = 2
@@ -200,6 +201,8 @@ class Tb:
         return (self.cfg["lifetime"] - self.cfg["fabric_lat"] - self.cfg["rx_hold"]) & TIME_MASK
 
     async def start(self):
+        # The first clock edge comes before scheduled writes, so reset is written at once
+        self.dut.i_rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
         await self.reset()
 

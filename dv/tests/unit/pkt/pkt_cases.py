@@ -6,6 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
 NUM_VI = int(os.environ.get("KH_NUM_VI", "32"))
@@ -320,6 +321,8 @@ class Tb:
         dut.i_log_ready.value = 1
 
     async def start(self):
+        # The first clock edge comes before scheduled writes, so reset is written at once
+        self.dut.i_rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
         await self.reset()
 

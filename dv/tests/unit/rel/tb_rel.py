@@ -6,6 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
 from rel_model import (ANSWER, CFG, CHAN_DONE, CHUNK_ABORT, CTR_ANSWER_DROPPED, DEPART, FINAL,
@@ -133,6 +134,8 @@ class Env:
         for name in ("i_launch", "i_depart", "i_ans", "i_pkt_cancel", "i_tx_cancel", "i_final",
                      "i_chunk_done"):
             getattr(dut, name).value = 0
+        # The first clock edge comes before scheduled writes, so reset is written at once
+        dut.i_rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
         await self.reset(5)
 

@@ -5,6 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import tx_models as m
@@ -70,6 +71,8 @@ class Bench:
         self.reset_checks = 0
 
     async def start(self):
+        # The first clock edge comes before scheduled writes, so reset is written at once
+        self.dut.i_rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
         self.idle_inputs()
         self.dut.i_rst_n.value = 0
