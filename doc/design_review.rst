@@ -590,3 +590,29 @@ no completion, and the quiet time after reset covers its copies.
        live index was offered. The test now reuses a channel only after its
        completion, as ``kh_pkt`` does, with the model's checks on.
      - kh_rel ``line_rate`` on seeds 15 to 22
+
+Release review
+--------------
+
+Rows F1 onwards were found in the review of the release tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A teardown while a copy of the VI is still in the fabric. ``kh_rel``
+       freed the fenced entry at its next timer pop, a few hundred cycles
+       after the copy left, and ``TD_STATUS`` showed done while the copy
+       could still land.
+     - high
+     - A fenced entry is freed by the drain rule like any other, no earlier
+       than ``D`` after the departure of its last unanswered copy and not
+       while a resend is out. The teardown stays busy until then. The
+       Teardown section of the specification says so.
+     - kh_rel ``teardown_drain``, which fails on the RTL before the fix

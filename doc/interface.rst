@@ -1193,15 +1193,27 @@ Teardown
 
 A write of ``TD_START`` disables the VI at once. Its user accesses are refused,
 incoming packets for it get NACK PROT, nothing new is launched for it, its
-tracking entries are fenced (no retransmission, answers ignored, freed at
-their next answer or timer pop), its served read jobs end, and its memory
+tracking entries are fenced, its served read jobs end, and its memory
 accesses drain. A READ_RESP for the VI gets NACK PROT like any other
 packet, even when its read chunk was closed by the teardown. A served read
 job of the VI ends with a READ_ERR of status ``PROT`` to its initiator, so
 the initiator's READ ends with ``PROT`` without waiting for its read timeout.
-``TD_STATUS`` shows busy until nothing of the VI remains, then
-done. No channel state changes and no CQ record is accepted for the VI after
+``TD_STATUS`` shows busy until nothing of the VI remains, then done. Once it
+shows done, no packet that this node sent for the VI can still land anywhere.
+No channel state changes and no CQ record is accepted for the VI after
 ``TD_START``. Records that the CQ had already accepted are still written.
+
+A fenced tracking entry is not retransmitted, its answers are counted in
+``STALE_ANSWER``, and it posts no channel state, message result or chunk
+abort. It is freed by the drain rule of Reliability, like any other tracked
+packet: no earlier than ``D`` after the departure of its last copy that has
+had no answer, and not while a requested copy has neither left nor been
+cancelled. An answer to its newest copy counts for that rule as for any
+entry, so an entry whose copies were all answered is freed within a few
+cycles of the last answer. Once its copies have left, a fenced entry is
+freed within ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles after the later of
+the teardown and the end of its drain, and the teardown stays busy until
+then.
 
 A mailbox message of the VI that was accepted but whose slot is not yet
 published gets NACK PROT once every slot write of the VI has its B response.

@@ -497,12 +497,32 @@ Teardown
 --------
 
 Each VI has an epoch bit, stored in every entry at allocation. A teardown
-flips the bit, which fences every entry of the VI with no search. A fenced
-entry is never retransmitted, its answers are counted stale and free it, a
-timer pop, departure or cancel frees it, and it produces no channel or
-message completion. ``o_td_busy`` is high from the cycle after the teardown
-until the VI has no live entry. One bit is enough because a teardown is
-refused while another is busy.
+flips the bit, which fences every entry of the VI with no search. The
+pipeline sees the fence in stage 2, where ``fenced`` makes every event of the
+entry take the path of a packet whose message has stopped:
+
+- no resend is decided. A pop in WAIT finishes the entry as soon as a copy
+  has left, without waiting for ``TIMEOUT``, and a pop in BACKOFF finishes
+  it before its deadline,
+- an ACK or a NACK of the latest copy finishes it, a NACK held in RESEND
+  acts at the departure, and a departure or cancel in RESEND finishes it,
+- the finished entry goes through the drain rule unchanged, so it is held
+  in DRAIN while ``last_depart + DRAIN`` (or ``older_depart + DRAIN``) is
+  ahead, and an answer of the newest copy moves the end as for any entry,
+- a lost tracking word drains it as an ``ECC`` failure, held while its
+  resend is out.
+
+What the fence removes is every effect outside the entry. Its answers count
+in ``STALE_ANSWER`` and not in ``ACK_RX`` or ``NACK_RX``, and it posts no
+path report, ``TIMEOUT`` or ``RETRY_EXHAUSTED`` count, channel completion,
+message unit, error or stop, chunk abort or log record. An entry in RESEND
+takes no action at a pop, because its copy may still leave, and the
+departure or cancel relinks it.
+
+``o_td_busy`` is high from the cycle after the teardown until the VI has no
+live entry, so it stays high until the last fenced entry has waited out its
+drain. One bit is enough because a teardown is refused while another is
+busy, and the busy flag of ``kh_err`` follows ours.
 
 Per-VI live counts
 ~~~~~~~~~~~~~~~~~~
@@ -568,9 +588,8 @@ read of an event that frees its entry, or a teardown read) is reported with
 A teardown that finds ``lost`` in either count, or an uncorrectable copy,
 cannot use the counts. Its busy flag instead stays up until every entry that
 was live at the pulse, of any VI, has been freed, tracked with one flop per
-entry. Every such entry ends within the retry bound plus ``DRAIN``, or at its
-next answer, pop, departure or cancel if it is fenced, so the wait is
-bounded. Entries of the VI allocated after the pulse are not waited for in
+entry. Every such entry ends within the retry bound plus ``DRAIN``, and a
+fenced one sooner, so the wait is bounded. Entries of the VI allocated after the pulse are not waited for in
 this case.
 
 SECDED
@@ -1046,7 +1065,16 @@ cycles at these settings.
        within 16 cycles of the resend's ACK
    * - ``drain_teardown``
      - a teardown of the VI while its packet drains. No completion, busy
-       drops at the entry's next timer pop, and the index comes back
+       drops when the drain has ended, and the index comes back
+   * - ``teardown_drain``
+     - a teardown with three packets of the VI unanswered and a fourth whose
+       resend the launcher holds. The first packet's entry, and busy, last
+       from ``DRAIN`` to ``DRAIN`` + 364 cycles after its copy left. The
+       second and third, ACKed and NACKed FAULT after the teardown, are freed
+       within 20 cycles of the answer. The fourth is freed ``DRAIN`` to
+       ``DRAIN`` + 364 cycles after its resend leaves, 500 cycles after the
+       teardown. No channel completes. Before this change the first entry was
+       freed at its next pop, 565 cycles after its copy left
    * - ``drain_reset``
      - a reset while a packet drains, with a new incarnation after it. No
        completion, the ACK of the old first copy counts in

@@ -23,6 +23,7 @@ module kh_rel_decide
     input logic [REC_W-1:0] i_s2_msg,
     input logic i_s2_match,
     input logic i_s2_fenced,
+    input logic i_s2_sent,  // a copy of the entry has left
     input kh_rel_static_t i_s2_sta,
     input kh_rel_dyn_t i_s2_dyn,
     input logic [PATH_W-1:0] i_s2_path,
@@ -156,7 +157,7 @@ module kh_rel_decide
     logic nack_apply;
     logic older_check;
     kh_status_e nack_result;
-    logic fence_free;
+    logic fenced;
     logic stopped;
     logic drain_wait;
     logic [TIME_W-1:0] drain_deadline;
@@ -204,7 +205,7 @@ module kh_rel_decide
     fin_now = 1'b0;
     nack_apply = 1'b0;
     older_check = 1'b0;
-    fence_free = 1'b0;
+    fenced = i_s2_entry && i_s2_fenced && (i_s2_match || i_s2_track_fail);
     fin_status = ST_OK;
     msg_count = 1'b0;
     msg_final = 1'b0;
@@ -212,7 +213,7 @@ module kh_rel_decide
     done_now = 1'b0;
     want_stop = 1'b0;
     want_done = 1'b0;
-    stopped = i_s2_msg_same && i_s2_base.first_err != ST_OK;
+    stopped = fenced || (i_s2_msg_same && i_s2_base.first_err != ST_OK);
     code_status = nack_status(i_s2_ev.code);
     nack_result = (i_s2_ev.code == NACK_STALE) ? ST_OK : code_status;
 
@@ -220,17 +221,11 @@ module kh_rel_decide
     // An entry whose tracking word cannot be read fails with ECC whatever the event was.
     if (i_s2_track_fail) begin
       d_stale = i_s2_ev.kind == EV_ANS;
-      if (i_s2_fenced) begin
-        fence_free = 1'b1;
-      end
     end else begin
       case (i_s2_ev.kind)
         EV_ANS: begin
           if (!i_s2_match) begin
             d_stale = 1'b1;
-          end else if (i_s2_fenced) begin
-            d_stale = 1'b1;
-            fence_free = 1'b1;
           end else if (i_s2_dyn.status == ST_ECC) begin
             // The tag match may come from a bad word, so an ECC failure stays one
             d_stale = 1'b1;
@@ -293,61 +288,59 @@ module kh_rel_decide
         end
 
         EV_POP: begin
-          if (i_s2_fenced) begin
-            fence_free = 1'b1;
-          end else begin
-            older_check = i_s2_match;
-            case (i_s2_dyn.state)
-              ES_WAIT: begin
-                if (!i_s2_wait_expired) begin
-                  d_hold = 1'b1;
-                  d_deadline = i_s2_wait_deadline;
-                end else begin
-                  d_timeout = 1'b1;
-                  d_rpt_valid = 1'b1;
-                  d_rpt = '{timeout: 1'b1, path: i_s2_path};
-                  if (stopped || i_s2_last_try) begin
-                    d_exhausted = !stopped;
-                    fin = 1'b1;
-                    fin_status = ST_TIMEOUT;
-                  end else begin
-                    d_resend = 1'b1;
-                  end
-                end
-              end
-              ES_BACKOFF: begin
-                if (!i_s2_deadline_expired) begin
-                  d_hold = 1'b1;
-                end else if (stopped) begin
+          // A fenced entry finishes at its first pop once a copy has left, and then waits
+          // out the drain like any other. In RESEND it waits for the departure or cancel.
+          older_check = i_s2_match;
+          case (i_s2_dyn.state)
+            ES_WAIT: begin
+              if (!i_s2_wait_expired && !(fenced && i_s2_sent)) begin
+                d_hold = 1'b1;
+                d_deadline = i_s2_wait_deadline;
+              end else begin
+                d_timeout = 1'b1;
+                d_rpt_valid = 1'b1;
+                d_rpt = '{timeout: 1'b1, path: i_s2_path};
+                if (stopped || i_s2_last_try) begin
+                  d_exhausted = !stopped;
                   fin = 1'b1;
-                  fin_status = i_s2_dyn.status;
+                  fin_status = ST_TIMEOUT;
                 end else begin
                   d_resend = 1'b1;
                 end
               end
-              ES_DRAIN: begin
-                if (!i_s2_deadline_expired) begin
-                  d_hold = 1'b1;
-                end else if (i_s2_dyn.status == ST_ECC && i_s2_resend_out) begin
-                  // The lost word forgot this resend. Look again a slot later, and its
-                  // departure will move the end.
-                  d_dyn.deadline = i_s2_retry_deadline;
-                  d_dyn_we = 1'b1;
-                  d_hold = 1'b1;
-                  d_deadline = i_s2_retry_deadline;
-                end else begin
-                  fin_now = 1'b1;
-                  fin_status = i_s2_dyn.status;
-                end
+            end
+            ES_BACKOFF: begin
+              if (!i_s2_deadline_expired && !fenced) begin
+                d_hold = 1'b1;
+              end else if (stopped) begin
+                fin = 1'b1;
+                fin_status = i_s2_dyn.status;
+              end else begin
+                d_resend = 1'b1;
               end
-              default: ;
-            endcase
-          end
+            end
+            ES_DRAIN: begin
+              if (!i_s2_deadline_expired) begin
+                d_hold = 1'b1;
+              end else if (i_s2_dyn.status == ST_ECC && i_s2_resend_out) begin
+                // The lost word forgot this resend. Look again a slot later, and its
+                // departure will move the end.
+                d_dyn.deadline = i_s2_retry_deadline;
+                d_dyn_we = 1'b1;
+                d_hold = 1'b1;
+                d_deadline = i_s2_retry_deadline;
+              end else begin
+                fin_now = 1'b1;
+                fin_status = i_s2_dyn.status;
+              end
+            end
+            default: ;
+          endcase
         end
 
         EV_DEPART: begin
           if (i_s2_match && i_s2_dyn.state == ES_DRAIN && i_s2_dyn.status == ST_ECC &&
-              !i_s2_fenced && !i_s2_ev.expired && i_s2_depart_later) begin
+              !i_s2_ev.expired && i_s2_depart_later) begin
             // A copy of an ECC failure that leaves after the failure moves the drain end
             d_dyn.last_depart = i_s2_ev.time_stamp;
             d_dyn.deadline = i_s2_drain_deadline;
@@ -355,9 +348,7 @@ module kh_rel_decide
             d_hold = 1'b1;
           end else if (i_s2_match && i_s2_dyn.state == ES_RESEND &&
                        i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-            if (i_s2_fenced) begin
-              fence_free = 1'b1;
-            end else if (i_s2_ev.expired) begin
+            if (i_s2_ev.expired) begin
               fin = 1'b1;
               fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC : ST_TIMEOUT;
               d_dyn.last_unsent = 1'b1;
@@ -380,6 +371,8 @@ module kh_rel_decide
               end else if (i_s2_dyn.nack_held) begin
                 nack_apply  = 1'b1;
                 nack_result = i_s2_dyn.status;
+              end else if (fenced) begin
+                fin = 1'b1;
               end else begin
                 d_dyn.state = ES_WAIT;
                 d_hold = 1'b1;
@@ -391,15 +384,11 @@ module kh_rel_decide
 
         EV_CANCEL: begin
           if (i_s2_match && i_s2_dyn.state == ES_RESEND && i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-            if (i_s2_fenced) begin
-              fence_free = 1'b1;
-            end else begin
-              fin = 1'b1;
-              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
-                  i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
-              d_dyn.last_unsent = 1'b1;
-              d_dyn.nack_held = 1'b0;
-            end
+            fin = 1'b1;
+            fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
+                i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
+            d_dyn.last_unsent = 1'b1;
+            d_dyn.nack_held = 1'b0;
           end
         end
 
@@ -488,12 +477,11 @@ module kh_rel_decide
     // stopped. An ECC failure cannot tell when its last copy left, so it drains from now.
     // An answer that finds a resend not yet left leaves the entry waiting for that copy, as for
     // an ACK seen. A lost dynamic word reads as WAIT, so it always drains from now.
-    if (i_s2_track_fail && !i_s2_fenced && i_s2_ev.kind == EV_ANS &&
-        i_s2_dyn.state == ES_RESEND) begin
+    if (i_s2_track_fail && i_s2_ev.kind == EV_ANS && i_s2_dyn.state == ES_RESEND) begin
       d_dyn.status = ST_ECC;
       d_dyn_we = 1'b1;
       msg_err = ST_ECC;
-    end else if (i_s2_track_fail && !i_s2_fenced) begin
+    end else if (i_s2_track_fail) begin
       d_dyn = '0;
       d_dyn.state = ES_DRAIN;
       d_dyn.status = ST_ECC;
@@ -512,7 +500,7 @@ module kh_rel_decide
       d_deadline = drain_deadline;
       msg_err = fin_status;
     end else if ((fin || fin_now) && i_s2_sta.owner.kind == OWN_CHUNK && fin_status != ST_OK &&
-                 !i_s2_ev.abort_room) begin
+                 !i_s2_ev.abort_room && !fenced) begin
       // A failed READ_REQ with no room for its chunk abort keeps its entry, and the timer tries
       // again a slot later. The message takes the error now, so its stop is not held back.
       d_dyn.state = ES_DRAIN;
@@ -551,12 +539,20 @@ module kh_rel_decide
       endcase
     end
 
-    if (fence_free) begin
-      d_free   = 1'b1;
-      d_finish = 1'b0;
-      d_dyn_we = 1'b0;
-      d_hold   = 1'b0;
-      d_abort  = 1'b0;
+    // FENCED ENTRY
+    // Its answers are stale and it posts nothing to its owner, its message or the path health.
+    if (fenced) begin
+      d_stale = d_stale || i_s2_ev.kind == EV_ANS;
+      d_ack = 1'b0;
+      d_nack = 1'b0;
+      d_rpt_valid = 1'b0;
+      d_timeout = 1'b0;
+      d_exhausted = 1'b0;
+      d_chan_valid = 1'b0;
+      d_abort = 1'b0;
+      d_log_valid = 1'b0;
+      msg_count = 1'b0;
+      msg_err = ST_OK;
     end
 
     // A lost departure word is replaced for good by the time in the dynamic word
@@ -565,7 +561,7 @@ module kh_rel_decide
       if (!d_dyn.resent) begin
         d_dyn.last_depart = i_s2_now;
       end
-      d_dyn_we = !fence_free;
+      d_dyn_we = 1'b1;
     end
 
     // MESSAGE RECORD

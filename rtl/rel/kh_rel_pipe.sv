@@ -416,6 +416,7 @@ module kh_rel_pipe
   logic           [ REC_W-1:0] s2_msg;
   logic                        s2_match;
   logic                        s2_fenced;
+  logic                        s2_sent;
   kh_rel_static_t              s2_sta;
   kh_rel_dyn_t                 s2_dyn;
   logic           [PATH_W-1:0] s2_path;
@@ -506,6 +507,7 @@ module kh_rel_pipe
       .o_s2_msg               (s2_msg),
       .o_s2_match             (s2_match),
       .o_s2_fenced            (s2_fenced),
+      .o_s2_sent              (s2_sent),
       .o_s2_sta               (s2_sta),
       .o_s2_dyn               (s2_dyn),
       .o_s2_path              (s2_path),
@@ -559,6 +561,7 @@ module kh_rel_pipe
       .i_s2_msg              (s2_msg),
       .i_s2_match            (s2_match),
       .i_s2_fenced           (s2_fenced),
+      .i_s2_sent             (s2_sent),
       .i_s2_sta              (s2_sta),
       .i_s2_dyn              (s2_dyn),
       .i_s2_path             (s2_path),

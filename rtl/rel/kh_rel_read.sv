@@ -65,6 +65,7 @@ module kh_rel_read
     output logic           [ REC_W-1:0] o_s2_msg,
     output logic                        o_s2_match,
     output logic                        o_s2_fenced,
+    output logic                        o_s2_sent,
     output kh_rel_static_t              o_s2_sta,
     output kh_rel_dyn_t                 o_s2_dyn,
     output logic           [PATH_W-1:0] o_s2_path,
@@ -329,6 +330,7 @@ module kh_rel_read
     o_s2_dyn <= s1_dyn;
     o_s2_path <= i_path_rd;
     o_s2_first_time <= (s1_dyn.first_lost || s1_depart_lost) ? oldest_r : i_depart_rd;
+    o_s2_sent <= s1_sent;
     o_s2_wait_expired <= s1_sent && is_late(timeout_base_r - s1_last);
     o_s2_deadline_expired <= is_late(now_r - s1_dyn.deadline);
     o_s2_drain_done <= is_late(drain_base_r - s1_last);

@@ -87,6 +87,7 @@ class Entry:
         self.path = path
         self.launch_time = launch_time
         self.fenced = False
+        self.ecc_end = None  # fenced and failed with ECC: freed no earlier than this
         self.lost = None  # "static" or "dynamic": a tracking word of the entry cannot be read
         self.ecc_wait = False  # failed with ECC, waits for its resend to leave
         self.path_lost = False  # the path word cannot be read, so the resend avoids any path
@@ -173,11 +174,20 @@ class RelModel:
         known resend not yet left makes the entry wait for that copy instead."""
         draining = entry.expect is not None and entry.draining and \
             entry.expect[0] not in ("fenced", ST_ECC)
+        if entry.fenced:
+            # A fenced entry drains as an ECC failure too, with nothing for its message
+            if not entry.lost or entry.ecc_end is not None or entry.ecc_wait:
+                return False
+            if answer and entry.lost == "static" and entry.state == "RESEND":
+                entry.ecc_wait = True
+            else:
+                entry.ecc_end = time + self.cfg["drain"]
+                entry.expect = ("fenced", entry.ecc_end)
+                entry.draining = True
+                entry.state = "FIN"
+            return True
         if not entry.lost or (entry.expect is not None and not draining) or entry.ecc_wait:
             return False
-        if entry.fenced:
-            self.finish(entry, None, time, fenced=True)
-            return True
         if answer and entry.lost == "static" and entry.state == "RESEND":
             entry.ecc_wait = True
         else:
@@ -204,6 +214,10 @@ class RelModel:
             return
         if entry is None or entry.gen != gen:
             return
+        if attempt > 0 and not expired and entry.ecc_end is not None:
+            entry.ecc_end = max(entry.ecc_end, time + self.cfg["drain"])
+            entry.expect = ("fenced", entry.ecc_end)
+            return
         if (attempt > 0 and not expired and entry.expect is not None and
                 entry.expect[0] == ST_ECC and entry.draining):
             # A copy that leaves during an ECC drain moves its end
@@ -214,7 +228,7 @@ class RelModel:
                 entry.unsent = True
             else:
                 self.newer_copy(entry, time)
-            self.finish(entry, ST_ECC, time)
+            self.finish(entry, ST_ECC, time, fenced=entry.fenced)
             return
         if attempt == 0:
             entry.departed = True
@@ -224,6 +238,13 @@ class RelModel:
         if entry.state != "RESEND" or attempt != entry.attempt:
             return
         if entry.fenced:
+            if expired:
+                entry.unsent = True
+            else:
+                self.newer_copy(entry, time)
+                if entry.held_nack is not None:
+                    entry.answered = True
+            entry.held_nack = None
             self.finish(entry, None, time, fenced=True)
             return
         if expired:
@@ -258,11 +279,8 @@ class RelModel:
         if entry is None or entry.gen != gen or entry.state != "RESEND" or attempt != entry.attempt:
             return
         entry.unsent = True
-        if entry.ecc_wait:
-            self.finish(entry, ST_ECC, time)
-            return
-        if entry.fenced:
-            self.finish(entry, None, time, fenced=True)
+        if entry.ecc_wait or entry.fenced:
+            self.finish(entry, ST_ECC, time, fenced=entry.fenced)
             return
         self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
 
@@ -277,11 +295,10 @@ class RelModel:
         if entry is None or entry.gen != gen:
             self.ctr[CTR_STALE_ANSWER] += 1
             return
-        if entry.fenced:
-            self.ctr[CTR_STALE_ANSWER] += 1
-            self.finish(entry, None, time, fenced=True)
-            return
         newest = attempt == self.newest_attempt(entry)
+        if entry.fenced:
+            self.fenced_answer(entry, attempt, nack, newest, time)
+            return
         if entry.expect is not None:
             # An ACK while the completion waits out DRAIN turns a pending failure into OK
             if entry.draining and not nack and entry.expect[0] not in (ST_OK, ST_ECC):
@@ -314,6 +331,30 @@ class RelModel:
             return
         self.ctr[CTR_NACK_RX] += 1
         self.apply_nack(entry, code, time)
+
+    def fenced_answer(self, entry, attempt, nack, newest, time):
+        """Every answer to a fenced entry is stale, but an answer of its newest copy still
+        counts for the drain, and one that ends the packet frees it quietly."""
+        self.ctr[CTR_STALE_ANSWER] += 1
+        if entry.expect is not None:
+            if entry.draining and newest and not entry.answered and entry.ecc_end is None:
+                entry.answered = True
+                end = self.drain_end(entry)
+                entry.expect = ("fenced", min(time if end is None else end, entry.expect[1]))
+            return
+        if entry.state == "RESEND":
+            if attempt == entry.attempt:
+                if nack:
+                    entry.held_nack = 1
+            elif newest:
+                entry.answered = True
+            return
+        if not nack:
+            entry.answered = entry.answered or newest
+            self.finish(entry, None, time, fenced=True)
+        elif entry.state == "WAIT" and attempt == entry.attempt:
+            entry.answered = True
+            self.finish(entry, None, time, fenced=True)
 
     def apply_nack(self, entry, code, time):
         """A NACK of the latest copy, in WAIT."""
@@ -363,7 +404,11 @@ class RelModel:
 
     def finish(self, entry, status, time, fenced=False):
         if fenced:
-            entry.expect = ("fenced", time)
+            # No completion and no message effect, but the drain rule holds as for any entry
+            end = self.drain_end(entry)
+            entry.draining = end is not None and end > time
+            entry.expect = ("fenced", end if entry.draining else time)
+            entry.state = "FIN"
             return
         status = self.final_status(entry, status)
         earliest = time
@@ -430,8 +475,16 @@ class RelModel:
             return None
         decided = time  # when the tracker settled the outcome, as near as the rules tell
         if entry.fenced:
-            # Fenced entries are freed at their next answer or pop, with no completion
+            # A fenced entry is freed with no completion, and no earlier than its drain
             self.check(status is None, f"completion output for fenced entry {index}")
+            self.check(entry.state != "RESEND", f"fenced entry {index} freed with a resend out")
+            self.check(entry.departed or entry.resent,
+                       f"fenced entry {index} freed before its first copy left")
+            end = self.drain_end(entry)
+            if entry.expect is not None:
+                end = max(end or 0, entry.expect[1])
+            self.check(end is None or time >= end,
+                       f"fenced entry {index} freed at {time} before its drain end {end}")
         elif entry.expect is not None:
             want, earliest = entry.expect
             if want == "fenced":

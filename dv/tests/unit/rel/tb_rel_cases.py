@@ -563,8 +563,8 @@ async def drain_newest_answered(dut):
 
 @cocotb.test()
 async def drain_teardown(dut):
-    """A teardown of the VI while its packet drains: the entry is fenced and freed at its next
-    timer pop with no completion, busy drops, and the index comes back."""
+    """A teardown of the VI while its packet drains: the entry is fenced and freed at the end
+    of its drain with no completion, busy drops, and the index comes back."""
     env = directed_env(dut, 47)
     await env.start()
     index, gen, first, second = await lose_first_copy(env, 3, 0)
@@ -574,6 +574,64 @@ async def drain_teardown(dut):
     env.teardown_vi = 3
     await env.step()
     await env.run_until(lambda: not env.td_busy, HORIZON + 200)
+    assert not env.chan_done, env.chan_done
+    await env.run(100)
+    await env.collect_all_tags()
+    env.check_counters()
+
+
+async def step_frees(env, frees):
+    """One cycle, noting the cycle of every entry freed in it."""
+    await env.step()
+    pipe = env.dut.u_pipe
+    if int(pipe.o_free_valid.value):
+        frees.setdefault(int(pipe.o_free.value) >> 16, env.cycle)
+
+
+@cocotb.test()
+async def teardown_drain(dut):
+    """A teardown fences the packets of its VI, and each is freed by the drain rule with no
+    completion. A first copy left unanswered holds its entry, and busy, until DRAIN after it
+    left. A copy ACKed or NACKed after the teardown frees its entry within 20 cycles, since
+    no copy of it is left unanswered. An entry whose resend was requested before the teardown
+    waits for the resend to leave and then drains from it."""
+    env = directed_env(dut, 49)
+    await env.start()
+    drain = env.cfg["drain"]
+    (r_index, r_gen), = await take_tags(env, 1, "pkt")
+    env.launch(r_index, r_gen, OWN_PKT, 3, 3)
+    await env.run(200)
+    tags = await take_tags(env, 3, "pkt")
+    for chan, (index, gen) in enumerate(tags):
+        env.launch(index, gen, OWN_PKT, 3, chan)
+    left = await wait_departed(env, [(index, gen, 0) for index, gen in tags])
+    # The first packet times out and the launcher holds its resend
+    await env.run_until(lambda: env.resends, 1000)
+    assert [key for _, key, _, _ in env.resends] == [(r_index, r_gen, 1)], env.resends
+    env.teardown_vi = 3
+    frees = {}
+    await step_frees(env, frees)
+    td_at = env.cycle
+    env.answer(30, *tags[1], 0)
+    env.answer(40, *tags[2], 0, nack=1, code=NACK_FAULT)
+    answer_at = {tags[1][0]: td_at + 30, tags[2][0]: td_at + 40}
+    send_copy(env, env.resends[0], 500)
+    resent = None
+    while tags[0][0] not in frees or r_index not in frees:
+        assert env.cycle - td_at < 2 * drain + HORIZON + 500, f"watchdog: frees {frees}"
+        await step_frees(env, frees)
+        if resent is None and (r_index, r_gen, 1) in env.depart_time:
+            resent = env.depart_time[(r_index, r_gen, 1)][0]
+        if tags[0][0] not in frees or r_index not in frees:
+            assert env.td_busy, f"busy dropped at cycle {env.cycle} with fenced entries live"
+    for index, at in answer_at.items():
+        assert at <= frees[index] <= at + 20, f"answered entry {index} freed at {frees[index]}"
+    assert left[0] + drain <= frees[tags[0][0]] <= left[0] + drain + HORIZON + 64, \
+        f"unanswered entry freed at {frees[tags[0][0]]}, its copy left at {left[0]}"
+    assert resent is not None
+    assert resent + drain <= frees[r_index] <= resent + drain + HORIZON + 64, \
+        f"resent entry freed at {frees[r_index]}, its resend left at {resent}"
+    await env.run_until(lambda: not env.td_busy, 20)
     assert not env.chan_done, env.chan_done
     await env.run(100)
     await env.collect_all_tags()
