@@ -1287,7 +1287,13 @@ cover may read as zero.
      - entry
      - the packet fails with ``ECC`` and its channel or message ends with
        ``ECC``, no earlier than ``D`` after the failure or after its last copy
-       left
+       left. When the owner copy is lost too, the owner is unknown: the
+       packet is not retransmitted, its answers are stale, and it is freed
+       no earlier than ``D`` after the later of the failure and its last
+       copy's departure, with no completion, message result, stop or chunk
+       abort. Its owner ends the operation by its own deadline. Every later
+       teardown, until reset, stays busy until every packet tracked at its
+       start has finished
    * - ``0x11``
      - departure times
      - entry
@@ -1306,7 +1312,11 @@ cover may read as zero.
      - message records
      - message
      - the message ends once with ``ECC`` after its last tracked packet is
-       freed. Its stop may come first
+       freed. Its stop may come first. When the record's generation copy is
+       lost too, the record takes the generation of the event that read it
+       and posts a stop for it but no done. Later events of that or an older
+       generation are stale, a newer generation starts the record afresh,
+       and the owner ends the message by its own deadline
    * - ``0x15``
      - per-VI launched and freed counts
      - VI

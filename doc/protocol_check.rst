@@ -63,7 +63,9 @@ The checks are:
 - a mailbox message is enqueued at most once
 - no copy is enqueued or lands in memory after its operation's completion
   (this covers WRITE and READ_RESP as well as MBX)
-- an OK completion finds the message enqueued, or the written value in memory
+- an OK completion finds the message enqueued, or the written value in memory,
+  or for a READ_RESP the data placed in its read, unless a reset of the
+  initiator has closed that read
 - a mailbox completion with a NACK code finds the message not enqueued
 - the value at the write address never falls back below the last completed
   write (writes carry increasing values and are posted one after another)
@@ -468,6 +470,19 @@ off is given in parentheses.
    Dropping it as stale would also be safe, and the packet would end
    TIMEOUT, so this part has no failing variant. The cover for a held NACK
    shows that the passing runs reach it.
+
+NACK STALE
+----------
+
+A NACK STALE answers a READ_RESP whose read chunk is no longer open, and the
+status codes of the specification have no STALE. The packet is finished and
+is not retried, so its served read job ends with OK, as ``kh_rel`` does.
+The model first finished it with a STALE status of its own and now finishes
+it with OK. The OK check for a READ_RESP then has one exception, a read that
+a reset of the initiator closed, because that read never gets its data and
+its operation is gone with the reset. In every other case a READ_RESP is
+NACKed STALE only after an earlier copy was placed, so the data is there.
+``nack_stale_ok`` in the ``kh_rel`` tests covers the tracker side.
 
 Counterexamples as directed tests
 ---------------------------------

@@ -637,9 +637,10 @@ that ``OUT_REG`` 0 alone needs, because the record is read at issue.
      - entry
      - the packet fails with ``ECC`` (below)
    * - owner copy
-     - counted only
-     - none
-     - read only while the static word is lost
+     - counted with the static word
+     - entry
+     - read only while the static word is lost. Lost as well, the entry is
+       ownerless (below)
    * - departure
      - ``ECC_RAM_REL_DEPART``
      - entry
@@ -653,9 +654,10 @@ that ``OUT_REG`` 0 alone needs, because the record is read at issue.
      - record
      - the record is rebuilt as poisoned and ends with ``ECC`` (below)
    * - message generation
-     - counted only
-     - none
-     - read only while the record is lost
+     - counted with the record
+     - record
+     - read only while the record is lost. Lost as well, the record is dead
+       (below)
    * - free list
      - ``ECC_RAM_REL_FREE``
      - FIFO slot
@@ -670,8 +672,11 @@ that ``OUT_REG`` 0 alone needs, because the record is read at issue.
      - see Per-VI live counts
 
 A second error in the copy of a lost word (static and owner copy of one
-entry, or a record and its generation) is outside the single-error model. It
-is counted, and the decoded copy is used as it stands.
+entry, or a record and its generation) leaves nothing that names the owner
+or the message generation. Using the decoded copy as it stands could post a
+failure to a wrong channel or message while the real owner waits, so such an
+entry is ownerless and such a record is dead (below). The owner side ends
+the operation by its own deadline.
 
 Tracking words
 ~~~~~~~~~~~~~~
@@ -735,7 +740,58 @@ ahead instead, and the departure of the copy then moves the end as above.
 after the loss, and one cancelled then.
 
 Any answer to an entry that failed with ``ECC`` is stale, because the tag it
-matched may come from a bad word. The mailbox TIMEOUT rule does not apply to
+matched may come from a bad word.
+
+Ownerless entries
+~~~~~~~~~~~~~~~~~
+
+An entry whose static word and owner copy are both uncorrectable is
+ownerless. Stage 1 finds this again at every read, since both words stay bad
+until the index is allocated again, and only the first read is reported
+(``ECC_RAM_REL_TRACK`` with two uncorrectable reads). For such an entry:
+
+- the event matches on its index alone, because the generation is unknown,
+- it is fenced, so it is never retransmitted and every answer to it is
+  stale,
+- it fails as any lost tracking word does, so it drains as an ``ECC``
+  failure, no earlier than ``DRAIN`` after the later of the read and its
+  last departure, and is held while a resend of it is out,
+- at the end of the drain it is freed and posts nothing: no channel
+  completion, no message unit, error or stop, no chunk abort, no served-job
+  done and no ``PKT_FAILED`` record,
+- the freed index carries the decoded generation plus one. Any value is safe
+  there, because no copy or answer of the entry is left once it has drained.
+
+The entry's VI is unknown too, so its free does not touch the per-VI counts
+and the launched count of its VI stays one ahead for good. Detection sets a
+flag (``orphan_r`` in ``kh_rel_count``) that is cleared only by reset. While
+it is set, every teardown, one already running included, waits as for a lost
+count: until every entry live at its pulse is freed. That wait is bounded by
+the retry bound plus ``DRAIN``, so no teardown can wait for an entry whose
+free it cannot see. The cost is a longer teardown after such an error, until
+the next reset.
+
+Dead message records
+~~~~~~~~~~~~~~~~~~~~
+
+A record read with both the record and its generation copy uncorrectable is
+dead. An event that uses it (any event but an owed notice) writes it back
+with the event's message generation, ``done`` and ``stop_sent`` set, first
+error ``ECC`` and the poisoned bit, and posts a stop for that generation, or
+drops the stop when the stop queue has no room. The write clears the record's
+owed notices and its poison walk, so the done flag in the record is never
+posted. From then on every event of that generation or an older one is stale,
+and a newer generation starts the record afresh as for any record. An owed
+notice that finds the record dead posts nothing and writes nothing, and the
+next event that uses the record writes it.
+
+Nothing of the message is posted, and ``kh_tx`` ends it by its own deadline.
+No other message can be completed, because no done comes from a dead
+record. If the event that finds the record dead carries an older generation
+than the open message (a stale chunk completion, say), the open message's
+events start the record afresh and count only the units that finish after
+the loss, so their done can never come before all of them have finished.
+A first error recorded before the loss is lost with it in that case. The mailbox TIMEOUT rule does not apply to
 ``ECC``. A static word
 stays bad until the entry is allocated again, so later reads take the copy
 (counted as corrected reads of the copy) and report nothing new, because the
@@ -1161,6 +1217,14 @@ tests check that at least the expected reads were counted as corrected.
        with ``ECC_RAM_REL_TRACK`` and the entry, both channels end with
        ``ECC`` no earlier than ``DRAIN`` after the failure, the message stops
        once and ends with ``ECC``, and every index comes back
+   * - ``track_ecc_ownerless``
+     - two flipped bits in both the static word and the owner copy of a
+       channel packet and of a message packet. Two reports with
+       ``ECC_RAM_REL_TRACK`` and four uncorrectable reads, both answers
+       stale, both entries freed no earlier than ``DRAIN`` after the read
+       with no channel completion, message done or stop. A teardown of the
+       channel packet's VI then ends once the entries live at its start
+       are freed
    * - ``track_ecc_resend``
      - a static word lost while the entry's resend has not left, found by a
        late ACK, and a dynamic word lost while a resend waits 300 cycles.
@@ -1186,6 +1250,12 @@ tests check that at least the expected reads were counted as corrected.
    * - ``msg_ecc_owed``
      - the same while ``kh_tx`` holds the stop and done ports low for 1,000
        cycles. The message ends exactly once with ``ECC``
+   * - ``msg_ecc_dead``
+     - two flipped bits in an open message's record and two in its
+       generation copy, after its final count. One report with
+       ``ECC_RAM_REL_MSG`` and two uncorrectable reads, one stop, no done,
+       and all four packets stale. The slot then completes a new generation
+       with OK
    * - ``depart_path_ecc_single``
      - one flipped bit in the departure word and in the path word of two lost
        copies. Both resends are on time and avoid the right path
@@ -1336,5 +1406,7 @@ Known issues
 - A poisoned message ends once its tracking entries are free. A read chunk
   that ``kh_rx`` closes after that is counted stale, and a packet that
   ``kh_tx`` launched before it saw the stop finishes stale.
-- A second error in the copy of a lost word (owner copy, message generation)
-  is counted but not handled.
+- A record found dead by an event of an older generation than the open
+  message loses the message's first error if that came before the loss (see
+  Dead message records). The message then ends by the owner's deadline
+  or, if every unit finishes after the loss, with OK.

@@ -299,7 +299,8 @@ begin
           assert ops[o].written & mem = write_value(o) "OK before the data is visible";
           last_ok := write_value(o);
         case K_READ:
-          assert ops[o].written "OK before the read data is placed";
+          -- a READ_RESP for a read that a receiver reset closed is NACKed STALE
+          assert ops[o].written | ops[o].rinc != rx_inc "OK before the read data is placed";
       endswitch;
     endif;
     if kind(o) = K_MBX & s != S_OK & s != S_TIMEOUT then
@@ -330,10 +331,13 @@ begin
   endif;
 end;
 
+-- NACK STALE finishes the packet with OK, since there is no STALE status
 procedure take_nack(e : EntryId; code : Status);
 begin
-  if code = S_PROT | code = S_STALE then
+  if code = S_PROT then
     finish(e, code);
+  elsif code = S_STALE then
+    finish(e, S_OK);
   elsif entries[e].sent = RETRY then
     finish(e, code);
   else

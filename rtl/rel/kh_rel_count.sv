@@ -17,6 +17,7 @@ module kh_rel_count
     input logic [    VIX_W-1:0] i_free_read_vi,
     input logic                 i_free,          // the same event frees its entry in stage 3
     input logic [NUM_TRACK-1:0] i_live_nxt,
+    input logic                 i_orphan,        // an entry was found with no VI
 
     // Teardown
     input  logic             i_td_valid,
@@ -298,9 +299,20 @@ module kh_rel_count
   end
 
   // Without a count, the busy flag waits for every entry that was live at the teardown.
-  // Every one of them ends within the retry bound and DRAIN.
+  // Every one of them ends within the retry bound and DRAIN. An entry that lost its VI is
+  // freed without a count, so its VI's live count stays one high, and every teardown after
+  // it waits this way until reset.
   logic [NUM_TRACK-1:0] old_r;
   logic                 old_any_r;
+  logic                 orphan_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      orphan_r <= 1'b0;
+    end else if (i_orphan) begin
+      orphan_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,7 +324,7 @@ module kh_rel_count
     end
   end
 
-  assign td_lost = td_lost_r || td_launched_r.lost || td_freed_r.lost;
+  assign td_lost = td_lost_r || orphan_r || td_launched_r.lost || td_freed_r.lost;
   assign td_clear = td_loaded_r && (td_lost ? !old_any_r : td_launched_r.count == td_freed_r.count);
   assign o_td_busy = td_active_r;
 

@@ -57,6 +57,7 @@ module kh_rel_decide
     input logic [2:0] i_s2_track_corrected,
     input logic [1:0] i_s2_track_uncorrected,
     input logic i_s2_rec_lost,
+    input logic i_s2_rec_dead,
     input logic i_s2_poison_wait,
     input logic [1:0] i_s2_rec_corrected,
     input logic [1:0] i_s2_rec_uncorrected,
@@ -78,6 +79,7 @@ module kh_rel_decide
     output logic                        o_s3_owe_done,   // done due with no queue room
     output logic                        o_s3_drop_stop,  // a done replaces an owed stop
     output logic                        o_s3_poison,     // record rebuilt as poisoned
+    output logic                        o_s3_dead,       // record written dead
 
     // ECC report of the tracking and message reads
     output logic [ 2:0] o_s3_ecc_corrected,
@@ -148,6 +150,7 @@ module kh_rel_decide
   logic                       d_abort;
   kh_status_e                 d_status;
   logic                       d_poison;
+  logic                       d_dead;
   logic                       d_rec_used;
   logic                       d_older_drop;  // an older departure DRAIN old is forgotten
 
@@ -198,6 +201,7 @@ module kh_rel_decide
     d_abort = 1'b0;
     d_status = ST_OK;
     d_poison = 1'b0;
+    d_dead = 1'b0;
     d_rec_used = 1'b0;
     d_older_drop = 1'b0;
 
@@ -408,7 +412,7 @@ module kh_rel_decide
             d_msg_we   = 1'b1;
             d_rec.done = 1'b1;
             want_done  = 1'b1;
-          end else if (i_s2_msg_same) begin
+          end else if (i_s2_msg_same && !i_s2_rec_dead) begin
             want_done = i_s2_base.done;
             want_stop = !i_s2_base.done;
           end
@@ -568,13 +572,18 @@ module kh_rel_decide
     // A lost record is written back whole as poisoned, and a poisoned one takes no count.
     d_rec_used = (i_s2_has_msg && (msg_count || msg_final || msg_err != ST_OK)) ||
         i_s2_ev.kind == EV_NOTE;
+    // A dead record names no generation of its own. An owed notice drops it unwritten, and
+    // any other event writes it with the event's generation and posts only a stop.
     if (d_rec_used && i_s2_rec_lost && !i_s2_msg_newer) begin
-      d_msg_we = 1'b1;
+      d_msg_we = !(i_s2_rec_dead && i_s2_ev.kind == EV_NOTE);
       d_stale  = d_stale || (i_s2_ev.kind != EV_NOTE && (!i_s2_msg_same || i_s2_base.done));
       d_poison = !i_s2_base.done;
       if (!i_s2_base.done && !i_s2_base.stop_sent) begin
         d_rec.stop_sent = 1'b1;
         want_stop = 1'b1;
+      end else if (i_s2_rec_dead && i_s2_ev.kind != EV_NOTE) begin
+        want_stop = 1'b1;
+        d_dead = 1'b1;
       end
     end else if (d_rec_used && i_s2_msg_same && i_s2_base.poison) begin
       d_stale = d_stale || (i_s2_ev.kind != EV_NOTE && i_s2_base.done);
@@ -608,10 +617,11 @@ module kh_rel_decide
     end
 
     // NOTICES
-    // Without queue room a notice is owed to the record and posted later by an EV_NOTE.
+    // Without queue room a notice is owed to the record and posted later by an EV_NOTE. The
+    // stop of a dead record is never owed, because the notice would find the record done.
     d_stop = want_stop && i_s2_ev.room;
     d_done = want_done && i_s2_ev.room;
-    d_owe_stop = want_stop && !i_s2_ev.room;
+    d_owe_stop = want_stop && !i_s2_ev.room && !d_dead;
     d_owe_done = want_done && !i_s2_ev.room;
     d_drop_stop = want_done;
   end
@@ -636,11 +646,13 @@ module kh_rel_decide
       o_s3_ecc_uncorrected <= '0;
       o_s3_ecc_valid       <= 1'b0;
       o_s3_poison          <= 1'b0;
+      o_s3_dead            <= 1'b0;
     end else begin
       o_s3_ecc_corrected   <= i_s2_valid ? rpt_corrected : 3'd0;
       o_s3_ecc_uncorrected <= i_s2_valid ? rpt_uncorrected : 3'd0;
       o_s3_ecc_valid       <= i_s2_valid && rpt_uncorrected != '0;
       o_s3_poison          <= i_s2_valid && d_poison;
+      o_s3_dead            <= i_s2_valid && d_dead;
     end
   end
 

@@ -12,6 +12,7 @@ module kh_rel_notes #(
     input logic             i_owe_done,   // done due with no queue room
     input logic             i_drop_stop,  // a done replaces an owed stop
     input logic             i_poison,     // record rebuilt as poisoned
+    input logic             i_dead,       // record written dead, nothing of it is posted
     input logic [REC_W-1:0] i_rec,
 
     // Issue
@@ -45,6 +46,7 @@ module kh_rel_notes #(
       .i_rst_n        (i_rst_n),
       .i_set          (i_poison),
       .i_set_rec      (i_rec),
+      .i_clear        (i_dead),
       .i_live         (i_live),
       .i_has_msg      (i_has_msg),
       .i_msg_rec      (i_msg_rec),
@@ -100,6 +102,10 @@ module kh_rel_notes #(
     end
     owe_stop_nxt = owe_stop_nxt & ~poison_clean;
     owe_done_nxt = owe_done_nxt | poison_clean;
+    if (i_dead) begin
+      owe_stop_nxt[i_rec] = 1'b0;
+      owe_done_nxt[i_rec] = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin

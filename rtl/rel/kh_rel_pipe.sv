@@ -400,6 +400,7 @@ module kh_rel_pipe
   logic                        s3_drop_stop;
   logic                        s3_link;
   logic                        s3_poison;
+  logic                        s3_dead;
   logic           [       2:0] pipe_corrected;
   logic           [       2:0] pipe_uncorrected;
   logic                        pipe_ecc_valid;
@@ -416,6 +417,7 @@ module kh_rel_pipe
   logic           [ REC_W-1:0] s2_msg;
   logic                        s2_match;
   logic                        s2_fenced;
+  logic                        s2_ownerless;
   logic                        s2_sent;
   kh_rel_static_t              s2_sta;
   kh_rel_dyn_t                 s2_dyn;
@@ -450,6 +452,7 @@ module kh_rel_pipe
   logic           [       2:0] s2_track_corrected;
   logic           [       1:0] s2_track_uncorrected;
   logic                        s2_rec_lost;
+  logic                        s2_rec_dead;
   logic                        s2_poison_wait;
   logic           [       1:0] s2_rec_corrected;
   logic           [       1:0] s2_rec_uncorrected;
@@ -507,6 +510,7 @@ module kh_rel_pipe
       .o_s2_msg               (s2_msg),
       .o_s2_match             (s2_match),
       .o_s2_fenced            (s2_fenced),
+      .o_s2_ownerless         (s2_ownerless),
       .o_s2_sent              (s2_sent),
       .o_s2_sta               (s2_sta),
       .o_s2_dyn               (s2_dyn),
@@ -541,6 +545,7 @@ module kh_rel_pipe
       .o_s2_track_corrected   (s2_track_corrected),
       .o_s2_track_uncorrected (s2_track_uncorrected),
       .o_s2_rec_lost          (s2_rec_lost),
+      .o_s2_rec_dead          (s2_rec_dead),
       .o_s2_poison_wait       (s2_poison_wait),
       .o_s2_rec_corrected     (s2_rec_corrected),
       .o_s2_rec_uncorrected   (s2_rec_uncorrected)
@@ -595,6 +600,7 @@ module kh_rel_pipe
       .i_s2_track_corrected  (s2_track_corrected),
       .i_s2_track_uncorrected(s2_track_uncorrected),
       .i_s2_rec_lost         (s2_rec_lost),
+      .i_s2_rec_dead         (s2_rec_dead),
       .i_s2_poison_wait      (s2_poison_wait),
       .i_s2_rec_corrected    (s2_rec_corrected),
       .i_s2_rec_uncorrected  (s2_rec_uncorrected),
@@ -614,6 +620,7 @@ module kh_rel_pipe
       .o_s3_owe_done         (s3_owe_done),
       .o_s3_drop_stop        (s3_drop_stop),
       .o_s3_poison           (s3_poison),
+      .o_s3_dead             (s3_dead),
       .o_s3_ecc_corrected    (pipe_corrected),
       .o_s3_ecc_uncorrected  (pipe_uncorrected),
       .o_s3_ecc_valid        (pipe_ecc_valid),
@@ -717,6 +724,7 @@ module kh_rel_pipe
       .i_owe_done     (s3_owe_done),
       .i_drop_stop    (s3_drop_stop),
       .i_poison       (s3_poison),
+      .i_dead         (s3_dead),
       .i_rec          (s3_rec_idx),
       .o_note_valid   (note_valid),
       .o_note_rec     (note_rec),
@@ -740,6 +748,18 @@ module kh_rel_pipe
   logic [VIX_W-1:0] count_ecc_vi;
   logic             count_ecc_disable;
 
+  // An ownerless entry names no VI, so its free is counted nowhere and the counts stop being
+  // used for any teardown until reset.
+  logic             s3_ownerless_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_ownerless_r <= 1'b0;
+    end else begin
+      s3_ownerless_r <= s2_valid && s2_ownerless;
+    end
+  end
+
   assign td_valid = i_teardown.valid && 32'(i_teardown.vi) < NUM_VI;
   assign td_vi = i_teardown.vi[VIX_W-1:0];
   assign free_vi_ok = 32'(s3_sta.vi) < NUM_VI;
@@ -761,9 +781,10 @@ module kh_rel_pipe
       .o_hold           (count_hold),
       .i_launch         (alloc && alloc_vi_ok),
       .i_launch_vi      (alloc_vi),
-      .i_free_read      (s2_valid && s2_entry),
+      .i_free_read      (s2_valid && s2_entry && !s2_ownerless),
       .i_free_read_vi   (s2_sta.vi[VIX_W-1:0]),
-      .i_free           (s3_free && free_vi_ok),
+      .i_free           (s3_free && free_vi_ok && !s3_ownerless_r),
+      .i_orphan         (s2_valid && s2_entry && s2_ownerless),
       .i_live_nxt       (live_nxt),
       .i_td_valid       (td_valid),
       .i_td_vi          (td_vi),

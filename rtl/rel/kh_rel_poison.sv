@@ -11,6 +11,7 @@ module kh_rel_poison #(
     // Poisoning at write-back
     input logic             i_set,
     input logic [REC_W-1:0] i_set_rec,
+    input logic             i_clear,    // the record of i_set_rec is dead, end its wait
 
     // Entry flops
     input logic [NUM_TRACK-1:0] i_live,
@@ -68,7 +69,7 @@ module kh_rel_poison #(
     if (sample_last_r) begin
       o_clean = armed_r & ~seen_nxt;
     end
-    if (i_set) begin
+    if (i_set || i_clear) begin
       o_clean[i_set_rec] = 1'b0;
     end
   end
@@ -94,7 +95,8 @@ module kh_rel_poison #(
           walk_idx_r <= walk_idx_r + 1'b1;
         end
       end
-      poison_r <= (poison_r & ~o_clean) | (NUM_REC'(i_set) << i_set_rec);
+      poison_r <= (poison_r & ~o_clean & ~(NUM_REC'(i_clear) << i_set_rec)) |
+          (NUM_REC'(i_set) << i_set_rec);
     end
   end
 

@@ -65,6 +65,7 @@ module kh_rel_read
     output logic           [ REC_W-1:0] o_s2_msg,
     output logic                        o_s2_match,
     output logic                        o_s2_fenced,
+    output logic                        o_s2_ownerless,
     output logic                        o_s2_sent,
     output kh_rel_static_t              o_s2_sta,
     output kh_rel_dyn_t                 o_s2_dyn,
@@ -101,6 +102,7 @@ module kh_rel_read
     output logic [       2:0] o_s2_track_corrected,
     output logic [       1:0] o_s2_track_uncorrected,  // at most three words lost
     output logic              o_s2_rec_lost,           // record read uncorrectable
+    output logic              o_s2_rec_dead,           // and its generation copy too
     output logic              o_s2_poison_wait,
     output logic [       1:0] o_s2_rec_corrected,
     output logic [       1:0] o_s2_rec_uncorrected
@@ -214,19 +216,24 @@ module kh_rel_read
 
   // POISONED RECORD
   // A record that cannot be read is rebuilt from its generation copy. It keeps no count and
-  // ends with ECC once no live entry of its message remains.
-  logic        s1_rec_read;
-  logic        s1_rec_lost;
-  kh_rel_msg_t s1_poisoned;
+  // ends with ECC once no live entry of its message remains. With the copy lost as well, the
+  // record is dead: it takes the event's generation and reads as done, so that nothing of it
+  // is posted and only a newer generation starts it afresh.
+  logic               s1_rec_read;
+  logic               s1_rec_lost;
+  logic               s1_rec_dead;
+  logic        [15:0] s1_dead_gen;
+  kh_rel_msg_t        s1_poisoned;
 
   assign s1_rec_read = i_s1_valid && !s1_fwd_wb && !s1_fwd_wb1 && i_s1_rec_valid;
   assign s1_rec_lost = s1_rec_read && i_msg_uncorrectable;
+  assign s1_rec_dead = s1_rec_lost && i_msg_tag_uncorrectable;
 
   always_comb begin
     s1_poisoned           = '0;
-    s1_poisoned.gen       = i_msg_tag_rd.gen;
-    s1_poisoned.done      = i_msg_tag_rd.done;
-    s1_poisoned.stop_sent = i_msg_tag_rd.stop_sent;
+    s1_poisoned.gen       = s1_rec_dead ? s1_dead_gen : i_msg_tag_rd.gen;
+    s1_poisoned.done      = s1_rec_dead || i_msg_tag_rd.done;
+    s1_poisoned.stop_sent = s1_rec_dead || i_msg_tag_rd.stop_sent;
     s1_poisoned.first_err = ST_ECC;
     s1_poisoned.poison    = 1'b1;
   end
@@ -243,6 +250,7 @@ module kh_rel_read
   logic           s1_static_lost;
   logic           s1_dyn_lost;
   logic           s1_track_fail;
+  logic           s1_ownerless;
   kh_rel_static_t s1_from_owner;
 
   assign s1_used = i_s1_valid && i_s1_entry && i_s1_live;
@@ -251,6 +259,9 @@ module kh_rel_read
   assign s1_static_lost = s1_used && i_static_uncorrectable;
   assign s1_dyn_lost = s1_dyn_used && i_dyn_uncorrectable;
   assign s1_track_fail = (s1_static_lost || s1_dyn_lost) && !s1_ecc_failed;
+  // Neither word names the owner, VI, epoch or generation. The entry is then matched on its
+  // index alone and treated as fenced, so it drains as an ECC failure and posts nothing.
+  assign s1_ownerless = s1_static_lost && i_owner_uncorrectable;
 
   always_comb begin
     s1_from_owner              = '0;
@@ -281,6 +292,7 @@ module kh_rel_read
 
   assign s1_ev = i_s1_ev;
   assign s1_sta = i_static_uncorrectable ? s1_from_owner : i_static_rd;
+  assign s1_dead_gen = i_s1_entry ? s1_sta.msg_gen : s1_ev.gen;
   assign s1_dyn = (i_s1_fresh || i_dyn_uncorrectable) ? DYN_FRESH : i_dyn_rd;
   // An expired copy never left, so the copy before it is the last one out. A lost departure
   // word counts from now for the timeout and the drain, which can only delay them.
@@ -319,13 +331,17 @@ module kh_rel_read
   logic               s2_rd_eq_count_fin;
   logic        [15:0] s2_gen;
   logic               s2_rd_rec_lost;
+  logic               s2_rd_rec_dead;
   logic        [ 1:0] s2_rd_rec_corrected;
   logic        [ 1:0] s2_rd_rec_uncorrected;
 
   always_ff @(posedge i_clk) begin
     o_s2_ev <= s1_ev;
-    o_s2_match <= i_s1_live && (s1_ev.kind == EV_POP || s1_sta.gen == s1_ev.tag.gen);
-    o_s2_fenced <= 32'(s1_sta.vi) < NUM_VI && i_epoch[s1_sta.vi[VIX_W-1:0]] != s1_sta.epoch;
+    o_s2_match <= i_s1_live && (s1_ev.kind == EV_POP || s1_ownerless ||
+                                s1_sta.gen == s1_ev.tag.gen);
+    o_s2_fenced <= s1_ownerless ||
+        (32'(s1_sta.vi) < NUM_VI && i_epoch[s1_sta.vi[VIX_W-1:0]] != s1_sta.epoch);
+    o_s2_ownerless <= s1_ownerless;
     o_s2_sta <= s1_sta;
     o_s2_dyn <= s1_dyn;
     o_s2_path <= i_path_rd;
@@ -366,6 +382,7 @@ module kh_rel_read
     o_s2_track_uncorrected <= 2'(s1_static_lost && !s1_ecc_failed) +
         2'(s1_static_lost && !s1_ecc_failed && i_owner_uncorrectable) + 2'(s1_dyn_lost);
     s2_rd_rec_lost <= s1_rec_lost;
+    s2_rd_rec_dead <= s1_rec_dead;
     s2_rd_rec_corrected <= {1'b0, s1_rec_read && i_msg_corrected} +
         {1'b0, s1_rec_lost && i_msg_tag_corrected};
     s2_rd_rec_uncorrected <= {1'b0, s1_rec_lost} + {1'b0, s1_rec_lost && i_msg_tag_uncorrectable};
@@ -406,6 +423,7 @@ module kh_rel_read
 
   // A record forwarded from the write stage replaces the read, which then reports nothing
   assign o_s2_rec_lost = s2_rd_rec_lost && !s2_fwd;
+  assign o_s2_rec_dead = s2_rd_rec_dead && !s2_fwd;
   assign o_s2_rec_corrected = s2_fwd ? 2'd0 : s2_rd_rec_corrected;
   assign o_s2_rec_uncorrected = s2_fwd ? 2'd0 : s2_rd_rec_uncorrected;
 

@@ -88,6 +88,7 @@ class Entry:
         self.launch_time = launch_time
         self.fenced = False
         self.ecc_end = None  # fenced and failed with ECC: freed no earlier than this
+        self.ownerless = False  # static word and owner copy both lost: fenced, any generation
         self.lost = None  # "static" or "dynamic": a tracking word of the entry cannot be read
         self.ecc_wait = False  # failed with ECC, waits for its resend to leave
         self.path_lost = False  # the path word cannot be read, so the resend avoids any path
@@ -143,7 +144,8 @@ class RelModel:
     def offer(self, index, gen):
         self.check(index not in self.live, f"offered live index {index}")
         want = self.gen_next.get(index, 0)
-        self.check(gen == want, f"index {index} offered with gen {gen}, expected {want}")
+        self.check(want is None or gen == want,
+                   f"index {index} offered with gen {gen}, expected {want}")
 
     def launch_first(self, entry):
         self.check(entry.index not in self.live, f"allocation of live index {entry.index}")
@@ -163,9 +165,18 @@ class RelModel:
         """A tracking word of a live entry is uncorrectable from now on."""
         self.live[index].lost = word
 
-    def msg_lost(self, key):
-        """The record of an open message is uncorrectable from now on."""
+    def msg_lost(self, key, dead=False):
+        """The record of an open message is uncorrectable from now on, and with dead set its
+        generation copy too, so that nothing more of the message is counted or posted."""
         self.messages[key]["lost"] = True
+        self.messages[key]["dead"] = dead
+
+    def ownerless(self, index):
+        """The static word and the owner copy of a live entry are both uncorrectable."""
+        entry = self.live[index]
+        entry.lost = "static"
+        entry.ownerless = True
+        entry.fenced = True
 
     def lost_read(self, entry, time, answer=False):
         """An event reads an entry whose tracking word is lost: the packet fails with ECC and
@@ -529,7 +540,8 @@ class RelModel:
             else:
                 self.check(False, f"unexpected completion of {index} in {entry.state}")
         del self.live[index]
-        self.gen_next[index] = (entry.gen + 1) & 0xFFFF
+        # An ownerless entry gives its index back with whatever generation its word decoded to
+        self.gen_next[index] = None if entry.ownerless else (entry.gen + 1) & 0xFFFF
         entry.done = True
         entry.done_time = time
         entry.status = status
@@ -537,7 +549,9 @@ class RelModel:
             self.completions.append(entry)
             if entry.kind == OWN_CHUNK and status != ST_OK:
                 self.aborts.append((entry.chan & 0xFF, entry.msg[0], entry.msg[1], status))
-            if entry.msg is not None:
+            if entry.msg is not None and self.messages[entry.msg].get("dead"):
+                self.ctr[CTR_STALE_ANSWER] += 1
+            elif entry.msg is not None:
                 rec = self.messages[entry.msg]
                 if entry.kind in (OWN_MSG, OWN_SERVED):
                     rec["statuses"].append(status)

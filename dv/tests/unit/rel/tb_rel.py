@@ -8,7 +8,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from rel_model import (ANSWER, CFG, CHAN_DONE, CHUNK_ABORT, CTR_ANSWER_DROPPED, DEPART, FINAL,
+from rel_model import (ANSWER, CFG, CHAN_DONE, CHUNK_ABORT, CTR_ANSWER_DROPPED, CTR_STALE_ANSWER,
+                       DEPART, FINAL,
                        LAUNCH, MSG_DONE,
                        MSG_REF, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE,
                        NUM_COUNTERS, OFFER, OWN_CHUNK, OWN_MSG,
@@ -265,7 +266,7 @@ class Env:
         model = self.model
         self.offers_seen.add(index)
         entry = model.live.get(index)
-        if entry is not None and ((entry.gen + 1) & 0xFFFF) == gen:
+        if entry is not None and (entry.ownerless or ((entry.gen + 1) & 0xFFFF) == gen):
             model.check(entry.kind != OWN_PKT or entry.fenced,
                         f"packetizer entry {index} freed with no chan_done")
             freed = model.complete(index, None, self.now(), None)
@@ -386,6 +387,8 @@ class Env:
     def apply_final(self, fields):
         rec = self.model.messages.setdefault((fields["slot"], fields["gen"]), self.model.new_msg())
         rec["final"] = fields["count"]
+        if rec.get("dead"):
+            self.model.ctr[CTR_STALE_ANSWER] += 1
 
     def apply_chunk(self, fields):
         rec = self.model.messages.setdefault((fields["slot"], fields["gen"]), self.model.new_msg())

@@ -2,9 +2,10 @@
 
 import cocotb
 
-from rel_model import (CFG, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE, OWN_MSG,
-                       OWN_PKT, ST_FAULT, ST_FULL, ST_OK, ST_PROT, ST_TIMEOUT, TAG, pack, unpack)
-from tb_rel import INC, NUM_TRACK, RESEND_BOUND, Env
+from rel_model import (CFG, CTR_NACK_RX, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE,
+                       OWN_MSG, OWN_PKT, OWN_SERVED, ST_FAULT, ST_FULL, ST_OK, ST_PROT, ST_TIMEOUT,
+                       TAG, pack, unpack)
+from tb_rel import INC, NUM_MSG, NUM_TRACK, RESEND_BOUND, Env
 
 DIRECTED_CFG = {"timeout": 600, "backoff_base": 300, "backoff_max": 2, "retry_limit": 4,
                 "drain": 2000}
@@ -635,6 +636,35 @@ async def teardown_drain(dut):
     assert not env.chan_done, env.chan_done
     await env.run(100)
     await env.collect_all_tags()
+    env.check_counters()
+
+
+@cocotb.test()
+async def nack_stale_ok(dut):
+    """NACK STALE answers a READ_RESP whose read is no longer open, and there is no STALE
+    status. A served READ_RESP and a channel packet NACKed STALE on their only copy each finish
+    with OK within 20 cycles: the served job's record is done with OK and gets no stop, the
+    channel becomes ACKED, and both NACKs count in NACK_RX."""
+    env = directed_env(dut, 50)
+    await env.start()
+    slot = NUM_MSG + 1
+    (s_index, s_gen), = await take_tags(env, 1, "tx")
+    env.launch(s_index, s_gen, OWN_SERVED, 2, 0, 0, (slot, 1))
+    env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": 1})
+    (p_index, p_gen), = await take_tags(env, 1, "pkt")
+    env.launch(p_index, p_gen, OWN_PKT, 2, 0, 0)
+    await wait_departed(env, [(s_index, s_gen, 0), (p_index, p_gen, 0)])
+    env.answer(20, s_index, s_gen, 0, nack=1, code=NACK_STALE)
+    env.answer(20, p_index, p_gen, 0, nack=1, code=NACK_STALE)
+    nack_at = env.cycle + 20
+    await env.run_until(lambda: env.msg_done and env.chan_done, 200)
+    assert env.msg_done == [(slot, 1, ST_OK)], env.msg_done
+    assert nack_at <= env.msg_done_at[(slot, 1)] <= nack_at + 20
+    assert not env.msg_stop, env.msg_stop
+    code, entry = chan_result(env, 2, 0)
+    assert code == ST_OK and nack_at <= entry.done_time <= nack_at + 20, (code, entry.done_time)
+    await env.run(100)
+    assert env.ctr.get(CTR_NACK_RX, 0) == 2, env.ctr
     env.check_counters()
 
 

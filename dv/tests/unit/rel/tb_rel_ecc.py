@@ -511,6 +511,93 @@ async def msg_ecc_double(dut):
 
 
 @cocotb.test()
+async def track_ecc_ownerless(dut):
+    """Two flipped bits in the static word and two in the owner copy of a channel packet and of
+    a message packet. Each is reported once with ECC_RAM_REL_TRACK, its answer is stale, and
+    the entry is freed no earlier than DRAIN after the read with no channel completion, no
+    message unit and no stop. A teardown of the channel packet's VI then waits for every entry
+    live at its start and ends once they are freed."""
+    env = EccEnv(dut, seed=55)
+    await env.start()
+    slot = 8
+    pkts = await launch_pkts(env, 3, [0, 1])
+    msg = await launch_wait(env, 1, slot, 2)
+    for index in (pkts[0][0], msg[0][0]):
+        flip_store(dut, "u_static_ram", index, [1, 9])
+        flip_store(dut, "u_owner_ram", index, [2, 7])
+        env.model.ownerless(index)
+    ack_all(env, pkts + msg, spacing=3, start=2)
+    env.push(env.final_q, 30, {"slot": slot, "gen": 1, "count": 2})
+    read_at = env.cycle + 2
+    frees = {}
+    while pkts[0][0] not in frees or msg[0][0] not in frees:
+        assert env.cycle - read_at < env.cfg["drain"] + 600, f"watchdog: frees {frees}"
+        await env.step()
+        pipe = dut.u_pipe
+        if int(pipe.o_free_valid.value):
+            frees.setdefault(int(pipe.o_free.value) >> 16, env.cycle)
+    for index in (pkts[0][0], msg[0][0]):
+        assert frees[index] >= read_at + env.cfg["drain"], f"entry {index} freed at {frees}"
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_TRACK, pkts[0][0], 0),
+                                        (ECC_RAM_REL_TRACK, msg[0][0], 0)], env.reports
+    assert env.totals()[1] == 4, f"ECC reports {env.reports}"
+    assert [(key, code) for key, code, _ in env.chan_done] == [((3, 1), ST_OK)], env.chan_done
+    await env.run(300)
+    assert not env.msg_done and not env.msg_stop, (env.msg_done, env.msg_stop)
+
+    # The freed entry's VI count stays one high, so a teardown of it waits for every entry
+    # live at its start instead
+    other = await launch_pkts(env, 5, [0])
+    env.teardown_vi = 3
+    await env.step()
+    at_teardown = list(env.model.open_entries())
+    assert at_teardown, "no entry live at the teardown"
+    env.answer(200, *other[0], 0)
+    await watch_busy(env, lambda: [e for e in at_teardown if e.expect is None])
+    await finish(env)
+
+
+@cocotb.test()
+async def msg_ecc_dead(dut):
+    """Two flipped bits in an open message's record and two in its generation copy. The record
+    is reported once with ECC_RAM_REL_MSG and written dead under the generation of the event
+    that read it: one stop, no done, and every packet of it is stale, though the final count
+    had come before the loss. The slot then completes a new generation with OK."""
+    env = EccEnv(dut, seed=56)
+    await env.start()
+    slot = 9
+    msg = await launch_wait(env, 1, slot, 4)
+    env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": 4})
+    await env.run(20)
+    flip_store(dut, "u_msg_ram", slot, [0, 11])
+    flip_store(dut, "u_msg_tag_ram", slot, [2, 5])
+    env.model.msg_lost((slot, 1), dead=True)
+    env.answer(2, *msg[0], 0)
+    env.answer(4, *msg[1], 0)
+    env.answer(100, *msg[2], 0)
+    env.answer(300, *msg[3], 0)
+    await env.run(1500)
+
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_MSG, slot, 0)], f"ECC reports {env.reports}"
+    assert env.totals()[1] == 2, f"ECC reports {env.reports}"
+    assert not env.msg_done, env.msg_done
+    assert env.msg_stop == [(slot, 1)], env.msg_stop
+
+    again = []
+    for _ in range(2):
+        def take(index, gen):
+            env.launch(index, gen, OWN_MSG, 1, len(again), msg=(slot, 2), delay=1)
+            again.append((index, gen))
+        env.tag_want["pkt"].append(take)
+    await env.run_until(lambda: len(again) == 2 and not env.launch_q and not env.depart_q, 100)
+    ack_all(env, again, spacing=2, start=3)
+    env.push(env.final_q, 10, {"slot": slot, "gen": 2, "count": 2})
+    await env.run_until(lambda: env.msg_done, 500)
+    assert env.msg_done == [(slot, 2, ST_OK)], env.msg_done
+    await finish(env)
+
+
+@cocotb.test()
 async def depart_path_ecc_single(dut):
     """One flipped bit in a departure word and in a path word of two lost copies: both resends
     come on time with the right path to avoid, and the reads are counted as corrected."""
