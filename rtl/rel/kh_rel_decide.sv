@@ -23,6 +23,7 @@ module kh_rel_decide
     input logic [REC_W-1:0] i_s2_msg,
     input logic i_s2_match,
     input logic i_s2_fenced,
+    input logic i_s2_sent,  // a copy of the entry has left
     input kh_rel_static_t i_s2_sta,
     input kh_rel_dyn_t i_s2_dyn,
     input logic [PATH_W-1:0] i_s2_path,
@@ -56,6 +57,7 @@ module kh_rel_decide
     input logic [2:0] i_s2_track_corrected,
     input logic [1:0] i_s2_track_uncorrected,
     input logic i_s2_rec_lost,
+    input logic i_s2_rec_dead,
     input logic i_s2_poison_wait,
     input logic [1:0] i_s2_rec_corrected,
     input logic [1:0] i_s2_rec_uncorrected,
@@ -77,6 +79,7 @@ module kh_rel_decide
     output logic                        o_s3_owe_done,   // done due with no queue room
     output logic                        o_s3_drop_stop,  // a done replaces an owed stop
     output logic                        o_s3_poison,     // record rebuilt as poisoned
+    output logic                        o_s3_dead,       // record written dead
 
     // ECC report of the tracking and message reads
     output logic [ 2:0] o_s3_ecc_corrected,
@@ -147,6 +150,7 @@ module kh_rel_decide
   logic                       d_abort;
   kh_status_e                 d_status;
   logic                       d_poison;
+  logic                       d_dead;
   logic                       d_rec_used;
   logic                       d_older_drop;  // an older departure DRAIN old is forgotten
 
@@ -156,7 +160,7 @@ module kh_rel_decide
     logic nack_apply;
     logic older_check;
     kh_status_e nack_result;
-    logic fence_free;
+    logic fenced;
     logic stopped;
     logic drain_wait;
     logic [TIME_W-1:0] drain_deadline;
@@ -197,6 +201,7 @@ module kh_rel_decide
     d_abort = 1'b0;
     d_status = ST_OK;
     d_poison = 1'b0;
+    d_dead = 1'b0;
     d_rec_used = 1'b0;
     d_older_drop = 1'b0;
 
@@ -204,7 +209,7 @@ module kh_rel_decide
     fin_now = 1'b0;
     nack_apply = 1'b0;
     older_check = 1'b0;
-    fence_free = 1'b0;
+    fenced = i_s2_entry && i_s2_fenced && (i_s2_match || i_s2_track_fail);
     fin_status = ST_OK;
     msg_count = 1'b0;
     msg_final = 1'b0;
@@ -212,7 +217,7 @@ module kh_rel_decide
     done_now = 1'b0;
     want_stop = 1'b0;
     want_done = 1'b0;
-    stopped = i_s2_msg_same && i_s2_base.first_err != ST_OK;
+    stopped = fenced || (i_s2_msg_same && i_s2_base.first_err != ST_OK);
     code_status = nack_status(i_s2_ev.code);
     nack_result = (i_s2_ev.code == NACK_STALE) ? ST_OK : code_status;
 
@@ -220,17 +225,11 @@ module kh_rel_decide
     // An entry whose tracking word cannot be read fails with ECC whatever the event was.
     if (i_s2_track_fail) begin
       d_stale = i_s2_ev.kind == EV_ANS;
-      if (i_s2_fenced) begin
-        fence_free = 1'b1;
-      end
     end else begin
       case (i_s2_ev.kind)
         EV_ANS: begin
           if (!i_s2_match) begin
             d_stale = 1'b1;
-          end else if (i_s2_fenced) begin
-            d_stale = 1'b1;
-            fence_free = 1'b1;
           end else if (i_s2_dyn.status == ST_ECC) begin
             // The tag match may come from a bad word, so an ECC failure stays one
             d_stale = 1'b1;
@@ -293,61 +292,59 @@ module kh_rel_decide
         end
 
         EV_POP: begin
-          if (i_s2_fenced) begin
-            fence_free = 1'b1;
-          end else begin
-            older_check = i_s2_match;
-            case (i_s2_dyn.state)
-              ES_WAIT: begin
-                if (!i_s2_wait_expired) begin
-                  d_hold = 1'b1;
-                  d_deadline = i_s2_wait_deadline;
-                end else begin
-                  d_timeout = 1'b1;
-                  d_rpt_valid = 1'b1;
-                  d_rpt = '{timeout: 1'b1, path: i_s2_path};
-                  if (stopped || i_s2_last_try) begin
-                    d_exhausted = !stopped;
-                    fin = 1'b1;
-                    fin_status = ST_TIMEOUT;
-                  end else begin
-                    d_resend = 1'b1;
-                  end
-                end
-              end
-              ES_BACKOFF: begin
-                if (!i_s2_deadline_expired) begin
-                  d_hold = 1'b1;
-                end else if (stopped) begin
+          // A fenced entry finishes at its first pop once a copy has left, and then waits
+          // out the drain like any other. In RESEND it waits for the departure or cancel.
+          older_check = i_s2_match;
+          case (i_s2_dyn.state)
+            ES_WAIT: begin
+              if (!i_s2_wait_expired && !(fenced && i_s2_sent)) begin
+                d_hold = 1'b1;
+                d_deadline = i_s2_wait_deadline;
+              end else begin
+                d_timeout = 1'b1;
+                d_rpt_valid = 1'b1;
+                d_rpt = '{timeout: 1'b1, path: i_s2_path};
+                if (stopped || i_s2_last_try) begin
+                  d_exhausted = !stopped;
                   fin = 1'b1;
-                  fin_status = i_s2_dyn.status;
+                  fin_status = ST_TIMEOUT;
                 end else begin
                   d_resend = 1'b1;
                 end
               end
-              ES_DRAIN: begin
-                if (!i_s2_deadline_expired) begin
-                  d_hold = 1'b1;
-                end else if (i_s2_dyn.status == ST_ECC && i_s2_resend_out) begin
-                  // The lost word forgot this resend. Look again a slot later, and its
-                  // departure will move the end.
-                  d_dyn.deadline = i_s2_retry_deadline;
-                  d_dyn_we = 1'b1;
-                  d_hold = 1'b1;
-                  d_deadline = i_s2_retry_deadline;
-                end else begin
-                  fin_now = 1'b1;
-                  fin_status = i_s2_dyn.status;
-                end
+            end
+            ES_BACKOFF: begin
+              if (!i_s2_deadline_expired && !fenced) begin
+                d_hold = 1'b1;
+              end else if (stopped) begin
+                fin = 1'b1;
+                fin_status = i_s2_dyn.status;
+              end else begin
+                d_resend = 1'b1;
               end
-              default: ;
-            endcase
-          end
+            end
+            ES_DRAIN: begin
+              if (!i_s2_deadline_expired) begin
+                d_hold = 1'b1;
+              end else if (i_s2_dyn.status == ST_ECC && i_s2_resend_out) begin
+                // The lost word forgot this resend. Look again a slot later, and its
+                // departure will move the end.
+                d_dyn.deadline = i_s2_retry_deadline;
+                d_dyn_we = 1'b1;
+                d_hold = 1'b1;
+                d_deadline = i_s2_retry_deadline;
+              end else begin
+                fin_now = 1'b1;
+                fin_status = i_s2_dyn.status;
+              end
+            end
+            default: ;
+          endcase
         end
 
         EV_DEPART: begin
           if (i_s2_match && i_s2_dyn.state == ES_DRAIN && i_s2_dyn.status == ST_ECC &&
-              !i_s2_fenced && !i_s2_ev.expired && i_s2_depart_later) begin
+              !i_s2_ev.expired && i_s2_depart_later) begin
             // A copy of an ECC failure that leaves after the failure moves the drain end
             d_dyn.last_depart = i_s2_ev.time_stamp;
             d_dyn.deadline = i_s2_drain_deadline;
@@ -355,9 +352,7 @@ module kh_rel_decide
             d_hold = 1'b1;
           end else if (i_s2_match && i_s2_dyn.state == ES_RESEND &&
                        i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-            if (i_s2_fenced) begin
-              fence_free = 1'b1;
-            end else if (i_s2_ev.expired) begin
+            if (i_s2_ev.expired) begin
               fin = 1'b1;
               fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC : ST_TIMEOUT;
               d_dyn.last_unsent = 1'b1;
@@ -380,6 +375,8 @@ module kh_rel_decide
               end else if (i_s2_dyn.nack_held) begin
                 nack_apply  = 1'b1;
                 nack_result = i_s2_dyn.status;
+              end else if (fenced) begin
+                fin = 1'b1;
               end else begin
                 d_dyn.state = ES_WAIT;
                 d_hold = 1'b1;
@@ -391,15 +388,11 @@ module kh_rel_decide
 
         EV_CANCEL: begin
           if (i_s2_match && i_s2_dyn.state == ES_RESEND && i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-            if (i_s2_fenced) begin
-              fence_free = 1'b1;
-            end else begin
-              fin = 1'b1;
-              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
-                  i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
-              d_dyn.last_unsent = 1'b1;
-              d_dyn.nack_held = 1'b0;
-            end
+            fin = 1'b1;
+            fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
+                i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
+            d_dyn.last_unsent = 1'b1;
+            d_dyn.nack_held = 1'b0;
           end
         end
 
@@ -419,7 +412,7 @@ module kh_rel_decide
             d_msg_we   = 1'b1;
             d_rec.done = 1'b1;
             want_done  = 1'b1;
-          end else if (i_s2_msg_same) begin
+          end else if (i_s2_msg_same && !i_s2_rec_dead) begin
             want_done = i_s2_base.done;
             want_stop = !i_s2_base.done;
           end
@@ -488,12 +481,11 @@ module kh_rel_decide
     // stopped. An ECC failure cannot tell when its last copy left, so it drains from now.
     // An answer that finds a resend not yet left leaves the entry waiting for that copy, as for
     // an ACK seen. A lost dynamic word reads as WAIT, so it always drains from now.
-    if (i_s2_track_fail && !i_s2_fenced && i_s2_ev.kind == EV_ANS &&
-        i_s2_dyn.state == ES_RESEND) begin
+    if (i_s2_track_fail && i_s2_ev.kind == EV_ANS && i_s2_dyn.state == ES_RESEND) begin
       d_dyn.status = ST_ECC;
       d_dyn_we = 1'b1;
       msg_err = ST_ECC;
-    end else if (i_s2_track_fail && !i_s2_fenced) begin
+    end else if (i_s2_track_fail) begin
       d_dyn = '0;
       d_dyn.state = ES_DRAIN;
       d_dyn.status = ST_ECC;
@@ -512,7 +504,7 @@ module kh_rel_decide
       d_deadline = drain_deadline;
       msg_err = fin_status;
     end else if ((fin || fin_now) && i_s2_sta.owner.kind == OWN_CHUNK && fin_status != ST_OK &&
-                 !i_s2_ev.abort_room) begin
+                 !i_s2_ev.abort_room && !fenced) begin
       // A failed READ_REQ with no room for its chunk abort keeps its entry, and the timer tries
       // again a slot later. The message takes the error now, so its stop is not held back.
       d_dyn.state = ES_DRAIN;
@@ -551,12 +543,20 @@ module kh_rel_decide
       endcase
     end
 
-    if (fence_free) begin
-      d_free   = 1'b1;
-      d_finish = 1'b0;
-      d_dyn_we = 1'b0;
-      d_hold   = 1'b0;
-      d_abort  = 1'b0;
+    // FENCED ENTRY
+    // Its answers are stale and it posts nothing to its owner, its message or the path health.
+    if (fenced) begin
+      d_stale = d_stale || i_s2_ev.kind == EV_ANS;
+      d_ack = 1'b0;
+      d_nack = 1'b0;
+      d_rpt_valid = 1'b0;
+      d_timeout = 1'b0;
+      d_exhausted = 1'b0;
+      d_chan_valid = 1'b0;
+      d_abort = 1'b0;
+      d_log_valid = 1'b0;
+      msg_count = 1'b0;
+      msg_err = ST_OK;
     end
 
     // A lost departure word is replaced for good by the time in the dynamic word
@@ -565,20 +565,25 @@ module kh_rel_decide
       if (!d_dyn.resent) begin
         d_dyn.last_depart = i_s2_now;
       end
-      d_dyn_we = !fence_free;
+      d_dyn_we = 1'b1;
     end
 
     // MESSAGE RECORD
     // A lost record is written back whole as poisoned, and a poisoned one takes no count.
     d_rec_used = (i_s2_has_msg && (msg_count || msg_final || msg_err != ST_OK)) ||
         i_s2_ev.kind == EV_NOTE;
+    // A dead record names no generation of its own. An owed notice drops it unwritten, and
+    // any other event writes it with the event's generation and posts only a stop.
     if (d_rec_used && i_s2_rec_lost && !i_s2_msg_newer) begin
-      d_msg_we = 1'b1;
+      d_msg_we = !(i_s2_rec_dead && i_s2_ev.kind == EV_NOTE);
       d_stale  = d_stale || (i_s2_ev.kind != EV_NOTE && (!i_s2_msg_same || i_s2_base.done));
       d_poison = !i_s2_base.done;
       if (!i_s2_base.done && !i_s2_base.stop_sent) begin
         d_rec.stop_sent = 1'b1;
         want_stop = 1'b1;
+      end else if (i_s2_rec_dead && i_s2_ev.kind != EV_NOTE) begin
+        want_stop = 1'b1;
+        d_dead = 1'b1;
       end
     end else if (d_rec_used && i_s2_msg_same && i_s2_base.poison) begin
       d_stale = d_stale || (i_s2_ev.kind != EV_NOTE && i_s2_base.done);
@@ -612,10 +617,11 @@ module kh_rel_decide
     end
 
     // NOTICES
-    // Without queue room a notice is owed to the record and posted later by an EV_NOTE.
+    // Without queue room a notice is owed to the record and posted later by an EV_NOTE. The
+    // stop of a dead record is never owed, because the notice would find the record done.
     d_stop = want_stop && i_s2_ev.room;
     d_done = want_done && i_s2_ev.room;
-    d_owe_stop = want_stop && !i_s2_ev.room;
+    d_owe_stop = want_stop && !i_s2_ev.room && !d_dead;
     d_owe_done = want_done && !i_s2_ev.room;
     d_drop_stop = want_done;
   end
@@ -640,11 +646,13 @@ module kh_rel_decide
       o_s3_ecc_uncorrected <= '0;
       o_s3_ecc_valid       <= 1'b0;
       o_s3_poison          <= 1'b0;
+      o_s3_dead            <= 1'b0;
     end else begin
       o_s3_ecc_corrected   <= i_s2_valid ? rpt_corrected : 3'd0;
       o_s3_ecc_uncorrected <= i_s2_valid ? rpt_uncorrected : 3'd0;
       o_s3_ecc_valid       <= i_s2_valid && rpt_uncorrected != '0;
       o_s3_poison          <= i_s2_valid && d_poison;
+      o_s3_dead            <= i_s2_valid && d_dead;
     end
   end
 
