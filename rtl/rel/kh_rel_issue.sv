@@ -78,8 +78,10 @@ module kh_rel_issue
   // hold is computed. A flit that kh_fmt left waiting is taken instead of one of these.
   localparam int ANS_PAST_NET = 4;
   // Resends requested and not yet departed or cancelled are capped, so their departures
-  // always fit the queue however long answers keep the pipeline busy.
-  localparam int RESEND_LIMIT = 8;
+  // always fit the queue however long answers keep the pipeline busy. A WRITE resend holds its
+  // place for about 300 cycles at line rate (200-cycle source read, 64 staged flits and its own
+  // 17), so 24 keep 17-flit copies leaving back to back.
+  localparam int RESEND_LIMIT = 24;
   localparam int DEP_DEPTH = RESEND_LIMIT;
   localparam int RESEND_CNT_W = $clog2(RESEND_LIMIT + 1);
   // Refused cycles before a boost. Under a stream of answers the pops get one slot in 16,

@@ -5,8 +5,8 @@ package kh_tx_pkg;
   localparam int unsigned PKT_SHIFT = 10;  // 1 KiB packets at the destination
   localparam int unsigned CHUNK_SHIFT = 16;  // 64 KiB read chunks at the local VA
   localparam int unsigned NUM_W = 24;  // packet or chunk number
-  localparam int unsigned LB_DEPTH = 256;  // landing buffer beats
-  localparam int unsigned LB_W = 8;
+  localparam int unsigned LB_DEPTH = 512;  // landing buffer beats
+  localparam int unsigned LB_W = 9;
 
   // Entry kinds
   typedef enum logic [1:0] {
@@ -116,5 +116,17 @@ package kh_tx_pkg;
     logic [RTAG_GEN_W-1:0]   chunk_gen;
     logic [NUM_W-1:0]        number;
   } kh_tx_event_t;
+
+  // Landed packet handed from the launch stage to the rotator
+  typedef struct packed {
+    logic            skip;
+    logic [LB_W-1:0] base;
+    logic [4:0]      nsrc;   // source lines in the landing buffer
+    logic [4:0]      nout;   // payload beats
+    logic            prime;  // first source line only primes the rotator
+    logic [5:0]      rot;
+    logic [5:0]      lo;
+    logic [5:0]      hi;
+  } kh_tx_read_job_t;
 
 endpackage

@@ -73,7 +73,7 @@ module kh_tx_sched
 );
 
   localparam int RC_W = $clog2(NUM_RCHUNK);
-  localparam int RESEND_DEPTH = 8;  // kh_rel caps the resends in flight at 8
+  localparam int RESEND_DEPTH = 24;  // kh_rel caps the resends in flight at 24
 
   // RESEND INTAKE
   // Every resend is taken in the cycle kh_rel offers it and stamped with that cycle, which kh_net

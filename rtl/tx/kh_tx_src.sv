@@ -1,4 +1,4 @@
-// Source reads, landing buffer, launch decisions and the byte rotator.
+// Source reads, landing buffer and launch decisions.
 module kh_tx_src
   import kh_pkg::*;
   import kh_tx_pkg::*;
@@ -55,30 +55,21 @@ module kh_tx_src
 
   localparam int QUEUE_DEPTH = 32;  // packets between read issue and launch
   localparam int Q_W = $clog2(QUEUE_DEPTH);
-  localparam int RESEND_DEPTH = 4;  // resends and cancels, which pass the new packets
+  // Resends and cancels pass the new packets. A resend holds its slot from its first burst to
+  // its launch, about one longest source read, so 16 slots keep 17-flit copies at line rate
+  // through a 200-cycle read.
+  localparam int RESEND_DEPTH = 16;
   localparam int RQ_W = $clog2(RESEND_DEPTH);
   localparam int NUM_SLOT = QUEUE_DEPTH + RESEND_DEPTH;  // resend slots follow the queue slots
   localparam int SLOT_W = $clog2(NUM_SLOT);
-  localparam int RESERVE = MAX_PKT_FLITS;  // landing lines new packets leave to one resend
+  localparam int RESERVE = RESEND_DEPTH * MAX_PKT_FLITS;  // landing lines kept from new packets
   localparam int RETRY_DEPTH = 4;
-  localparam int BEAT_DEPTH = 4;
   localparam int ENT_W = $clog2(NUM_ENT);
 
   typedef struct packed {
     kh_tx_plan_t       plan;
     logic [TIME_W-1:0] due;
   } retry_t;
-
-  typedef struct packed {
-    logic            skip;
-    logic [LB_W-1:0] base;
-    logic [4:0]      nsrc;   // source lines in the landing buffer
-    logic [4:0]      nout;   // payload beats
-    logic            prime;  // first source line only primes the rotator
-    logic [5:0]      rot;
-    logic [5:0]      lo;
-    logic [5:0]      hi;
-  } read_job_t;
 
   // INTAKE
   logic                     retry_valid;
@@ -269,19 +260,22 @@ module kh_tx_src
       .o_lost_addr()
   );
 
-  kh_fifo #(
+  kh_fifo_ram #(
       .WIDTH($bits(kh_tx_plan_t)),
       .DEPTH(RESEND_DEPTH)
   ) u_resend_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rq_push),
-      .o_ready(rq_in_ready),
-      .i_data (cur_r),
-      .o_valid(rq_valid),
-      .i_ready(rq_pop),
-      .o_data (rq_head),
-      .o_count(rq_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (rq_push),
+      .o_ready    (rq_in_ready),
+      .i_data     (cur_r),
+      .o_valid    (rq_valid),
+      .i_ready    (rq_pop),
+      .o_data     (rq_head),
+      .o_count    (rq_count),
+      .o_corrected(),
+      .o_lost     (),
+      .o_lost_addr()
   );
 
   // LANDING
@@ -358,33 +352,33 @@ module kh_tx_src
 
   // LAUNCH DECISION AT THE QUEUE HEAD
   // A landed resend or cancel goes ahead of the queue head.
-  logic         [SLOT_W-1:0] hs;
-  logic         [SLOT_W-1:0] rs_slot;
-  logic                      rs_ready;
-  logic                      main_ready;
-  logic                      pick_resend;
-  logic                      h_pop;
-  kh_tx_plan_t               h_plan;
-  logic                      h_ready;
-  logic                      h_stop;
-  logic                      h_payload;
-  logic                      h_fault;
-  logic                      h_retry;
-  logic                      h_read_req;
-  logic                      desc_room;
-  logic                      reader_room;
-  logic                      cancel_room;
-  logic                      retry_room;
+  logic            [SLOT_W-1:0] hs;
+  logic            [SLOT_W-1:0] rs_slot;
+  logic                         rs_ready;
+  logic                         main_ready;
+  logic                         pick_resend;
+  logic                         h_pop;
+  kh_tx_plan_t                  h_plan;
+  logic                         h_ready;
+  logic                         h_stop;
+  logic                         h_payload;
+  logic                         h_fault;
+  logic                         h_retry;
+  logic                         h_read_req;
+  logic                         desc_room;
+  logic                         reader_room;
+  logic                         cancel_room;
+  logic                         retry_room;
 
-  logic                      desc_push;
-  kh_tx_desc_t               desc_in;
-  logic                      job_push;
-  read_job_t                 job_in;
-  logic                      cancel_push;
-  logic                      retry_push;
-  retry_t                    retry_in;
-  logic                      event_push;
-  kh_tx_event_t              event_in;
+  logic                         desc_push;
+  kh_tx_desc_t                  desc_in;
+  logic                         job_push;
+  kh_tx_read_job_t              job_in;
+  logic                         cancel_push;
+  logic                         retry_push;
+  retry_t                       retry_in;
+  logic                         event_push;
+  kh_tx_event_t                 event_in;
 
   assign rs_slot = SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rq_rd_ptr_r);
   assign rs_ready = rq_valid && q_landed_r[rs_slot] == q_expect_r[rs_slot];
@@ -541,45 +535,35 @@ module kh_tx_src
     o_event <= event_in;
   end
 
-  // Output and side queues
-  kh_cancel_t cancel_in;
-  logic [1:0] desc_count;
-  logic [1:0] cancel_count;
+  // OUTPUT AND SIDE QUEUES
+  kh_cancel_t       cancel_in;
+  logic             last_pop;
   // verilator lint_off UNUSEDSIGNAL
-  logic [2:0] retry_count;  // room comes from o_ready
-  logic [1:0] job_count;
+  logic       [2:0] retry_count;  // room comes from o_ready
   // verilator lint_on UNUSEDSIGNAL
 
   assign cancel_in.tag = h_plan.desc.tag;
+  assign last_pop = o_data_valid && i_data_ready && o_data.last;
 
-  kh_fifo #(
-      .WIDTH($bits(kh_tx_desc_t)),
-      .DEPTH(2)
-  ) u_desc_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(desc_push),
-      .o_ready(desc_room),
-      .i_data (desc_in),
-      .o_valid(o_desc_valid),
-      .i_ready(i_desc_ready),
-      .o_data (o_desc),
-      .o_count(desc_count)
-  );
-
-  kh_fifo #(
-      .WIDTH($bits(kh_cancel_t)),
-      .DEPTH(2)
-  ) u_cancel_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(cancel_push),
-      .o_ready(cancel_room),
-      .i_data (cancel_in),
-      .o_valid(o_cancel_valid),
-      .i_ready(i_cancel_ready),
-      .o_data (o_cancel),
-      .o_count(cancel_count)
+  kh_tx_out u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_td_start    (i_td_start),
+      .o_td_busy     (o_td_busy),
+      .i_desc_push   (desc_push),
+      .o_desc_room   (desc_room),
+      .i_desc        (desc_in),
+      .i_payload_push(desc_push && job_push && job_in.nout != '0),
+      .o_desc_valid  (o_desc_valid),
+      .i_desc_ready  (i_desc_ready),
+      .o_desc        (o_desc),
+      .i_cancel_push (cancel_push),
+      .o_cancel_room (cancel_room),
+      .i_cancel      (cancel_in),
+      .o_cancel_valid(o_cancel_valid),
+      .i_cancel_ready(i_cancel_ready),
+      .o_cancel      (o_cancel),
+      .i_last_pop    (last_pop)
   );
 
   kh_fifo #(
@@ -598,173 +582,34 @@ module kh_tx_src
   );
 
   // READER AND ROTATOR
-  logic      job_valid;
-  read_job_t job_head;
-  logic      job_pop;
+  logic       free_valid;
+  logic [4:0] free_lines;
 
-  kh_fifo #(
-      .WIDTH($bits(read_job_t)),
-      .DEPTH(2)
-  ) u_job_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(job_push),
-      .o_ready(reader_room),
-      .i_data (job_in),
-      .o_valid(job_valid),
-      .i_ready(job_pop),
-      .o_data (job_head),
-      .o_count(job_count)
+  kh_tx_rotate u_rotate (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (job_push),
+      .o_job_ready (reader_room),
+      .i_job       (job_in),
+      .o_lb_rd_en  (lb_rd_en),
+      .o_lb_rd_addr(lb_rd_addr),
+      .i_lb_rd_data(lb_rd_data),
+      .o_free_valid(free_valid),
+      .o_free_lines(free_lines),
+      .o_data_valid(o_data_valid),
+      .i_data_ready(i_data_ready),
+      .o_data      (o_data)
   );
 
-  logic                                 rd_active_r;
-  read_job_t                            rd_job_r;
-  logic      [                     4:0] rd_step_r;
-  logic      [                     4:0] rd_steps;
-  logic                                 rd_go;
-  logic                                 rd_last_step;
-  logic                                 beat_credit;
-  logic      [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
-
-  logic                                 p1_valid_r;
-  logic                                 p1_emit_r;
-  logic                                 p1_zero_r;
-  logic                                 p1_start_r;
-  logic                                 p1_first_r;
-  logic                                 p1_last_r;
-  logic      [                     5:0] p1_rot_r;
-  logic      [                     5:0] p1_lo_r;
-  logic      [                     5:0] p1_hi_r;
-  logic      [              DATA_W-1:0] prev_r;
-
-  assign rd_steps = rd_job_r.skip ? 5'd1 : rd_job_r.nout + 5'(rd_job_r.prime);
-  assign beat_credit = 32'(beat_count) + 32'(p1_valid_r) < BEAT_DEPTH;
-  assign rd_go = rd_active_r && beat_credit;
-  assign rd_last_step = rd_go && rd_step_r == rd_steps - 1'b1;
-  assign job_pop = job_valid && (!rd_active_r || rd_last_step);
-  assign lb_rd_en = rd_go && !rd_job_r.skip && rd_step_r < rd_job_r.nsrc;
-  assign lb_rd_addr = rd_job_r.base + LB_W'(rd_step_r);
-
+  // LANDING SPACE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_active_r <= 1'b0;
-      rd_step_r   <= '0;
-      p1_valid_r  <= 1'b0;
-      used_r      <= '0;
+      used_r <= '0;
     end else begin
-      if (job_pop) begin
-        rd_active_r <= 1'b1;
-        rd_step_r   <= '0;
-      end else if (rd_last_step) begin
-        rd_active_r <= 1'b0;
-      end else if (rd_go) begin
-        rd_step_r <= rd_step_r + 1'b1;
-      end
-      p1_valid_r <= rd_go && !rd_job_r.skip;
       used_r <= used_r + (burst_go ? (LB_W + 1)'(burst_beats) : '0) -
-          (rd_last_step ? (LB_W + 1)'(rd_job_r.nsrc) : '0);
+          (free_valid ? (LB_W + 1)'(free_lines) : '0);
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (job_pop) rd_job_r <= job_head;
-    p1_emit_r  <= !(rd_job_r.prime && rd_step_r == '0);
-    p1_zero_r  <= rd_step_r >= rd_job_r.nsrc;
-    p1_start_r <= rd_step_r == '0;
-    p1_first_r <= rd_step_r == 5'(rd_job_r.prime);
-    p1_last_r  <= rd_step_r == rd_steps - 1'b1;
-    p1_rot_r   <= rd_job_r.rot;
-    p1_lo_r    <= rd_job_r.lo;
-    p1_hi_r    <= rd_job_r.hi;
-  end
-
-  logic     [  DATA_W-1:0] line;
-  logic     [  DATA_W-1:0] prev;
-  // verilator lint_off UNUSEDSIGNAL
-  logic     [2*DATA_W-1:0] joined;  // upper half is shifted out
-  // verilator lint_on UNUSEDSIGNAL
-  logic     [  DATA_W-1:0] rotated;
-  logic     [  STRB_W-1:0] keep;
-  kh_beat_t                beat_in;
-  logic                    beat_push;
-  logic                    beat_in_ready;
-
-  always_comb begin
-    line = p1_zero_r ? '0 : lb_rd_data;
-    prev = p1_start_r ? '0 : prev_r;
-    joined = {line, prev} >> {p1_rot_r, 3'b000};
-    rotated = joined[DATA_W-1:0];
-    keep = '1;
-    if (p1_first_r) keep = keep & (STRB_W'('1) << p1_lo_r);
-    if (p1_last_r) keep = keep & (STRB_W'('1) >> (6'd63 - p1_hi_r));
-    for (int b = 0; b < STRB_W; b++) begin
-      beat_in.data[8*b+:8] = keep[b] ? rotated[8*b+:8] : 8'd0;
-    end
-    beat_in.last = p1_last_r;
-    beat_push = p1_valid_r && p1_emit_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p1_valid_r) prev_r <= line;
-  end
-
-  kh_fifo #(
-      .WIDTH($bits(kh_beat_t)),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(beat_push),
-      .o_ready(beat_in_ready),
-      .i_data (beat_in),
-      .o_valid(o_data_valid),
-      .i_ready(i_data_ready),
-      .o_data (o_data),
-      .o_count(beat_count)
-  );
-
-  // TEARDOWN DRAIN
-  // Launched packets carry no VI here, so a teardown waits for every packet that was already
-  // in the output queues when it started. Packets of the VI stop launching one cycle later.
-  localparam int PEND_W = 4;  // payload packets between launch and their last beat
-
-  logic              desc_pop;
-  logic              cancel_pop;
-  logic              payload_push;
-  logic              last_pop;
-  logic [PEND_W-1:0] pending_payload_r;
-  logic [PEND_W-1:0] pending_payload_nxt;
-  logic [       1:0] td_desc_left_r;
-  logic [       1:0] td_cancel_left_r;
-  logic [PEND_W-1:0] td_payload_left_r;
-
-  assign desc_pop = o_desc_valid && i_desc_ready;
-  assign cancel_pop = o_cancel_valid && i_cancel_ready;
-  assign payload_push = desc_push && job_push && job_in.nout != '0;
-  assign last_pop = o_data_valid && i_data_ready && o_data.last;
-  assign pending_payload_nxt = pending_payload_r + PEND_W'(payload_push) - PEND_W'(last_pop);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pending_payload_r <= '0;
-      td_desc_left_r    <= '0;
-      td_cancel_left_r  <= '0;
-      td_payload_left_r <= '0;
-    end else begin
-      pending_payload_r <= pending_payload_nxt;
-      if (i_td_start) begin
-        td_desc_left_r    <= desc_count + 2'(desc_push) - 2'(desc_pop);
-        td_cancel_left_r  <= cancel_count + 2'(cancel_push) - 2'(cancel_pop);
-        td_payload_left_r <= pending_payload_nxt;
-      end else begin
-        if (desc_pop && td_desc_left_r != '0) td_desc_left_r <= td_desc_left_r - 1'b1;
-        if (cancel_pop && td_cancel_left_r != '0) td_cancel_left_r <= td_cancel_left_r - 1'b1;
-        if (last_pop && td_payload_left_r != '0) td_payload_left_r <= td_payload_left_r - 1'b1;
-      end
-    end
-  end
-
-  assign o_td_busy = td_desc_left_r != '0 || td_cancel_left_r != '0 || td_payload_left_r != '0;
 
   // ASSERTIONS
   a_queue_room :
@@ -775,12 +620,8 @@ module kh_tx_src
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       burst_go && !cur_resend |-> used_r + (LB_W + 1)'(burst_beats) + (LB_W + 1)'(RESERVE) <=
       (LB_W + 1)'(LB_DEPTH));
-  a_beat_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> beat_in_ready);
   a_landing_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) <= LB_DEPTH);
-  a_payload_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_pop |-> pending_payload_r != '0);
   a_land_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sr_r_valid |-> q_landed_r[land_slot] < q_expect_r[land_slot]);

@@ -28,6 +28,7 @@ class Bench:
         self.open_p = 0.8
         self.tag_gate = None  # cycle -> whether a tag may be offered
         self.auto_done = True
+        self.sr_limit = None  # source reads the memory port takes at once
         # state
         self.rb_queue = deque()
         self.rb_rsp = deque()
@@ -174,6 +175,7 @@ class Bench:
                 if not self.reset_left:
                     self.mem.pending.clear()
                     self.mem.busy = None
+                    self.mem.open.clear()
                     self.cur = None
                     self.rb_sent.clear()
                 continue
@@ -202,7 +204,8 @@ class Bench:
             d.i_rec_ready.value = int(rng.random() < 0.8)
             d.i_log_ready.value = 1
             d.i_dr_ready.value = int(rng.random() < 0.8)
-            d.i_sr_ready.value = int(rng.random() < 0.95)
+            sr_room = self.sr_limit is None or self.mem.open.get("sr", 0) < self.sr_limit
+            d.i_sr_ready.value = int(sr_room and rng.random() < 0.95)
             rsv_vi = int(d.o_rsv_vi.value)
             d.i_rsv_ready.value = int(rsv_vi not in self.rsv_full and rng.random() < self.rsv_p)
             d.i_job_valid.value = int(bool(self.job_queue))

@@ -294,6 +294,77 @@ async def resend_passes_queue(dut):
 
 
 @cocotb.test()
+async def resend_burst_bound(dut):
+    """Twenty WRITE resends offered within 300 cycles at 200-cycle read latency, each held to the
+    resend bound of the specification, while a 64 KiB WRITE keeps new packets queued."""
+    bench = await setup(dut, seed=31, latency=200)
+    bench.sr_limit = 28  # bulk share of the 32 reads of the memory port
+    bench.auto_done = False
+    lost = Ring(bench, 0)
+    busy = Ring(bench, 1)
+    lost.post(1, 20 * 1024, 0x20_0030, 0x80_0000)
+    await bench.wait(lambda: sum(p.done for p in bench.packets) == 20, 20000)
+    busy.post(1, 65536, 0x30_0010, 0xA0_0000)
+    await bench.wait(lambda: sum(p.desc["va"] >= 0xA0_0000 for p in bench.packets) >= 4, 5000)
+    start = bench.cycle
+    await bench.wait(lambda: bench.cycle >= start + 300, 400)
+
+    first = sorted((p for p in bench.packets if p.desc["va"] < 0xA0_0000), key=lambda p: p.owner["number"])
+    offers = {bench.cycle + 2 + 15 * n + bench.rng.randint(0, 14): pkt for n, pkt in enumerate(first)}
+    offered = {}  # packet number -> cycle the resend was taken
+
+    def offer():
+        pkt = offers.pop(bench.cycle + 1, None)
+        if pkt is not None:
+            tag = dict(pkt.tag)
+            tag["attempt"] = 1
+            bench.resend_queue.append(m.RESEND.pack(owner=pkt.desc["owner"], tag=m.TAG.pack(**tag), avoid_path=2))
+            offered[pkt.owner["number"]] = bench.cycle + 1
+
+    bench.hooks.append(offer)
+    before = len(bench.packets)
+    await bench.wait(lambda: sum(p.desc["retransmit"] and p.done for p in bench.packets) == 20, 4000)
+    assert max(offered.values()) - min(offered.values()) < 300
+    assert not bench.resend_queue, "a resend was not taken in the cycle it was offered"
+
+    # Bound: the request, 64 cycles, 18 for each other resend offered within 31 cycles, the longest
+    # source read that started after the request and ended before the copy left, and at most 64
+    # flits of other packets at the port.
+    later = bench.packets[before:]
+    worst = None
+    late = []
+    for n, pkt in enumerate(later):
+        if not pkt.desc["retransmit"]:
+            continue
+        number = pkt.owner["number"]
+        request = offered[number]
+        near = sum(1 for other, cycle in offered.items() if other != number and abs(cycle - request) <= 31)
+        reads = [end - begin for client, begin, end in bench.mem.spans
+                 if client == "sr" and end is not None and begin >= request and end < pkt.cycle]
+        others = sum(p.need + 1 for p in later[:n] if p.cycle >= request)
+        bound = request + 64 + 18 * near + max(reads, default=0) + min(64, others)
+        slack = bound - pkt.cycle
+        worst = slack if worst is None else min(worst, slack)
+        if pkt.cycle > bound:
+            late.append((number, pkt.cycle - bound))
+        check_packet(bench, pkt, number, pkt.desc["va"], pkt.desc["len"], 0x20_0030 + pkt.desc["va"] - 0x80_0000)
+        assert pkt.desc["avoid_valid"] == 1 and pkt.desc["avoid_path"] == 2
+    spans = [end - begin for client, begin, end in bench.mem.spans if client == "sr" and end is not None]
+    dut._log.info("20 resends from %d to %d cycles, last left at %d, least slack %d cycles, longest read %d",
+                  min(offered.values()), max(offered.values()), max(p.cycle for p in later if p.desc["retransmit"]),
+                  worst, max(spans))
+    assert not late, f"{len(late)} resends past the bound (packet, cycles): {late}"
+
+    # New packets go on after the burst
+    bench.auto_done = True
+    bench.waiting_finals.extend(bench.finals)
+    await bench.wait(lambda: len(bench.recs) == 2, 30000)
+    check_write_packets(bench, lost.posted + busy.posted)
+    check_records(bench, lost.posted + busy.posted)
+    assert not bench.cancels
+
+
+@cocotb.test()
 async def source_faults(dut):
     """A page fault is retried and the data still arrives; a permission fault ends with SRC_FAULT."""
     bench = await setup(dut, seed=15)

@@ -122,6 +122,8 @@ class Memory:
         self.returned = []  # (cycle, client, line address) of every R beat
         self.cycle = 0
         self.busy = None
+        self.open = {}  # client -> reads without their last beat
+        self.spans = []  # [client, AR cycle, last R cycle or None] of every read
 
     def write(self, addr, data):
         for i, byte in enumerate(data):
@@ -154,7 +156,10 @@ class Memory:
                 entry[1] -= 1
                 if entry[1] <= 0:
                     del self.faults[req["addr"] >> 12]
-        self.pending.append([self.cycle + self.latency, client, req["tag"], req["addr"], beats, code, 0])
+        self.open[client] = self.open.get(client, 0) + 1
+        span = [client, self.cycle, None]
+        self.spans.append(span)
+        self.pending.append([self.cycle + self.latency, client, req["tag"], req["addr"], beats, code, 0, span])
 
     def beat(self):
         """The R beat of this cycle, or None."""
@@ -162,13 +167,15 @@ class Memory:
             self.busy = self.pending.popleft()
         if self.busy is None:
             return None
-        due, client, tag, addr, beats, code, index = self.busy
+        due, client, tag, addr, beats, code, index, span = self.busy
         data = int.from_bytes(self.line(addr + 64 * index), "little")
         last = index == beats - 1
         self.returned.append((self.cycle, client, addr + 64 * index))
         self.busy[6] += 1
         if last:
             self.busy = None
+            self.open[client] -= 1
+            span[2] = self.cycle
         return client, RBEAT.pack(tag=tag, data=data, last=int(last), fault=code)
 
 
