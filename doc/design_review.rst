@@ -590,3 +590,35 @@ no completion, and the quiet time after reset covers its copies.
        live index was offered. The test now reuses a channel only after its
        completion, as ``kh_pkt`` does, with the model's checks on.
      - kh_rel ``line_rate`` on seeds 15 to 22
+
+
+Release review
+--------------
+
+The landed design was reviewed again before the release against the resend
+bound in the Reliability section of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - After a path loss about 20 WRITE and READ_RESP copies of one node fall
+       due within 300 cycles. ``kh_rel`` allowed 8 resends out and
+       ``kh_tx_src`` held 4 of them, each for a whole 200-cycle source read,
+       so only about 4 copies left per read latency. The later copies left up
+       to 162 cycles past the bound, in the kh_tx unit bench up to 489.
+     - high
+     - The resend lane is work-conserving. Resend source reads issue back to
+       back and overlap like those of new packets, the resend cap and the
+       ``kh_tx_sched`` resend queue hold 24, the ``kh_tx_src`` resend queue
+       holds 16 with a reserve of 272 landing lines, and the landing buffer
+       holds 512 lines so that new packets keep their 240. The sizes are
+       derived in the Resend lane section of the ``kh_tx`` note.
+     - kh_tx ``resend_burst_bound`` (15 of 20 copies late before the change),
+       top-level ``test_recovery`` and ``test_recovery_sustained``

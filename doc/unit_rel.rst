@@ -382,9 +382,19 @@ Outputs
 
 Outputs with a ready (resend, stop, done) leave through queues. A timer pop
 issues only when both resend queues have room for everything already in the
-pipeline, and message notices without room are owed (see Messages). Resends requested and not yet departed or cancelled are limited
-to 8, which bounds the departure queue. The log queue holds 4 records and
-drops with ``o_log_lost`` when full.
+pipeline, and message notices without room are owed (see Messages). The log
+queue holds 4 records and drops with ``o_log_lost`` when full.
+
+Resends requested and not yet departed or cancelled are limited to 24, which
+also sizes the departure queue. The cap is set by resends of 1 KiB WRITE and
+READ_RESP packets at line rate, one 17-flit copy every 17 cycles. Such a
+resend holds its place from the pop to the issue of its departure for about
+305 cycles: some 15 in the pipeline, the output queue and the ``kh_tx``
+scheduler, 206 for its source read (200 cycles at the longest) and launch, up
+to 64 flits staged ahead of it in ``kh_net``, its own 17 flits and the
+departure queue. That is 18 resends out, and the rest leaves room for mailbox
+resends in the same window. ``kh_tx`` takes every resend in the cycle it is
+offered into a queue of 24.
 
 Timer wheel
 -----------
@@ -706,9 +716,9 @@ less than about 2^24 cycles inside the launchers. Fault retries in ``kh_tx``
 take about 2.6e5 cycles in all at the reset values, but a large
 ``BACKOFF_BASE`` can take them past that. The tracker therefore also keeps the
 entries of its outstanding resends, those requested and not yet departed or
-cancelled, in ``kh_rel_issue``. The resend cap limits them to 8, so this costs
-8 slots of an index and a valid bit (88 flops in the large build) instead of
-a flop per entry. A slot is filled when a resend leaves the pipeline and
+cancelled, in ``kh_rel_issue``. The resend cap limits them to 24, so this
+costs 24 slots of an index and a valid bit (264 flops in the large build)
+instead of a flop per entry. A slot is filled when a resend leaves the pipeline and
 cleared when a departure or cancel of that entry issues. A pop that would end
 an ``ECC`` drain while its entry has a slot writes a deadline one wheel slot
 ahead instead, and the departure of the copy then moves the end as above.

@@ -8,7 +8,7 @@ Design
 descriptors, keeps one table entry per active message or served read job,
 cuts each one into packets, reads the source into a landing buffer, rotates the
 bytes to destination alignment and streams descriptor and payload beats with
-no bubble between packets. It has ten modules:
+no bubble between packets. It has twelve modules:
 
 .. list-table::
    :header-rows: 1
@@ -37,8 +37,12 @@ no bubble between packets. It has ten modules:
      - scheduler stages 1 to 3 (packet geometry), plan and CQ record build,
        plan, record and log queues
    * - ``kh_tx_src``
-     - source read bursts, landing buffer, launch decision at the queue head,
-       fault retry, rotator
+     - source read bursts, landing buffer, packet and resend queues, launch
+       decision at the queue heads, fault retry
+   * - ``kh_tx_rotate``
+     - landing buffer reads of launched packets, rotator, payload beat queue
+   * - ``kh_tx_out``
+     - descriptor and cancel output queues, teardown drain counts
    * - ``kh_tx``
      - teardown tracking and wiring
 
@@ -169,13 +173,11 @@ the free job entries outnumber the jobs held.
 Resend lane
 -----------
 
-A resend in the same queues as new packets waited for every packet ahead of
-it. On a loaded port the landing buffer holds about 15 landed 1 KiB packets,
-and a READ_REQ resend, which reads nothing, left some 500 cycles after it was
-requested. Resends and cancels therefore take a lane of their own:
+Resends and cancels take a lane of their own, so a resend never waits behind
+the new packets that are queued for the port:
 
-- ``kh_tx_sched`` takes every resend from ``kh_rel`` into an 8-entry queue in
-  the cycle it is offered, because ``kh_rel`` has at most 8 resends out. The
+- ``kh_tx_sched`` takes every resend from ``kh_rel`` into a 24-entry queue in
+  the cycle it is offered, because ``kh_rel`` has at most 24 resends out. The
   entry keeps the low 25 bits of ``TIME`` of that cycle, which go out as
   ``req_time`` in the descriptor for the copy age bound in ``kh_net``. Stage
   0 picks a resend ahead of every other item when the resend plan queue has
@@ -183,24 +185,82 @@ requested. Resends and cancels therefore take a lane of their own:
 - ``kh_tx_plan`` pushes resends and cancels into a 4-entry resend plan queue.
   Only resends in the stages count against its credits.
 - The intake of ``kh_tx_src`` loads a due fault retry first, then a resend,
-  then a new packet. A new packet is loaded only when its landing lines and
-  one more whole packet (17 lines) are free and the 32-entry queue has a
-  slot, so it never holds the intake while it waits for space, and the next
-  resend always finds room for its lines. A due retry of a new packet follows
-  the same rule.
-- A resend or cancel goes into a 4-entry resend queue with its first burst,
-  or at once when it reads nothing.
-  Its slots follow the 32 queue slots in the landing bookkeeping, and the
-  slot number on the memory tag is 6 bits wide.
+  then a new packet. A new packet is loaded only when its landing lines plus
+  the 272-line resend reserve are free and the 32-entry queue has a slot, so
+  it never holds the intake while it waits for space. A due retry of a new
+  packet follows the same rule.
+- A resend or cancel goes into a 16-entry resend queue with its first burst,
+  or at once when it reads nothing. Its slots follow the 32 queue slots in
+  the landing bookkeeping, and the slot number on the memory tag is 6 bits
+  wide.
 - At the launch stage a landed resend or cancel goes ahead of the queue head.
 
-A resend then waits only for its own source read and for the descriptors
-already in the two-entry output queue. The reserve takes 17 of the 256 landing
-lines from new packets.
+The source reads of resends are issued back to back as the intake takes them,
+exactly like those of new packets, and they overlap up to the reads that
+``kh_axi_m`` grants the source read client. We sized the lane so that 1 KiB
+WRITE or READ_RESP copies can leave one every 17 cycles (17 flits each)
+through the longest memory read, taken as 200 cycles from AR to the last R
+beat:
 
-Against the RTL before this change, ``resend_passes_queue`` failed: the
-READ_REQ resend left 860 cycles after it was offered, with 25 new packets
-ahead of it.
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Held by a resend
+     - Needed at line rate
+     - Size
+   * - resend queue slot in ``kh_tx_src``
+     - from its first burst to its launch, 200 cycles of read and about 6 of
+       landing and launch
+     - 206 / 17, so 13
+     - 16
+   * - landing lines kept from new packets
+     - from its first burst until the rotator has read its last line, one
+       packet longer than the slot
+     - 14 packets of 17 lines, 238 lines
+     - 272 lines (16 x 17)
+   * - resend cap in ``kh_rel``
+     - from the timer pop to its departure event: about 15 cycles in
+       ``kh_rel`` and the scheduler, the read and launch (206), at most 64
+       flits staged ahead of it in ``kh_net``, its own 17 flits and the
+       departure queue
+     - about 305 / 17, so 18
+     - 24
+   * - ``kh_tx_sched`` resend queue
+     - from the offer to the stage 0 pick
+     - every resend at once, so the cap
+     - 24
+
+The resend plan queue is not a limit. The intake takes a resend plan at least
+every third cycle while the resend queue has a slot (one load and at most two
+bursts), and the four credits pass a plan through the three stages in five
+cycles. A deeper plan queue would only move the wait out of the
+``kh_tx_sched`` queue.
+
+The landing buffer grows from 256 to 512 lines, so new packets keep the 240
+lines that the goodput target at 200-cycle latency needs. A resend may use
+any free line. It can wait for space only while the rotator still reads the
+lines of resends that have already launched, which is a few cycles.
+
+New packets can take most of the 28 reads that ``kh_axi_m`` leaves to bulk
+clients. A resend burst then waits for the next ID to come back, which takes
+about 8 cycles at 200-cycle latency, because the intake serves resends first
+and no new packet takes an ID meanwhile. The read time counts in the resend
+bound in any case.
+
+Resends pass new packets at the intake and at launch, and new packets are
+still bounded. Every resend belongs to a tracked packet of this unit that has
+already left, and each such packet has at most ``RETRY_LIMIT - 1`` resends.
+While a new packet waits, no new packet of the unit is tracked, so at most
+``NUM_TRACK * (RETRY_LIMIT - 1)`` resends can pass it. In practice the port
+sends new packets during every source read of a resend, because the launch
+stage takes a landed new packet whenever no landed resend is waiting.
+
+A resend then waits for its own source read, for the resends ahead of it and
+for the descriptors already in the two-entry output queue. Against the RTL
+before the resend queues were sized, ``resend_burst_bound`` failed with 15 of
+the 20 copies past the bound, the last by 489 cycles. With the sizes above
+every copy leaves inside the bound, the closest with 133 cycles to spare.
 
 Message completion
 ------------------
@@ -400,7 +460,7 @@ the counts into banks of 64 entries.
 Verification
 ------------
 
-``python3 -m pytest dv/tests/unit/tx`` runs nineteen cocotb tests on the
+``python3 -m pytest dv/tests/unit/tx`` runs twenty cocotb tests on the
 small build in two modules. ECC
 errors are injected by flipping bits of the RAM model's array
 (``u_ram.g_behav.mem_r``). Register outcomes come from a doorbell model of
@@ -409,7 +469,8 @@ served job model. The bench
 models ``kh_rel`` (tag offers, final counts checked against the packets sent,
 done events), ``kh_cq`` (reservations with one VI full), ``kh_rx`` (chunk
 offers, jobs), the ``kh_fmt`` sink with random backpressure and a memory read
-model with per-page faults.
+model with per-page faults, one R beat per cycle and an optional limit on
+outstanding source reads.
 
 ``stop_around_tag`` passed on the stop and final-count logic without a change.
 ``teardown_after_launch`` failed before the output queue count was added
@@ -436,6 +497,13 @@ failed on ``o_msg_stop_ready`` before the reset gating.
        every other cycle. Once the queue holds landed packets, a READ_REQ and
        a WRITE are resent. At most 3 new packets leave ahead of the READ_REQ
        resend and 6 ahead of the WRITE resend, whose payload is checked
+   * - ``resend_burst_bound``
+     - 20 WRITE resends offered within 300 cycles at 200-cycle read latency,
+       with at most 28 source reads out and a 64 KiB WRITE of new packets
+       queued. Each copy leaves within its request plus 64 cycles, 18 for
+       each other resend offered within 31 cycles, the longest source read
+       that started after the request and ended before it left, and at most
+       64 flits of other packets. Payloads and both messages are checked
    * - ``source_faults``
      - page fault retried, permission and exhausted retries end in SRC_FAULT
    * - ``doorbell_registers``
@@ -493,4 +561,5 @@ failed on ``o_msg_stop_ready`` before the reset gating.
 
 Measured goodput: 1,024 payload beats in 1,089 cycles (94.0% of the data
 channel, which is 16 beats per 17 cycles). It was 1,087 cycles before the
-landing reserve for resends.
+first landing reserve for resends, and it is the same with the 512-line buffer
+and the 272-line reserve.

@@ -13,10 +13,5 @@ from test_recovery import KnownFailure, run_case  # noqa: E402
 RESEND_LATE = "resend late"
 
 
-@pytest.mark.xfail(
-    raises=KnownFailure,
-    strict=True,
-    reason="a WRITE resend waits behind new packets and other resends past the resend bound",
-)
 def test_both_vcs_out_of_credit():
     run_case("credit_tb", "test_both_vcs_out_of_credit", seed=1100, known=RESEND_LATE)

@@ -27,10 +27,8 @@ RESEND_LATE = "resend late"
 RESEND_REASON = "resends queued behind other resends after the path loss leave past the resend bound"
 
 TESTS = [
-    pytest.param("test_recovery", marks=pytest.mark.xfail(raises=KnownFailure, strict=True, reason=RESEND_REASON)),
-    pytest.param(
-        "test_recovery_sustained", marks=pytest.mark.xfail(raises=KnownFailure, strict=True, reason=RESEND_REASON)
-    ),
+    "test_recovery",
+    "test_recovery_sustained",
     "test_late_ack_duplicate",
     "test_fault_mid_packet",
     "test_prot_with_siblings",
