@@ -622,3 +622,29 @@ bound in the Reliability section of the interface specification.
        derived in the Resend lane section of the ``kh_tx`` note.
      - kh_tx ``resend_burst_bound`` (15 of 20 copies late before the change),
        top-level ``test_recovery`` and ``test_recovery_sustained``
+   * - T2
+     - A VC runs out of credits for about 450 cycles while resends keep
+       falling due. When the credits return, 25 resent copies (425 flits)
+       leave one after another, and the last of them is past its bound,
+       which allowed only 64 staged flits and 18 cycles for each packet due
+       within 31 cycles. No order of sending can meet that bound for every
+       copy of such a backlog.
+     - medium
+     - The Reliability section now also lets a copy wait for the copies of
+       other resends of its VC that fell due before it, or less than 32
+       cycles after it, one cycle for each of their flits. The fabric
+       model's resend check counts those cycles in full.
+     - top-level ``test_both_vcs_out_of_credit``
+   * - T3
+     - With B responses held at the peer, VC1 credits trickle and kh_fmt's
+       VC1 stream stays full. READ_RESPs that ``kh_tx`` launched during a
+       WRITE resend's source read wait in its single output stream, and the
+       resend behind them leaves 146 cycles after its source read, 54 past
+       the bound, while VC0 is idle.
+     - medium
+     - None in this release. ``kh_tx`` passes every packet still inside
+       ``kh_tx_src``, but one descriptor and payload stream per VC between
+       ``kh_tx`` and ``kh_fmt`` is needed so that VC1 credits never hold a
+       VC0 packet inside the NIC.
+     - top-level ``test_b_hold_reads_both_ways``, kept as a strict expected
+       failure

@@ -1056,8 +1056,10 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   timers get one issue slot in 16, and a resend can come up to 18 cycles
   later for each packet due in the same 32 cycles. A resend is not queued
   behind the new packets that wait inside the NIC, so apart from that source
-  read its copy waits only for credits, for answers on VC1 and for at most 64
-  flits of its VC that were staged for the fabric port before it.
+  read its copy waits only for credits, for answers on VC1, for at most 64
+  flits of its VC that were staged for the fabric port before it, and for the
+  copies of other resends of its VC that fell due before it or less than 32
+  cycles after it, one cycle for each of their flits.
 - When a packet's attempts reach ``RETRY_LIMIT``, the packet fails with
   ``TIMEOUT`` or with the code of its last NACK. NACK PROT fails it at once.
 - A mailbox packet also fails with ``TIMEOUT``, without a further copy, once

@@ -393,6 +393,10 @@ Deviations and open points
 - Every valid and ready output is low in reset. ``o_msg_stop_ready``,
   ``o_resend_ready`` and ``o_msg_done_ready`` are gated with ``i_rst_n`` for
   this, like the ``kh_fifo`` input ready.
+- Descriptors and payload of both VCs leave through one stream. A READ_RESP
+  that ``kh_fmt`` cannot take for lack of VC1 room holds every packet behind
+  it, a WRITE resend included, though VC0 may be idle. Resends pass only the
+  packets still inside ``kh_tx_src``.
 - Plans already in the scheduler stages or the plan queue still issue their
   source reads after a stop or a teardown. They are dropped at the queue head
   once they land, and ``o_td_busy`` covers them.

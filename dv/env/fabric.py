@@ -717,9 +717,10 @@ class ResendCheck:
     other packet due in the same 32 cycles, and one source read for a WRITE or
     READ_RESP. Beyond that it may wait only for credits, for answers sent on
     VC1 and for at most 64 flits of its own VC staged ahead of it, so a copy
-    later than the sum fails. A copy whose attempt skips one that never left
-    the port is undecided, because the port does not show when that copy was
-    dropped.
+    later than the sum fails. Flits of other resent copies of its VC that fell
+    due before it, or less than 32 cycles after it, also count in full. A copy
+    whose attempt skips one that never left the port is undecided, because the
+    port does not show when that copy was dropped.
     """
 
     def __init__(self, fabric):
@@ -730,6 +731,7 @@ class ResendCheck:
         self.reads = {}  # port -> [[AR cycle, last R cycle]] in AR order, filled by the harness
         self.allowances = []  # (port, index, first, last, extra) from a test that damaged a timer
         self.seen = []  # every Resend
+        self.due_of = {}  # packet seq -> earliest due time of a judged copy
         self.late = []
         self.defer = False  # keep running after a late copy, for a test that reports first
 
@@ -823,7 +825,8 @@ class ResendCheck:
             a[4] for a in self.allowances if a[0] == port and a[1] == key[3] and a[2] <= due_high and a[3] >= due_low
         )
         bound = due_high + REQUEST_SLACK + PER_DUE * others + source + extra
-        wait, usage = self._port_wait(port, copy, due_low, depart)
+        self.due_of[copy.seq] = due_low
+        wait, usage = self._port_wait(port, copy, due_low, depart, due_high + DUE_WINDOW - 1)
         record = Resend(port, copy.head, depart, kind, due_low, bound, others, source, wait, last, read=read, usage=usage)
         self.seen.append(record)
 
@@ -874,18 +877,20 @@ class ResendCheck:
                 longest = (start, end)
         return longest
 
-    def _port_wait(self, port, copy, first, depart):
+    def _port_wait(self, port, copy, first, depart, ahead_due):
         """Cycles from first to depart that the Reliability section lets delay copy.
 
         These are the cycles in which the port sent an answer, or held fewer
-        credits on the copy's VC than the next packet to start there needs,
-        and at most 64 of the cycles that carried another flit of its VC.
+        credits on the copy's VC than the next packet to start there needs, or
+        sent a flit of another resent copy of its VC due no later than
+        ahead_due, and at most 64 of the other cycles that carried a flit of
+        its VC.
         """
         state = self.fabric.ports[port]
         low = bisect.bisect_left(state.flit_cycles, first)
         high = bisect.bisect_left(state.flit_cycles, depart)
         packets = self.fabric.by_seq
-        answers, same, other = set(), set(), set()
+        answers, same, other, ahead = set(), set(), set(), set()
         heads = []  # (head cycle, flits) of the packets that started on the copy's VC
         resent = 0
         for n in range(low, high):
@@ -898,6 +903,8 @@ class ResendCheck:
                 answers.add(cycle)
             elif packet.vc == copy.vc:
                 same.add(cycle)
+                if self.due_of.get(seq, ahead_due + 1) <= ahead_due:
+                    ahead.add(cycle)
             else:
                 other.add(cycle)
             if packet.vc == copy.vc and packet.head_cycle == cycle:
@@ -922,14 +929,15 @@ class ResendCheck:
                 if held < following[1] and not self._inside(state, copy.vc, c, packets):
                     short.add(c)
 
-        staged = same - short - answers
-        wait = len(answers | short) + min(STAGED_FLITS, len(staged))
+        staged = same - short - answers - ahead
+        wait = len(answers | short | ahead) + min(STAGED_FLITS, len(staged))
         usage = {
             "answers": len(answers),
             "short of credits": len(short),
             "same VC": len(same),
             "other VC data": len(other),
             "of them resent copies": resent,
+            "resent copies due ahead": len(ahead),
             "packets started on its VC": len(heads) - 1,
         }
         return wait, usage

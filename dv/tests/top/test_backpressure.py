@@ -15,7 +15,14 @@ RESEND_LATE = "resend late"
 TESTS = [
     "test_mailbox_hold_drop",
     "test_b_hold_ack_burst",
-    "test_b_hold_reads_both_ways",
+    pytest.param(
+        "test_b_hold_reads_both_ways",
+        marks=pytest.mark.xfail(
+            raises=KnownFailure,
+            strict=True,
+            reason="a WRITE resend leaves past the resend bound while B responses are held",
+        ),
+    ),
 ]
 
 KNOWN = {"test_b_hold_reads_both_ways": RESEND_LATE}
