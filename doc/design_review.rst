@@ -621,7 +621,7 @@ bound in the Reliability section of the interface specification.
        holds 512 lines so that new packets keep their 240. The sizes are
        derived in the Resend lane section of the ``kh_tx`` note.
      - kh_tx ``resend_burst_bound`` (15 of 20 copies late before the change),
-       top-level ``test_recovery`` and ``test_recovery_sustained``
+       top-level ``test_recovery`` (61 resends, none late, 21 of 62 before)
    * - T2
      - A VC runs out of credits for about 450 cycles while resends keep
        falling due. When the credits return, 25 resent copies (425 flits)
@@ -648,3 +648,29 @@ bound in the Reliability section of the interface specification.
        VC0 packet inside the NIC.
      - top-level ``test_b_hold_reads_both_ways``, kept as a strict expected
        failure
+   * - T4
+     - A WRITE resend due on a backoff is requested 36 cycles after its due
+       time, issues its read 8 cycles later and leaves on an idle port 26
+       cycles after the last R beat, 5 cycles past the bound. The bound
+       counts the source read but leaves only the 64 cycles of request
+       slack for the timer wheel and the NIC's own latency around the read,
+       of which the 16 payload beats ahead of the CRC in the head are about
+       17 cycles.
+     - low
+     - None in this release. The bound should count the copy's own flits
+       after its source read, or the request slack should be raised.
+     - top-level ``test_recovery_sustained`` (161 resends, 1 late by 5
+       cycles), kept as a strict expected failure
+   * - T5
+     - With the resend cap at 24, departures wait longer behind answers in
+       ``kh_rel``. An ACK of the first copy of a mailbox packet then issues
+       ahead of the queued expired departure of its resend and is
+       remembered in RESEND, but the expired departure fails the packet with
+       TIMEOUT without looking at it. The reference model applies the two in
+       arrival order and expects OK.
+     - medium
+     - Not made here. An expired departure with a remembered ACK should
+       finish OK, as a cancel does, in ``kh_rel_decide`` and in the kh_rel
+       model, and the specification should say so. With both changed the
+       test passes.
+     - kh_rel ``drain_and_resend_pending``, which fails with the larger cap

@@ -260,7 +260,9 @@ A resend then waits for its own source read, for the resends ahead of it and
 for the descriptors already in the two-entry output queue. Against the RTL
 before the resend queues were sized, ``resend_burst_bound`` failed with 15 of
 the 20 copies past the bound, the last by 489 cycles. With the sizes above
-every copy leaves inside the bound, the closest with 133 cycles to spare.
+every copy leaves inside the bound, the closest with 133 cycles to spare. In
+the top-level ``test_recovery`` none of the 61 resends is late, against 21 of
+62 before.
 
 Message completion
 ------------------

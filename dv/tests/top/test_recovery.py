@@ -19,16 +19,18 @@ class KnownFailure(AssertionError):
     """A test failed with exactly the message of a design failure already reported."""
 
 
-# A burst of timeouts after the path loss queues about 20 resends of node 0
-# within 300 cycles. Each waits for the source reads and flits of those ahead
-# of it, which the resend bound does not allow for, and leaves up to 162
-# cycles past it. The goodput checks run before the resend check
+# One WRITE resend of node 0, due on a backoff, leaves on an idle port 26
+# cycles after the last beat of its source read and 5 cycles past the bound,
+# whose 64 cycles of request slack must also hold the NIC's own latency before
+# and after the read. The goodput checks run before the resend check
 RESEND_LATE = "resend late"
-RESEND_REASON = "resends queued behind other resends after the path loss leave past the resend bound"
+RESEND_REASON = "a WRITE resend on an idle port leaves past the resend bound by the NIC's latency around its source read"
 
 TESTS = [
     "test_recovery",
-    "test_recovery_sustained",
+    pytest.param(
+        "test_recovery_sustained", marks=pytest.mark.xfail(raises=KnownFailure, strict=True, reason=RESEND_REASON)
+    ),
     "test_late_ack_duplicate",
     "test_fault_mid_packet",
     "test_prot_with_siblings",
