@@ -456,6 +456,13 @@ of ``kh_tx_db``, and the worst path ending at a flop of ``kh_tx_src`` has
 859.4 ps (230,056 cells, 36,990 flops). The large build has not been
 synthesized since.
 
+After the resend lane was sized for line-rate resends we synthesized
+``kh_tx_src`` alone at the small build sizes with the same configuration, and
+not the whole unit. It meets 2,500 ps at the slow corner with 634.1 ps of
+setup slack, from ``i_time`` through the retry due check to
+``o_resend_plan_ready``, and has 70,965 cells, 10,539 flops and 54 macros (32
+of them for the 512-line landing buffer, 22 for the two packet queues).
+
 In whole-chip synthesis before the split, ABC was still mapping the single
 table module after more than half an hour. ``kh_tx_count`` still takes most of
 the time. Most of its cells are the 24-bit read trees of the issued, total and
