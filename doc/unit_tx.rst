@@ -196,7 +196,7 @@ the new packets that are queued for the port:
 - At the launch stage a landed resend or cancel goes ahead of the queue head.
 
 The source reads of resends are issued back to back as the intake takes them,
-exactly like those of new packets, and they overlap up to the reads that
+like those of new packets, and they overlap up to the reads that
 ``kh_axi_m`` grants the source read client. We sized the lane so that 1 KiB
 WRITE or READ_RESP copies can leave one every 17 cycles (17 flits each)
 through the longest memory read, taken as 200 cycles from AR to the last R
@@ -243,10 +243,11 @@ any free line. It can wait for space only while the rotator still reads the
 lines of resends that have already launched, which is a few cycles.
 
 New packets can take most of the 28 reads that ``kh_axi_m`` leaves to bulk
-clients. A resend burst then waits for the next ID to come back, which takes
-about 8 cycles at 200-cycle latency, because the intake serves resends first
-and no new packet takes an ID meanwhile. The read time counts in the resend
-bound in any case.
+clients. A resend burst then waits for the bursts of a new packet already in
+the intake and for the next ID to come back, about 8 cycles each at 200-cycle
+latency, because the intake serves resends first. This wait comes before the
+AR, so it is not part of the source read in the resend bound and uses the
+request slack.
 
 Resends pass new packets at the intake and at launch, and new packets are
 still bounded. Every resend belongs to a tracked packet of this unit that has
