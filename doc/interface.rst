@@ -498,10 +498,34 @@ Times are in clock cycles.
      - 8192
      - quiet time D after the last unanswered copy of a tracked packet, and
        after reset (see Reliability)
+   * - ``0x090``
+     - ``OP_DEADLINE``
+     - 30:0
+     - 16777216
+     - operation deadline (see Operation deadline)
 
 ``L``, ``W``, ``H`` and ``D`` must be equal on every node. Software must keep
 ``L > W + H``, ``D > 2 * (W + H + M)`` where M is the longest memory read or write time, and ``TIMEOUT`` and
 ``BACKOFF_BASE`` at least ``2 * NUM_TRACK`` cycles (see Timers below).
+
+Software must also keep ``OP_DEADLINE`` above the longest time that a normal
+operation can take from the start of its deadline to its completion, with T
+for ``TIMEOUT``, B for ``BACKOFF_BASE``, R for ``RETRY_LIMIT`` and X for
+``BACKOFF_MAX``::
+
+  OP_DEADLINE > READ_TIMEOUT + M + D + min(T, B) + 4096
+                + R * (T + D / 2 + (R + 1) * B * 2^X + 32 * NUM_TRACK)
+
+Each of the R attempts of a packet waits at most ``D / 2`` before its copy
+leaves, ``T`` for its answer and one backoff, and the resend of a WRITE or
+READ_RESP adds up to R backoffs of its source read. ``32 * NUM_TRACK``
+covers the resend request under answer load, ``D + min(T, B)`` the drain
+and the wheel visit after the last copy, 4096 a lost timer link, and
+``READ_TIMEOUT + M`` the close of a read chunk whose data never comes. At
+the reset values and the large build the right side is ``9,355,264 + M``
+(``9,125,888 + M`` in the small build), below the reset value of
+``OP_DEADLINE``. Times against ``OP_DEADLINE`` are compared modulo
+``2^32`` in units of 256 cycles, which is why the register has 31 bits.
 
 Teardown, error log and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -610,6 +634,8 @@ bytes to memory at ``{node, VI, VA}`` or to the mailbox of ``{node, VI}``.
 - The state becomes ACKED when the destination acknowledges, NACKED with the
   NACK's status code when the packet fails on a NACK, or TIMEOUT when the
   retries run out without an answer or the mailbox retry stop is reached.
+  A channel still ONGOING at its deadline becomes NACKED with code ``ECC``
+  (see Operation deadline).
 - While the channel is ONGOING, user writes to its payload and command lines
   are refused (reason 5), so the payload is held until the final state.
 - A launch with size 0 or above 64, destination VI at or above ``NUM_VI``, or
@@ -1146,6 +1172,66 @@ the first error once every sent packet is finished.
 Each operation produces exactly one completion: a channel state or one CQ
 record.
 
+Operation deadline
+~~~~~~~~~~~~~~~~~~
+
+An uncorrectable error can take a tracking word and its owner copy, or a
+message record and its generation copy, together. Such an entry no longer
+knows its owner, so ``kh_rel`` drains it and frees it without reporting to
+anyone. The owner of every open operation therefore keeps a deadline of its
+own, in a RAM that the lost words do not share, and ends the operation with
+status ``ECC`` when the deadline passes.
+
+- A packetizer channel starts its deadline when its packet enters the send
+  stage. That is at most 3 cycles after the launching store for a launch
+  that goes straight out, and when the launch leaves the backlog otherwise,
+  so it lies between the launching store and the departure of the first
+  copy. A channel still ONGOING at its deadline becomes NACKED with code
+  ``ECC``.
+- An RDMA message or a served read job starts its deadline when its final
+  count goes to ``kh_rel``, after its last packet took its tag or after it
+  stopped. A long message can legally run for any time before that, so
+  nothing is counted earlier. A message still open at its deadline completes
+  with a CQ record of status ``ECC`` and the cookie, descriptor index and
+  length of its descriptor (zeros after an error in its table word, as for
+  RAM code ``0x21``). A served job still open sends one READ_ERR of
+  status ``ECC`` to its initiator and is freed.
+- An operation ends at its deadline more than ``OP_DEADLINE`` cycles after
+  the deadline started and no more than ``OP_DEADLINE + 512 + S`` cycles
+  after it, where S is ``4 * NUM_VI + 4`` for a channel and
+  ``NUM_MSG + NUM_SERVED + 4`` for a message or job. A message or job whose
+  completion then waits for the RDMA scheduler can be later by as many cycles
+  as the scheduler spends on ``kh_rel`` events and resends first.
+- A channel of a disabled VI, a channel waiting in the backlog and a message
+  or job of a VI that is being torn down have no deadline. A teardown ends
+  them as given under Teardown.
+
+The rule on ``OP_DEADLINE`` under Global registers makes the deadline longer
+than the retry bound plus ``D``, so every operation whose tracking state
+survives completes through ``kh_rel`` first. For the same reason every copy
+of a packet of an operation that ends at its deadline has landed, been
+refused or been lost before that completion: ``kh_rel`` holds an ownerless
+entry for ``D`` after its last copy, and the deadline is later still.
+
+An operation has exactly one completion also when the two meet:
+
+- After the deadline has ended an operation, a completion for it from
+  ``kh_rel`` is dropped. A channel takes a completion only while it is
+  ONGOING. A message or job takes one only while its entry is allocated
+  with the generation that the completion carries.
+- After ``kh_rel`` has completed an operation, its deadline is void.
+- When both come in the same cycle, the completion from ``kh_rel`` wins and
+  the deadline is dropped, so the channel state or the CQ record carries
+  the status from ``kh_rel``.
+
+A channel keeps no generation, so a completion that reached it after a new
+launch would end the new launch. This can only happen when ``OP_DEADLINE``
+breaks the rule above.
+
+An uncorrectable error in a deadline word restarts that deadline from the
+cycle it was found (RAM codes ``0x0B`` and ``0x23``), so the operation ends
+later but never early.
+
 Paths
 ~~~~~
 
@@ -1270,6 +1356,11 @@ cover may read as zero.
      - ``VI * 4 + C``
      - the launch sends nothing, its channel ends NACKED with ``ECC`` and the
        VI stays enabled (see Packetizer)
+   * - ``0x0B``
+     - packetizer launch times
+     - ``VI * 4 + C``
+     - the deadline of the ONGOING channel restarts from the cycle of the
+       read (see Operation deadline)
    * - ``0x10``
      - tracking words and their owner copy
      - entry
@@ -1324,15 +1415,24 @@ cover may read as zero.
      - RDMA message table
      - message
      - the message stops and completes with ``ECC`` and a zero cookie,
-       descriptor index and length once its launched packets have finished
+       descriptor index and length once its launched packets have finished,
+       or at its deadline if ``kh_rel`` has lost its record too
    * - ``0x22``
      - served read jobs
      - job (0 to ``NUM_SERVED - 1``)
-     - the job ends with one READ_ERR of status ``ECC`` to its initiator. Its
-       slot is reused only after every source read of the job has returned.
-       The initiator's fields are held in two separately protected words, and
-       only if both fail is no READ_ERR sent, so the READ ends at its read
+     - the job ends with one READ_ERR of status ``ECC`` to its initiator, at
+       the done from ``kh_rel`` or at its deadline. Its slot is reused only
+       after every source read of the job has returned. The initiator's
+       fields are held in two separately protected words, and only if both
+       fail is no READ_ERR sent. A READ_ERR without them could reach the
+       wrong initiator or end a later READ, so the job is then freed without
+       one, and the READ closes that chunk with ``TIMEOUT`` at its read
        timeout
+   * - ``0x23``
+     - RDMA message and job deadlines
+     - entry (messages, then jobs)
+     - the deadline of the message or job restarts from the cycle of the
+       read (see Operation deadline)
    * - ``0x28``
      - mailbox context copy
      - VI

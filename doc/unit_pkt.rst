@@ -8,7 +8,7 @@ packet CRC) and one command word of 96 bits that holds ``CH_DST_VA``, the last
 each VI and the completion code of each channel sit in SECDED RAMs. Only the
 channel states and two bits per VI stay in flops.
 
-The unit is split into six modules, with its types in ``kh_pkt_pkg``.
+The unit is split into seven modules, with its types in ``kh_pkt_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -30,6 +30,8 @@ The unit is split into six modules, with its types in ``kh_pkt_pkg``.
      - command words, one SECDED RAM per channel, strobe merge
    * - ``kh_pkt_pdid``
      - PDID copy of each VI and its written-since-reset flops
+   * - ``kh_pkt_dead``
+     - launch time RAM and the deadline sweep
 
 Register bus pipeline
 ---------------------
@@ -126,8 +128,12 @@ meet on one line, the later one in this list wins:
 - backlog launch (ONGOING),
 - ``ENABLE`` rising (IDLE on all four channels of the VI),
 - uncorrectable command word in stage C, uncorrectable PDID or command word
-  in the send stage, and a teardown with ``ecc`` set on an ONGOING or QUEUED
-  channel (all ECC).
+  in the send stage, a teardown with ``ecc`` set on an ONGOING or QUEUED
+  channel, and the deadline of an ONGOING channel (all ECC).
+
+The deadline is raised only for a line that has no completion in the same
+cycle, so a completion and a deadline that meet leave the completion's
+state.
 
 A context write with the ``ENABLE`` strobe writes the bit, and a bad PDID in
 the send stage or a teardown of the VI clears it, winning over the write.
@@ -267,6 +273,9 @@ after the read.
        VA
    * - command word for a status read
      - the count field reads as zero
+   * - launch time for the deadline sweep
+     - the word is written again with the current time, so the deadline
+       restarts. Reported with ``0x0B`` and the line
 
 A command word error never disables the VI. The line is written by the user
 through its own page, so a bad word says nothing about the privileged context,
@@ -282,8 +291,66 @@ that disabled the VI was reported already or the VI is being torn down.
 (``0x0A``) the command words, both with the channel line (VI * 4 + channel)
 as index. When two RAMs fail in one cycle, the PDID error is logged ahead of
 the command word, and the command word ahead of the code. The count says
-two. A word that a non-launching write left bad is reported again by the
+two. The launch time RAM (``ECC_RAM_PKT_TIME``, ``0x0B``) is logged last.
+Four reads can report in one cycle. A word that a non-launching write left bad is reported again by the
 launch that finds it.
+
+Deadline
+--------
+
+Every ONGOING channel has a deadline, so that a launch whose tracking word
+and owner copy were both lost in ``kh_rel`` still ends. ``kh_pkt_dead``
+holds the launch time of each channel in a ``kh_ram_ecc_1r1w`` (``OUT_REG``
+0, ``NUM_VI * 4`` words of 24 bits, ``TIME`` bits 31:8, with 6 check bits).
+The word is written when the channel becomes ONGOING: by a direct launch in
+stage B and by a backlog launch in the engine read cycle. The engine reads
+only in cycles that stage B leaves free, and a launch reads in stage B, so
+the two writes never meet.
+
+A pointer visits one line per cycle on the RAM's own read port, so a pass
+takes ``NUM_VI * 4`` cycles and waits for nothing. The verdict comes a
+cycle after the read, against the state and ``ENABLE`` of that cycle. The
+channel ends NACKED with ``ECC`` when it is ONGOING, its VI is live, no
+completion for the line comes in the same cycle, the line was not written in
+the read cycle, and ``(now - stamp) mod 2^24 > (OP_DEADLINE >> 8) + 1`` in
+units of 256 cycles. The ``+ 1`` makes up for the two rounded stamps, so the
+channel never ends before ``OP_DEADLINE`` has passed, and it ends at most
+512 cycles and one pass later. A write in the read cycle returns the old
+word, which is why the written line is compared and skipped. That channel is
+visited again a pass later.
+
+A word is used only for an ONGOING channel, and every way into ONGOING
+writes it, so no unwritten word is read for a verdict. A corrected word is
+counted. An uncorrectable word is counted, reported with RAM ``0x0B`` and
+the line, and written again with the current time, which restarts the
+deadline. A launch write takes the port first, and a repair that loses is
+found again on the next pass.
+
+Cost, against the flop budget of the large build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - RAM bits
+     - Flops
+   * - large (1,024 channels)
+     - 30,720 (1,024 words of 30 bits)
+     - 23 (pointer 10, line 10, valid, written-line hit, repair request)
+   * - small (128 channels)
+     - 3,840 (128 words of 30 bits)
+     - 17
+
+No flop is kept per channel or per VI, so the per-VI flops below are
+unchanged. We chose the RAM over an epoch count per channel because even
+two bits per channel would add 2,048 flops in the large build.
+
+A channel keeps no generation of its launch. A completion that arrives after
+the deadline has ended the channel is dropped because the channel is not
+ONGOING, but one that arrives after a new launch would end that launch.
+``kh_rel`` posts no completion for an ownerless entry, and the register rule
+on ``OP_DEADLINE`` makes every other completion come before the deadline, so
+this needs software that breaks the rule.
 
 Resend, completion and teardown
 -------------------------------

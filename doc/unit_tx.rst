@@ -8,7 +8,7 @@ Design
 descriptors, keeps one table entry per active message or served read job,
 cuts each one into packets, reads the source into a landing buffer, rotates the
 bytes to destination alignment and streams descriptor and payload beats with
-no bubble between packets. It has ten modules:
+no bubble between packets. It has eleven modules:
 
 .. list-table::
    :header-rows: 1
@@ -33,6 +33,8 @@ no bubble between packets. It has ten modules:
    * - ``kh_tx_job``
      - served job intake and ASID lookup, free job entry pick, reply word
        RAM
+   * - ``kh_tx_dead``
+     - deadline RAM, armed bits and the deadline sweep of messages and jobs
    * - ``kh_tx_plan``
      - scheduler stages 1 to 3 (packet geometry), plan and CQ record build,
        plan, record and log queues
@@ -223,6 +225,56 @@ before it.
 frees the entry. For a served job a status other than OK sends one READ_ERR
 (tag 0) and frees the job.
 
+Deadlines
+---------
+
+A message or served job whose record and generation copy were both lost in
+``kh_rel`` gets no done event, so ``kh_tx_dead`` keeps a deadline for every
+entry whose final count has gone out. The deadline starts in the cycle the
+final count is taken by ``kh_rel``. Until then a message can legally run for
+as long as its source reads and launches take, so it is not timed.
+
+- An armed bit per entry is set by that handshake and cleared when the entry
+  is freed. The start time (``TIME`` bits 31:8) goes into a
+  ``kh_ram_ecc_1r1w`` of ``NUM_ENT`` words of 24 bits with its own ports.
+- A pointer reads one entry per cycle. A cycle later an entry that is still
+  armed, allocated and not torn down, that was not armed in the read cycle,
+  and whose age in units of 256 cycles is above ``(OP_DEADLINE >> 8) + 1``,
+  loads a done request with its slot, its current generation and status
+  ``ECC``. The pointer waits while the request is held.
+- The request goes to the scheduler on the ``i_msg_done`` path only in
+  cycles when ``kh_rel`` offers no done. It then takes the same way as a
+  done from ``kh_rel``: a message writes its CQ record (``ECC``, or
+  ``SRC_FAULT`` after an earlier source fault) and a job sends one READ_ERR
+  and frees its slot.
+- The scheduler's check of allocation and generation drops whichever of the
+  two comes second. A done from ``kh_rel`` in the cycle of the request wins
+  because the request waits, and a request for an entry that has been freed
+  or reused meanwhile matches nothing.
+- A word is used only for an armed entry. A corrected word is counted. An
+  uncorrectable word is reported with ``ECC_RAM_TX_DEAD`` (``0x23``) and the
+  entry, and written again with the current time, which restarts the
+  deadline. The arming write takes the port first, and a repair that loses
+  is found on the next pass.
+
+A job whose table word and reply word have both failed has nobody to send
+its READ_ERR to. It is freed without one at its done or deadline, and the
+initiator's read chunk closes at its read timeout, which is then the bound
+of the READ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - RAM bits
+     - Flops
+   * - large (192 entries)
+     - 5,760 (192 words of 30 bits)
+     - 192 armed bits and 51 others
+   * - small (48 entries)
+     - 1,440 (48 words of 30 bits)
+     - 48 armed bits and 41 others
+
 Faults and resends
 ------------------
 
@@ -309,6 +361,8 @@ every packet.
      - the READ_ERR is built from the table word instead. If that word has
        failed too, no READ_ERR is sent, it leaves the teardown count, and
        the initiator's READ ends at its read timeout
+   * - deadline word (``ECC_RAM_TX_DEAD``)
+     - written again with the current time, so the deadline restarts
 
 A served job of a VI torn down with ``ecc`` set ends with a READ_ERR of
 status ``ECC`` instead of ``PROT``.
