@@ -102,6 +102,7 @@
 #define KH_BUILD                  0x078u
 #define KH_TIME                   0x080u
 #define KH_DRAIN                  0x088u
+#define KH_OP_DEADLINE            0x090u
 
 /* Global register reset values */
 #define KH_TIMEOUT_RESET          16384u
@@ -115,6 +116,7 @@
 #define KH_PATH_FAIL_CNT_RESET    4u
 #define KH_PATH_HOLDDOWN_RESET    65536u
 #define KH_DRAIN_RESET            8192u
+#define KH_OP_DEADLINE_RESET      16777216u
 
 /* STATUS and BUILD */
 #define KH_STATUS_MBX_QUIET       0x1u

@@ -5,6 +5,7 @@ tx/kh_tx_job.sv
 tx/kh_tx_count.sv
 tx/kh_tx_ent.sv
 tx/kh_tx_sched.sv
+tx/kh_tx_dead.sv
 tx/kh_tx_msg.sv
 tx/kh_tx_src.sv
 tx/kh_tx.sv

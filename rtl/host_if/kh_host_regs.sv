@@ -204,6 +204,7 @@ module kh_host_regs
     global_words[G_STATUS][1:0] = {i_td_busy, i_mbx_quiet};
     global_words[G_TIME][TIME_W-1:0] = i_time;
     global_words[G_DRAIN][23:0] = cfg_r.drain;
+    global_words[G_OP_DEADLINE][DEADLINE_W-1:0] = cfg_r.op_deadline;
   end
 
   always_comb begin
@@ -274,6 +275,8 @@ module kh_host_regs
       cfg_nxt.path_enable = value[15:0];
       value = merge_word(global_words[G_DRAIN], G_DRAIN);
       cfg_nxt.drain = value[23:0];
+      value = merge_word(global_words[G_OP_DEADLINE], G_OP_DEADLINE);
+      cfg_nxt.op_deadline = value[DEADLINE_W-1:0];
       if (word_touched(G_LIFETIME)) begin
         cfg_nxt.lifetime_written = 1'b1;
       end
@@ -297,6 +300,7 @@ module kh_host_regs
           path_holddown: 24'd65536,
           path_enable: 16'((32'd1 << NUM_PATH) - 32'd1),
           drain: 24'd8192,
+          op_deadline: 31'd16777216,
           lifetime_written: 1'b0
       };
     end else begin

@@ -14,6 +14,9 @@ package kh_pkg;
   localparam int unsigned LEN_W = 32;
   localparam int unsigned TIME_W = 32;  // free-running cycle counter
   localparam int unsigned REQ_TIME_W = 25;  // request time of a copy, compared modulo 2^25
+  localparam int unsigned DEADLINE_W = 31;  // OP_DEADLINE, below half the TIME period
+  localparam int unsigned TICK_SHIFT = 8;  // deadlines are kept in units of 256 cycles
+  localparam int unsigned TICK_W = TIME_W - TICK_SHIFT;
 
   localparam int unsigned DATA_W = 512;
   localparam int unsigned STRB_W = DATA_W / 8;
@@ -208,10 +211,11 @@ package kh_pkg;
     G_STATUS        = 6'd14,
     G_BUILD         = 6'd15,
     G_TIME          = 6'd16,
-    G_DRAIN         = 6'd17
+    G_DRAIN         = 6'd17,
+    G_OP_DEADLINE   = 6'd18
   } kh_global_e;
 
-  localparam int unsigned NUM_GLOBAL_WORDS = 18;
+  localparam int unsigned NUM_GLOBAL_WORDS = 19;
 
   // COUNTERS
   // Each counter has exactly one unit that drives its increment.
@@ -337,6 +341,7 @@ package kh_pkg;
 
   // GLOBAL CONFIGURATION (held by kh_host_if, broadcast as flops)
   typedef struct packed {
+    logic [DEADLINE_W-1:0] op_deadline;  // on top, so the older fields keep their bits
     logic [NODE_W-1:0] node_id;
     logic [INC_W-1:0]  incarnation;
     logic [23:0]       timeout;
@@ -402,6 +407,7 @@ package kh_pkg;
   localparam logic [7:0] ECC_RAM_TX_CTX = 8'h20;  // descriptor ring context and pointers
   localparam logic [7:0] ECC_RAM_TX_MSG = 8'h21;  // message table
   localparam logic [7:0] ECC_RAM_TX_JOB = 8'h22;  // served read jobs
+  localparam logic [7:0] ECC_RAM_TX_DEAD = 8'h23;  // message and job deadlines
   localparam logic [7:0] ECC_RAM_MBX_CTX = 8'h28;  // mailbox context copy
   localparam logic [7:0] ECC_RAM_MBX_PTR = 8'h29;  // mailbox ring pointers
   localparam logic [7:0] ECC_RAM_MBX_WAY0 = 8'h2A;  // dedup ways 0 to 3 follow

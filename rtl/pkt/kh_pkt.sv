@@ -165,6 +165,17 @@ module kh_pkt
   logic [LINE_W-1:0] s0_line;
   logic s1_valid;
 
+  // DEADLINE
+  logic dead_check;
+  logic [LINE_W-1:0] dead_line;
+  logic dead_expired;
+  logic dead_corrected;
+  logic dead_uncorrectable;
+  kh_line_state_e dead_state;
+  logic dead_enable;
+  logic dead_used;
+  logic dead_end;
+
   // PDID COPY
   logic pdid_ctx_read;
   logic pdid_rd_valid;
@@ -173,9 +184,9 @@ module kh_pkt
   logic pdid_merge;
   logic pdid_corrected;
   logic pdid_uncorrectable;
-  // Three reads at most, so each count register holds two bits
-  logic [1:0] ecc_corrected_r;
-  logic [1:0] ecc_uncorrected_r;
+  // Four reads at most, so each count register holds three bits
+  logic [2:0] ecc_corrected_r;
+  logic [2:0] ecc_uncorrected_r;
   logic [7:0] ecc_ram_r;
   logic [ECC_INDEX_W-1:0] ecc_index_r;
   logic ecc_disable_r;
@@ -554,6 +565,33 @@ module kh_pkt
   );
 
   // ---------------------------------------------------------------------------
+  // DEADLINE
+  // A channel is stamped when it becomes ONGOING. A launch reads in stage B and the backlog only
+  // in cycles that stage B leaves free, so the two stamps never meet.
+  kh_pkt_dead #(
+      .NUM_VI(NUM_VI)
+  ) u_dead (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tick           (i_time[TIME_W-1:TICK_SHIFT]),
+      .i_deadline       (i_cfg.op_deadline),
+      .i_stamp_valid    ((b_launch && b_launch_state == LINE_ONGOING) || s0_backlog_read),
+      .i_stamp_line     (s0_backlog_read ? s0_line : b_line_r),
+      .o_check_valid    (dead_check),
+      .o_check_line     (dead_line),
+      .o_check_expired  (dead_expired),
+      .o_check_corrected(dead_corrected),
+      .o_check_bad      (dead_uncorrectable),
+      .i_check_used     (dead_used)
+  );
+
+  // A completion of the same line in the same cycle wins, and the deadline is dropped
+  assign dead_used = dead_check && dead_state == LINE_ONGOING && vi_live(
+      dead_enable, VI_W'(line_vi(dead_line))
+  );
+  assign dead_end = dead_used && dead_expired && !(done_apply && done_line == dead_line);
+
+  // ---------------------------------------------------------------------------
   // CHANNEL STATE AND ENABLE
   // A teardown leaves the backlog entries of its VI in the FIFO, and they are dropped at their
   // turn because the VI is no longer live. A bad PDID in the send stage stops the VI as a
@@ -594,6 +632,10 @@ module kh_pkt
       .i_send_disable  (x_pdid_bad),
       .i_cmd_vi        (line_vi(cmd_line)),
       .o_cmd_enable    (cmd_enable),
+      .i_dead_line     (dead_line),
+      .o_dead_state    (dead_state),
+      .o_dead_enable   (dead_enable),
+      .i_dead          (dead_end),
       .i_teardown      (i_teardown)
   );
 
@@ -616,7 +658,8 @@ module kh_pkt
   // the status shows it. A command word read counts for a write, a send and a status read of a
   // channel that has launched. An uncorrectable word found by a launch, resend or command write
   // of a VI that is no longer live ends that event quietly, because the VI is being torn down.
-  // Log priority is PDID, command word, code.
+  // A launch time counts when its channel is ONGOING on a live VI. Log priority is PDID, command
+  // word, code, launch time.
   assign pdid_bad = pdid_uncorrectable && (pdid_merge || vi_live(x_enable, VI_W'(x_vi)));
   assign code_bad = c_code_used && code_uncorrectable;
   assign cmd_count_used = c_stat_rd_r && c_state_r != LINE_IDLE;
@@ -633,9 +676,10 @@ module kh_pkt
       ecc_index_r       <= '0;
       ecc_disable_r     <= 1'b0;
     end else begin
-      ecc_corrected_r <= 2'(pdid_corrected) + 2'(c_code_used && code_corrected) +
-          2'(cmd_used && cmd_corrected);
-      ecc_uncorrected_r <= 2'(pdid_bad) + 2'(code_bad) + 2'(cmd_bad);
+      ecc_corrected_r <= 3'(pdid_corrected) + 3'(c_code_used && code_corrected) +
+          3'(cmd_used && cmd_corrected) + 3'(dead_used && dead_corrected);
+      ecc_uncorrected_r <= 3'(pdid_bad) + 3'(code_bad) + 3'(cmd_bad) +
+          3'(dead_used && dead_uncorrectable);
       if (pdid_bad) begin
         ecc_ram_r   <= ECC_RAM_PKT_CTX;
         ecc_index_r <= ECC_INDEX_W'(pdid_vi);
@@ -645,6 +689,9 @@ module kh_pkt
       end else if (code_bad) begin
         ecc_ram_r   <= ECC_RAM_PKT_CODE;
         ecc_index_r <= ECC_INDEX_W'(code_rd_line_r);
+      end else if (dead_used && dead_uncorrectable) begin
+        ecc_ram_r   <= ECC_RAM_PKT_TIME;
+        ecc_index_r <= ECC_INDEX_W'(dead_line);
       end else begin
         ecc_ram_r   <= '0;
         ecc_index_r <= '0;
@@ -671,6 +718,9 @@ module kh_pkt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> pdid_vi == x_vi);
   a_cmd_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid |-> cmd_line == x_line);
+  a_one_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(s0_backlog_read && b_launch && b_launch_state == LINE_ONGOING));
   a_cmd_read_for_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_cmd_wr_r |-> cmd_line == c_line_r);
 

@@ -10,6 +10,7 @@ package kh_pkt_pkg;
 
   localparam logic [7:0] ECC_RAM_PKT_CODE = ECC_RAM_PKT_CTX + 8'd1;  // completion codes
   localparam logic [7:0] ECC_RAM_PKT_CMD = ECC_RAM_PKT_CTX + 8'd2;  // command lines
+  localparam logic [7:0] ECC_RAM_PKT_TIME = ECC_RAM_PKT_CTX + 8'd3;  // launch times
 
   // CH_LAUNCH word
   typedef struct packed {

@@ -49,6 +49,12 @@ module kh_pkt_state
     input  logic [$clog2(NUM_VI)-1:0] i_cmd_vi,
     output logic                      o_cmd_enable,
 
+    // Deadline sweep
+    input  logic           [$clog2(NUM_VI*NUM_CHAN)-1:0] i_dead_line,
+    output kh_line_state_e                               o_dead_state,
+    output logic                                         o_dead_enable,
+    input  logic                                         i_dead,
+
     input kh_teardown_t i_teardown
 );
 
@@ -68,6 +74,7 @@ module kh_pkt_state
   logic           [  NUM_VI-1:0] backlog_vi_hit;
   logic           [  NUM_VI-1:0] c_vi_hit;
   logic           [  NUM_VI-1:0] send_vi_hit;
+  logic           [  NUM_VI-1:0] dead_vi_hit;
   logic           [  NUM_VI-1:0] teardown_vi_hit;
 
   // CHANNEL ENABLES
@@ -76,6 +83,7 @@ module kh_pkt_state
   logic           [NUM_CHAN-1:0] backlog_chan;
   logic           [NUM_CHAN-1:0] c_chan;
   logic           [NUM_CHAN-1:0] send_chan;
+  logic           [NUM_CHAN-1:0] dead_chan;
 
   logic                          teardown_hit;
   logic                          teardown_ecc;
@@ -110,6 +118,7 @@ module kh_pkt_state
   assign o_done_state = state_r[i_done_line];
   assign o_resend_state = state_r[i_resend_line];
   assign o_backlog_state = state_r[i_backlog_line];
+  assign o_dead_state = state_r[i_dead_line];
 
   assign o_reg_enable = enable_r[line_vi(i_reg_line)];
   assign o_done_enable = enable_r[line_vi(i_done_line)];
@@ -117,6 +126,7 @@ module kh_pkt_state
   assign o_backlog_enable = enable_r[line_vi(i_backlog_line)];
   assign o_send_enable = enable_r[line_vi(i_send_line)];
   assign o_cmd_enable = enable_r[i_cmd_vi];
+  assign o_dead_enable = enable_r[line_vi(i_dead_line)];
 
   // ---------------------------------------------------------------------------
   // WRITE DECODE
@@ -125,6 +135,7 @@ module kh_pkt_state
   assign backlog_vi_hit = decode_vi(line_vi(i_backlog_line));
   assign c_vi_hit = decode_vi(line_vi(i_c_line));
   assign send_vi_hit = decode_vi(line_vi(i_send_line));
+  assign dead_vi_hit = decode_vi(line_vi(i_dead_line));
   assign teardown_vi_hit = decode_vi(VI_IDX_W'(i_teardown.vi));
 
   assign launch_chan = decode_chan(i_launch, i_reg_line[CHAN_W-1:0]);
@@ -132,6 +143,7 @@ module kh_pkt_state
   assign backlog_chan = decode_chan(i_backlog_launch, i_backlog_line[CHAN_W-1:0]);
   assign c_chan = decode_chan(i_c_ecc, i_c_line[CHAN_W-1:0]);
   assign send_chan = decode_chan(i_send_ecc, i_send_line[CHAN_W-1:0]);
+  assign dead_chan = decode_chan(i_dead, i_dead_line[CHAN_W-1:0]);
 
   assign teardown_hit = i_teardown.valid && 32'(i_teardown.vi) < NUM_VI;
   assign teardown_ecc = teardown_hit && i_teardown.ecc;
@@ -139,8 +151,9 @@ module kh_pkt_state
   // ---------------------------------------------------------------------------
   // NEXT STATE
   // Writers in rising priority: completion, launch, backlog launch, ENABLE rising, then the ECC
-  // endings of stage C, the send stage and a teardown with ecc set, which ends only the ONGOING
-  // and QUEUED channels of its VI.
+  // endings of stage C, the send stage, the deadline and a teardown with ecc set, which ends only
+  // the ONGOING and QUEUED channels of its VI. The deadline never comes with a completion of
+  // its own line.
   always_comb begin
     for (int vi = 0; vi < NUM_VI; vi++) begin
       for (int chan = 0; chan < NUM_CHAN; chan++) begin
@@ -158,6 +171,7 @@ module kh_pkt_state
           state_nxt[vi*NUM_CHAN+chan] = LINE_IDLE;
         end
         if ((c_vi_hit[vi] && c_chan[chan]) || (send_vi_hit[vi] && send_chan[chan]) ||
+            (dead_vi_hit[vi] && dead_chan[chan]) ||
             (teardown_vi_hit[vi] && teardown_ecc &&
              state_r[vi*NUM_CHAN+chan] inside {LINE_ONGOING, LINE_QUEUED})) begin
           state_nxt[vi*NUM_CHAN+chan] = LINE_ECC;
@@ -203,6 +217,12 @@ module kh_pkt_state
   a_launch_not_ongoing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_launch |-> !(o_reg_state inside {LINE_ONGOING, LINE_QUEUED}));
+  a_dead_ongoing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dead |-> o_dead_state == LINE_ONGOING && o_dead_enable);
+  a_dead_not_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dead && i_done_apply |-> i_dead_line != i_done_line);
   a_rise_from_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ctx_rise |-> i_ctx_write && i_ctx_enable && !o_reg_enable);

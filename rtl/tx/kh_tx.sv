@@ -195,6 +195,7 @@ module kh_tx
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_time             (i_time),
+      .i_deadline         (i_cfg.op_deadline),
       .i_teardown         (i_teardown),
       .i_td_vi            (td_vi_r),
       .o_td_busy          (msg_td_busy),

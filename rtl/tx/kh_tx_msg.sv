@@ -12,6 +12,7 @@ module kh_tx_msg
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic         [           TIME_W-1:0] i_time,
+    input  logic         [       DEADLINE_W-1:0] i_deadline,
     input  kh_teardown_t                         i_teardown,
     input  logic         [             VI_W-1:0] i_td_vi,
     output logic                                 o_td_busy,
@@ -308,21 +309,29 @@ module kh_tx_msg
     end
   end
 
+  // DEADLINES
+  logic                     sched_done_valid;
+  logic                     sched_done_ready;
+  kh_msg_done_t             sched_done;
+  logic                     dead_corrected;
+  logic                     dead_bad;
+  logic         [ENT_W-1:0] dead_bad_ent;
+
   // SCHEDULER
-  logic                    s0_valid;
-  kh_tx_item_t             s0_item;
-  logic                    credit_ok;
-  logic                    resend_credit_ok;
-  logic                    free_en;
-  logic        [ENT_W-1:0] free_ent;
-  logic        [ENT_W-1:0] work_ent;
-  logic                    work_take;
-  logic        [NUM_W-1:0] work_number;
-  logic        [ENT_W-1:0] house_ent;
-  logic                    final_load;
-  logic        [NUM_W-1:0] house_launched;
-  logic        [ENT_W-1:0] resend_ent;
-  logic                    resend_take;
+  logic                     s0_valid;
+  kh_tx_item_t              s0_item;
+  logic                     credit_ok;
+  logic                     resend_credit_ok;
+  logic                     free_en;
+  logic         [ENT_W-1:0] free_ent;
+  logic         [ENT_W-1:0] work_ent;
+  logic                     work_take;
+  logic         [NUM_W-1:0] work_number;
+  logic         [ENT_W-1:0] house_ent;
+  logic                     final_load;
+  logic         [NUM_W-1:0] house_launched;
+  logic         [ENT_W-1:0] resend_ent;
+  logic                     resend_take;
 
   kh_tx_sched #(
       .NUM_MSG   (NUM_MSG),
@@ -361,9 +370,9 @@ module kh_tx_msg
       .i_resend_valid    (i_resend_valid),
       .o_resend_ready    (o_resend_ready),
       .i_resend          (i_resend),
-      .i_msg_done_valid  (i_msg_done_valid),
-      .o_msg_done_ready  (o_msg_done_ready),
-      .i_msg_done        (i_msg_done),
+      .i_msg_done_valid  (sched_done_valid),
+      .o_msg_done_ready  (sched_done_ready),
+      .i_msg_done        (sched_done),
       .o_final_valid     (o_final_valid),
       .i_final_ready     (i_final_ready),
       .o_final           (o_final),
@@ -375,6 +384,37 @@ module kh_tx_msg
       .i_resend_credit_ok(resend_credit_ok),
       .o_item_valid      (s0_valid),
       .o_item            (s0_item)
+  );
+
+  // The deadline starts when kh_rel takes the final count
+  kh_tx_dead #(
+      .NUM_ENT(NUM_ENT)
+  ) u_dead (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tick           (i_time[TIME_W-1:TICK_SHIFT]),
+      .i_deadline       (i_deadline),
+      .i_arm            (o_final_valid && i_final_ready),
+      .i_arm_ent        (ENT_W'(o_final.slot)),
+      .i_arm_gen        (o_final.gen),
+      .i_alloc_valid    (fetch_alloc),
+      .i_alloc_ent      (fetch_ent),
+      .i_job_alloc_valid(job_alloc),
+      .i_job_alloc_ent  (job_ent),
+      .i_free           (free_en),
+      .i_free_ent       (free_ent),
+      .i_alloc          (alloc),
+      .i_td             (td),
+      .i_gen            (gen),
+      .i_done_valid     (i_msg_done_valid),
+      .o_done_ready     (o_msg_done_ready),
+      .i_done           (i_msg_done),
+      .o_done_valid     (sched_done_valid),
+      .i_done_ready     (sched_done_ready),
+      .o_done           (sched_done),
+      .o_corrected      (dead_corrected),
+      .o_bad            (dead_bad),
+      .o_bad_ent        (dead_bad_ent)
   );
 
   assign job_free         = free_en && 32'(free_ent) >= NUM_MSG;
@@ -407,6 +447,8 @@ module kh_tx_msg
   logic [   ECC_CNT_W-1:0] report_uncorrected_r;
   logic                    report_job_r;
   logic [REPORT_IDX_W-1:0] report_index_r;
+  logic                    report_dead_r;  // only the deadline word failed
+  logic [       ENT_W-1:0] report_dead_ent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -414,9 +456,14 @@ module kh_tx_msg
       report_uncorrected_r <= '0;
       report_job_r         <= 1'b0;
       report_index_r       <= '0;
+      report_dead_r        <= 1'b0;
+      report_dead_ent_r    <= '0;
     end else begin
-      report_corrected_r <= ECC_CNT_W'(table_fixed) + ECC_CNT_W'(reply_fixed);
-      report_uncorrected_r <= ECC_CNT_W'(table_bad) + ECC_CNT_W'(reply_bad);
+      report_corrected_r <= ECC_CNT_W'(table_fixed) + ECC_CNT_W'(reply_fixed) +
+          ECC_CNT_W'(dead_corrected);
+      report_uncorrected_r <= ECC_CNT_W'(table_bad) + ECC_CNT_W'(reply_bad) + ECC_CNT_W'(dead_bad);
+      report_dead_r <= dead_bad && !table_bad && !reply_bad;
+      report_dead_ent_r <= dead_bad_ent;
       report_job_r <= 32'(s1_entry_r) >= NUM_MSG;
       report_index_r       <= 32'(s1_entry_r) < NUM_MSG ? REPORT_IDX_W'(s1_entry_r) :
           REPORT_IDX_W'(s1_entry_r - ENT_W'(NUM_MSG));
@@ -427,7 +474,10 @@ module kh_tx_msg
     o_ecc             = '0;
     o_ecc.corrected   = report_corrected_r;
     o_ecc.uncorrected = report_uncorrected_r;
-    if (report_uncorrected_r != '0) begin
+    if (report_dead_r) begin
+      o_ecc.ram   = ECC_RAM_TX_DEAD;
+      o_ecc.index = ECC_INDEX_W'(report_dead_ent_r);
+    end else if (report_uncorrected_r != '0) begin
       o_ecc.ram   = report_job_r ? ECC_RAM_TX_JOB : ECC_RAM_TX_MSG;
       o_ecc.index = ECC_INDEX_W'(report_index_r);
     end

@@ -4,7 +4,7 @@ PAYLOAD, COMMAND, STATUS, DOORBELL, MBX, CQ = 1, 2, 3, 4, 5, 6
 CONTEXT, GLOBAL, TEARDOWN, ERRLOG, COUNTER = 7, 8, 9, 10, 11
 
 NUM_COUNTERS = 41
-NUM_GLOBAL_WORDS = 18
+NUM_GLOBAL_WORDS = 19
 MASK64 = (1 << 64) - 1
 
 # Global registers: (word, width, reset), writable ones only
@@ -23,11 +23,12 @@ GLOBALS = {
     "path_holddown": (11, 24, 65536),
     "path_enable": (12, 16, None),
     "drain": (17, 24, 8192),
+    "op_deadline": (18, 31, 16777216),
 }
 
 # kh_cfg_t from its most significant field down
 CFG_FIELDS = [
-    ("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24),
+    ("op_deadline", 31), ("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24),
     ("backoff_max", 4), ("retry_limit", 4), ("lifetime", 32), ("fabric_lat", 24),
     ("rx_hold", 24), ("read_timeout", 32), ("path_fail_cnt", 8), ("path_holddown", 24),
     ("path_enable", 16), ("drain", 24), ("lifetime_written", 1),

@@ -19,6 +19,10 @@ OP_WRITE, OP_MBX = 1, 2
 CTR_PKT_LAUNCH, CTR_PKT_BAD_CMD = 1, 2
 ECC_RAM_PKT_CTX = 0x08
 ECC_RAM_PKT_CMD = 0x0A
+ECC_RAM_PKT_TIME = 0x0B
+LONG_DEADLINE = 1 << 30  # OP_DEADLINE of the tests that do not look at it
+TICK = 256  # deadlines are kept in units of 256 cycles
+TIME_CODE_BITS = 30  # 24 data bits and 6 check bits
 
 DESC_FIELDS = (
     ("opcode", 8),
@@ -318,6 +322,15 @@ class Tb:
         ):
             getattr(dut, name).value = 0
         dut.i_log_ready.value = 1
+        self.deadline = LONG_DEADLINE
+        self.set_deadline(LONG_DEADLINE)
+        self.hooks = []  # called after each falling edge, before the inputs are driven
+        self.dead_ends = []  # (cycle, VI, channel) of every channel ended by its deadline
+
+    def set_deadline(self, value):
+        """OP_DEADLINE is the top field of the packed configuration."""
+        self.deadline = value
+        self.dut.i_cfg.value = value << (len(self.dut.i_cfg) - 31)
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
@@ -344,6 +357,8 @@ class Tb:
         await FallingEdge(dut.i_clk)
         self.cycle += 1
         dut.i_time.value = self.cycle
+        for hook in self.hooks:
+            hook()
         if self.resends:
             dut.i_resend_valid.value = 1
             dut.i_resend.value = self.resends[0]["word"]
@@ -436,6 +451,16 @@ class Tb:
             assert ecc & 1 == 0, "disable_vi without an error"
         if int(dut.o_cancel_valid.value) and int(dut.i_cancel_ready.value):
             self.cancels.append(int(dut.o_cancel.value))
+        if int(dut.dead_end.value):
+            line = int(dut.dead_line.value)
+            vi, c = line >> 2, line & 3
+            ch = self.model.chan[(vi, c)]
+            # The model has applied this cycle's completion already, which wins
+            assert self.model.enable[vi] and ch.state == ONGOING, f"cycle {self.cycle}: deadline ended {vi}.{c} in state {ch.state}"
+            store = self.launch_cycles[(vi, c)]
+            assert self.cycle - store > self.deadline, f"{vi}.{c} ended at {self.cycle}, launched at {store}"
+            ch.state, ch.code = NACKED, ST_ECC
+            self.dead_ends.append((self.cycle, vi, c))
         if int(dut.o_desc_valid.value):
             self.desc_cycles.append(self.cycle)
             if desc_ready:
@@ -1109,3 +1134,149 @@ async def ecc_cmd_double_bit(dut):
     tags = sorted(desc["tag"] for desc, _, _ in tb.packets)
     assert tags == sorted(tb.taken_tags), "the tag of the failed launch was not reused"
     assert tb.ctr == tb.expected_ctr
+
+
+def dead_bound(tb):
+    """Latest cycle after the launching store at which the deadline ends a direct launch: the stamp
+    is taken one cycle after the store, two rounded stamps add two ticks and a sweep pass
+    visits 4 * NUM_VI lines."""
+    return 1 + tb.deadline + 2 * TICK + 4 * NUM_VI + 3
+
+
+async def wait_dead(tb, vi, c, limit):
+    await tb.run_until(lambda: any(end[1:] == (vi, c) for end in tb.dead_ends), limit, f"deadline of {vi}.{c}")
+    return next(end[0] for end in tb.dead_ends if end[1:] == (vi, c))
+
+
+@cocotb.test()
+async def deadline_ends_channel(dut):
+    """A channel whose completion never comes ends NACKED with ECC after OP_DEADLINE and within one
+    sweep pass of it. A completion after that is dropped, and the next launch runs normally."""
+    random.seed(40)
+    tb = Tb(dut)
+    await tb.start()
+    tb.set_deadline(1500)
+    v, w = random.sample(range(NUM_VI), 2)
+    tb.enable_vi(v, 0x1357)
+    tb.enable_vi(w, 0x2468)
+    for c in range(4):
+        tb.write_payload(v, c, random.getrandbits(512))
+        random_launch(tb, v, c)
+    random_launch(tb, w, 2)
+    await settle(tb)
+    assert sent_channels(tb, v) == [0, 1, 2, 3]
+
+    # Channels 1 and 3 complete in time and keep their results
+    tb.dones.append((v, 1, ACKED, OK))
+    tb.dones.append((v, 3, NACKED, ST_FULL))
+    await tb.idle(200)
+    for c in (0, 2):
+        end = await wait_dead(tb, v, c, dead_bound(tb) + 100)
+        store = tb.launch_cycles[(v, c)]
+        assert tb.deadline < end - store <= dead_bound(tb), f"{v}.{c} ended {end - store} cycles after its store"
+    end = await wait_dead(tb, w, 2, dead_bound(tb) + 100)
+    await tb.idle(4 * NUM_VI + 8)
+    assert sorted(end[1:] for end in tb.dead_ends) == sorted([(v, 0), (v, 2), (w, 2)])
+    for c in range(4):
+        tb.read_status(v, c)
+    await settle(tb)
+    assert (tb.model.chan[(v, 1)].state, tb.model.chan[(v, 3)].code) == (ACKED, ST_FULL)
+
+    # Late completions of ended channels are dropped
+    tb.dones.append((v, 0, ACKED, OK))
+    tb.dones.append((w, 2, TIMEOUT, ST_TIMEOUT))
+    await settle(tb)
+    tb.read_status(v, 0)
+    tb.read_status(w, 2)
+    await settle(tb)
+    assert tb.model.chan[(v, 0)].code == ST_ECC
+
+    # A relaunch gets a new deadline and completes normally
+    random_launch(tb, v, 0)
+    await settle(tb)
+    await tb.idle(tb.deadline // 2)
+    tb.dones.append((v, 0, ACKED, OK))
+    tb.read_status(v, 0)
+    await tb.idle(dead_bound(tb))
+    assert len(tb.dead_ends) == 3
+    assert tb.model.chan[(v, 0)].state == ACKED
+    assert not tb.ecc_reports and tb.ecc_corrected == 0
+    assert tb.ctr == tb.expected_ctr
+
+
+@cocotb.test()
+async def deadline_meets_completion(dut):
+    """A completion in the cycle of the deadline wins. The channel shows the completion's state and
+    the deadline is dropped, also for a second channel whose completion comes a cycle later."""
+    random.seed(41)
+    tb = Tb(dut)
+    await tb.start()
+    tb.set_deadline(700)
+    v = random.randrange(NUM_VI)
+    tb.enable_vi(v, 0x0F0F)
+    for c in range(3):
+        tb.write_payload(v, c, random.getrandbits(512))
+        random_launch(tb, v, c)
+    await settle(tb)
+    met = []
+    late = []
+
+    def meet():
+        # The verdict register is stable in the cycle, so the completion is driven into it
+        if late:
+            # One cycle after the verdict: the deadline has ended the channel and this is dropped
+            tb.dones.append(late.pop())
+            met.append(tb.cycle)
+        if not int(tb.dut.dead_check.value) or not int(tb.dut.dead_expired.value):
+            return
+        line = int(tb.dut.dead_line.value)
+        if line == v * 4 and not met:
+            tb.dones.appendleft((v, 0, ACKED, OK))
+            met.append(tb.cycle)
+        elif line == v * 4 + 1 and len(met) == 1:
+            late.append((v, 1, TIMEOUT, ST_TIMEOUT))
+
+    tb.hooks.append(meet)
+    await tb.run_until(lambda: len(met) == 2, dead_bound(tb) + 100, "deadline verdicts")
+    await tb.idle(4 * NUM_VI + 8)
+    assert met[1] == met[0] + 2
+    assert [end[1:] for end in tb.dead_ends] == [(v, 1), (v, 2)], f"deadline ends {tb.dead_ends}"
+    for c in range(3):
+        tb.read_status(v, c)
+    await settle(tb)
+    states = [(tb.model.chan[(v, c)].state, tb.model.chan[(v, c)].code) for c in range(3)]
+    assert states == [(ACKED, OK), (NACKED, ST_ECC), (NACKED, ST_ECC)], states
+    assert tb.ctr == tb.expected_ctr
+
+
+@cocotb.test()
+async def deadline_time_word_ecc(dut):
+    """A launch time with one bad bit is corrected and counted at each visit. One with two bad bits
+    is reported with RAM 0x0B and written again, which restarts that deadline."""
+    random.seed(42)
+    tb = Tb(dut)
+    await tb.start()
+    tb.set_deadline(2000)
+    v = random.randrange(NUM_VI)
+    tb.enable_vi(v, 0x7531)
+    for c in range(2):
+        tb.write_payload(v, c, random.getrandbits(512))
+        random_launch(tb, v, c)
+    await settle(tb)
+    lines = [v * 4, v * 4 + 1]
+    words = [dut.u_dead.u_time.u_ram.g_behav.mem_r[line] for line in lines]
+    words[0].value = int(words[0].value) ^ (1 << random.randrange(TIME_CODE_BITS))
+    flipped = tb.cycle
+    words[1].value = int(words[1].value) ^ (0b11 << random.randrange(TIME_CODE_BITS - 1))
+    await tb.run_until(lambda: tb.ecc_reports, 4 * NUM_VI + 8, "report")
+    found = tb.cycle
+    assert tb.ecc_reports == [(ECC_RAM_PKT_TIME, lines[1], 0)]
+    end0 = await wait_dead(tb, v, 0, dead_bound(tb) + 100)
+    assert end0 - tb.launch_cycles[(v, 0)] <= dead_bound(tb)
+    end1 = await wait_dead(tb, v, 1, dead_bound(tb) + 4 * NUM_VI + 100)
+    assert end1 - found > tb.deadline - 4, f"restarted deadline ended {end1 - found} cycles after the repair"
+    assert end1 - flipped <= dead_bound(tb) + 4 * NUM_VI
+    # One corrected read per visit of the ONGOING channel, and the repaired word is clean
+    visits = (end0 - flipped) // (4 * NUM_VI)
+    assert visits - 1 <= tb.ecc_corrected <= visits + 1, f"{tb.ecc_corrected} corrected in {visits} passes"
+    assert len(tb.ecc_reports) == 1

@@ -80,7 +80,7 @@ class Bench:
         cocotb.start_soon(self.run())
 
     def cfg(self, **kw):
-        values = dict(node_id=5, incarnation=3, backoff_base=64, backoff_max=2, retry_limit=3)
+        values = dict(node_id=5, incarnation=3, backoff_base=64, backoff_max=2, retry_limit=3, op_deadline=1 << 30)
         values.update(kw)
         self.dut.i_cfg.value = m.CFG.pack(**values)
 

@@ -50,7 +50,7 @@ RB_REQ = Struct(
 )
 RB_RSP = Struct(("err", 1), ("rdata", 512))
 CFG = Struct(
-    ("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24), ("backoff_max", 4),
+    ("op_deadline", 31), ("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24), ("backoff_max", 4),
     ("retry_limit", 4), ("lifetime", 32), ("fabric_lat", 24), ("rx_hold", 24), ("read_timeout", 32),
     ("path_fail_cnt", 8), ("path_holddown", 24), ("path_enable", 16), ("drain", 24),
     ("lifetime_written", 1),
