@@ -590,3 +590,134 @@ no completion, and the quiet time after reset covers its copies.
        live index was offered. The test now reuses a channel only after its
        completion, as ``kh_pkt`` does, with the model's checks on.
      - kh_rel ``line_rate`` on seeds 15 to 22
+
+Release review
+--------------
+
+Rows E1 to E3 are the failing cases that the operation deadline answers.
+Rows E4 to E9 were found while it was specified and built, and rows E10 to
+E14 in a review of the specification of the change once it was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Two bits in a tracking word and two in its owner copy. ``kh_rel`` no
+       longer knows the owner, and the packetizer channel stays ONGOING
+       until reset.
+     - high
+     - ``kh_pkt`` keeps a launch time per channel in a SECDED RAM and a
+       sweep on its own read port ends a channel still ONGOING after
+       ``OP_DEADLINE`` as NACKED ``ECC``.
+     - ``test_ecc_double_copies`` step ``0x10 static word and owner copy``,
+       kh_pkt ``deadline_ends_channel``
+   * - E2
+     - Two bits in a message record and two in its generation copy. No done
+       reaches ``kh_tx``, the RDMA operation never gets its CQ record and its
+       table entry is never freed.
+     - high
+     - ``kh_tx`` arms a deadline per entry when ``kh_rel`` takes the final
+       count and completes the message with ``ECC`` at the deadline.
+     - ``test_ecc_double_copies`` step ``0x14 record and generation copy``,
+       kh_tx ``message_deadline``
+   * - E3
+     - The same loss for a served read job. The job slot is never freed and
+       the initiator waits for its read timeout.
+     - high
+     - The job's deadline sends one READ_ERR ``ECC`` built from the reply
+       word and frees the slot.
+     - ``test_ecc_double_copies`` step ``0x14 record and generation copy of
+       a served job``, kh_tx ``job_deadline``
+   * - E4
+     - A done from ``kh_rel`` and the deadline in one cycle give two
+       completions.
+     - high
+     - The done wins. In ``kh_pkt`` the deadline is dropped for a line that
+       has a completion in that cycle. In ``kh_tx`` the deadline request
+       waits behind the done and the scheduler drops it on the allocation
+       and generation check.
+     - kh_pkt ``deadline_meets_completion``, kh_tx ``deadline_meets_done``
+   * - E5
+     - A completion after the deadline ends the next operation of the
+       channel or entry.
+     - medium
+     - ``kh_tx`` checks allocation and generation. A channel takes a
+       completion only while ONGOING, and it has no generation, so a late
+       completion after a relaunch still ends the relaunch. The register
+       rule rules this out.
+     - kh_pkt ``deadline_ends_channel``, kh_tx ``message_deadline`` (late
+       done on a reused slot)
+   * - E6
+     - An uncorrectable deadline word could end an operation early, while
+       copies can still land.
+     - high
+     - The word is written again with the current time, so the deadline
+       restarts and the operation ends later, never earlier.
+     - kh_pkt ``deadline_time_word_ecc``, kh_tx ``deadline_word_ecc``
+   * - E7
+     - The sweep reads a word in the cycle it is written, or a cycle before
+       the write is seen, gets the previous launch's time and ends a fresh
+       launch at once.
+     - high
+     - The written line is compared with the read line in both cycles and
+       that verdict is dropped.
+     - assertion ``a_dead_ongoing``. No test aims at the exact cycle
+   * - E8
+     - A final count still in its register when a teardown frees the entry
+       arms a free entry, and the entry's next message inherits the arm.
+     - medium
+     - An arm counts only for an allocated entry of the final's generation
+       that is not torn down, and every allocation clears the armed bit.
+     - no directed test
+   * - E9
+     - Changing the packed configuration struct moves every field in the
+       unit testbenches that pack it.
+     - low
+     - ``op_deadline`` is the top field, so older fields keep their bits.
+     - unit tests of every unit that packs the configuration
+   * - E10
+     - A message stopped by a source fault and then ended at its deadline
+       writes ``SRC_FAULT``, while the specification said ``ECC``.
+     - low
+     - The specification gives ``SRC_FAULT`` as for a done from ``kh_rel``.
+     - documents only
+   * - E11
+     - The cost tables of the deadline modules did not match the registers
+       as built.
+     - low
+     - Restated from the RTL.
+     - documents only
+   * - E12
+     - The ``OP_DEADLINE`` rule left out the wait of a timer pop for a free
+       resend slot, the quiet time after reset and the full delay of a lost
+       timer link. A healthy channel could end with ``ECC``, and a resend of
+       its packet could then carry the payload of the next launch under the
+       old tag, so a mailbox message was enqueued twice.
+     - high
+     - The rule adds ``NUM_TRACK / 8 * (D / 2 + M)`` per attempt, ``D`` and
+       ``4 * NUM_TRACK``. The owner number of a packetizer packet carries 6
+       bits of its launch count, and a resend of an earlier launch is
+       cancelled. Open: a WRITE or READ_RESP resend whose source read faults
+       holds its resend slot through up to ``RETRY_LIMIT`` backoffs in
+       ``kh_tx``, which the rule does not cover.
+     - kh_pkt ``deadline_ends_channel`` (resend of the ended launch
+       cancelled)
+   * - E13
+     - Register beats in every cycle keep a packetizer resend from the RAM
+       ports for as long as they last, so the retry bound has no limit.
+     - medium
+     - A resend older than ``D / 2`` at the head of the intake queue is
+       cancelled without a read, which needs no port.
+     - kh_pkt ``resend_behind_register_traffic``
+   * - E14
+     - With 24 resends out, the packetizer's 8-entry resend queue can refuse
+       one.
+     - low
+     - The queue holds 24.
+     - no test, since ``kh_rel`` lets out 8 in this tree

@@ -513,19 +513,24 @@ operation can take from the start of its deadline to its completion, with T
 for ``TIMEOUT``, B for ``BACKOFF_BASE``, R for ``RETRY_LIMIT`` and X for
 ``BACKOFF_MAX``::
 
-  OP_DEADLINE > READ_TIMEOUT + M + D + min(T, B) + 4096
-                + R * (T + D / 2 + (R + 1) * B * 2^X + 32 * NUM_TRACK)
+  OP_DEADLINE > READ_TIMEOUT + M + 2 * D + min(T, B) + 4096 + 4 * NUM_TRACK
+                + R * (T + D / 2 + (R + 1) * B * 2^X + 32 * NUM_TRACK
+                       + NUM_TRACK / 8 * (D / 2 + M))
 
 Each of the R attempts of a packet waits at most ``D / 2`` before its copy
 leaves, ``T`` for its answer and one backoff, and the resend of a WRITE or
 READ_RESP adds up to R backoffs of its source read. ``32 * NUM_TRACK``
-covers the resend request under answer load, ``D + min(T, B)`` the drain
-and the wheel visit after the last copy, 4096 a lost timer link, and
+covers the resend request under answer load, and ``NUM_TRACK / 8 * (D / 2 +
+M)`` its wait for a free resend slot, since at least 8 resends may be out at
+once and each leaves or is cancelled within ``D / 2 + M``. ``D + min(T, B)`` covers
+the drain and the wheel visit after the last copy, ``4096 + 4 * NUM_TRACK``
+a lost timer link, a further ``D`` the quiet time after reset, and
 ``READ_TIMEOUT + M`` the close of a read chunk whose data never comes. At
-the reset values and the large build the right side is ``9,355,264 + M``
-(``9,125,888 + M`` in the small build), below the reset value of
-``OP_DEADLINE``. Times against ``OP_DEADLINE`` are compared modulo
-``2^32`` in units of 256 cycles, which is why the register has 31 bits.
+the reset values the right side is ``13,561,856 + 1,025 * M`` in the large
+build and ``9,658,880 + 129 * M`` in the small build, below the reset value
+of ``OP_DEADLINE`` for M up to 3,000 cycles. Times against ``OP_DEADLINE``
+are compared modulo ``2^32`` in units of 256 cycles, which is why the
+register has 31 bits.
 
 Teardown, error log and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1099,7 +1104,10 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   copy counts as sent and lost, so the packet times out and is sent again
   within ``RETRY_LIMIT``. A first copy
   held by the quiet time after reset counts its age from the end of the quiet
-  time. A lost tracking word ends its packet ``D`` cycles after a time later
+  time. A packetizer resend that register accesses keep from the packetizer's
+  RAMs for more than ``D / 2`` after its request is cancelled without a
+  read. The packet then fails with ``TIMEOUT`` unless an ACK of an earlier
+  copy has come. A lost tracking word ends its packet ``D`` cycles after a time later
   than every request of it, so with ``D > 2 * (W + H + M)`` a copy that
   leaves has landed before that completion. The age is kept modulo ``2^25``
   cycles, so a copy held upstream of the port for more than ``2^24`` cycles
@@ -1192,10 +1200,12 @@ status ``ECC`` when the deadline passes.
   count goes to ``kh_rel``, after its last packet took its tag or after it
   stopped. A long message can legally run for any time before that, so
   nothing is counted earlier. A message still open at its deadline completes
-  with a CQ record of status ``ECC`` and the cookie, descriptor index and
-  length of its descriptor (zeros after an error in its table word, as for
-  RAM code ``0x21``). A served job still open sends one READ_ERR of
-  status ``ECC`` to its initiator and is freed.
+  with a CQ record of status ``ECC``, or ``SRC_FAULT`` when a source fault
+  stopped it first, as for a done from ``kh_rel``. The record carries the
+  cookie, descriptor index and length of its descriptor (zeros after an
+  error in its table word, as for RAM code ``0x21``). A served job still
+  open sends one READ_ERR of status ``ECC`` to its initiator, or
+  ``SRC_FAULT`` after a source fault, and is freed.
 - An operation ends at its deadline more than ``OP_DEADLINE`` cycles after
   the deadline started and no more than ``OP_DEADLINE + 512 + S`` cycles
   after it, where S is ``4 * NUM_VI + 4`` for a channel and
@@ -1224,9 +1234,11 @@ An operation has exactly one completion also when the two meet:
   the deadline is dropped, so the channel state or the CQ record carries
   the status from ``kh_rel``.
 
-A channel keeps no generation, so a completion that reached it after a new
-launch would end the new launch. This can only happen when ``OP_DEADLINE``
-breaks the rule above.
+A resend carries the low 6 bits of the launch count of its packet, and the
+packetizer cancels a resend whose bits differ from the channel's launch count,
+so a resend never carries the payload of a later launch. A completion carries
+no such bits, so one that reached a channel after a new launch would end the
+new launch. This can only happen when ``OP_DEADLINE`` breaks the rule above.
 
 An uncorrectable error in a deadline word restarts that deadline from the
 cycle it was found (RAM codes ``0x0B`` and ``0x23``), so the operation ends

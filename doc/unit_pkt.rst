@@ -336,21 +336,28 @@ Cost, against the flop budget of the large build:
      - Flops
    * - large (1,024 channels)
      - 30,720 (1,024 words of 30 bits)
-     - 23 (pointer 10, line 10, valid, written-line hit, repair request)
+     - 68 (pointer and two line stages of 10, limit 24, 6 verdict and
+       read bits, 2 more ECC count bits, 6 launch bits of a resend)
    * - small (128 channels)
      - 3,840 (128 words of 30 bits)
-     - 17
+     - 59
 
 No flop is kept per channel or per VI, so the per-VI flops below are
 unchanged. We chose the RAM over an epoch count per channel because even
 two bits per channel would add 2,048 flops in the large build.
 
-A channel keeps no generation of its launch. A completion that arrives after
-the deadline has ended the channel is dropped because the channel is not
-ONGOING, but one that arrives after a new launch would end that launch.
-``kh_rel`` posts no completion for an ownerless entry, and the register rule
-on ``OP_DEADLINE`` makes every other completion come before the deadline, so
-this needs software that breaks the rule.
+The owner number of a packet carries the low 6 bits of the launch count
+above the channel, and ``kh_rel`` returns them with every resend. The send
+stage compares them with the count of the command word it reads for the
+resend and cancels a resend of an earlier launch, so a resend never sends a
+later payload under an old tag.
+
+A completion carries no such bits. One that arrives after the deadline has
+ended the channel is dropped because the channel is not ONGOING, but one that
+arrives after a new launch would end that launch. ``kh_rel`` posts no
+completion for an ownerless entry, and the register rule on ``OP_DEADLINE``
+makes every other completion come before the deadline, so this needs software
+that breaks the rule.
 
 Resend, completion and teardown
 -------------------------------
@@ -358,12 +365,19 @@ Resend, completion and teardown
 A resend reads the channel line again and sends the same packet with the
 resend tag, ``retransmit`` and ``avoid_valid`` set. A resend whose VI is
 disabled, or whose channel is not ONGOING, is answered on ``o_cancel``.
-Resends from ``kh_rel`` first enter an 8-entry queue, which takes each one in
+Resends from ``kh_rel`` first enter a 24-entry queue, which takes each one in
 the cycle it is offered and keeps the low 25 bits of ``TIME`` of that cycle.
 The descriptor carries that value as ``req_time``, from which ``kh_net``
-judges the copy's age. ``kh_rel`` has at most 8 resends out, so the queue
+judges the copy's age. ``kh_rel`` has at most 24 resends out, so the queue
 never refuses one, and the liveness check is made when the resend leaves the
 queue.
+
+A resend at the head of the queue that is older than ``DRAIN / 2`` is taken
+as a cancel even while stage B holds the read ports, because a cancel reads
+nothing and the copy would be dropped at the port anyway. A dead resend (VI
+disabled or channel not ONGOING) is cancelled the same way. Without this,
+register beats in every cycle held a resend for as long as they lasted, and
+with it the resend cap of ``kh_rel``.
 ``i_done`` sets the final state of an ONGOING channel of an enabled VI.
 
 A teardown clears ``ENABLE`` of the VI. Packets that already hold a tag are

@@ -270,10 +270,11 @@ of the READ.
      - Flops
    * - large (192 entries)
      - 5,760 (192 words of 30 bits)
-     - 192 armed bits and 51 others
+     - 192 armed bits and 88 others (pointer, three entry stages, limit 24,
+       read and verdict bits, request valid and generation, report)
    * - small (48 entries)
      - 1,440 (48 words of 30 bits)
-     - 48 armed bits and 41 others
+     - 48 armed bits and 78 others
 
 Faults and resends
 ------------------

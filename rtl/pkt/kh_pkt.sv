@@ -442,8 +442,9 @@ module kh_pkt
   // ---------------------------------------------------------------------------
   // RESEND INTAKE
   // Every resend is taken in the cycle kh_rel offers it and stamped with that cycle, which kh_net
-  // uses for the copy age bound. kh_rel has at most 8 resends out, so the queue never refuses one.
-  localparam int unsigned RESEND_DEPTH = 8;
+  // uses for the copy age bound. The queue holds as many resends as kh_rel lets out at once, 24,
+  // so it never refuses one.
+  localparam int unsigned RESEND_DEPTH = 24;
 
   typedef struct packed {
     kh_resend_t            resend;
@@ -490,6 +491,8 @@ module kh_pkt
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_teardown_valid  (i_teardown.valid),
+      .i_req_now         (i_time[REQ_TIME_W-1:0]),
+      .i_age_max         (REQ_TIME_W'(i_cfg.drain >> 1)),
       .i_reg_read        (b_read),
       .i_ctx_read        (pdid_ctx_read),
       .i_enable_rise     (b_enable_rise),

@@ -8,6 +8,8 @@ module kh_pkt_engine
     input logic i_clk,
     input logic i_rst_n,
     input logic i_teardown_valid,
+    input logic [REQ_TIME_W-1:0] i_req_now,  // low bits of TIME
+    input logic [REQ_TIME_W-1:0] i_age_max,  // DRAIN / 2, the copy age bound
 
     // Register bus stages B and C
     input  logic                               i_reg_read,
@@ -87,6 +89,7 @@ module kh_pkt_engine
     logic [PATH_W-1:0]     avoid_path;
     logic [TIME_W-1:0]     first_time;
     logic [REQ_TIME_W-1:0] req_time;
+    logic [MARK_W-1:0]     mark;        // launch count bits of a resend's packet
   } send_t;
 
   // BACKLOG AND RESENDS
@@ -101,6 +104,7 @@ module kh_pkt_engine
   logic s0_free;
   logic resend_slot;
   logic resend_take;
+  logic resend_old;
   logic [LINE_W-1:0] resend_line;
   logic s0_backlog_read;
   logic s0_read;
@@ -129,6 +133,7 @@ module kh_pkt_engine
   // SEND STAGE
   logic x_valid;
   logic x_bad;  // uncorrectable PDID or command word, nothing is sent
+  logic x_stale;  // resend of an earlier launch
   logic x_send;
   logic [VI_IDX_W-1:0] x_vi;
   send_t x_work;
@@ -181,15 +186,19 @@ module kh_pkt_engine
   // as a packet or a cancel, so room for a cancel is kept for the one ahead of it.
   assign cancel_room = 32'(cancel_count) + 32'(s1_cancel_r || (s1_valid_r && s1_work_r.resend)) < 2;
   assign resend_slot = turn_resend_r || !backlog_valid;
-  assign o_resend_ready = s0_free && cancel_room && resend_slot;
+  // A cancel needs no read port, so a resend past the copy age bound is cancelled even while
+  // register traffic holds the ports. Its copy would be dropped at the port anyway.
+  assign resend_old = REQ_TIME_W'(i_req_now - i_resend_time) > i_age_max;
+  assign o_resend_ready = i_rst_n && cancel_room && resend_slot &&
+      (s0_free || resend_old || !i_resend_live);
   assign resend_take = i_resend_valid && o_resend_ready;
   assign resend_line = {VI_IDX_W'(i_resend.owner.slot), CHAN_W'(i_resend.owner.number)};
-  assign s0_cancel = resend_take && !i_resend_live;
+  assign s0_cancel = resend_take && (!i_resend_live || resend_old);
 
   assign backlog_ready = backlog_valid && (!i_backlog_live || tag_avail);
   assign backlog_pop = s0_free && !(i_resend_valid && resend_slot) && backlog_ready;
   assign s0_backlog_read = backlog_pop && i_backlog_live;
-  assign s0_read = s0_backlog_read || (resend_take && i_resend_live);
+  assign s0_read = s0_backlog_read || (resend_take && i_resend_live && !resend_old);
   // The line follows the turn alone, without the liveness lookups, because it drives the address
   // pins of every RAM tile. It is only used with s0_read, which picks the same side.
   assign s0_line = i_resend_valid && resend_slot ? resend_line : backlog_line;
@@ -218,7 +227,8 @@ module kh_pkt_engine
           tag: tag_next,
           avoid_path: '0,
           first_time: '0,
-          req_time: '0
+          req_time: '0,
+          mark: '0
       };
     end else if (resend_take) begin
       s1_work_r <= '{
@@ -227,7 +237,8 @@ module kh_pkt_engine
           tag: i_resend.tag,
           avoid_path: i_resend.avoid_path,
           first_time: i_resend.first_time,
-          req_time: i_resend_time
+          req_time: i_resend_time,
+          mark: MARK_W'(i_resend.owner.number >> CHAN_W)
       };
     end
   end
@@ -298,17 +309,21 @@ module kh_pkt_engine
           tag: c_tag_r,
           avoid_path: '0,
           first_time: '0,
-          req_time: '0
+          req_time: '0,
+          mark: '0
       };
   assign x_valid = i_direct_send || s1_valid_r;
   assign x_work = i_direct_send ? c_work : s1_work_r;
   assign x_vi = x_work.line[LINE_W-1:CHAN_W];
   assign x_bad = x_valid && (i_pdid_bad || i_cmd_bad);
-  assign x_send = x_valid && !x_bad;
-  assign cancel_push = s1_cancel_r || (x_bad && x_work.resend);
+  assign x_send = x_valid && !x_bad && !x_stale;
+  assign cancel_push = s1_cancel_r || ((x_bad || x_stale) && x_work.resend);
 
   // A direct launch sends the command as just merged with the launching beat
   assign x_cmd = i_direct_send ? i_cmd_merged : i_cmd_word;
+
+  // A resend of an earlier launch of the channel is cancelled, so it never carries a later payload
+  assign x_stale = x_valid && x_work.resend && !i_cmd_bad && x_work.mark != x_cmd.count[MARK_W-1:0];
 
   kh_pkt_send #(
       .NUM_VI(NUM_VI)
@@ -319,6 +334,7 @@ module kh_pkt_engine
       .i_resend    (x_work.resend),
       .i_vi        (x_vi),
       .i_chan      (x_work.line[CHAN_W-1:0]),
+      .i_mark      (x_cmd.count[MARK_W-1:0]),
       .i_tag       (x_work.tag),
       .i_avoid_path(x_work.avoid_path),
       .i_first_time(x_work.first_time),

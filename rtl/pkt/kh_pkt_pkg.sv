@@ -3,6 +3,7 @@ package kh_pkt_pkg;
   import kh_pkg::*;
 
   localparam int unsigned COUNT_W = 16;  // launch count
+  localparam int unsigned MARK_W = 6;  // launch count bits carried in the owner number
   localparam int unsigned VA_BYTES = VA_W / 8;
   localparam int unsigned LAUNCH_BYTES = 4;
 

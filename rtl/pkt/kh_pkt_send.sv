@@ -13,6 +13,7 @@ module kh_pkt_send
     input logic                                 i_resend,
     input logic            [$clog2(NUM_VI)-1:0] i_vi,
     input logic            [        CHAN_W-1:0] i_chan,
+    input logic            [        MARK_W-1:0] i_mark,        // low bits of the launch count
     input kh_tag_t                              i_tag,
     input logic            [        PATH_W-1:0] i_avoid_path,
     input logic            [        TIME_W-1:0] i_first_time,
@@ -81,7 +82,7 @@ module kh_pkt_send
     desc.len = LEN_W'(word.size);
     desc.owner.kind = OWN_PKT;
     desc.owner.slot = 8'(i_vi);
-    desc.owner.number = 24'(i_chan);
+    desc.owner.number = 24'({i_mark, i_chan});
     desc.retransmit = i_resend;
     desc.avoid_valid = i_resend;
     desc.avoid_path = i_avoid_path;

@@ -21,8 +21,12 @@ ECC_RAM_PKT_CTX = 0x08
 ECC_RAM_PKT_CMD = 0x0A
 ECC_RAM_PKT_TIME = 0x0B
 LONG_DEADLINE = 1 << 30  # OP_DEADLINE of the tests that do not look at it
+DRAIN = 8192
 TICK = 256  # deadlines are kept in units of 256 cycles
 TIME_CODE_BITS = 30  # 24 data bits and 6 check bits
+MARK_MASK = 0x3F  # launch count bits in the owner number, above the channel
+RESEND_NUMBER = 68  # owner number of a resend word, above tag, path and first time
+RESEND_SLOT = 92
 
 DESC_FIELDS = (
     ("opcode", 8),
@@ -172,7 +176,7 @@ class Model:
             "peer_inc": 0,
             "owner_kind": 0,
             "owner_slot": vi,
-            "owner_number": c,
+            "owner_number": c | (ch.count & MARK_MASK) << 2,
             "msg_gen": 0,
         }
         return desc, beats
@@ -323,14 +327,16 @@ class Tb:
             getattr(dut, name).value = 0
         dut.i_log_ready.value = 1
         self.deadline = LONG_DEADLINE
+        self.drain = DRAIN
         self.set_deadline(LONG_DEADLINE)
         self.hooks = []  # called after each falling edge, before the inputs are driven
         self.dead_ends = []  # (cycle, VI, channel) of every channel ended by its deadline
 
-    def set_deadline(self, value):
-        """OP_DEADLINE is the top field of the packed configuration."""
+    def set_deadline(self, value, drain=None):
+        """OP_DEADLINE is the top field of the packed configuration, and DRAIN sits above its last bit."""
         self.deadline = value
-        self.dut.i_cfg.value = value << (len(self.dut.i_cfg) - 31)
+        self.drain = self.drain if drain is None else drain
+        self.dut.i_cfg.value = value << (len(self.dut.i_cfg) - 31) | self.drain << 1
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
@@ -340,9 +346,12 @@ class Tb:
         dut = self.dut
         dut.i_rst_n.value = 0
         dut.i_rb_req.value = 0
-        for _ in range(3):
+        for index in range(3):
             await FallingEdge(dut.i_clk)
             self.cycle += 1
+            # The first falling edge can come before any rising edge, while the flops hold their start values
+            if index == 0:
+                continue
             for name in ("o_tag_ready", "o_desc_valid", "o_data_valid", "o_resend_ready", "o_cancel_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
         self.model = Model()
@@ -361,7 +370,7 @@ class Tb:
             hook()
         if self.resends:
             dut.i_resend_valid.value = 1
-            dut.i_resend.value = self.resends[0]["word"]
+            dut.i_resend.value = self.marked(self.resends[0])
         else:
             dut.i_resend_valid.value = 0
         # Teardown pulse, which also stops a launch decided in the same cycle
@@ -423,6 +432,14 @@ class Tb:
         dut.i_cancel_ready.value = int(random.random() < 0.7)
         await Timer(1, unit="ns")
         self.sample(tag_valid, desc_ready, data_ready)
+
+    def marked(self, resend):
+        """The owner number carries the low launch count bits of the packet, those of the channel's
+        current launch unless the resend names another."""
+        word = resend["word"]
+        vi, c = (word >> RESEND_SLOT) & 0xFF, (word >> RESEND_NUMBER) & 3
+        mark = resend.get("mark", self.model.chan[(vi, c)].count) & MARK_MASK
+        return word & ~(MARK_MASK << (RESEND_NUMBER + 2)) | mark << (RESEND_NUMBER + 2)
 
     def sample(self, tag_valid, desc_ready, data_ready):
         dut = self.dut
@@ -523,7 +540,7 @@ class Tb:
         new = self.packets[self.checked :]
         self.checked = len(self.packets)
         for desc, beats, _ in new:
-            key = (desc["owner_slot"], desc["owner_number"])
+            key = (desc["owner_slot"], desc["owner_number"] & 3)
             fields, expected_beats = self.model.chan[key].expected
             self.check_packet(desc, beats, fields, expected_beats)
 
@@ -749,7 +766,7 @@ async def resend_teardown_reset(dut):
 
 
 def sent_channels(tb, vi):
-    return sorted(desc["owner_number"] for desc, _, _ in tb.packets if desc["owner_slot"] == vi)
+    return sorted(desc["owner_number"] & 3 for desc, _, _ in tb.packets if desc["owner_slot"] == vi)
 
 
 async def settle(tb, limit=200):
@@ -868,7 +885,7 @@ async def ecc_single_bit(dut):
     await settle(tb)
     assert len(tb.packets) == 6
     for desc, beats, _ in tb.packets[4:]:
-        fields, expected_beats = tb.model.chan[(v, desc["owner_number"])].expected
+        fields, expected_beats = tb.model.chan[(v, desc["owner_number"] & 3)].expected
         tb.check_packet(desc, beats, fields, expected_beats)
     assert tb.model.corrected == 6
     assert tb.ecc_corrected == tb.model.corrected
@@ -1162,6 +1179,7 @@ async def deadline_ends_channel(dut):
     for c in range(4):
         tb.write_payload(v, c, random.getrandbits(512))
         random_launch(tb, v, c)
+    tb.write_payload(w, 2, random.getrandbits(512))
     random_launch(tb, w, 2)
     await settle(tb)
     assert sent_channels(tb, v) == [0, 1, 2, 3]
@@ -1191,9 +1209,15 @@ async def deadline_ends_channel(dut):
     await settle(tb)
     assert tb.model.chan[(v, 0)].code == ST_ECC
 
-    # A relaunch gets a new deadline and completes normally
+    # A relaunch gets a new deadline and completes normally, and a resend of the ended launch is cancelled
     random_launch(tb, v, 0)
     await settle(tb)
+    count = len(tb.packets)
+    old = tb.model.chan[(v, 0)].count - 1
+    tb.resends.append({"word": resend_word(v, 0, 0x777, 0, 0), "mark": old})
+    tb.resends.append({"word": resend_word(v, 0, 0x778, 0, 0)})
+    await settle(tb)
+    assert tb.cancels[-1:] == [0x777] and [desc["tag"] for desc, _, _ in tb.packets[count:]] == [0x778]
     await tb.idle(tb.deadline // 2)
     tb.dones.append((v, 0, ACKED, OK))
     tb.read_status(v, 0)
@@ -1280,3 +1304,37 @@ async def deadline_time_word_ecc(dut):
     visits = (end0 - flipped) // (4 * NUM_VI)
     assert visits - 1 <= tb.ecc_corrected <= visits + 1, f"{tb.ecc_corrected} corrected in {visits} passes"
     assert len(tb.ecc_reports) == 1
+
+
+@cocotb.test()
+async def resend_behind_register_traffic(dut):
+    """A resend that register beats keep from the read ports is cancelled once it is older than
+    DRAIN / 2, the copy age bound, without a read. The channel stays ONGOING for kh_rel to end."""
+    random.seed(43)
+    tb = Tb(dut)
+    await tb.start()
+    tb.set_deadline(LONG_DEADLINE, drain=600)
+    v, w = random.sample(range(NUM_VI), 2)
+    tb.enable_vi(v, 0x4321)
+    tb.enable_vi(w, 0x8765)
+    tb.write_payload(v, 1, random.getrandbits(512))
+    random_launch(tb, v, 1)
+    await settle(tb)
+    count = len(tb.packets)
+    # A status read or a payload write of another VI in every cycle
+    for index in range(700):
+        if index % 2:
+            tb.read_status(w, index % 4)
+        else:
+            tb.write_payload(w, index % 4, random.getrandbits(512))
+    offered = tb.cycle + 1
+    tb.resends.append({"word": resend_word(v, 1, 0x555, 0, 0)})
+    await tb.run_until(lambda: 0x555 in tb.cancels, 400, "cancel of the held resend")
+    waited = tb.cycle - offered
+    assert tb.requests, "the register traffic ended before the cancel"
+    assert tb.drain // 2 < waited <= tb.drain // 2 + 8, f"resend cancelled {waited} cycles after its offer"
+    await settle(tb, limit=800)
+    assert len(tb.packets) == count, "the held resend was sent"
+    assert tb.model.chan[(v, 1)].state == ONGOING
+    tb.read_status(v, 1)
+    await settle(tb)
