@@ -1215,6 +1215,11 @@ status ``ECC`` when the deadline passes.
 - A channel of a disabled VI, a channel waiting in the backlog and a message
   or job of a VI that is being torn down have no deadline. A teardown ends
   them as given under Teardown.
+- A READ whose READ_REQ entry is lost with its owner copy still ends
+  through ``kh_rel``: its chunk closes at its read timeout with ``TIMEOUT``,
+  or with its data if the owner served the request, before the deadline.
+  The owner's job then ends at its own deadline, and its READ_ERR finds the
+  chunk closed.
 
 The rule on ``OP_DEADLINE`` under Global registers makes the deadline longer
 than the retry bound plus ``D``, so every operation whose tracking state

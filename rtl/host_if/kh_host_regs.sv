@@ -42,7 +42,7 @@ module kh_host_regs
   // Widest context word or global register in each 64-bit slot of a line, BUILD aside.
   // The bits above read zero and get no flop, and BUILD is a constant ORed in after the
   // answer register.
-  localparam int unsigned SLOT_W[WORDS_PER_LINE] = '{48, 48, 24, 48, 48, 16, 32, 24};
+  localparam int unsigned SLOT_W[WORDS_PER_LINE] = '{48, 48, 31, 48, 48, 16, 32, 24};
 
   function automatic logic [DATA_W-1:0] slot_mask();
     logic [DATA_W-1:0] mask = '0;
