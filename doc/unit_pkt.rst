@@ -473,5 +473,21 @@ the model knows which words are bad.
        status read, a bad command, a resend and a backlog launch, reported
        with ``0x0A`` and the line, no teardown, tag reuse, relaunch sent
      - pass
+   * - deadline (``OP_DEADLINE`` 1,500): channels with no completion end
+       NACKED ``ECC`` more than ``OP_DEADLINE`` after the store and within
+       ``OP_DEADLINE + 2 * 256 + 4 * NUM_VI + 4``, completed channels keep
+       their state, late completions are dropped, a resend of the ended
+       launch is cancelled and the relaunch completes normally
+     - pass
+   * - a completion in the cycle of the deadline verdict wins, and one a
+       cycle after it is dropped
+     - pass
+   * - launch time words: one bad bit corrected at each visit, two reported
+       once with ``0x0B`` and the line and the deadline restarted
+     - pass
+   * - a resend held by a status read or payload write in every cycle is
+       cancelled ``DRAIN / 2 + 1`` to ``DRAIN / 2 + 8`` cycles after its
+       offer, nothing sent, the channel still ONGOING
+     - pass
 
 kh_pkt writes no error log records.

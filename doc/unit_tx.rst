@@ -257,6 +257,32 @@ as long as its source reads and launches take, so it is not timed.
   deadline. The arming write takes the port first, and a repair that loses
   is found on the next pass.
 
+``dv/tests/unit/tx/test_tx_dead.py`` runs four cocotb tests on the small
+build with ``OP_DEADLINE`` 2,000 and ``kh_rel`` done events held back. All
+four pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``message_deadline``
+     - a WRITE with no done gets one CQ record ``ECC`` with its cookie more
+       than 2,000 cycles after the final count was taken, within
+       ``2 * 256 + NUM_ENT + 204``. A WRITE whose done comes keeps ``OK``. A
+       late done and a stale done after the slot is reused are dropped
+   * - ``job_deadline``
+     - a served job with no done sends one READ_ERR ``ECC`` to its
+       initiator in the same window and frees its slot, a late done is
+       dropped, and the other job ends by its done
+   * - ``deadline_meets_done``
+     - a done driven in the cycle the deadline request is raised, for a
+       message and for a job: one CQ record ``OK``, no READ_ERR, every
+       entry freed
+   * - ``deadline_word_ecc``
+     - one bad bit in a deadline word corrected at each visit, two bad bits
+       reported once with ``0x23`` and the entry, that deadline restarted
+
 A job whose table word and reply word have both failed has nobody to send
 its READ_ERR to. It is freed without one at its done or deadline, and the
 initiator's read chunk closes at its read timeout, which is then the bound
