@@ -3,6 +3,7 @@ package kh_pkt_pkg;
   import kh_pkg::*;
 
   localparam int unsigned COUNT_W = 16;  // launch count
+  localparam int unsigned MARK_W = 6;  // launch count bits carried in the owner number
   localparam int unsigned VA_BYTES = VA_W / 8;
   localparam int unsigned LAUNCH_BYTES = 4;
 
@@ -10,6 +11,7 @@ package kh_pkt_pkg;
 
   localparam logic [7:0] ECC_RAM_PKT_CODE = ECC_RAM_PKT_CTX + 8'd1;  // completion codes
   localparam logic [7:0] ECC_RAM_PKT_CMD = ECC_RAM_PKT_CTX + 8'd2;  // command lines
+  localparam logic [7:0] ECC_RAM_PKT_TIME = ECC_RAM_PKT_CTX + 8'd3;  // launch times
 
   // CH_LAUNCH word
   typedef struct packed {
