@@ -66,6 +66,7 @@ class Packet:
     next_flit: int = 0
     deliver_cycles: list = field(default_factory=list)
     marks: list = None  # (head, tail) of each flit of a raw injection, which no hook sees
+    dropped_cycle: int = None  # a held packet dropped by discard()
 
     @property
     def opcode(self):
@@ -201,6 +202,22 @@ class Fabric:
     def release(self, port):
         """End a hold of port at once."""
         self.ports[port].hold_until = 0
+
+    def discard(self, packet, at=None):
+        """Drop a packet that is still held in the fabric, now or at cycle at, as if lost there."""
+        if at is not None and at > self.cycle():
+            self._timer(at, lambda: self.discard(packet))
+            return
+        if packet.fate != "in flight" or packet.next_flit:
+            self._violation(f"cannot discard {packet}, already {packet.fate} or being delivered")
+            return
+        now = self.cycle()
+        packet.fate = "dropped"
+        packet.dropped_cycle = now
+        queued = self.ports[packet.dst].queued[packet.vc]
+        if packet in queued:
+            queued.remove(packet)
+        self._release_sender(packet, now)
 
     def withhold_credits(self, port, vcs=(0, 1)):
         """Return no credit to a sender on the given VCs until give_credits."""

@@ -8,7 +8,7 @@ from env.harness import Watchdog
 from khmodel import packet as pk
 from khmodel import regs as R
 from khmodel.rdma import DESC_READ, DESC_WRITE
-from rdma_tb import NODES, PRIV, asid_of
+from rdma_tb import NODES, PRIV, asid_of, data_va
 
 VICTIM = 3
 OTHERS = (1, 2, 4)
@@ -193,3 +193,134 @@ async def test_teardown_under_traffic(dut):
         assert times <= 1 and (times == 1 or state != R.ACKED), f"{message}: state {state}, in its ring {times} times"
     other_rest = [m for m in rest if m.vi == MAILBOX_VI]
     assert all(m.state == R.ACKED for m in other_rest), "a message between other VIs failed"
+
+
+# TEARDOWN FENCE
+
+# W 1,500 leaves room to hold one copy 1,400 cycles in the fabric. D > 2 * (W + H + M) for M up to 540
+FENCE_GLOBALS = dict(TEARDOWN_GLOBALS, FABRIC_LAT=1500, DRAIN=5120)
+FENCE_HOLD = 1400
+FENCE_POLL = 16
+
+
+class FenceEarly(AssertionError):
+    pass
+
+
+async def fence_case(bench, vi, fate):
+    """One packetizer WRITE of vi held in the fabric across TD_START, then delivered or dropped.
+
+    Returns the problems found, so that both cases run before the test fails.
+    """
+    settings = bench.settings
+    fabric = bench.fabric
+    asid = asid_of(1, vi)
+    va = data_va(vi, 0x2000, half=1)
+    payload = bench.rng.randbytes(64)
+    bench.memory(1).map(asid, va, 64)
+    old = bench.memory(1).read(asid, va, 64)
+    if fate == "delivered":
+        bench.model.expect_launch(0, 1, vi, asid, va, payload)
+    else:
+        bench.model.launches.add((0, NODES[1], vi, va, payload))
+        bench.model.allow(1, asid, va, 64)
+
+    held = []
+
+    def intercept(packet):
+        head = packet.head
+        if packet.src == 0 and head["opcode"] == pk.WRITE and head["src_vi"] == vi and not held:
+            held.append(packet)
+            return ("delay", FENCE_HOLD)
+        return None
+
+    def drop_late(packet):
+        if held and packet is held[0] and fate == "dropped":
+            fabric.discard(packet, at=packet.head_arrival - 1)
+
+    fabric.intercept = intercept
+    fabric.on_send.append(drop_late)
+    command = va.to_bytes(8, "little") + R.launch_word(NODES[1], vi, 64, False).to_bytes(4, "little")
+    resp = await bench.host(0).write(R.chan_addr(vi, 0, R.CH_PAYLOAD), payload + command)
+    assert resp == 0, f"launch on VI {vi} refused"
+    await bench.h.wait_for(lambda: held and held[0].complete, 2000, f"WRITE of VI {vi}")
+    copy = held[0]
+
+    # TD_START while the copy is held, well before its timeout. Its B response bounds when it took effect
+    resp = await bench.host(0).write(R.TD_START, bytes([vi]) + bytes(7), PRIV)
+    assert resp == 0, "TD_START refused"
+    td_cycle = bench.cycle
+    assert td_cycle < copy.head_cycle + settings["TIMEOUT"], "TD_START after the copy timed out"
+    frozen = await channel_states(bench, 0, vi)
+    assert frozen[0] & 7 == R.ONGOING, f"channel 0 of VI {vi} is {frozen[0]:#x} at TD_START"
+
+    # Poll TD_STATUS. A done read returns at most one poll and one read after the status changed
+    deadline = bench.cycle + settings["DRAIN"] + 4 * settings["TIMEOUT"] + 20000
+    last_busy = td_cycle
+    while True:
+        asked = bench.cycle
+        td = await status_word(bench, 0, R.TD_STATUS)
+        if not td & 1:
+            break
+        last_busy = asked
+        if bench.cycle > deadline:
+            raise Watchdog(f"teardown of VI {vi} still busy at cycle {bench.cycle}")
+        await bench.h.cycles(FENCE_POLL)
+    td_done = bench.cycle
+    assert td & 2 and (td >> 8) & 0xFF == vi, f"TD_STATUS {td:#x}"
+    fabric.intercept = None
+    fabric.on_send.remove(drop_late)
+    await bench.h.wait_for(fabric.quiet, 20000, "fabric empty")
+    await bench.h.cycles(settings["DRAIN"])
+
+    # Where the copy ended, and what of the VI landed on node 1
+    landings = [w.cycle for w in bench.memory(1).writes if w.asid == asid]
+    if fate == "delivered":
+        assert copy.fate == "delivered", f"{copy} was not delivered"
+        assert landings, f"the held WRITE of VI {vi} never landed"
+        end = max([copy.delivered_tail_cycle] + landings)
+    else:
+        assert copy.fate == "dropped" and not landings, f"{copy}: {len(landings)} beats landed"
+        assert bench.memory(1).read(asid, va, 64) == old, "the dropped WRITE changed memory"
+        end = copy.dropped_cycle
+    travel = end - copy.head_cycle
+    assert travel <= settings["FABRIC_LAT"] + settings["RX_HOLD"], f"copy ended {travel} cycles after it left"
+    bench.log.info(
+        "VI %d: copy left at %d, TD_START answered at %d, copy %s at %d, TD_STATUS busy at %d and done by %d (D after"
+        " departure %d)",
+        vi,
+        copy.head_cycle,
+        td_cycle,
+        fate,
+        end,
+        last_busy,
+        td_done,
+        copy.head_cycle + settings["DRAIN"],
+    )
+
+    problems = []
+    if td_done <= end:
+        problems.append(f"VI {vi}: teardown done by cycle {td_done}, before the held copy was {fate} at {end}")
+    late = [p for p in fabric.packets if p.src == 0 and p.opcode in TRACKED and p.head["src_vi"] == vi]
+    late = [p for p in late if (p.delivered_tail_cycle or 0) > td_done or p.head_cycle > td_cycle + STAGED_CYCLES]
+    if late:
+        problems.append(f"VI {vi}: {len(late)} packets of the VI left after TD_START or arrived after done, first {late[0]}")
+    after_done = [cycle for cycle in landings if cycle > td_done]
+    after_done += [r.accept_cycle for r in bench.memory(0).requests if r.asid == asid_of(0, vi) and r.accept_cycle > td_done]
+    if after_done:
+        problems.append(f"VI {vi}: {len(after_done)} memory accesses of the VI after done, first at {min(after_done)}")
+    if await channel_states(bench, 0, vi) != frozen:
+        problems.append(f"VI {vi}: channel state changed after TD_START")
+    bench.model.vis[(0, vi)].enabled = False
+    return problems
+
+
+@cocotb.test()
+async def test_teardown_fence(dut):
+    bench = RecoveryBench(dut, seed=802, watchdog=120000)
+    await bench.setup(vis=OTHERS + (VICTIM,), globals_=FENCE_GLOBALS)
+    problems = await fence_case(bench, VICTIM, "delivered")
+    problems += await fence_case(bench, OTHERS[-1], "dropped")
+    await bench.finish(timeout=20000)
+    if problems:
+        raise FenceEarly("teardown done early: " + "; ".join(problems))
