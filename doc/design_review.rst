@@ -594,7 +594,9 @@ no completion, and the quiet time after reset covers its copies.
 Release review
 --------------
 
-Rows F1 onwards were found in the review of the release tree.
+The landed design was reviewed again before the release. Rows F1 onwards
+come from that review, and rows T1 onwards from a review against the resend
+bound in the Reliability section of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -616,3 +618,44 @@ Rows F1 onwards were found in the review of the release tree.
        while a resend is out. The teardown stays busy until then. The
        Teardown section of the specification says so.
      - kh_rel ``teardown_drain``, which fails on the RTL before the fix
+   * - T1
+     - After a path loss about 20 WRITE and READ_RESP copies of one node fall
+       due within 300 cycles. ``kh_rel`` allowed 8 resends out and
+       ``kh_tx_src`` held 4 of them, each for a whole 200-cycle source read,
+       so only about 4 copies left per read latency. The later copies left up
+       to 162 cycles past the bound, in the kh_tx unit bench up to 489.
+     - high
+     - The resend lane is work-conserving. Resend source reads issue back to
+       back and overlap like those of new packets, the resend cap and the
+       ``kh_tx_sched`` resend queue hold 24, the ``kh_tx_src`` resend queue
+       holds 16 with a reserve of 272 landing lines, and the landing buffer
+       holds 512 lines so that new packets keep their 240. The sizes are
+       derived in the Resend lane section of the ``kh_tx`` note.
+     - kh_tx ``resend_burst_bound`` (15 of 20 copies late before the change),
+       top-level ``test_recovery`` and ``test_recovery_sustained``
+   * - T2
+     - A VC runs out of credits for about 450 cycles while resends keep
+       falling due. When the credits return, 25 resent copies (425 flits)
+       leave one after another, and the last of them is past its bound,
+       which allowed only 64 staged flits and 18 cycles for each packet due
+       within 31 cycles. No order of sending can meet that bound for every
+       copy of such a backlog.
+     - medium
+     - The Reliability section now also lets a copy wait for the copies of
+       other resends of its VC that fell due before it, or less than 32
+       cycles after it, one cycle for each of their flits. The fabric
+       model's resend check counts those cycles in full.
+     - top-level ``test_both_vcs_out_of_credit``
+   * - T3
+     - With B responses held at the peer, VC1 credits trickle and kh_fmt's
+       VC1 stream stays full. READ_RESPs that ``kh_tx`` launched during a
+       WRITE resend's source read wait in its single output stream, and the
+       resend behind them leaves 146 cycles after its source read, 54 past
+       the bound, while VC0 is idle.
+     - medium
+     - None in this release. ``kh_tx`` passes every packet still inside
+       ``kh_tx_src``, but one descriptor and payload stream per VC between
+       ``kh_tx`` and ``kh_fmt`` is needed so that VC1 credits never hold a
+       VC0 packet inside the NIC.
+     - top-level ``test_b_hold_reads_both_ways``, kept as a strict expected
+       failure
