@@ -1935,8 +1935,9 @@ async def test_ecc_path_not_charged(dut):
 @cocotb.test()
 async def test_ecc_served_reuse(dut):
     bench = EccBench(dut, seed=915, watchdog=300000)
-    # Retries enough for the late READ_REQ to outlast the halted job's slowed reads
-    await bench.setup(globals_={"RETRY_LIMIT": 12, "READ_TIMEOUT": 200000})
+    # Retries enough for the late READ_REQ to outlast the halted job's slowed reads, and
+    # D > 2 * (W + H + M) with M the slowed reads of up to 3,600 cycles
+    await bench.setup(globals_={"RETRY_LIMIT": 12, "READ_TIMEOUT": 200000, "DRAIN": 8192})
     await bench.step("0x22 job slot reused after its source reads", lambda: served_reuse(bench))
     await bench.finish(timeout=60000)
     bench.raise_failures()

@@ -45,8 +45,8 @@ RECOVERY_GLOBALS = {
     "PATH_FAIL_CNT": 4,
     "PATH_HOLDDOWN": (1 << 24) - 1,  # no probe of a failed path within a test
 }
-# The two recovery runs keep DRAIN 1536, under 2 * (W + H + M), so their figures stay comparable with
-# earlier runs. The other tests of this bench set a DRAIN within that rule for M up to 620 cycles
+# Every test of this bench that keeps its memory times sets a DRAIN within 2 * (W + H + M) for M up to
+# 620 cycles
 RULE_GLOBALS = {"DRAIN": 3072}
 assert RECOVERY_GLOBALS["TIMEOUT"] >= 2 * NUM_TRACK and RECOVERY_GLOBALS["BACKOFF_BASE"] >= 2 * NUM_TRACK
 assert RECOVERY_GLOBALS["LIFETIME"] > RECOVERY_GLOBALS["FABRIC_LAT"] + RECOVERY_GLOBALS["RX_HOLD"]
@@ -580,7 +580,7 @@ async def test_recovery(dut):
     bench = RecoveryBench(dut, seed=701, watchdog=400000)
     spread_paths(bench)
     rng = random.Random(701)
-    await bench.setup()
+    await bench.setup(globals_=RULE_GLOBALS)
     await recovery_run(bench, rng, (3, 2, VIS, MAILBOX_VIS, 16), "RECOVERY", 100000, 200000)
 
 
@@ -599,7 +599,7 @@ async def test_recovery_sustained(dut):
     bench = RecoveryBench(dut, seed=711, watchdog=600000)
     spread_paths(bench)
     rng = random.Random(711)
-    await bench.setup()
+    await bench.setup(globals_=RULE_GLOBALS)
     work = (SUSTAINED_WRITES, SUSTAINED_READS, VIS, MAILBOX_VIS, SUSTAINED_MESSAGES, SUSTAINED_GAP)
     await recovery_run(bench, rng, work, "RECOVERY SUSTAINED", 200000, 300000)
 
