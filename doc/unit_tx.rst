@@ -196,7 +196,7 @@ the new packets that are queued for the port:
 - At the launch stage a landed resend or cancel goes ahead of the queue head.
 
 The source reads of resends are issued back to back as the intake takes them,
-exactly like those of new packets, and they overlap up to the reads that
+like those of new packets, and they overlap up to the reads that
 ``kh_axi_m`` grants the source read client. We sized the lane so that 1 KiB
 WRITE or READ_RESP copies can leave one every 17 cycles (17 flits each)
 through the longest memory read, taken as 200 cycles from AR to the last R
@@ -243,10 +243,11 @@ any free line. It can wait for space only while the rotator still reads the
 lines of resends that have already launched, which is a few cycles.
 
 New packets can take most of the 28 reads that ``kh_axi_m`` leaves to bulk
-clients. A resend burst then waits for the next ID to come back, which takes
-about 8 cycles at 200-cycle latency, because the intake serves resends first
-and no new packet takes an ID meanwhile. The read time counts in the resend
-bound in any case.
+clients. A resend burst then waits for the bursts of a new packet already in
+the intake and for the next ID to come back, about 8 cycles each at 200-cycle
+latency, because the intake serves resends first. This wait comes before the
+AR, so it is not part of the source read in the resend bound and uses the
+request slack.
 
 Resends pass new packets at the intake and at launch, and new packets are
 still bounded. Every resend belongs to a tracked packet of this unit that has
@@ -260,7 +261,9 @@ A resend then waits for its own source read, for the resends ahead of it and
 for the descriptors already in the two-entry output queue. Against the RTL
 before the resend queues were sized, ``resend_burst_bound`` failed with 15 of
 the 20 copies past the bound, the last by 489 cycles. With the sizes above
-every copy leaves inside the bound, the closest with 133 cycles to spare.
+every copy leaves inside the bound, the closest with 133 cycles to spare. In
+the top-level ``test_recovery`` none of the 61 resends is late, against 21 of
+62 before.
 
 Message completion
 ------------------
@@ -453,6 +456,13 @@ with 513.4 ps of setup slack, again on the pointer RAM read-modify-write path
 of ``kh_tx_db``, and the worst path ending at a flop of ``kh_tx_src`` has
 859.4 ps (230,056 cells, 36,990 flops). The large build has not been
 synthesized since.
+
+After the resend lane was sized for line-rate resends we synthesized
+``kh_tx_src`` alone at the small build sizes with the same configuration, and
+not the whole unit. It meets 2,500 ps at the slow corner with 634.1 ps of
+setup slack, from ``i_time`` through the retry due check to
+``o_resend_plan_ready``, and has 70,965 cells, 10,539 flops and 54 macros (32
+of them for the 512-line landing buffer, 22 for the two packet queues).
 
 In whole-chip synthesis before the split, ABC was still mapping the single
 table module after more than half an hour. ``kh_tx_count`` still takes most of
