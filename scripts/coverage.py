@@ -11,6 +11,8 @@ ROOT = Path(__file__).resolve().parents[1]
 OUT = Path(os.environ.get("KH_BUILD", ROOT / "build")) / "coverage"
 DAT = OUT / "dat"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
+BINS = OUT / "bins"
+POINTS = ROOT / "scripts" / "cover_points.txt"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
@@ -33,6 +35,8 @@ def source_hash():
 
 def start():
     for old in DAT.glob("*.dat"):
+        old.unlink()
+    for old in BINS.glob("*.txt"):
         old.unlink()
     (OUT / "complete").unlink(missing_ok=True)
     DAT.mkdir(parents=True, exist_ok=True)
@@ -92,6 +96,67 @@ def waived_lines(waivers):
                 end = ends[0]
             lines |= {(name, index) for index in range(start, end + 1)}
     return lines
+
+
+def expand(text):
+    """Expand each {first..last} or {a,b} of a bin name, left to right."""
+    match = re.search(r"\{([^}]*)\}", text)
+    if not match:
+        return [text]
+    inner = match.group(1)
+    if ".." in inner:
+        low, high = inner.split("..")
+        values = [str(n) for n in range(int(low), int(high) + 1)]
+    else:
+        values = inner.split(",")
+    return [name for value in values for name in expand(text[: match.start()] + value + text[match.end() :])]
+
+
+def read_points():
+    """Return {bin: tests named} of the test-level cover points."""
+    points = {}
+    for number, raw in enumerate(POINTS.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        name, _, tests = (part.strip() for part in raw.partition(" :: "))
+        if not name or not tests:
+            sys.exit(f"coverage: {POINTS.name}:{number}: expected 'bin :: test'")
+        for point in expand(name):
+            points[point] = tests
+    return points
+
+
+def read_bins():
+    """Return {bin: set of tests} from the files the top-level tests wrote."""
+    hits = defaultdict(set)
+    for path in sorted(BINS.glob("*.txt")):
+        for number, line in enumerate(path.read_text(errors="strict").splitlines(), 1):
+            name, tab, test = line.partition("\t")
+            if not tab or not name or not test:
+                sys.exit(f"coverage: {path}:{number}: unparsed line")
+            hits[name].add(test)
+    return hits
+
+
+def test_points():
+    """Report lines and failures of the test-level cover points."""
+    points = read_points()
+    hits = read_bins()
+    lines = ["test-level cover points (tests that hit each)"]
+    for point, tests in points.items():
+        seen = ", ".join(sorted(hits.get(point, ()))) or "none"
+        lines.append(f"{len(hits.get(point, ())):10}  {point}: {seen} (planned: {tests})")
+    failures = [] if hits else ["no test-level bin was written"]
+    failures += [f"test-level cover point '{point}' never hit" for point in points if point not in hits]
+    failures += [f"bin '{name}' is not in {POINTS.name}" for name in sorted(hits) if name not in points]
+    return lines, failures
+
+
+def points():
+    """The test-level cover points alone, for a run of some tests."""
+    lines, failures = test_points()
+    print("\n".join(lines + [""] + (["FAIL " + failure for failure in failures] or ["PASS"])))
+    return 1 if failures else 0
 
 
 def spans(text, first):
@@ -189,6 +254,9 @@ def report():
     if not covers:
         failures.append("no cover point found")
     failures += [f"cover point {name} {label} never hit" for (name, label), count in sorted(covers.items()) if not count]
+    lines, missed = test_points()
+    out += [""] + lines
+    failures += missed
     out += [""] + (["FAIL " + failure for failure in failures] or ["PASS"])
     (OUT / "report.txt").write_text("\n".join(out) + "\n")
 
@@ -200,7 +268,7 @@ def report():
 
 
 if __name__ == "__main__":
-    commands = {"start": start, "seal": seal, "report": report}
+    commands = {"start": start, "seal": seal, "report": report, "points": points}
     if len(sys.argv) != 2 or sys.argv[1] not in commands:
         sys.exit(f"usage: {sys.argv[0]} {'|'.join(commands)}")
     sys.exit(commands[sys.argv[1]]() or 0)

@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
+from . import cover
 from .fabric import Fabric
 from .host import OKAY, HostPort
 from .memory import MemoryModel
@@ -304,6 +305,7 @@ class Harness:
 
     def check(self):
         """Fail on any protocol violation recorded by a model in non-strict mode, or a late resend."""
+        cover.sample_fabric(self.fabric)
         self.log.info("resend bound: %s", self.fabric.resend.summary())
         for line in self.software_rules():
             self.log.info("software rules: %s", line)

@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+from env import cover
 
 from top_tb import NODES, PDID, Bench, R, asid_of, mailbox_payload, pk, ring_base, write_va
 
@@ -180,4 +181,8 @@ async def test_slot_fault_out_of_order(dut):
         await bench.launch(0, 3, chan, mailbox_payload(f"slot{chan}", 30), dst_vi=vi, mailbox=True)
     await bench.finish(timeout=40000)
     assert bench.models[k].mbx[vi].fault_seen, "no slot write faulted"
+    ring = [r for r in memory.requests if r.write and r.asid == asid and base <= r.addr < base + 64 * 8]
+    for faulted in [r for r in ring if r.fault != R.MF_NONE]:
+        if any(r.addr > faulted.addr and r.accept_cycle < faulted.ready_cycle for r in ring):
+            cover.hit("slot write fault with later slot writes out")
     assert bench.models[k].ctx[vi].mbx_tail == 3

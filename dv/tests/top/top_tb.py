@@ -9,6 +9,7 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+from env import cover
 from env.report import figure
 from env.harness import Harness, Watchdog  # noqa: E402
 from khmodel import SMALL, NicModel, Scoreboard  # noqa: E402
@@ -25,6 +26,7 @@ WRITE_BASE = 0x1000_0000
 MBX_BASE = 0x4000_0000
 VI_STRIDE = 0x10_0000
 TX_LATENCY_MAX = 12
+RECEIVE_DROPS = ("RX_BAD_FRAMING", "RX_CRC_ERR", "RX_BAD_OPCODE", "RX_BAD_LEN", "RX_BAD_NODE", "RX_BAD_VI")
 RX_LATENCY_MAX = 10
 
 # Short timers keep retries inside a test. L > W + H, and D > 2 * (W + H + M) with M up to 200 cycles
@@ -183,6 +185,9 @@ class Bench:
         assert result.resp == want, (
             f"nic{k} write {addr:#x} got resp {result.resp}, model {want} (reasons {[b.reason for b in beats]})"
         )
+        for beat in beats:
+            if beat.reason:
+                cover.hit(f"SLVERR reason {beat.reason}")
         return result.resp, beats
 
     async def read64(self, k, addr, prot=0, check=True):
@@ -191,6 +196,8 @@ class Bench:
         if reason:
             self.models[k].refuse(addr >> 12 if addr < R.PRIV_BASE else 0, reason)
         assert resp == (2 if reason else 0), f"nic{k} read {addr:#x} resp {resp}, model reason {reason}"
+        if reason:
+            cover.hit(f"SLVERR reason {reason}")
         if check and want is not None:
             assert value == want, f"nic{k} read {addr:#x} = {value:#x}, model {want:#x}"
         return value
@@ -260,6 +267,9 @@ class Bench:
             if value != model.counters[index]:
                 wrong.append(f"{name} = {value}, model {model.counters[index]}")
         assert not wrong, f"nic{k} counters: " + ", ".join(wrong)
+        for name in RECEIVE_DROPS + ("MBX_QUIET_DROP",):
+            if model.counters[R.COUNTER_INDEX[name]] and name not in model.loose:
+                cover.hit(f"counted {name}")
 
     def cut_off(self, k, launch):
         """True for a launch whose node was reset before it finished."""
@@ -386,6 +396,27 @@ class Bench:
                 await self.check_counters(k)
         self.h.check()
         self._raise_errors()
+        self.sample_cover()
+
+    def sample_cover(self):
+        """Bins of the launches and rings that the end checks passed."""
+        if not cover.ENABLED:
+            return
+        for k, launch in self.launches:
+            if launch.final is None:
+                continue
+            if not launch.mailbox and launch.final == (R.ACKED, R.ST_OK):
+                cover.hit(f"packetizer write alignment {launch.va % 64}")
+                cover.hit(f"packetizer write size {launch.size}")
+            if len(launch.copies) == self.models[k].g("RETRY_LIMIT") and launch.final[0] != R.ACKED:
+                cover.hit("RETRY_LIMIT copies of one packet")
+            codes = [answer[2] for answer in launch.answers if answer[1] == pk.NACK]
+            if launch.mailbox and pk.N_FULL in codes and launch.final == (R.ACKED, R.ST_OK):
+                cover.hit("mailbox NACK FULL, then delivered")
+        for k, model in enumerate(self.models):
+            for vi, ctx in enumerate(model.ctx):
+                if ctx.enabled and ctx.mbx_tail > 1 << ctx.log2(8):
+                    cover.hit(f"mailbox ring wrap on node {k}")
 
 
 def ring_base(ctx):
