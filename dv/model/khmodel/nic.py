@@ -193,6 +193,7 @@ class NicModel:
         self.log = deque()
         self.log_overflow = 0
         self.live = {}  # (index, gen) -> Launch in flight
+        self.fenced = {}  # (index, gen) -> Launch of a torn-down VI, never finished
         self.done = {}  # (index, gen) -> finished Launch
         self.launches = []
         self.dedup = {}  # key -> ("pending" | "delivered", timestamp)
@@ -394,6 +395,11 @@ class NicModel:
         self.ctx[vi].enabled = False
         self.ctx[vi].ctrl &= ~1
         self.td_vi = vi
+        # Fenced: no retransmission, no channel change, answers counted as stale
+        for key, launch in list(self.live.items()):
+            if launch.vi == vi:
+                launch.resend_due = None
+                self.fenced[key] = self.live.pop(key)
         # The teardown of an idle VI ends quickly, so tests wait on TD_STATUS before the next one
         self.td_busy = False
 
@@ -497,6 +503,9 @@ class NicModel:
             self.error(f"packet sent on path {head['path']}, not an enabled path")
         launch = self.live.get(key)
         late = self.done.get(key)
+        if key in self.fenced:
+            self.error(f"{self.fenced[key]}: copy with attempt {attempt} at cycle {now} after its VI was torn down")
+            return self.fenced[key]
         if launch is None and late is not None:
             # A copy requested before the ACK still leaves, once
             if not late.copy_owed:
@@ -560,6 +569,9 @@ class NicModel:
             self.failed_paths.discard(head["path"])
         if head["inc"] != self.g("INCARNATION"):
             self.count("STALE_INCARNATION")
+            return
+        if (index, gen) in self.fenced:
+            self.count("STALE_ANSWER")
             return
         launch = self.live.get((index, gen))
         if launch is None:

@@ -52,9 +52,10 @@ GLOBALS = {
     "BUILD": (0x078, 64, None, False),
     "TIME": (0x080, 32, 0, False),
     "DRAIN": (0x088, 24, 8192, True),
+    "OP_DEADLINE": (0x090, 31, 16777216, True),
 }
 GLOBAL_BY_OFFSET = {spec[0]: name for name, spec in GLOBALS.items()}
-GLOBAL_END = 0x090
+GLOBAL_END = 0x098
 
 TD_START = 0x109000
 TD_STATUS = 0x109008

@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+from env import cover
 from env.packet import RX_CREDITS
 from rdma_tb import MBX_LOG2, NODES, PDID, asid_of
 from recovery_tb import KIB64, TRACKED, RecoveryBench, mbx_ring, tag_key
@@ -30,8 +31,8 @@ def longest_run(cycles):
 
 # RECEIVE HOLD BOUND
 
-# D > W + H + M, where M is the longest memory write time, the hold included
-HOLD_GLOBALS = {"LIFETIME": 6000, "FABRIC_LAT": 400, "RX_HOLD": 512, "DRAIN": 3500, "TIMEOUT": 1024}
+# D > 2 * (W + H + M), where M is the longest memory write time, the hold included
+HOLD_GLOBALS = {"LIFETIME": 6000, "FABRIC_LAT": 400, "RX_HOLD": 512, "DRAIN": 6144, "TIMEOUT": 1024}
 HOLD_COUNTERS = ("MBX_HOLD_DROP", "MBX_DUP", "MBX_DELIVERED", "MBX_NACK_FULL", "RETRANSMIT", "STALE_ANSWER")
 STRANGER = 0x0C  # a sender with no port, whose answers go nowhere
 FILL_VIS = (1, 2, 3, 4)
@@ -117,6 +118,8 @@ async def test_mailbox_hold_drop(dut):
         message = [m for m in boxes.messages if m.slot[: p.head["len"]] == p.parsed()[1]]
         # An ACK of another copy also ends it, such as when this copy was a duplicate of a pending one
         assert later or acked or (message and message[0].state == R.TIMEOUT), f"{p} dropped and never sent again"
+        if later:
+            cover.hit("mailbox copy dropped for the hold bound, then sent again")
     stop = settings["LIFETIME"] - settings["FABRIC_LAT"] - settings["RX_HOLD"]
     for copies in bench.requests.values():
         if copies[0].opcode == pk.MBX:

@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from cocotb.triggers import Lock
-from recovery_tb import KIB64, RULE_GLOBALS, SLVERR, TRACKED, RecoveryBench
+from recovery_tb import KIB64, RULE_GLOBALS, SLVERR, TRACKED, RecoveryBench, tag_key
 
 from env.harness import Watchdog
 from khmodel import packet as pk
@@ -203,10 +203,6 @@ FENCE_HOLD = 1400
 FENCE_POLL = 16
 
 
-class FenceEarly(AssertionError):
-    pass
-
-
 async def fence_case(bench, vi, fate):
     """One packetizer WRITE of vi held in the fabric across TD_START, then delivered or dropped.
 
@@ -245,6 +241,8 @@ async def fence_case(bench, vi, fate):
     assert resp == 0, f"launch on VI {vi} refused"
     await bench.h.wait_for(lambda: held and held[0].complete, 2000, f"WRITE of VI {vi}")
     copy = held[0]
+
+    stale_before = (await bench.counters(0, ("STALE_ANSWER",)))["STALE_ANSWER"]
 
     # TD_START while the copy is held, well before its timeout. Its B response bounds when it took effect
     resp = await bench.host(0).write(R.TD_START, bytes([vi]) + bytes(7), PRIV)
@@ -300,7 +298,15 @@ async def fence_case(bench, vi, fate):
 
     problems = []
     if td_done <= end:
-        problems.append(f"VI {vi}: teardown done by cycle {td_done}, before the held copy was {fate} at {end}")
+        problems.append(f"VI {vi}: teardown done early, by cycle {td_done}, before the held copy was {fate} at {end}")
+    answers = [a for a in bench.answers_to(0, tag_key(copy.head)) if a.delivered_tail_cycle > td_cycle]
+    if not answers and td_done < copy.head_cycle + settings["DRAIN"]:
+        problems.append(f"VI {vi}: teardown done early, by cycle {td_done}, less than D after the unanswered copy left")
+
+    # Answers to a fenced entry are counted as stale
+    stale = (await bench.counters(0, ("STALE_ANSWER",)))["STALE_ANSWER"] - stale_before
+    if stale != len(answers):
+        problems.append(f"VI {vi}: STALE_ANSWER rose by {stale}, {len(answers)} answers after TD_START")
     late = [p for p in fabric.packets if p.src == 0 and p.opcode in TRACKED and p.head["src_vi"] == vi]
     late = [p for p in late if (p.delivered_tail_cycle or 0) > td_done or p.head_cycle > td_cycle + STAGED_CYCLES]
     if late:
@@ -323,4 +329,4 @@ async def test_teardown_fence(dut):
     problems += await fence_case(bench, OTHERS[-1], "dropped")
     await bench.finish(timeout=20000)
     if problems:
-        raise FenceEarly("teardown done early: " + "; ".join(problems))
+        raise AssertionError("teardown fence: " + "; ".join(problems))
