@@ -128,13 +128,14 @@ async def test_mailbox_hold_drop(dut):
 
 # B RESPONSES HELD, ONE WAY
 
-# TIMEOUT and H stay above the hold and the ACK backlog, so no copy is sent twice and none is dropped
+# TIMEOUT and H stay above the hold and the ACK backlog, so no copy is sent twice and none is dropped.
+# D > 2 * (W + H + M) for writes of up to 3,800 cycles, the B hold included
 ONE_WAY_GLOBALS = {
     "TIMEOUT": 16384,
     "RX_HOLD": 6000,
     "FABRIC_LAT": 400,
     "LIFETIME": 16384,
-    "DRAIN": 12000,
+    "DRAIN": 20480,
 }
 ONE_WAY_COUNTERS = ("RETRANSMIT", "TIMEOUT", "ACK_RX", "STALE_ANSWER", "ANSWER_DROPPED", "RX_HOLD_DROP", "WRITE_RX")
 ONE_WAY_BYTES = 128 * 1024
@@ -143,7 +144,7 @@ ACK_RUN_MIN = 100
 
 @cocotb.test()
 async def test_b_hold_ack_burst(dut):
-    bench = RecoveryBench(dut, seed=902, watchdog=80000)
+    bench = RecoveryBench(dut, seed=902, watchdog=100000)
     rng = random.Random(902)
     await bench.setup(vis=(1,), globals_=ONE_WAY_GLOBALS, wait_quiet=False)
     before = [await bench.counters(k, ONE_WAY_COUNTERS) for k in range(2)]
@@ -160,7 +161,8 @@ async def test_b_hold_ack_burst(dut):
     def acks_sent():
         return len(bench.fabric.sent(src=1, opcode=pk.ACK))
 
-    await bench.h.wait_for(lambda: acks_sent() >= RX_CREDITS, 20000, "a credit window of ACKs")
+    # No tracked packet leaves within D of reset
+    await bench.h.wait_for(lambda: acks_sent() >= RX_CREDITS, ONE_WAY_GLOBALS["DRAIN"] + 20000, "a credit window of ACKs")
     count = -1
     while count != acks_sent():
         count = acks_sent()

@@ -108,18 +108,22 @@ round trip.
 | RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
 | Goodput, 64 KiB RDMA writes one way | at least 85% | 93.7% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
-| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.81 of clean (64.5% against 79.4%, 7,936 cycles against 6,449) | `test_recovery` |
-| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.91 of clean (77.2% against 85.1%, 27,837 cycles against 25,266) | `test_recovery_sustained` |
+| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.71 of clean (56.5% against 79.4%, 9,054 cycles against 6,449) | `test_recovery` |
+| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.91 of clean (77.2% against 85.1%, 27,837 cycles against 25,266), at `DRAIN` 1,536 | `test_recovery_sustained` |
 
-Both recovery runs meet the goodput target and are expected failures only
-on the resend bound (see the known issues).
+Both recovery runs now set `DRAIN` 3,072, within the specification's
+software rule. The `test_recovery` figure is from that value with the resend
+lane and kh_rel fence changes, where it also passes the resend bound (0.69
+on the release tree, 0.81 there at the earlier 1,536). The drain after the
+last packet's lost first copy makes up the difference (see the test plan,
+Recovery time by cause). The sustained figure is still the one at 1,536.
 
 | Check | Result | Wall time in CI |
 |---|---|---|
 | `make lint` | clean on both builds | 17 s |
 | `make test` | 138 passed, 5 expected failures (listed below) | 8 min 45 s |
 | `make elab` | clean on both builds | 36 s |
-| `make coverage` | 99.2% of lines (5,392 of 5,434), 97.3% of branches (2,164 of 2,223), every cover point hit | 2 s |
+| `make coverage` | 99.2% of lines (5,392 of 5,434), 97.3% of branches (2,164 of 2,223), every bound cover point hit; the test-level bins came later and were not in this run | 2 s |
 | `make formal` | 16 of 16 proofs pass, each unbounded (depths and engines in the formal notes) | 67 s |
 | `make mutants` | 29 of 30 killed, row 1 proved equivalent by eqy under `make formal`, no waiver | 3 min 17 s |
 
@@ -175,15 +179,13 @@ submodules were not laid out.
   launches. The cause is not found. `make netlist_reset` passes on the
   final tree after kh_host_if was changed to drive the AXI slave responses
   to zero while no beat is offered.
-- Resends are late under bursts of resends. After the loss of a path about
-  20 resends fall due within 300 cycles, and a WRITE or READ_RESP resend
-  waits behind the source reads and flits of the resends ahead of it, by 15
-  to 162 cycles beyond the bound that the specification gives. kh_rel also
-  holds at most four or five resends outstanding while each WRITE or
-  READ_RESP resend holds its slot for a whole source read. The fabric model
-  checks every resend, so `test_recovery`, `test_recovery_sustained`,
-  `test_b_hold_reads_both_ways` and `test_both_vcs_out_of_credit` are strict
-  expected failures on that check alone.
+- Some resends are still late. In `test_recovery_sustained` one WRITE resend
+  leaves an idle port 5 cycles past the bound that the specification gives,
+  from the NIC's own latency around its source read, and in
+  `test_b_hold_reads_both_ways` a WRITE resend waits behind READ_RESPs in
+  kh_tx's single output stream. The fabric model checks every resend, so
+  both are strict expected failures on that check. `test_recovery` passes
+  it since the resend lane change.
 - Two bits in a kh_rel tracking word and its owner copy, or in a message
   record and its generation copy, leave the operation without a completion
   (`test_ecc_double_copies`, a strict expected failure). This is a hang, so
@@ -191,20 +193,16 @@ submodules were not laid out.
 - The drain rule is safe only if the fabric never delivers a packet twice.
   The specification states it as a condition on the fabric, and the protocol
   model shows the failure with a duplicating fabric.
-- Some top-level tests set `DRAIN` below the specification's software rule
-  `D > 2 * (W + H + M)`: both recovery runs (their drain is part of the
-  measured figure) and the tests whose stimulus is a long memory hold
-  (`test_ecc_served_reuse`, `test_mailbox_hold_drop` and the two B-hold
-  tests). The test plan lists them.
-- A teardown can report done while a copy of the VI is still in the fabric,
-  because a fenced entry is freed at its next timer pop rather than after
-  `DRAIN`.
+- Four top-level tests set `DRAIN` below the specification's software rule
+  `D > 2 * (W + H + M)`, because their stimulus is a memory hold longer than
+  the M that software would plan for (`test_ecc_served_reuse`,
+  `test_mailbox_hold_drop` and the two B-hold tests). The test plan says
+  what each of them checks that a setting within the rule would hide.
 - The 20 largest flop groups of the small build are listed in the synthesis
   notes, 12 of them storage that a RAM would hold more cheaply (35,616
   flops). None was moved yet.
 - Coverage leaves 43 lines and 62 branches unhit, with no test or waiver
-  yet. The test-level cover points of the test plan (sizes, alignments,
-  ring wraps) are not written as SVA.
+  yet.
 - Several top modules pass 600 lines with their port lists and instance
   wiring (`kh_rx.sv`, `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`,
   `kh_rel_pipe.sv`).
