@@ -7,6 +7,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
+from . import cover
 from .fabric import Fabric
 from .host import OKAY, HostPort
 from .memory import MemoryModel
@@ -344,6 +345,7 @@ class Harness:
 
     def check(self):
         """Fail on any protocol violation recorded by a model in non-strict mode, or a late resend."""
+        cover.sample_fabric(self.fabric)
         self.log.info("resend bound: %s", self.fabric.resend.summary())
         for line in self.software_rules():
             self.log.info("software rules: %s", line)

@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+from env import cover
 from env.packet import RX_CREDITS
 from rdma_tb import MBX_LOG2, NODES, PDID, asid_of
 from recovery_tb import KIB64, TRACKED, RecoveryBench, mbx_ring, tag_key
@@ -30,8 +31,8 @@ def longest_run(cycles):
 
 # RECEIVE HOLD BOUND
 
-# D > W + H + M, where M is the longest memory write time, the hold included
-HOLD_GLOBALS = {"LIFETIME": 6000, "FABRIC_LAT": 400, "RX_HOLD": 512, "DRAIN": 3500, "TIMEOUT": 1024}
+# D > 2 * (W + H + M), where M is the longest memory write time, the hold included
+HOLD_GLOBALS = {"LIFETIME": 6000, "FABRIC_LAT": 400, "RX_HOLD": 512, "DRAIN": 6144, "TIMEOUT": 1024}
 HOLD_COUNTERS = ("MBX_HOLD_DROP", "MBX_DUP", "MBX_DELIVERED", "MBX_NACK_FULL", "RETRANSMIT", "STALE_ANSWER")
 STRANGER = 0x0C  # a sender with no port, whose answers go nowhere
 FILL_VIS = (1, 2, 3, 4)
@@ -117,6 +118,8 @@ async def test_mailbox_hold_drop(dut):
         message = [m for m in boxes.messages if m.slot[: p.head["len"]] == p.parsed()[1]]
         # An ACK of another copy also ends it, such as when this copy was a duplicate of a pending one
         assert later or acked or (message and message[0].state == R.TIMEOUT), f"{p} dropped and never sent again"
+        if later:
+            cover.hit("mailbox copy dropped for the hold bound, then sent again")
     stop = settings["LIFETIME"] - settings["FABRIC_LAT"] - settings["RX_HOLD"]
     for copies in bench.requests.values():
         if copies[0].opcode == pk.MBX:
@@ -125,13 +128,14 @@ async def test_mailbox_hold_drop(dut):
 
 # B RESPONSES HELD, ONE WAY
 
-# TIMEOUT and H stay above the hold and the ACK backlog, so no copy is sent twice and none is dropped
+# TIMEOUT and H stay above the hold and the ACK backlog, so no copy is sent twice and none is dropped.
+# D > 2 * (W + H + M) for writes of up to 3,800 cycles, the B hold included
 ONE_WAY_GLOBALS = {
     "TIMEOUT": 16384,
     "RX_HOLD": 6000,
     "FABRIC_LAT": 400,
     "LIFETIME": 16384,
-    "DRAIN": 12000,
+    "DRAIN": 20480,
 }
 ONE_WAY_COUNTERS = ("RETRANSMIT", "TIMEOUT", "ACK_RX", "STALE_ANSWER", "ANSWER_DROPPED", "RX_HOLD_DROP", "WRITE_RX")
 ONE_WAY_BYTES = 128 * 1024
@@ -140,7 +144,7 @@ ACK_RUN_MIN = 100
 
 @cocotb.test()
 async def test_b_hold_ack_burst(dut):
-    bench = RecoveryBench(dut, seed=902, watchdog=80000)
+    bench = RecoveryBench(dut, seed=902, watchdog=100000)
     rng = random.Random(902)
     await bench.setup(vis=(1,), globals_=ONE_WAY_GLOBALS, wait_quiet=False)
     before = [await bench.counters(k, ONE_WAY_COUNTERS) for k in range(2)]
@@ -157,7 +161,8 @@ async def test_b_hold_ack_burst(dut):
     def acks_sent():
         return len(bench.fabric.sent(src=1, opcode=pk.ACK))
 
-    await bench.h.wait_for(lambda: acks_sent() >= RX_CREDITS, 20000, "a credit window of ACKs")
+    # No tracked packet leaves within D of reset
+    await bench.h.wait_for(lambda: acks_sent() >= RX_CREDITS, ONE_WAY_GLOBALS["DRAIN"] + 20000, "a credit window of ACKs")
     count = -1
     while count != acks_sent():
         count = acks_sent()
