@@ -616,3 +616,44 @@ Rows F1 onwards were found in the review of the release tree.
        while a resend is out. The teardown stays busy until then. The
        Teardown section of the specification says so.
      - kh_rel ``teardown_drain``, which fails on the RTL before the fix
+   * - F2
+     - The static word of an entry and its owner copy both uncorrectable. The
+       decoded copy was used as it stood, so the ECC failure could complete
+       a wrong channel or message, the real owner waited forever, and the
+       free could count against a wrong VI, so that a teardown of the right
+       one never ended.
+     - medium
+     - The entry is ownerless: fenced, drained as an ``ECC`` failure, and
+       freed with nothing posted and no count touched. A flag set at the
+       read makes every teardown until reset wait for the entries live at
+       its start. The owner ends the operation by its own deadline.
+     - kh_rel ``track_ecc_ownerless``, which sees a completion on the RTL
+       before the fix
+   * - F3
+     - A message record and its generation copy both uncorrectable. The
+       record was rebuilt with the decoded generation and, once no live
+       entry was seen, posted a done with ``ECC`` for that generation.
+     - medium
+     - The record is dead: it takes the generation of the event that read
+       it, posts a stop but never a done, drops its owed notices and poison
+       walk, and only a newer generation starts it afresh.
+     - kh_rel ``msg_ecc_dead``, which sees a done for a garbage generation on
+       the RTL before the fix
+   * - F4
+     - NACK STALE: the protocol model finished the packet with a STALE
+       status, which the specification does not have, and ``kh_rel``
+       finished it with OK.
+     - low
+     - The specification decides for OK (the packet is finished, and there
+       is no STALE status). The model now finishes it with OK, and its OK
+       check for a READ_RESP allows a read closed by a reset of the
+       initiator.
+     - ``make model`` (``proto_read``), kh_rel ``nack_stale_ok``
+   * - F5
+     - The large build failed setup by 18.5 ps from the registered launch
+       index through the allocation wait at issue into the ``live`` lookup.
+     - medium
+     - The entry flops are looked up in stage 1 from the registered index,
+       with the allocation and first departure of the issue cycle masked.
+     - unit tests with ``a_stage1_live_lookup`` and
+       ``a_stage1_entry_lookup``. Not synthesized again

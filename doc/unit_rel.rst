@@ -19,17 +19,23 @@ packetizer channels and RDMA messages. It is split into these modules:
    * - ``kh_rel_rescue``
      - pops of timer entries cut off by a lost next pointer
    * - ``kh_rel_pipe``
-     - per-entry flops and teardown, around the modules below
-   * - ``kh_rel_store``
-     - tracking RAMs and message record RAMs
+     - per-entry flops, allocation write, stage 1 entry lookups and
+       teardown, around the modules below
    * - ``kh_rel_issue``
      - answer and departure queues, VC1 hold, source priority, entry hazard
        key, resend cap and the entries of outstanding resends
+   * - ``kh_rel_stages``
+     - the RAMs and stages 1 to 3, wired from the three modules below
+   * - ``kh_rel_store``
+     - tracking RAMs and message record RAMs
    * - ``kh_rel_read``
      - stage 1 (RAM data, ECC substitutes, message record forwarding, time
        arithmetic)
    * - ``kh_rel_decide``
-     - stage 2 decision and stage 3 write-back registers
+     - stage 2 decision, passed on as one ``kh_rel_decision_t``
+   * - ``kh_rel_write``
+     - stage 3 write-back registers, result records and the ECC report of
+       the pipeline reads
    * - ``kh_rel_notes``, ``kh_rel_poison``
      - owed stop and done notices, and the end of poisoned message records
    * - ``kh_rel_count``
@@ -1288,10 +1294,16 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the three modules (25, 21 and
-19 tests, ``line_rate`` once per seed) on one build, and all pass in about a
-minute with two workers. We checked the directed tests against broken copies
-of the RTL. On the RTL before the held NACK, the mailbox rule on
+``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (25, 23, 21
+and 1 tests, ``line_rate`` once per seed) on one build, and all pass. With
+three workers the run took about four and a half minutes.
+
+We checked the directed tests against broken copies of the RTL. On the RTL
+before the fenced entry was freed by the drain rule, ``teardown_drain`` sees
+the unanswered entry freed 565 cycles after its copy left. On the RTL before
+ownerless entries and dead records, ``track_ecc_ownerless`` sees a channel
+completion with ``ECC`` for the ownerless packet, and ``msg_ecc_dead`` a
+done with ``ECC`` for a generation that no message had. On the RTL before the held NACK, the mailbox rule on
 ``older_seen`` and the clearing of old departures,
 ``drain_nack_before_departure`` and ``mbx_full_every_copy`` end TIMEOUT, and
 ``drain_time_wrap`` sees no completion within 2,000 cycles of the ACK.
@@ -1378,6 +1390,39 @@ The worst path runs from the registered allocation link index to the stage 1
 words ahead of the time arithmetic, with ``OUT_REG`` 0, and the path from the
 dynamic RAM to the stage 2 deadlines has 231 ps. No path through the new
 logic is among the 20 worst endpoints, which reach 310 ps.
+
+The large build on a later tree failed setup by 18.5 ps at one endpoint, on
+that path: from the registered launch index (``wr_idx``, merged with the
+allocation link index by synthesis) through the allocation wait of every
+entry source, the priority pick and the 8-way index select into the
+``NUM_TRACK``-way select of ``live_r``, and on to the ``s1_live`` flop. In
+logic levels that is a 10-bit compare, the wait and hazard terms, the pick,
+the index select, the 10 levels of the 1,024-way select with buffering for
+its select bits, and a final AND with the index range bit.
+
+We cut it by looking up ``live``, ``fresh`` and ``departed`` in stage 1 from
+the registered stage 1 index (``key_idx_r[0]``) instead of at issue. The
+flops can have changed in the issue cycle only by an allocation or a first
+departure of that entry, since the hazard check keeps every other writer of
+the entry out, so stage 1 masks those two with a registered compare:
+
+- ``s1_live`` is the live bit without an allocation of the entry in the
+  issue cycle (``wr_alloc`` and ``wr_idx`` in stage 1),
+- ``s1_departed`` is the departed bit without a first departure of the
+  entry in the issue cycle,
+- ``s1_fresh`` needs no mask, because it only counts while the entry is
+  live.
+
+Two assertions (``a_stage1_live_lookup``, ``a_stage1_entry_lookup``) check
+every stage 1 lookup against the value the flops held at issue, in every
+unit test. The issue path now ends at the stage 1 key flops and the RAM read
+addresses, about 12 levels shorter, and the three large selects no longer
+load the issue index. The lookup runs from a flop in parallel with the RAM
+read and its SECDED decode, which it gates, and which is the longer of the
+two, so the stage 2 paths keep the slack measured above. We did not run
+synthesis on this change, of ``kh_rel`` alone or of the large build. The
+record flags (``rec_valid_r``, ``poison_wait``) are still read at issue,
+through the message slot select, and were not among the failing endpoints.
 
 Known issues
 ------------

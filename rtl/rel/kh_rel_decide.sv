@@ -1,13 +1,8 @@
-// Stage 2 decision and stage 3 write-back of the tracking event pipeline.
+// Stage 2 decision of the tracking event pipeline.
 module kh_rel_decide
   import kh_pkg::*;
   import kh_rel_pkg::*;
-#(
-    parameter int NUM_TRACK = LARGE_NUM_TRACK,
-    parameter int NUM_REC = LARGE_NUM_MSG + LARGE_NUM_SERVED,
-    localparam int IDX_W = $clog2(NUM_TRACK),
-    localparam int REC_W = $clog2(NUM_REC)
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,18 +11,17 @@ module kh_rel_decide
     /* verilator lint_off UNUSEDSIGNAL */
     input kh_rel_event_t i_s2_ev,  // message fields are consumed in stage 1
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [IDX_W-1:0] i_s2_idx,
     input logic i_s2_resend_out,  // a resend of the entry has not left or been cancelled
     input logic i_s2_entry,
     input logic i_s2_has_msg,
-    input logic [REC_W-1:0] i_s2_msg,
     input logic i_s2_match,
     input logic i_s2_fenced,
     input logic i_s2_sent,  // a copy of the entry has left
-    input kh_rel_static_t i_s2_sta,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kh_rel_static_t i_s2_sta,  // owner and mailbox flag only
+    /* verilator lint_on UNUSEDSIGNAL */
     input kh_rel_dyn_t i_s2_dyn,
     input logic [PATH_W-1:0] i_s2_path,
-    input logic [TIME_W-1:0] i_s2_first_time,
     input logic i_s2_wait_expired,
     input logic i_s2_deadline_expired,
     input logic i_s2_drain_done,
@@ -51,64 +45,13 @@ module kh_rel_decide
     input logic i_s2_depart_lost,
     input logic [TIME_W-1:0] i_s2_now,
     input logic i_s2_depart_later,
-    input logic i_s2_path_corrected,
-    input logic i_s2_path_lost,
     input logic [TIME_W-1:0] i_s2_ecc_deadline,
-    input logic [2:0] i_s2_track_corrected,
-    input logic [1:0] i_s2_track_uncorrected,
     input logic i_s2_rec_lost,
     input logic i_s2_rec_dead,
     input logic i_s2_poison_wait,
-    input logic [1:0] i_s2_rec_corrected,
-    input logic [1:0] i_s2_rec_uncorrected,
 
-    // Stage 3: write-back
-    output logic                        o_s3_valid,
-    output logic                        o_s3_dyn_we,
-    output logic           [ IDX_W-1:0] o_s3_idx,
-    output kh_rel_dyn_t                 o_s3_dyn,
-    output logic                        o_s3_msg_we,
-    output logic           [ REC_W-1:0] o_s3_rec_idx,
-    output kh_rel_msg_t                 o_s3_rec,
-    output logic                        o_s3_free,
-    output logic                        o_s3_hold,
-    output logic                        o_s3_pop,
-    output logic           [TIME_W-1:0] o_s3_deadline,
-    output kh_rel_static_t              o_s3_sta,
-    output logic                        o_s3_owe_stop,   // stop due with no queue room
-    output logic                        o_s3_owe_done,   // done due with no queue room
-    output logic                        o_s3_drop_stop,  // a done replaces an owed stop
-    output logic                        o_s3_poison,     // record rebuilt as poisoned
-    output logic                        o_s3_dead,       // record written dead
-
-    // ECC report of the tracking and message reads
-    output logic [ 2:0] o_s3_ecc_corrected,
-    output logic [ 2:0] o_s3_ecc_uncorrected,
-    output logic        o_s3_ecc_valid,
-    output logic [ 7:0] o_s3_ecc_ram,
-    output logic [15:0] o_s3_ecc_index,
-
-    // Results
-    output logic            o_resend_valid,
-    output kh_resend_t      o_resend,
-    output logic            o_chan_done_valid,
-    output kh_chan_done_t   o_chan_done,
-    output logic            o_path_rpt_valid,
-    output kh_path_rpt_t    o_path_rpt,
-    output logic            o_msg_stop_valid,
-    output kh_msg_ref_t     o_msg_stop,
-    output logic            o_msg_done_valid,
-    output kh_msg_done_t    o_msg_done,
-    output logic            o_chunk_abort_valid,
-    output kh_chunk_abort_t o_chunk_abort,
-    output logic            o_log_valid,
-    output kh_log_rec_t     o_log,
-    output logic            o_ctr_ack,
-    output logic            o_ctr_nack,
-    output logic            o_ctr_stale,
-    output logic            o_ctr_retransmit,
-    output logic            o_ctr_timeout,
-    output logic            o_ctr_exhausted
+    // Decision, written back by stage 3
+    output kh_rel_decision_t o_dec
 );
 
   function automatic kh_status_e nack_status(input kh_nack_e code);
@@ -626,144 +569,37 @@ module kh_rel_decide
     d_drop_stop = want_done;
   end
 
-  // ECC REPORT
-  // Record and path verdicts count only when the event uses the word.
-  logic [2:0] rpt_corrected;
-  logic [2:0] rpt_uncorrected;
-  logic       path_used;
-  logic       path_lost;
-
-  assign path_used = d_resend || (d_rpt_valid && d_rpt.timeout);
-  assign path_lost = path_used && i_s2_path_lost;
-  assign rpt_corrected = i_s2_track_corrected + (d_rec_used ? 3'(i_s2_rec_corrected) : 3'd0) +
-      3'(path_used && i_s2_path_corrected);
-  assign rpt_uncorrected = 3'(i_s2_track_uncorrected) +
-      (d_rec_used ? 3'(i_s2_rec_uncorrected) : 3'd0) + 3'(i_s2_depart_lost) + 3'(path_lost);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_s3_ecc_corrected   <= '0;
-      o_s3_ecc_uncorrected <= '0;
-      o_s3_ecc_valid       <= 1'b0;
-      o_s3_poison          <= 1'b0;
-      o_s3_dead            <= 1'b0;
-    end else begin
-      o_s3_ecc_corrected   <= i_s2_valid ? rpt_corrected : 3'd0;
-      o_s3_ecc_uncorrected <= i_s2_valid ? rpt_uncorrected : 3'd0;
-      o_s3_ecc_valid       <= i_s2_valid && rpt_uncorrected != '0;
-      o_s3_poison          <= i_s2_valid && d_poison;
-      o_s3_dead            <= i_s2_valid && d_dead;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_s3_ecc_ram <= (i_s2_track_uncorrected != '0) ? ECC_RAM_REL_TRACK :
-        i_s2_depart_lost ? ECC_RAM_REL_DEPART : path_lost ? ECC_RAM_REL_PATH : ECC_RAM_REL_MSG;
-    o_s3_ecc_index <= (i_s2_track_uncorrected != '0 || i_s2_depart_lost || path_lost) ?
-        16'(i_s2_idx) : 16'(i_s2_msg);
-  end
-
-  // STAGE 3: WRITE BACK
-  logic       [TAG_ATTEMPT_W-1:0] resend_attempt_r;
-  logic       [       PATH_W-1:0] resend_avoid_r;
-  logic       [       TIME_W-1:0] resend_first_r;
-  logic       [             15:0] msg_gen_r;
-  kh_status_e                     done_status_r;
-  kh_status_e                     status_r;  // chunk abort and log
-  logic       [TAG_ATTEMPT_W-1:0] log_attempt_r;
-  logic       [       NODE_W-1:0] log_node_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_s3_valid          <= 1'b0;
-      o_s3_dyn_we         <= 1'b0;
-      o_s3_msg_we         <= 1'b0;
-      o_s3_free           <= 1'b0;
-      o_s3_hold           <= 1'b0;
-      o_s3_pop            <= 1'b0;
-      o_s3_owe_stop       <= 1'b0;
-      o_s3_owe_done       <= 1'b0;
-      o_s3_drop_stop      <= 1'b0;
-      o_resend_valid      <= 1'b0;
-      o_chan_done_valid   <= 1'b0;
-      o_path_rpt_valid    <= 1'b0;
-      o_msg_stop_valid    <= 1'b0;
-      o_msg_done_valid    <= 1'b0;
-      o_chunk_abort_valid <= 1'b0;
-      o_log_valid         <= 1'b0;
-      o_ctr_ack           <= 1'b0;
-      o_ctr_nack          <= 1'b0;
-      o_ctr_stale         <= 1'b0;
-      o_ctr_retransmit    <= 1'b0;
-      o_ctr_timeout       <= 1'b0;
-      o_ctr_exhausted     <= 1'b0;
-    end else begin
-      o_s3_valid          <= i_s2_valid;
-      o_s3_dyn_we         <= i_s2_valid && i_s2_entry && d_dyn_we && !d_free;
-      o_s3_msg_we         <= i_s2_valid && d_msg_we;
-      o_s3_free           <= i_s2_valid && i_s2_entry && d_free;
-      o_s3_hold           <= i_s2_valid && i_s2_entry && d_hold && !d_free;
-      o_s3_pop            <= i_s2_valid && i_s2_ev.kind == EV_POP;
-      o_s3_owe_stop       <= i_s2_valid && d_owe_stop;
-      o_s3_owe_done       <= i_s2_valid && d_owe_done;
-      o_s3_drop_stop      <= i_s2_valid && d_drop_stop;
-      o_resend_valid      <= i_s2_valid && d_resend;
-      o_chan_done_valid   <= i_s2_valid && d_chan_valid;
-      o_path_rpt_valid    <= i_s2_valid && d_rpt_valid && !path_lost;
-      o_msg_stop_valid    <= i_s2_valid && d_stop;
-      o_msg_done_valid    <= i_s2_valid && d_done;
-      o_chunk_abort_valid <= i_s2_valid && i_s2_entry && d_abort;
-      o_log_valid         <= i_s2_valid && d_log_valid;
-      o_ctr_ack           <= i_s2_valid && d_ack;
-      o_ctr_nack          <= i_s2_valid && d_nack;
-      o_ctr_stale         <= i_s2_valid && d_stale;
-      o_ctr_retransmit    <= i_s2_valid && d_retransmit;
-      o_ctr_timeout       <= i_s2_valid && d_timeout;
-      o_ctr_exhausted     <= i_s2_valid && d_exhausted;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_s3_idx <= i_s2_idx;
-    o_s3_dyn <= d_dyn;
-    o_s3_rec_idx <= i_s2_msg;
-    o_s3_rec <= d_rec;
-    o_s3_deadline <= d_deadline;
-    o_s3_sta <= i_s2_sta;
-    o_chan_done <= d_chan;
-    o_path_rpt <= d_rpt;
-    resend_attempt_r <= d_dyn.attempt;
-    resend_avoid_r <= i_s2_path;
-    resend_first_r <= i_s2_first_time;
-    msg_gen_r <= i_s2_base.gen;
-    done_status_r <= d_rec.first_err;
-    status_r <= d_status;
-    log_attempt_r <= i_s2_dyn.attempt;
-    log_node_r <= (i_s2_ev.kind == EV_ANS) ? i_s2_ev.node : '0;
-  end
-
-  // RESULT RECORDS
-  // Built from the write-back registers, so that no register holds a constant field.
-  assign o_resend = '{
-          owner: o_s3_sta.owner,
-          tag: '{attempt: resend_attempt_r, gen: o_s3_sta.gen, index: TAG_INDEX_W'(o_s3_idx)},
-          avoid_path: resend_avoid_r,
-          first_time: resend_first_r
-      };
-  assign o_msg_stop = '{slot: 8'(o_s3_rec_idx), gen: msg_gen_r};
-  assign o_msg_done = '{slot: 8'(o_s3_rec_idx), gen: msg_gen_r, status: done_status_r};
-  assign o_chunk_abort = '{
-          index: o_s3_sta.owner.number[RTAG_INDEX_W-1:0],
-          msg_slot: o_s3_sta.owner.slot,
-          msg_gen: o_s3_sta.msg_gen,
-          status: status_r
-      };
-  assign o_log = '{
-          kind: LOG_PKT_FAILED,
-          vi: o_s3_sta.vi,
-          node: log_node_r,
-          tag: {log_attempt_r, o_s3_sta.gen, TAG_INDEX_W'(o_s3_idx)},
-          code: status_r
+  // DECISION
+  assign o_dec = '{
+          dyn: d_dyn,
+          dyn_we: d_dyn_we,
+          free: d_free,
+          hold: d_hold,
+          deadline: d_deadline,
+          resend: d_resend,
+          chan_valid: d_chan_valid,
+          chan: d_chan,
+          rpt_valid: d_rpt_valid,
+          rpt: d_rpt,
+          log_valid: d_log_valid,
+          ack: d_ack,
+          nack: d_nack,
+          stale: d_stale,
+          retransmit: d_retransmit,
+          timeout: d_timeout,
+          exhausted: d_exhausted,
+          msg_we: d_msg_we,
+          rec: d_rec,
+          stop: d_stop,
+          done: d_done,
+          owe_stop: d_owe_stop,
+          owe_done: d_owe_done,
+          drop_stop: d_drop_stop,
+          chunk_abort: d_abort,
+          status: d_status,
+          poison: d_poison,
+          dead: d_dead,
+          rec_used: d_rec_used
       };
 
   // ASSERTIONS

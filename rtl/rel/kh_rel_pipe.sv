@@ -278,97 +278,6 @@ module kh_rel_pipe
     o_alloc_link_deadline <= i_launch.time_stamp + TIME_W'(i_cfg.timeout);
   end
 
-  // TRACKING AND MESSAGE RAMS
-  kh_rel_owner_t                alloc_owner;
-  kh_rel_static_t               static_rd;
-  logic                         static_corrected;
-  logic                         static_uncorrectable;
-  kh_rel_owner_t                owner_rd;
-  logic                         owner_corrected;
-  logic                         owner_uncorrectable;
-  kh_rel_dyn_t                  dyn_rd;
-  logic                         dyn_corrected;
-  logic                         dyn_uncorrectable;
-  logic            [TIME_W-1:0] depart_rd;
-  logic                         depart_corrected;
-  logic                         depart_uncorrectable;
-  logic            [PATH_W-1:0] path_rd;
-  logic                         path_corrected;
-  logic                         path_uncorrectable;
-  kh_rel_msg_t                  msg_rd;
-  logic                         msg_corrected;
-  logic                         msg_uncorrectable;
-  kh_rel_msg_tag_t              msg_tag_rd;
-  logic                         msg_tag_corrected;
-  logic                         msg_tag_uncorrectable;
-
-  logic                         s3_dyn_we;
-  logic            [ IDX_W-1:0] s3_idx;
-  kh_rel_dyn_t                  s3_dyn;
-  logic                         s3_msg_we;
-  logic            [ REC_W-1:0] s3_rec_idx;
-  kh_rel_msg_t                  s3_rec;
-
-  assign alloc_owner = '{
-          gen: alloc_word.gen,
-          kind: alloc_word.owner.kind,
-          slot: alloc_word.owner.slot,
-          number: alloc_word.owner.number[RTAG_INDEX_W-1:0],
-          msg_gen: alloc_word.msg_gen,
-          mbx: alloc_word.mbx,
-          vi: alloc_word.vi,
-          epoch: alloc_word.epoch
-      };
-
-  kh_rel_store #(
-      .NUM_TRACK(NUM_TRACK),
-      .NUM_REC  (NUM_REC)
-  ) u_store (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
-      .i_alloc                (wr_alloc),
-      .i_alloc_idx            (wr_idx),
-      .i_alloc_static         (alloc_word),
-      .i_alloc_owner          (alloc_owner),
-      .i_dyn_we               (s3_dyn_we),
-      .i_dyn_idx              (s3_idx),
-      .i_dyn                  (s3_dyn),
-      .i_depart_we            (dep_blind),
-      .i_depart_idx           (tag_idx(i_depart.tag)),
-      .i_depart_time          (i_depart.time_stamp),
-      .i_path_we              (wr_valid_r),
-      .i_path_idx             (wr_idx),
-      .i_path                 (wr_launch_r.path),
-      .i_msg_we               (s3_msg_we),
-      .i_msg_idx              (s3_rec_idx),
-      .i_msg                  (s3_rec),
-      .i_rd_entry             (rd_entry),
-      .i_rd_idx               (rd_idx),
-      .i_rd_msg               (rd_msg),
-      .i_rd_rec               (rd_rec),
-      .o_static               (static_rd),
-      .o_static_corrected     (static_corrected),
-      .o_static_uncorrectable (static_uncorrectable),
-      .o_owner                (owner_rd),
-      .o_owner_corrected      (owner_corrected),
-      .o_owner_uncorrectable  (owner_uncorrectable),
-      .o_dyn                  (dyn_rd),
-      .o_dyn_corrected        (dyn_corrected),
-      .o_dyn_uncorrectable    (dyn_uncorrectable),
-      .o_depart               (depart_rd),
-      .o_depart_corrected     (depart_corrected),
-      .o_depart_uncorrectable (depart_uncorrectable),
-      .o_path                 (path_rd),
-      .o_path_corrected       (path_corrected),
-      .o_path_uncorrectable   (path_uncorrectable),
-      .o_msg                  (msg_rd),
-      .o_msg_corrected        (msg_corrected),
-      .o_msg_uncorrectable    (msg_uncorrectable),
-      .o_msg_tag              (msg_tag_rd),
-      .o_msg_tag_corrected    (msg_tag_corrected),
-      .o_msg_tag_uncorrectable(msg_tag_uncorrectable)
-  );
-
   // STAGE 1: READ
   kh_rel_event_t s1_ev;
   logic          s1_live;
@@ -380,14 +289,46 @@ module kh_rel_pipe
   always_ff @(posedge i_clk) begin
     s1_poison_wait <= poison_wait[rd_rec];
     s1_ev          <= issue_ev;
-    s1_live        <= rd_idx_ok && live_r[rd_idx];
-    s1_fresh       <= fresh_r[rd_idx];
-    s1_departed    <= departed_r[rd_idx];
     s1_rec_valid   <= rec_valid_r[rd_rec];
   end
 
-  // STAGE 2 OPERANDS
+  // The entry flops are looked up in stage 1 from the registered index, which keeps the
+  // NUM_TRACK-way select off the issue choice and its allocation wait. An allocation or first
+  // departure in the issue cycle has changed its flop since, and is taken back out here.
+  logic             s1_idx_ok_r;
+  logic             dep_blind_r;
+  logic [IDX_W-1:0] dep_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_idx_ok_r <= 1'b0;
+      dep_blind_r <= 1'b0;
+    end else begin
+      s1_idx_ok_r <= rd_idx_ok;
+      dep_blind_r <= dep_blind;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dep_idx_r <= tag_idx(i_depart.tag);
+  end
+
+  assign s1_live = s1_idx_ok_r && live_r[s1_idx] && !(wr_alloc && wr_idx == s1_idx);
+  assign s1_fresh = fresh_r[s1_idx];
+  assign s1_departed = departed_r[s1_idx] && !(dep_blind_r && dep_idx_r == s1_idx);
+
+  // RAMS AND STAGES 1 TO 3
+  logic                        s2_valid;
+  logic                        s2_entry;
+  logic                        s2_ownerless;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rel_static_t              s2_sta;  // VI only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        s3_valid;
+  logic                        s3_dyn_we;
+  logic           [ IDX_W-1:0] s3_idx;
+  logic                        s3_msg_we;
+  logic           [ REC_W-1:0] s3_rec_idx;
   logic                        s3_free;
   logic                        s3_hold;
   logic                        s3_pop;
@@ -407,245 +348,83 @@ module kh_rel_pipe
   logic           [       7:0] pipe_ecc_ram;
   logic           [      15:0] pipe_ecc_index;
 
-  logic                        s2_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  kh_rel_event_t               s2_ev;  // message fields are consumed in stage 1
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           [ IDX_W-1:0] s2_idx;
-  logic                        s2_entry;
-  logic                        s2_has_msg;
-  logic           [ REC_W-1:0] s2_msg;
-  logic                        s2_match;
-  logic                        s2_fenced;
-  logic                        s2_ownerless;
-  logic                        s2_sent;
-  kh_rel_static_t              s2_sta;
-  kh_rel_dyn_t                 s2_dyn;
-  logic           [PATH_W-1:0] s2_path;
-  logic           [TIME_W-1:0] s2_first_time;
-  logic                        s2_wait_expired;
-  logic                        s2_deadline_expired;
-  logic                        s2_drain_done;
-  logic           [TIME_W-1:0] s2_wait_deadline;
-  logic           [TIME_W-1:0] s2_drain_deadline;
-  logic                        s2_ans_newest;
-  logic           [TIME_W-1:0] s2_older;
-  logic                        s2_older_valid;
-  logic                        s2_older_done;
-  logic           [TIME_W-1:0] s2_older_deadline;
-  logic           [TIME_W-1:0] s2_backoff_deadline;
-  logic           [TIME_W-1:0] s2_retry_deadline;
-  logic                        s2_last_try;
-  logic                        s2_msg_same;
-  logic                        s2_msg_newer;
-  kh_rel_msg_t                 s2_base;
-  logic           [      23:0] s2_fin_plus;
-  logic                        s2_eq_final_plus;
-  logic                        s2_eq_count_fin;
-  logic                        s2_track_fail;
-  logic                        s2_depart_lost;
-  logic           [TIME_W-1:0] s2_now;
-  logic                        s2_depart_later;
-  logic                        s2_path_corrected;
-  logic                        s2_path_lost;
-  logic           [TIME_W-1:0] s2_ecc_deadline;
-  logic           [       2:0] s2_track_corrected;
-  logic           [       1:0] s2_track_uncorrected;
-  logic                        s2_rec_lost;
-  logic                        s2_rec_dead;
-  logic                        s2_poison_wait;
-  logic           [       1:0] s2_rec_corrected;
-  logic           [       1:0] s2_rec_uncorrected;
-
-  kh_rel_read #(
+  kh_rel_stages #(
       .NUM_VI   (NUM_VI),
       .NUM_TRACK(NUM_TRACK),
       .NUM_REC  (NUM_REC)
-  ) u_read (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
-      .i_cfg                  (i_cfg),
-      .i_time                 (i_time),
-      .i_epoch                (epoch_r),
-      .i_s1_valid             (s1_valid),
-      .i_s1_ev                (s1_ev),
-      .i_s1_idx               (s1_idx),
-      .i_s1_entry             (s1_entry),
-      .i_s1_has_msg           (s1_has_msg),
-      .i_s1_rec_idx           (s1_rec_idx),
-      .i_s1_live              (s1_live),
-      .i_s1_fresh             (s1_fresh),
-      .i_s1_departed          (s1_departed),
-      .i_s1_rec_valid         (s1_rec_valid),
-      .i_s1_poison_wait       (s1_poison_wait),
-      .i_static_rd            (static_rd),
-      .i_static_corrected     (static_corrected),
-      .i_static_uncorrectable (static_uncorrectable),
-      .i_owner_rd             (owner_rd),
-      .i_owner_corrected      (owner_corrected),
-      .i_owner_uncorrectable  (owner_uncorrectable),
-      .i_dyn_rd               (dyn_rd),
-      .i_dyn_corrected        (dyn_corrected),
-      .i_dyn_uncorrectable    (dyn_uncorrectable),
-      .i_depart_rd            (depart_rd),
-      .i_depart_corrected     (depart_corrected),
-      .i_depart_uncorrectable (depart_uncorrectable),
-      .i_path_rd              (path_rd),
-      .i_path_corrected       (path_corrected),
-      .i_path_uncorrectable   (path_uncorrectable),
-      .i_msg_rd               (msg_rd),
-      .i_msg_corrected        (msg_corrected),
-      .i_msg_uncorrectable    (msg_uncorrectable),
-      .i_msg_tag_rd           (msg_tag_rd),
-      .i_msg_tag_corrected    (msg_tag_corrected),
-      .i_msg_tag_uncorrectable(msg_tag_uncorrectable),
-      .i_wb_msg_we            (s3_msg_we),
-      .i_wb_rec_idx           (s3_rec_idx),
-      .i_wb_rec               (s3_rec),
-      .o_s2_valid             (s2_valid),
-      .o_s2_ev                (s2_ev),
-      .o_s2_idx               (s2_idx),
-      .o_s2_entry             (s2_entry),
-      .o_s2_has_msg           (s2_has_msg),
-      .o_s2_msg               (s2_msg),
-      .o_s2_match             (s2_match),
-      .o_s2_fenced            (s2_fenced),
-      .o_s2_ownerless         (s2_ownerless),
-      .o_s2_sent              (s2_sent),
-      .o_s2_sta               (s2_sta),
-      .o_s2_dyn               (s2_dyn),
-      .o_s2_path              (s2_path),
-      .o_s2_first_time        (s2_first_time),
-      .o_s2_wait_expired      (s2_wait_expired),
-      .o_s2_deadline_expired  (s2_deadline_expired),
-      .o_s2_drain_done        (s2_drain_done),
-      .o_s2_wait_deadline     (s2_wait_deadline),
-      .o_s2_drain_deadline    (s2_drain_deadline),
-      .o_s2_ans_newest        (s2_ans_newest),
-      .o_s2_older             (s2_older),
-      .o_s2_older_valid       (s2_older_valid),
-      .o_s2_older_done        (s2_older_done),
-      .o_s2_older_deadline    (s2_older_deadline),
-      .o_s2_backoff_deadline  (s2_backoff_deadline),
-      .o_s2_retry_deadline    (s2_retry_deadline),
-      .o_s2_last_try          (s2_last_try),
-      .o_s2_msg_same          (s2_msg_same),
-      .o_s2_msg_newer         (s2_msg_newer),
-      .o_s2_base              (s2_base),
-      .o_s2_fin_plus          (s2_fin_plus),
-      .o_s2_eq_final_plus     (s2_eq_final_plus),
-      .o_s2_eq_count_fin      (s2_eq_count_fin),
-      .o_s2_track_fail        (s2_track_fail),
-      .o_s2_depart_lost       (s2_depart_lost),
-      .o_s2_now               (s2_now),
-      .o_s2_depart_later      (s2_depart_later),
-      .o_s2_path_corrected    (s2_path_corrected),
-      .o_s2_path_lost         (s2_path_lost),
-      .o_s2_ecc_deadline      (s2_ecc_deadline),
-      .o_s2_track_corrected   (s2_track_corrected),
-      .o_s2_track_uncorrected (s2_track_uncorrected),
-      .o_s2_rec_lost          (s2_rec_lost),
-      .o_s2_rec_dead          (s2_rec_dead),
-      .o_s2_poison_wait       (s2_poison_wait),
-      .o_s2_rec_corrected     (s2_rec_corrected),
-      .o_s2_rec_uncorrected   (s2_rec_uncorrected)
-  );
-
-  kh_rel_decide #(
-      .NUM_TRACK(NUM_TRACK),
-      .NUM_REC  (NUM_REC)
-  ) u_decide (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_s2_valid            (s2_valid),
-      .i_s2_ev               (s2_ev),
-      .i_s2_idx              (s2_idx),
-      .i_s2_resend_out       (s2_resend_out),
-      .i_s2_entry            (s2_entry),
-      .i_s2_has_msg          (s2_has_msg),
-      .i_s2_msg              (s2_msg),
-      .i_s2_match            (s2_match),
-      .i_s2_fenced           (s2_fenced),
-      .i_s2_sent             (s2_sent),
-      .i_s2_sta              (s2_sta),
-      .i_s2_dyn              (s2_dyn),
-      .i_s2_path             (s2_path),
-      .i_s2_first_time       (s2_first_time),
-      .i_s2_wait_expired     (s2_wait_expired),
-      .i_s2_deadline_expired (s2_deadline_expired),
-      .i_s2_drain_done       (s2_drain_done),
-      .i_s2_wait_deadline    (s2_wait_deadline),
-      .i_s2_drain_deadline   (s2_drain_deadline),
-      .i_s2_ans_newest       (s2_ans_newest),
-      .i_s2_older            (s2_older),
-      .i_s2_older_valid      (s2_older_valid),
-      .i_s2_older_done       (s2_older_done),
-      .i_s2_older_deadline   (s2_older_deadline),
-      .i_s2_backoff_deadline (s2_backoff_deadline),
-      .i_s2_retry_deadline   (s2_retry_deadline),
-      .i_s2_last_try         (s2_last_try),
-      .i_s2_msg_same         (s2_msg_same),
-      .i_s2_msg_newer        (s2_msg_newer),
-      .i_s2_base             (s2_base),
-      .i_s2_fin_plus         (s2_fin_plus),
-      .i_s2_eq_final_plus    (s2_eq_final_plus),
-      .i_s2_eq_count_fin     (s2_eq_count_fin),
-      .i_s2_track_fail       (s2_track_fail),
-      .i_s2_depart_lost      (s2_depart_lost),
-      .i_s2_now              (s2_now),
-      .i_s2_depart_later     (s2_depart_later),
-      .i_s2_path_corrected   (s2_path_corrected),
-      .i_s2_path_lost        (s2_path_lost),
-      .i_s2_ecc_deadline     (s2_ecc_deadline),
-      .i_s2_track_corrected  (s2_track_corrected),
-      .i_s2_track_uncorrected(s2_track_uncorrected),
-      .i_s2_rec_lost         (s2_rec_lost),
-      .i_s2_rec_dead         (s2_rec_dead),
-      .i_s2_poison_wait      (s2_poison_wait),
-      .i_s2_rec_corrected    (s2_rec_corrected),
-      .i_s2_rec_uncorrected  (s2_rec_uncorrected),
-      .o_s3_valid            (s3_valid),
-      .o_s3_dyn_we           (s3_dyn_we),
-      .o_s3_idx              (s3_idx),
-      .o_s3_dyn              (s3_dyn),
-      .o_s3_msg_we           (s3_msg_we),
-      .o_s3_rec_idx          (s3_rec_idx),
-      .o_s3_rec              (s3_rec),
-      .o_s3_free             (s3_free),
-      .o_s3_hold             (s3_hold),
-      .o_s3_pop              (s3_pop),
-      .o_s3_deadline         (s3_deadline),
-      .o_s3_sta              (s3_sta),
-      .o_s3_owe_stop         (s3_owe_stop),
-      .o_s3_owe_done         (s3_owe_done),
-      .o_s3_drop_stop        (s3_drop_stop),
-      .o_s3_poison           (s3_poison),
-      .o_s3_dead             (s3_dead),
-      .o_s3_ecc_corrected    (pipe_corrected),
-      .o_s3_ecc_uncorrected  (pipe_uncorrected),
-      .o_s3_ecc_valid        (pipe_ecc_valid),
-      .o_s3_ecc_ram          (pipe_ecc_ram),
-      .o_s3_ecc_index        (pipe_ecc_index),
-      .o_resend_valid        (o_resend_valid),
-      .o_resend              (o_resend),
-      .o_chan_done_valid     (o_chan_done_valid),
-      .o_chan_done           (o_chan_done),
-      .o_path_rpt_valid      (o_path_rpt_valid),
-      .o_path_rpt            (o_path_rpt),
-      .o_msg_stop_valid      (o_msg_stop_valid),
-      .o_msg_stop            (o_msg_stop),
-      .o_msg_done_valid      (o_msg_done_valid),
-      .o_msg_done            (o_msg_done),
-      .o_chunk_abort_valid   (o_chunk_abort_valid),
-      .o_chunk_abort         (o_chunk_abort),
-      .o_log_valid           (o_log_valid),
-      .o_log                 (o_log),
-      .o_ctr_ack             (o_ctr_ack),
-      .o_ctr_nack            (o_ctr_nack),
-      .o_ctr_stale           (o_ctr_stale),
-      .o_ctr_retransmit      (o_ctr_retransmit),
-      .o_ctr_timeout         (o_ctr_timeout),
-      .o_ctr_exhausted       (o_ctr_exhausted)
+  ) u_stages (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (i_cfg),
+      .i_time             (i_time),
+      .i_epoch            (epoch_r),
+      .i_wr_valid         (wr_valid_r),
+      .i_wr_alloc         (wr_alloc),
+      .i_wr_idx           (wr_idx),
+      .i_wr_static        (alloc_word),
+      .i_wr_path          (wr_launch_r.path),
+      .i_dep_blind        (dep_blind),
+      .i_depart           (i_depart),
+      .i_rd_entry         (rd_entry),
+      .i_rd_idx           (rd_idx),
+      .i_rd_msg           (rd_msg),
+      .i_rd_rec           (rd_rec),
+      .i_s1_valid         (s1_valid),
+      .i_s1_ev            (s1_ev),
+      .i_s1_idx           (s1_idx),
+      .i_s1_entry         (s1_entry),
+      .i_s1_has_msg       (s1_has_msg),
+      .i_s1_rec_idx       (s1_rec_idx),
+      .i_s1_live          (s1_live),
+      .i_s1_fresh         (s1_fresh),
+      .i_s1_departed      (s1_departed),
+      .i_s1_rec_valid     (s1_rec_valid),
+      .i_s1_poison_wait   (s1_poison_wait),
+      .i_s2_resend_out    (s2_resend_out),
+      .o_s2_valid         (s2_valid),
+      .o_s2_entry         (s2_entry),
+      .o_s2_ownerless     (s2_ownerless),
+      .o_s2_sta           (s2_sta),
+      .o_s3_valid         (s3_valid),
+      .o_s3_dyn_we        (s3_dyn_we),
+      .o_s3_idx           (s3_idx),
+      .o_s3_msg_we        (s3_msg_we),
+      .o_s3_rec_idx       (s3_rec_idx),
+      .o_s3_free          (s3_free),
+      .o_s3_hold          (s3_hold),
+      .o_s3_pop           (s3_pop),
+      .o_s3_deadline      (s3_deadline),
+      .o_s3_sta           (s3_sta),
+      .o_s3_owe_stop      (s3_owe_stop),
+      .o_s3_owe_done      (s3_owe_done),
+      .o_s3_drop_stop     (s3_drop_stop),
+      .o_s3_poison        (s3_poison),
+      .o_s3_dead          (s3_dead),
+      .o_pipe_corrected   (pipe_corrected),
+      .o_pipe_uncorrected (pipe_uncorrected),
+      .o_pipe_ecc_valid   (pipe_ecc_valid),
+      .o_pipe_ecc_ram     (pipe_ecc_ram),
+      .o_pipe_ecc_index   (pipe_ecc_index),
+      .o_resend_valid     (o_resend_valid),
+      .o_resend           (o_resend),
+      .o_chan_done_valid  (o_chan_done_valid),
+      .o_chan_done        (o_chan_done),
+      .o_path_rpt_valid   (o_path_rpt_valid),
+      .o_path_rpt         (o_path_rpt),
+      .o_msg_stop_valid   (o_msg_stop_valid),
+      .o_msg_stop         (o_msg_stop),
+      .o_msg_done_valid   (o_msg_done_valid),
+      .o_msg_done         (o_msg_done),
+      .o_chunk_abort_valid(o_chunk_abort_valid),
+      .o_chunk_abort      (o_chunk_abort),
+      .o_log_valid        (o_log_valid),
+      .o_log              (o_log),
+      .o_ctr_ack          (o_ctr_ack),
+      .o_ctr_nack         (o_ctr_nack),
+      .o_ctr_stale        (o_ctr_stale),
+      .o_ctr_retransmit   (o_ctr_retransmit),
+      .o_ctr_timeout      (o_ctr_timeout),
+      .o_ctr_exhausted    (o_ctr_exhausted)
   );
 
   // A popped entry is out of its list, so it is relinked whenever it still needs a timer.
@@ -811,6 +590,13 @@ module kh_rel_pipe
   assign o_ecc_disable = count_ecc_valid && count_ecc_disable;
 
   // ASSERTIONS
+  // The stage 1 lookups of an entry event equal what the flops held at issue
+  logic       issue_live;
+  logic [1:0] issue_flags;
+
+  assign issue_live  = rd_idx_ok && live_r[rd_idx];
+  assign issue_flags = {fresh_r[rd_idx], departed_r[rd_idx]};
+
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !live_r[alloc_idx]);
   a_alloc_first_attempt :
@@ -823,14 +609,17 @@ module kh_rel_pipe
   a_no_alloc_while_in_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc |-> !(s3_valid && s3_free && s3_idx == alloc_idx));
-  a_live_linked_or_resending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_dyn_we && s3_dyn.state == ES_RESEND |-> !s3_hold);
   a_single_link_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_link && alloc_link |-> s3_idx != alloc_idx);
-  a_finished_not_past_final :
+  a_stage1_live_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid && s1_entry |-> s1_live == $past(
+      issue_live
+  ));
+  a_stage1_entry_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_msg_we && s3_rec.final_valid |-> s3_rec.finished <= s3_rec.final_count);
+      s1_valid && s1_entry && s1_live |-> {s1_fresh, s1_departed} == $past(
+      issue_flags
+  ));
 
 endmodule

@@ -79,6 +79,39 @@ package kh_rel_pkg;
     logic        stop_sent;
   } kh_rel_msg_tag_t;
 
+  // Stage 2 decision, written back by stage 3
+  typedef struct packed {
+    kh_rel_dyn_t       dyn;
+    logic              dyn_we;
+    logic              free;
+    logic              hold;         // entry stays live and needs a timer
+    logic [TIME_W-1:0] deadline;
+    logic              resend;
+    logic              chan_valid;
+    kh_chan_done_t     chan;
+    logic              rpt_valid;
+    kh_path_rpt_t      rpt;
+    logic              log_valid;
+    logic              ack;
+    logic              nack;
+    logic              stale;
+    logic              retransmit;
+    logic              timeout;
+    logic              exhausted;
+    logic              msg_we;
+    kh_rel_msg_t       rec;
+    logic              stop;
+    logic              done;
+    logic              owe_stop;     // stop due with no queue room
+    logic              owe_done;     // done due with no queue room
+    logic              drop_stop;    // a done replaces an owed stop
+    logic              chunk_abort;
+    kh_status_e        status;       // chunk abort and log
+    logic              poison;       // record rebuilt as poisoned
+    logic              dead;         // record written dead
+    logic              rec_used;     // the event used its message record
+  } kh_rel_decision_t;
+
   // PIPELINE EVENTS
   typedef enum logic [2:0] {
     EV_ANS    = 3'd0,

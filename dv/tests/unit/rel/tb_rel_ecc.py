@@ -247,7 +247,7 @@ async def count_ecc_teardown_copy(dut):
 # TRACKING WORDS AND MESSAGE RECORDS
 def flip_store(dut, ram, index, bits):
     """Flip code bits of one word in the behavioural array behind a tracking or record RAM."""
-    word = getattr(dut.u_pipe.u_store, ram).u_ram.g_behav.mem_r[index]
+    word = getattr(dut.u_pipe.u_stages.u_store, ram).u_ram.g_behav.mem_r[index]
     value = int(word.value)
     for bit in bits:
         value ^= 1 << bit
