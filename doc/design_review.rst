@@ -657,3 +657,12 @@ Rows F1 onwards were found in the review of the release tree.
        with the allocation and first departure of the issue cycle masked.
      - unit tests with ``a_stage1_live_lookup`` and
        ``a_stage1_entry_lookup``. Not synthesized again
+   * - F6
+     - A mailbox packet whose late ACK of its first copy is remembered in
+       RESEND, after which its resend is stopped at the retry stop. The
+       expired departure ended the packet TIMEOUT, though the ACK proved
+       delivery and a cancel in the same place gives OK.
+     - medium
+     - An expired departure ends the packet as a cancel does, with OK after
+       an ACK seen. The Reliability section says so.
+     - kh_rel ``expired_after_ack``

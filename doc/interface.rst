@@ -1119,8 +1119,9 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   held.
 - A packet whose retransmission has been requested but whose copy has not yet
   left is not finished by an ACK that arrives meanwhile. It finishes when that
-  copy leaves or is cancelled, so a payload or source buffer is never read
-  after its completion is reported.
+  copy leaves, is cancelled or is dropped at the mailbox retry stop, so a
+  payload or source buffer is never read after its completion is reported.
+  Having had the ACK, it finishes with OK in each case.
 - An answer can overtake the departure report of its own copy inside the NIC.
   A NACK that carries the attempt of a requested copy whose departure has not
   been recorded yet is kept, and takes effect when the departure is recorded,

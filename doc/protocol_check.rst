@@ -482,7 +482,9 @@ it with OK. The OK check for a READ_RESP then has one exception, a read that
 a reset of the initiator closed, because that read never gets its data and
 its operation is gone with the reset. In every other case a READ_RESP is
 NACKed STALE only after an earlier copy was placed, so the data is there.
-``nack_stale_ok`` in the ``kh_rel`` tests covers the tracker side.
+``nack_stale_ok`` in the ``kh_rel`` tests covers the tracker side. In
+``proto_read`` no operation can now end on a NACK code, so the cover for one
+applies to ``proto_write`` alone.
 
 Counterexamples as directed tests
 ---------------------------------

@@ -161,8 +161,9 @@ Rules applied by the pipeline:
   NACK STALE). When the departure issues, the NACK acts as in WAIT, unless an
   ACK came meanwhile. Such a NACK overtakes its departure when the departure
   waits in its queue while answers take the issue slots.
-- A departure report with ``expired`` set fails the packet with TIMEOUT.
-  The expired copy never left, so the copy before it counts as the last one.
+- A departure report with ``expired`` set ends the packet as a cancel does,
+  with OK after an ACK seen in RESEND and with TIMEOUT otherwise. The
+  expired copy never left, so the copy before it counts as the last one.
 - A mailbox packet that had a second copy leave and then fails reports
   TIMEOUT, whatever the NACK code, once one of its copies was unanswered when
   the next one left (``older_seen``), because that copy may have been
@@ -1137,6 +1138,10 @@ cycles at these settings.
        ``DRAIN`` + 364 cycles after its resend leaves, 500 cycles after the
        teardown. No channel completes. Before this change the first entry was
        freed at its next pop, 565 cycles after its copy left
+   * - ``expired_after_ack``
+     - a mailbox packet whose first copy is ACKed after its resend was
+       requested, and whose resend is then stopped at the retry stop. It
+       ends OK within 20 cycles of the expired departure
    * - ``drain_reset``
      - a reset while a packet drains, with a new incarnation after it. No
        completion, the ACK of the old first copy counts in
@@ -1294,7 +1299,7 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (25, 23, 21
+``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (25, 24, 21
 and 1 tests, ``line_rate`` once per seed) on one build, and all pass. With
 three workers the run took about four and a half minutes.
 

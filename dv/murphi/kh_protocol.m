@@ -1125,7 +1125,7 @@ cover "NACK FAULT sent" answered(S_FAULT) | NUM_MBX + NUM_WRITE = 0;
 cover "NACK STALE sent" NUM_READ = 0 | answered(S_STALE);
 cover "ended OK" ended(S_OK);
 cover "ended TIMEOUT" ended(S_TIMEOUT);
-cover "ended on a NACK" NUM_WRITE + NUM_READ = 0
+cover "ended on a NACK" NUM_WRITE = 0
   | exists o : OpId do ops[o].state = O_DONE & ops[o].status != S_OK & ops[o].status != S_TIMEOUT endexists;
 cover "message enqueued" NUM_MBX = 0 | exists o : OpId do ops[o].enq = 1 endexists;
 cover "write data replaced" NUM_WRITE < 2 | last_ok = NUM_WRITE;

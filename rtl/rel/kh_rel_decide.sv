@@ -296,8 +296,10 @@ module kh_rel_decide
           end else if (i_s2_match && i_s2_dyn.state == ES_RESEND &&
                        i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
             if (i_s2_ev.expired) begin
+              // The copy never left, so this ends the resend as a cancel does
               fin = 1'b1;
-              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC : ST_TIMEOUT;
+              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
+                  i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
               d_dyn.last_unsent = 1'b1;
               d_dyn.nack_held = 1'b0;
             end else begin

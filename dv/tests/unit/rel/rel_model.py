@@ -259,8 +259,9 @@ class RelModel:
             self.finish(entry, None, time, fenced=True)
             return
         if expired:
+            # An ACK remembered in RESEND stands, as for a cancel
             entry.unsent = True
-            self.finish(entry, ST_TIMEOUT, time)
+            self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
             return
         self.newer_copy(entry, time)
         held, entry.held_nack = entry.held_nack, None

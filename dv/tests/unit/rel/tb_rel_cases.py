@@ -669,6 +669,27 @@ async def nack_stale_ok(dut):
 
 
 @cocotb.test()
+async def expired_after_ack(dut):
+    """A mailbox packet whose resend is requested, then the late ACK of its first copy, then the
+    resend stopped at the retry stop (an expired departure). The ACK proves delivery and was
+    remembered in RESEND, so the packet ends OK within 20 cycles of the expired departure."""
+    env = directed_env(dut, 51)
+    await env.start()
+    (index, gen), = await take_tags(env, 1, "pkt")
+    env.launch(index, gen, OWN_PKT, 0, 0, 1)
+    await env.run_until(lambda: env.resends, 1000)
+    env.answer(10, index, gen, 0)
+    send_copy(env, env.resends[0], 60, expired=1)
+    stopped, = await wait_departed(env, [(index, gen, 1)])
+    await env.run_until(lambda: env.chan_done, 200)
+    code, entry = chan_result(env, 0, 0)
+    assert code == ST_OK, f"ended {code}"
+    assert stopped <= entry.done_time <= stopped + 20, (stopped, entry.done_time)
+    await env.run(50)
+    env.check_counters()
+
+
+@cocotb.test()
 async def drain_reset(dut):
     """A reset of the unit, and so of every owner, while a packet drains: no completion comes
     after the reset, the ACK of its first copy with the old incarnation is counted stale, and
