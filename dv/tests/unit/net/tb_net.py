@@ -6,7 +6,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 NUM_VC = 2
 CREDITS = 64
@@ -204,6 +204,8 @@ class Tb:
         # The first clock edge comes before scheduled writes, so reset is written at once
         self.dut.i_rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        # The clock may also start high, so the reset checks wait for an edge in reset
+        await RisingEdge(self.dut.i_clk)
         await self.reset()
 
     async def reset(self, cycles=3):
