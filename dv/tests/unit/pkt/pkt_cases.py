@@ -73,6 +73,8 @@ def launch_word(node, dst_vi, size, mbx):
 class Channel:
     def __init__(self):
         self.payload = bytearray(64)
+        self.written = bytearray(64)  # 0xFF for each byte written since the model started
+        self.care = None  # beat masks of the bytes that the launch in flight defines
         self.va = 0
         self.launch = 0
         self.state = IDLE
@@ -156,6 +158,11 @@ class Model:
         beats = [window & MASK512]
         if offset + size > 64:
             beats.append(window >> 512)
+
+        # A byte never written since reset holds the RAM's power-up value, which
+        # the specification leaves open
+        care = int.from_bytes(bytes(ch.written[:size]), "little") << (8 * offset)
+        ch.care = [care & MASK512] + ([care >> 512] if offset + size > 64 else [])
         desc = {
             "opcode": OP_MBX if mbx else OP_WRITE,
             "dst_node": node,
@@ -211,6 +218,7 @@ class Model:
             return (1, 0), None
         if kind == RB_PAYLOAD:
             ch.payload = self.merge(ch.payload, wdata, wstrb, 0, 64)
+            ch.written = self.merge(ch.written, MASK512, wstrb, 0, 64)
             return (0, 0), None
         # Command lines of a disabled VI are not kept, as ENABLE rising sets them to zero
         if not self.enable[vi] or vi == killed:
@@ -494,7 +502,10 @@ class Tb:
     def check_packet(self, desc, beats, expected_fields, expected_beats):
         for name, value in expected_fields.items():
             assert desc[name] == value, f"{name}: {desc[name]:#x} expected {value:#x}"
-        assert beats == expected_beats, "payload beats differ"
+        care = self.model.chan[(desc["owner_slot"], desc["owner_number"])].care or [MASK512] * len(beats)
+        assert len(beats) == len(expected_beats), "payload beat count differs"
+        seen = [beat & mask for beat, mask in zip(beats, care)]
+        assert seen == [beat & mask for beat, mask in zip(expected_beats, care)], "payload beats differ"
 
     def check_first_packets(self):
         """Every packet since the last check matches the launch of its channel."""
