@@ -7,7 +7,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from rel_model import (ANSWER, CFG, CHAN_DONE, CHUNK_ABORT, CTR_ANSWER_DROPPED, DEPART, FINAL,
                        LAUNCH, MSG_DONE,
@@ -137,6 +137,8 @@ class Env:
         # The first clock edge comes before scheduled writes, so reset is written at once
         dut.i_rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        # The clock may also start high, so the reset checks wait for an edge in reset
+        await RisingEdge(dut.i_clk)
         await self.reset(5)
 
     async def reset(self, cycles):
