@@ -829,6 +829,147 @@ Every ECC test also checks that ``ECC_UNCORRECTED`` equals the type 6
 records plus ``LOG_OVERFLOW``, that the other node counts nothing, that no
 mailbox ring holds a message twice, and that the watchdog never fires.
 
+Random initial state
+--------------------
+
+Every simulation starts its flops and RAM arrays from random values. The
+testbench builds use ``--x-initial unique``, and every run passes
+``+verilator+rand+reset+2`` and ``+verilator+seed+N``. Reset is asserted from
+the first clock edge, so a control flop that reset leaves alone, or a read of
+a RAM word that was never written, shows up in the run. An all-zero word is a
+valid SECDED code word, so without these plusargs such a read would pass
+unseen.
+
+The seed N of a test is taken from its pytest node ID, as pytest prints it
+(for example ``dv/tests/top/test_mailbox.py::test_mailbox[test_ring_full]``):
+
+    N = zlib.crc32(node ID) mod (2^31 - 1) + 1
+
+so a test sees the same start at every run and two tests see different ones.
+A cocotb module run outside pytest takes the build folder, module and test
+names instead. The run prints ``initial state seed N`` in its captured
+output, and ``KH_INIT_SEED=N`` in the environment replaces the seed, to
+repeat a failure or to try another start.
+
+Verilator 5.052 draws one value per variable from the seed and the
+variable's name. Every word of one array therefore starts with the same
+value, while different arrays and flops start with different ones. A read
+of an unwritten SECDED word still sees a random code, which is a valid code
+word only once in 2^r for r check bits, so it is counted as corrected or
+uncorrectable in almost every run. Words of one array never differ from one
+another at the start, though, so a fault that needs two unwritten words to
+differ is not found.
+
+Within one simulation only the first cocotb test starts from random values.
+The later tests of the same run start from the state that the test before
+left, and then reset.
+
+We checked that the plusargs take effect with ``test_initial_state_follows_seed``
+(``dv/tests/unit/env``). It reads every word of a ``kh_ram_1r1w`` of 32
+words that nothing has written, and the read register before its first read,
+three times: seeds 11, 11 and 12. It requires known values, no zero word, the
+same values for the same seed, and a different value in every word for the
+other seed.
+
+ECC end check
+~~~~~~~~~~~~~
+
+A test that injects no ECC error must count no corrected or uncorrectable
+read. At unit level, the checker ``kh_chk_ecc_quiet`` (``dv/bind``) is bound
+to the ``o_ecc`` report of ``kh_host_if``, ``kh_pkt``, ``kh_tx``, ``kh_rel``,
+``kh_rx``, ``kh_mbx`` and ``kh_cq``, and to the error outputs of
+``kh_ram_ecc_1r1w`` and ``kh_fifo_ram`` where one of them is the top of the
+simulation. It fails the run at the first report after reset with a nonzero
+count, naming the RAM code and the index. The checker is also bound inside
+both NICs of the top-level bench. At top level, the end checks of every test
+then read ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` of both nodes, which
+must be zero, and empty the error log, which must hold no type 6 record.
+These checks are done when the run has ``+kh_ecc_quiet``.
+
+``kh_fmt``, ``kh_net`` and ``kh_axi_m`` hold no protected RAM and have no
+report. ``kh_err`` takes the reports as inputs, and its test drives them.
+
+A pytest test that flips bits carries the mark ``injects_ecc``. Without
+arguments the mark exempts the whole test. With the names of cocotb tests,
+the runner runs the other tests of the module first, in a simulation of
+their own with the check, and the named tests after it in a second
+simulation without. The named tests keep their own checks of the expected
+reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - pytest test
+     - Exempt cocotb tests
+   * - every ``test_ecc`` case (top level)
+     - all
+   * - ``test_ram_ecc_1r1w``, ``test_fifo_ram_ecc``
+     - all
+   * - ``test_mbx_poison``
+     - all
+   * - ``test_host_if``
+     - ``test_context_ecc``
+   * - ``test_pkt`` (both builds)
+     - ``ecc_single_bit``, ``ecc_double_bit``, ``ecc_cmd_single_bit``,
+       ``ecc_cmd_double_bit``
+   * - ``test_tx_doorbells``
+     - ``ecc_context_word``, ``ecc_pointer_word``, ``ecc_message_table``,
+       ``ecc_job_table``
+   * - ``test_rel_ecc``
+     - every test but ``count_after_reset`` and ``count_back_to_back``
+   * - ``test_rx`` with ``rx_ctx_cases``
+     - ``context_ecc``, ``read_table_ecc``
+   * - ``test_mbx`` small build
+     - ``ecc_single_bit``, ``ecc_double_bit_packet_path``,
+       ``ecc_double_bit_register_path``, ``ecc_double_bit_dedup_way``
+   * - ``test_cq`` small build
+     - ``ecc_single_and_double``, ``ecc_two_vis_at_once``
+
+A counter that a mid-test reset clears is covered by the bound checker,
+which sees every report, and not by the counter read at the end.
+
+Findings
+~~~~~~~~
+
+The first full run from random initial values (``make test``, 144 tests,
+``-n 4``) found these faults. The testbench faults were fixed in the
+benches, and the design faults went to their designers as failing cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Seen
+     - Cause
+     - State
+   * - assertions at time 0 in every unit bench that started its clock
+       before writing reset
+     - the clock's first edge is applied before scheduled writes, so it saw
+       a random reset. Reset is now written at once, before the clock starts
+     - testbench, fixed
+   * - reset outputs checked high in the ``kh_net`` and ``kh_rel`` benches
+     - a clock whose power-up value is high gives no edge at time 0, so the
+       first check came before any reset edge. The checks now wait for one
+     - testbench, fixed
+   * - payload beats differ in ``launch_and_status`` (``kh_pkt``)
+     - the model took payload bytes never written since reset as zero. The
+       specification defines only the bytes as last written, so the check
+       now leaves the others out
+     - testbench, fixed
+   * - ``a_rd_addr_range`` of the ``kh_fmt`` VC0 flit RAM at time 0, in
+       most top-level tests
+     - ``kh_fifo_ram`` read its RAM in reset from unreset pointers
+     - design, fixed (read enable gated by reset)
+   * - ``a_wr_addr_range`` of the ``kh_rel`` message record RAM at time 0,
+       in ``test_rel_cases``
+     - the RAM's write port is driven from state not yet reset
+     - design, open. ``test_rel_cases`` is an expected failure until it is
+       fixed
+
+No test that injects no error counted an ECC error in the runs that got past
+reset.
+
 Coverage
 --------
 
