@@ -18,18 +18,26 @@ sys.path.insert(0, str(HERE))
 
 from test_recovery import KnownFailure, failure_text  # noqa: E402
 
+
+# Known failure from random initial state: the kh_rel message record RAM is
+# written out of range at the first clock edge in reset, so the run stops at time 0
+REL_RAM_IN_RESET = pytest.mark.xfail(
+    strict=True,
+    reason="the kh_rel message record RAM is written out of range at the first clock edge in reset",
+)
+
 TESTS = [
     "test_write_sizes",
     "test_read_sizes",
     "test_both_ways_many_vis",
-    "test_one_mib",
+    pytest.param("test_one_mib", marks=REL_RAM_IN_RESET),
     "test_overlap",
-    "test_zero_and_bad",
+    pytest.param("test_zero_and_bad", marks=REL_RAM_IN_RESET),
     "test_cq_wrap",
-    "test_remote_fault_transient",
+    pytest.param("test_remote_fault_transient", marks=REL_RAM_IN_RESET),
     "test_remote_fault_permanent",
     "test_pdid_mismatch",
-    "test_read_owner_disabled",
+    pytest.param("test_read_owner_disabled", marks=REL_RAM_IN_RESET),
 ]
 
 

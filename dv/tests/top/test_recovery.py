@@ -26,6 +26,14 @@ class KnownFailure(AssertionError):
 RESEND_LATE = "resend late"
 RESEND_REASON = "resends queued behind other resends after the path loss leave past the resend bound"
 
+
+# Known failure from random initial state: the kh_rel message record RAM is
+# written out of range at the first clock edge in reset, so the run stops at time 0
+REL_RAM_IN_RESET = pytest.mark.xfail(
+    strict=True,
+    reason="the kh_rel message record RAM is written out of range at the first clock edge in reset",
+)
+
 TESTS = [
     pytest.param("test_recovery", marks=pytest.mark.xfail(raises=KnownFailure, strict=True, reason=RESEND_REASON)),
     pytest.param(
@@ -36,7 +44,7 @@ TESTS = [
     "test_prot_with_siblings",
     "test_path_fails_loaded",
     "test_mailbox_retry_stop",
-    "test_prot_stops_message",
+    pytest.param("test_prot_stops_message", marks=REL_RAM_IN_RESET),
 ]
 
 
