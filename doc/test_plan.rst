@@ -962,7 +962,7 @@ benches, and the design faults went to their designers as failing cases.
      - ``kh_fifo_ram`` read its RAM in reset from unreset pointers
      - design, fixed (read enable gated by reset)
    * - ``a_wr_addr_range`` of the ``kh_rel`` message record RAM at time 0,
-       in ``test_rel_cases`` and ten top-level tests
+       in ``test_rel_cases`` and eleven top-level tests
      - the RAM's write port is driven from state not yet reset
      - design, open. These tests are expected failures until it is fixed
 
