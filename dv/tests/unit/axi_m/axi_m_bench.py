@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from env.memory import MemoryModel
@@ -154,6 +155,8 @@ class Bench:
     # SETUP
 
     def start(self):
+        # Reset is written at once, because the first clock edge comes before scheduled writes
+        self.dut.i_rst_n.value = Immediate(0)
         Clock(self.dut.i_clk, PERIOD_PS, unit="ps").start(start_high=True)
         self.dut.i_rst_n.value = 0
         self._idle_inputs()

@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from cq_model import FAULT_NONE, M32, RECORD_BYTES, CqModel, Record
@@ -113,6 +114,8 @@ class Bench:
 
     # SET-UP
     def start(self):
+        # Reset is written at once, because the first clock edge comes before scheduled writes
+        self.dut.i_rst_n.value = Immediate(0)
         Clock(self.dut.i_clk, 2, unit="ns").start()
         self.idle_inputs()
 

@@ -6,6 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import fmt_model as fm
@@ -479,6 +480,8 @@ class Env:
 
 
 async def start(dut, seed):
+    # Reset is written at once, because the first clock edge comes before scheduled writes
+    dut.i_rst_n.value = Immediate(0)
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     env = Env(dut, seed, int(dut.NUM_VI.value), int(dut.NUM_PATH.value))
     env.limit = 60000

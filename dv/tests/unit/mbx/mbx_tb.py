@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge
 
 # Register bus regions and counter numbers (interface specification)
@@ -153,6 +154,8 @@ class Bench:
 
     # SET-UP
     def start(self):
+        # Reset is written at once, because the first clock edge comes before scheduled writes
+        self.dut.i_rst_n.value = Immediate(0)
         Clock(self.dut.i_clk, 2, unit="ns").start()
         self.idle_inputs()
 
