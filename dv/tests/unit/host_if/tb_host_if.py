@@ -5,6 +5,7 @@ from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge
 
 from host_model import (CONTEXT, COMMAND, CQ, DOORBELL, ERRLOG, COUNTER, GLOBAL, MBX, PAYLOAD,
@@ -80,6 +81,8 @@ class Env:
         self.dut.rst_n.value = 1
 
     async def start(self):
+        # Reset is written at once, because the first clock edge comes before scheduled writes
+        self.dut.rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(self.dut.clk, 2.5, unit="ns").start())
         for name in ("s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_bready",
                      "s_axi_rready", "rsp_err", "rsp_rdata", "td_busy", "td_busy_vi",
@@ -329,6 +332,7 @@ def check_refusals(env, expected_codes):
 async def test_reset_and_first_cycle(dut):
     """Ready outputs low in reset, an AR and an AW taken in the first cycle after it."""
     env = Env(dut, 11)
+    dut.rst_n.value = Immediate(0)
     cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
     dut.rst_n.value = 0
     cocotb.start_soon(env.loop())

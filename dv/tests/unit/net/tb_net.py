@@ -5,7 +5,8 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 NUM_VC = 2
 CREDITS = 64
@@ -200,7 +201,11 @@ class Tb:
         return (self.cfg["lifetime"] - self.cfg["fabric_lat"] - self.cfg["rx_hold"]) & TIME_MASK
 
     async def start(self):
+        # Reset is written at once, because the first clock edge comes before scheduled writes
+        self.dut.i_rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        # The registered outputs hold power-up values until an edge in reset
+        await RisingEdge(self.dut.i_clk)
         await self.reset()
 
     async def reset(self, cycles=3):
