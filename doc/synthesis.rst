@@ -968,9 +968,9 @@ and ``o_rx_credit`` are known.
        and the launch stores sent before the failure are accepted. At
        3,437.5 ns, during the
        first packets, one NIC's ``o_m_awvalid`` goes X and the memory
-       model stops. The cause is not found yet. The RTL passes the same
-       test at the layout sizes in Verilator, where storage starts at
-       random values instead of X. The run took 29 minutes.
+       model stops. The cause is not found yet (see below). The RTL passes
+       the same test at the layout sizes in Verilator, where storage
+       starts at random values instead of X. The run took 29 minutes.
 
 The netlist of the final tree came from ``make synth SYN_BUILD=layout``,
 which also timed it before placement: 870,979 cells, 138,724 flops, 111
@@ -982,6 +982,46 @@ Icarus needed 15.1 GB to compile the two-NIC netlist testbench, and about
 8 GB for the reset bench with one NIC. Verilator reads the cell models too
 (it skips their specify blocks), but it ran out of 10 GB on the two-NIC
 testbench.
+
+We then looked for the unknown on ``o_m_awvalid`` at the RTL level, because
+there was not enough free memory to build and simulate the gate netlist
+again. Icarus 13 cannot compile the RTL itself (it stops on the concurrent
+assertions and on packed array parameters), so Yosys read the layout build
+as ``make elab`` does, ran ``proc`` and wrote the design back as Verilog,
+with the RAMs left on the fakeregfile models. ``netlist_tb.py`` then ran on
+that design in Icarus, where every flop and RAM word starts at X.
+
+.. list-table:: Two-NIC test on the RTL started from X (Icarus)
+   :header-rows: 1
+
+   * - Form of the design
+     - Result
+   * - Word level after ``proc``
+     - Fails at 62.5 ns, 17 cycles after reset, with ``o_m_arvalid`` X.
+       The first control flop to go X is ``poison_r`` of kh_rel_poison,
+       whose one-hot set term shifts ``i_set`` (low) by an unwritten
+       record index. A word-level shift by X gives X, where the gates give
+       zero, so this form is more pessimistic than the netlist and the
+       run says nothing about the netlist failure.
+   * - Flop arrays, shifts and case statements as mux trees
+     - Passes (4,507.5 ns).
+   * - As above, with every mux as AND-OR gates (ASAP7 has no mux cell,
+       so an X select gives X even between equal inputs)
+     - Passes.
+   * - As above, with kh_axi_m, kh_mbx, kh_rx, kh_cq and kh_fmt_rx mapped
+       by ABC to simple gates
+     - Not finished. Icarus was still compiling this form after 31
+       minutes on a loaded machine, and the run was stopped.
+
+In the passing runs, at 3,437.5 ns the first mailbox slot write of NIC 1
+has just left on the AW channel. Its W beat is being taken, the B response
+of the receive write before it arrives, and the head entry of
+kh_axi_m's W order FIFO has never been written, so ``w_client`` is X while
+``order_valid`` is low. None of these runs turned that into an X on a
+control output. The gate netlist has also not been simulated since the
+RTL changes that followed the failing run (none of them in kh_axi_m,
+kh_mbx, kh_rx or kh_cq), so ``make netlist_test`` stays an expected failure
+until it is run again.
 
 Per-VI flops
 ------------

@@ -172,9 +172,10 @@ submodules were not laid out.
   units are laid out as their submodules.
 - `make netlist_test` fails and is an expected failure: in two gate-level
   NICs in Icarus, `o_m_awvalid` of one NIC goes unknown during the first
-  launches. The cause is not found. `make netlist_reset` passes on the
-  final tree after kh_host_if was changed to drive the AXI slave responses
-  to zero while no beat is offered.
+  launches. The cause is not found, and the same test passes on the RTL
+  started from X in Icarus (see the synthesis notes). `make netlist_reset`
+  passes on the final tree after kh_host_if was changed to drive the AXI
+  slave responses to zero while no beat is offered.
 - Resends are late under bursts of resends. After the loss of a path about
   20 resends fall due within 300 cycles, and a WRITE or READ_RESP resend
   waits behind the source reads and flits of the resends ahead of it, by 15
