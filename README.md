@@ -176,9 +176,10 @@ submodules were not laid out.
   units are laid out as their submodules.
 - `make netlist_test` fails and is an expected failure: in two gate-level
   NICs in Icarus, `o_m_awvalid` of one NIC goes unknown during the first
-  launches. The cause is not found. `make netlist_reset` passes on the
-  final tree after kh_host_if was changed to drive the AXI slave responses
-  to zero while no beat is offered.
+  launches. The cause is not found, and the same test passes on the RTL
+  started from X in Icarus (see the synthesis notes). `make netlist_reset`
+  passes on the final tree after kh_host_if was changed to drive the AXI
+  slave responses to zero while no beat is offered.
 - Some resends are still late. In `test_recovery_sustained` one WRITE resend
   leaves an idle port 5 cycles past the bound that the specification gives,
   from the NIC's own latency around its source read, and in
