@@ -352,7 +352,10 @@ that hold, so a copy can be dropped for its age and sent again, and the
 operations must still complete with their data. A value within the rule
 (above 7,824) puts the bound beyond the hold, which hides that case. The
 test measures no target. Whether any copy of this test is dropped for its
-age has not been measured, because its run at 10,240 did not finish.
+age has not been seen, because the run stops at its first late resend. At
+10,240, on the tree with the resend lane change, it stopped at the same
+kind of late WRITE resend (54 cycles past its bound on an idle port) 1,459
+cycles after the first copies left.
 
 Tests
 -----
