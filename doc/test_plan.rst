@@ -146,8 +146,10 @@ and ``test_both_vcs_out_of_credit``. The suite now keeps
 resend that leaves an idle port 5 cycles past its bound, and
 ``test_b_hold_reads_both_ways`` for a resend held behind READ_RESPs in the
 single output stream of ``kh_tx``. On the tree with both changes and
-``DRAIN`` 3,072, ``test_recovery`` passes the check with 67 resends, none
-late. We have not rerun the other three there.
+``DRAIN`` 3,072, ``test_recovery`` passes the check with 67 resends and
+``test_recovery_sustained`` with 159, none late, so neither is an expected
+failure any more. The late resend of ``test_recovery_sustained`` came at
+1,536 only. We have not rerun ``test_both_vcs_out_of_credit`` there.
 
 The resends of every test that sends any, from the run after the resend
 lane change (the earlier check, which called a copy on a busy port undecided
@@ -501,7 +503,10 @@ where the bin depends on them:
 
 ``scripts/coverage.py points`` reports these bins alone, for a run of a few
 tests. Each point below names the test that is planned to hit it, and any
-other test may hit it too.
+other test may hit it too. A run of the 16 tests named below, on the tree
+with the resend lane and ``kh_rel`` changes, hit all 153 bins. Several
+points were also hit by other tests: a mailbox packet behind a write's last
+flit by five more, ``RETRY_LIMIT`` copies by two more.
 
 .. list-table::
    :header-rows: 1
@@ -817,7 +822,8 @@ resend lane and ``kh_rel`` changes:
      - 2,842
      - 2,605
 
-The clean run is the same 6,449 cycles (79.4%) in all three. At 3,072 the
+The clean run of ``test_recovery`` is the same 6,449 cycles (79.4%) in all
+three. At 3,072 the
 lossy run takes 9,291 cycles on the release tree (55.1%, ratio 0.69) and
 9,054 cycles with the two changes (56.5%, ratio 0.71), so it still meets
 60% of clean. The last packet is again a WRITE of two copies whose first
@@ -828,7 +834,15 @@ chain, 36 and 37 copies were lost on the killed path before the nodes showed
 it failed, and 63 and 67 resent copies took 1,040 and 1,108 port cycles. The
 runs logged an M of 394 cycles. The resend check found 17 of 63 resends late
 on the release tree and none of 67 with the two changes.
-``test_recovery_sustained`` has not been run to its end at 3,072 yet.
+
+``test_recovery_sustained`` at 3,072 with the two changes ran 25,270 clean
+and 29,280 lossy cycles (85.1% and 73.4%, ratio 0.86, against 0.91 at
+1,536). Its 4,010 extra cycles split as 1,024 of timeout, 267 of resend
+request and source read, 1,681 of drain past the last answer, 1,047 of
+later first copy and -9 other. Its last packet is a WRITE of two copies
+whose first copy was lost, as at 1,536. Off the chain, 40 copies were lost
+on the killed path before the nodes showed it failed, and 154 resent copies
+took 2,474 port cycles. None of its 159 resends was late.
 
 SECDED error injection
 ----------------------

@@ -109,14 +109,14 @@ round trip.
 | Goodput, 64 KiB RDMA writes one way | at least 85% | 93.7% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
 | Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.71 of clean (56.5% against 79.4%, 9,054 cycles against 6,449) | `test_recovery` |
-| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.91 of clean (77.2% against 85.1%, 27,837 cycles against 25,266), at `DRAIN` 1,536 | `test_recovery_sustained` |
+| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.86 of clean (73.4% against 85.1%, 29,280 cycles against 25,270) | `test_recovery_sustained` |
 
 Both recovery runs now set `DRAIN` 3,072, within the specification's
-software rule. The `test_recovery` figure is from that value with the resend
-lane and kh_rel fence changes, where it also passes the resend bound (0.69
-on the release tree, 0.81 there at the earlier 1,536). The drain after the
-last packet's lost first copy makes up the difference (see the test plan,
-Recovery time by cause). The sustained figure is still the one at 1,536.
+software rule. Their figures are from that value with the resend lane and
+kh_rel fence changes, where both also pass the resend bound. At the earlier
+1,536 they were 0.81 and 0.91 of clean (0.69 for `test_recovery` at 3,072 on
+the release tree). The drain after the last packet's lost first copy makes
+up most of the difference (see the test plan, Recovery time by cause).
 
 | Check | Result | Wall time in CI |
 |---|---|---|
@@ -179,13 +179,13 @@ submodules were not laid out.
   launches. The cause is not found. `make netlist_reset` passes on the
   final tree after kh_host_if was changed to drive the AXI slave responses
   to zero while no beat is offered.
-- Some resends are still late. In `test_recovery_sustained` one WRITE resend
-  leaves an idle port 5 cycles past the bound that the specification gives,
-  from the NIC's own latency around its source read, and in
-  `test_b_hold_reads_both_ways` a WRITE resend waits behind READ_RESPs in
-  kh_tx's single output stream. The fabric model checks every resend, so
-  both are strict expected failures on that check. `test_recovery` passes
-  it since the resend lane change.
+- Some resends are still late. In `test_b_hold_reads_both_ways` a WRITE
+  resend waits behind READ_RESPs in kh_tx's single output stream, and the
+  fabric model, which checks every resend, keeps the test a strict expected
+  failure. At `DRAIN` 1,536 `test_recovery_sustained` also showed one WRITE
+  resend 5 cycles past the bound on an idle port, from the NIC's own latency
+  around its source read. At 3,072 that run has no late resend, so no test
+  fails on that latency now.
 - Two bits in a kh_rel tracking word and its owner copy, or in a message
   record and its generation copy, leave the operation without a completion
   (`test_ecc_double_copies`, a strict expected failure). This is a hang, so
