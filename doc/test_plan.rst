@@ -503,10 +503,12 @@ where the bin depends on them:
 
 ``scripts/coverage.py points`` reports these bins alone, for a run of a few
 tests. Each point below names the test that is planned to hit it, and any
-other test may hit it too. A run of the 16 tests named below, on the tree
-with the resend lane and ``kh_rel`` changes, hit all 153 bins. Several
-points were also hit by other tests: a mailbox packet behind a write's last
-flit by five more, ``RETRY_LIMIT`` copies by two more.
+other test may hit it too. One run of the 14 tests named below and the two
+recovery runs, on the tree with the resend lane and ``kh_rel`` changes,
+wrote the bins without the Verilator coverage build and hit all 153 of them.
+Some points were also hit by other tests: a mailbox packet behind a write's
+last flit by five more, ``RETRY_LIMIT`` copies by two more. The bins have
+not yet been through a full ``make coverage``.
 
 .. list-table::
    :header-rows: 1
