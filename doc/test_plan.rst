@@ -149,7 +149,7 @@ single output stream of ``kh_tx``. On the tree with both changes and
 ``DRAIN`` 3,072, ``test_recovery`` passes the check with 67 resends and
 ``test_recovery_sustained`` with 159, none late, so neither is an expected
 failure any more. The late resend of ``test_recovery_sustained`` came at
-1,536 only. We have not rerun ``test_both_vcs_out_of_credit`` there.
+1,536 only. ``test_both_vcs_out_of_credit`` also passes there.
 
 The resends of every test that sends any, from the run after the resend
 lane change (the earlier check, which called a copy on a busy port undecided
@@ -334,7 +334,8 @@ value within the rule, and it checked the same events:
 
 - ``test_ecc_served_reuse`` at 8,192 refused 47 third-node READ_REQs with
   NACK BUSY and took one only after the halted job's source reads had
-  returned, as at 1,700, with the same 11 resends (release tree).
+  returned, as at 1,700, with the same 11 resends (release tree). It also
+  passes at 8,192 on the tree with the resend lane and ``kh_rel`` changes.
 - ``test_mailbox_hold_drop`` at 6,144 saw 33 hold drops, 2 duplicates and 8
   resends at the sender, as at 3,500, on the release tree and again after
   the resend lane and ``kh_rel`` changes.
