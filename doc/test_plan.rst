@@ -146,8 +146,10 @@ and ``test_both_vcs_out_of_credit``. The suite now keeps
 resend that leaves an idle port 5 cycles past its bound, and
 ``test_b_hold_reads_both_ways`` for a resend held behind READ_RESPs in the
 single output stream of ``kh_tx``. On the tree with both changes and
-``DRAIN`` 3,072, ``test_recovery`` passes the check with 67 resends, none
-late. We have not rerun the other three there.
+``DRAIN`` 3,072, ``test_recovery`` passes the check with 67 resends and
+``test_recovery_sustained`` with 159, none late, so neither is an expected
+failure any more. The late resend of ``test_recovery_sustained`` came at
+1,536 only. ``test_both_vcs_out_of_credit`` also passes there.
 
 The resends of every test that sends any, from the run after the resend
 lane change (the earlier check, which called a copy on a busy port undecided
@@ -332,7 +334,8 @@ value within the rule, and it checked the same events:
 
 - ``test_ecc_served_reuse`` at 8,192 refused 47 third-node READ_REQs with
   NACK BUSY and took one only after the halted job's source reads had
-  returned, as at 1,700, with the same 11 resends (release tree).
+  returned, as at 1,700, with the same 11 resends (release tree). It also
+  passes at 8,192 on the tree with the resend lane and ``kh_rel`` changes.
 - ``test_mailbox_hold_drop`` at 6,144 saw 33 hold drops, 2 duplicates and 8
   resends at the sender, as at 3,500, on the release tree and again after
   the resend lane and ``kh_rel`` changes.
@@ -352,7 +355,10 @@ that hold, so a copy can be dropped for its age and sent again, and the
 operations must still complete with their data. A value within the rule
 (above 7,824) puts the bound beyond the hold, which hides that case. The
 test measures no target. Whether any copy of this test is dropped for its
-age has not been measured, because its run at 10,240 did not finish.
+age has not been seen, because the run stops at its first late resend. At
+10,240, on the tree with the resend lane change, it stopped at the same
+kind of late WRITE resend (54 cycles past its bound on an idle port) 1,459
+cycles after the first copies left.
 
 Tests
 -----
@@ -498,7 +504,12 @@ where the bin depends on them:
 
 ``scripts/coverage.py points`` reports these bins alone, for a run of a few
 tests. Each point below names the test that is planned to hit it, and any
-other test may hit it too.
+other test may hit it too. One run of the 14 tests named below and the two
+recovery runs, on the tree with the resend lane and ``kh_rel`` changes,
+wrote the bins without the Verilator coverage build and hit all 153 of them.
+Some points were also hit by other tests: a mailbox packet behind a write's
+last flit by five more, ``RETRY_LIMIT`` copies by two more. The bins have
+not yet been through a full ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -814,7 +825,8 @@ resend lane and ``kh_rel`` changes:
      - 2,842
      - 2,605
 
-The clean run is the same 6,449 cycles (79.4%) in all three. At 3,072 the
+The clean run of ``test_recovery`` is the same 6,449 cycles (79.4%) in all
+three. At 3,072 the
 lossy run takes 9,291 cycles on the release tree (55.1%, ratio 0.69) and
 9,054 cycles with the two changes (56.5%, ratio 0.71), so it still meets
 60% of clean. The last packet is again a WRITE of two copies whose first
@@ -825,7 +837,15 @@ chain, 36 and 37 copies were lost on the killed path before the nodes showed
 it failed, and 63 and 67 resent copies took 1,040 and 1,108 port cycles. The
 runs logged an M of 394 cycles. The resend check found 17 of 63 resends late
 on the release tree and none of 67 with the two changes.
-``test_recovery_sustained`` has not been run to its end at 3,072 yet.
+
+``test_recovery_sustained`` at 3,072 with the two changes ran 25,270 clean
+and 29,280 lossy cycles (85.1% and 73.4%, ratio 0.86, against 0.91 at
+1,536). Its 4,010 extra cycles split as 1,024 of timeout, 267 of resend
+request and source read, 1,681 of drain past the last answer, 1,047 of
+later first copy and -9 other. Its last packet is a WRITE of two copies
+whose first copy was lost, as at 1,536. Off the chain, 40 copies were lost
+on the killed path before the nodes showed it failed, and 154 resent copies
+took 2,474 port cycles. None of its 159 resends was late.
 
 SECDED error injection
 ----------------------
