@@ -394,7 +394,10 @@ scheduler, 206 for its source read (200 cycles at the longest) and launch, up
 to 64 flits staged ahead of it in ``kh_net``, its own 17 flits and the
 departure queue. That is 18 resends out, and the rest leaves room for mailbox
 resends in the same window. ``kh_tx`` takes every resend in the cycle it is
-offered into a queue of 24.
+offered into a queue of 24. With the cap at 24, ``kh_rel_issue`` alone at the
+small build sizes meets 2,500 ps at the slow corner with 509.7 ps of setup
+slack (26,865 cells). It has not been synthesized at the large build sizes
+with this cap.
 
 Timer wheel
 -----------
