@@ -808,14 +808,20 @@ lost, so its one-bit case is paired with two bits in that word.
        any other READ has ended. The halted READ ends ``ECC``, the others
        ``OK``, a record with code ``0x22``
    * - ``test_ecc_double_copies``
-     - Two bits in the static word and two in the owner copy of a mailbox
-       message whose ACK is held, and two bits in the record and two in the
-       generation copy of a 4 KiB WRITE whose ACKs are held
-     - the message ends ``NACKED`` ``ECC`` at its own channel with the other
-       channels of its VI idle, and the WRITE ends ``ECC`` once. This is an
-       expected failure: the channel stays ``ONGOING`` and the WRITE gets
-       no CQ record. The unit notes leave a second error in the copy outside
-       their single-error model
+     - ``OP_DEADLINE`` 72,000 with two attempts, no backoff growth and a
+       read timeout of 5,000, where the rule gives 70,582. At once: two bits
+       in the static word and two in the owner copy of a mailbox message
+       whose ACK is held, two bits in the record and two in the generation
+       copy of a 4 KiB WRITE whose ACKs are held, and the same in the record
+       of a served 8 KiB READ job at its owner
+     - the message ends ``NACKED`` ``ECC`` at its own channel, after
+       ``OP_DEADLINE`` from its store and within the sweep of its first
+       copy, with the other channels of its VI idle. The WRITE ends ``ECC``
+       once at its deadline. The READ ends ``OK``, and the owner sends
+       exactly one READ_ERR ``ECC`` to the initiator at the job's deadline.
+       This is an expected failure: the three pass, but a background WRITE
+       of the node whose message record was lost then gets no completion
+       within the 60,000 cycles that the background loop waits
    * - ``test_ecc_drain_hold``
      - A packetizer write whose first copy's ACK is held past ``TIMEOUT``,
        with the VC0 credits of the sender kept back and used up, so its

@@ -511,7 +511,7 @@ class Injection:
         assert td == self.td_before, f"{self.ram.name}: TD_STATUS {self.td_before:#x} became {td:#x}"
         self.bench.log.info("%s word %d: corrected %d times", self.ram.name, self.index, corrected)
 
-    async def check_double(self, vi=0, codes=None, index=None, once=True):
+    async def check_double(self, vi=0, codes=None, index=None, once=True, other_node=True):
         """Counted and logged as type 6 code ECC with the RAM code and index, VI when torn down."""
         corrected, uncorrected, overflow = await self.counts()
         await self.bench.log_records.pop(self.k)
@@ -532,7 +532,7 @@ class Injection:
                 assert record.index == index, f"{where}, index {record.index}, expected {index}"
             assert record.vi == vi, f"{where}, VI {record.vi}, expected {vi}"
         _, other, _ = [a - b for a, b in zip(await self.bench.ecc_counts(1 - self.k), self.other_before)]
-        assert other == 0, f"{name}: nic{1 - self.k} counted {other} uncorrectable errors"
+        assert other == 0 or not other_node, f"{name}: nic{1 - self.k} counted {other} uncorrectable errors"
         self.bench.log.info("%s word %d: %d uncorrectable, records %s", name, self.index, uncorrected, [str(r) for r in records])
         return records
 
@@ -1487,31 +1487,64 @@ async def tx_reply(bench, bits, vi=15, k=0):
         assert len(records) == 1
 
 
+# Timers of test_ecc_double_copies and the OP_DEADLINE that the rule under Global registers gives
+# for them at NUM_TRACK. Two attempts without backoff growth and a short read timeout keep the
+# deadline near 70,000 cycles. The DRAIN rule keeps M below D / 2 - W - H.
+DOUBLE_COPY_GLOBALS = dict(ECC_GLOBALS, BACKOFF_MAX=0, RETRY_LIMIT=2, READ_TIMEOUT=5000)
+
+
+def deadline_rule(settings=DOUBLE_COPY_GLOBALS):
+    t, b, r, d = settings["TIMEOUT"], settings["BACKOFF_BASE"], settings["RETRY_LIMIT"], settings["DRAIN"]
+    m = d // 2 - settings["FABRIC_LAT"] - settings["RX_HOLD"]
+    attempt = t + d // 2 + (r + 1) * b * (1 << settings["BACKOFF_MAX"]) + 32 * NUM_TRACK + NUM_TRACK // 8 * (d // 2 + m)
+    return settings["READ_TIMEOUT"] + m + 2 * d + min(t, b) + 4096 + 4 * NUM_TRACK + r * attempt
+
+
+OP_DEADLINE = 72000
+DEADLINE_SLACK = 512 + 4 * NUM_VI + 4  # rounding of the stamps and one sweep of the channels
+
+
+async def set_deadline(bench):
+    assert OP_DEADLINE > deadline_rule(), f"OP_DEADLINE {OP_DEADLINE} breaks the rule {deadline_rule()}"
+    for k in range(2):
+        resp = await bench.host(k).write(R.global_addr("OP_DEADLINE"), OP_DEADLINE.to_bytes(8, "little"), PRIV)
+        assert resp == 0, f"nic{k} OP_DEADLINE write refused"
+        value, _ = await bench.read64(k, R.global_addr("OP_DEADLINE"))
+        assert value == OP_DEADLINE, f"nic{k} OP_DEADLINE reads {value}"
+
+
 async def rel_owner_both(bench, vi=18, k=0):
     """Two bits in the static word and two in its owner copy of a mailbox packet whose ACK is held.
 
-    The packet must still end once, at its own channel, with ECC.
+    The packet must still end once, at its own channel, with ECC. Nothing reaches the channel from
+    kh_rel, so it ends at its deadline.
     """
     async with Injection(bench, k, REL_OWNER, 2) as inj:
         static = bench.array(k, REL_TRACK)
         with FirstCopies(bench, k, vi, "hold") as first:
+            store = bench.cycle
             message = await bench.launch(k, vi, 2, vi, bench.unique(k, vi))
             await first.sent(1)
             entry = first.keys[0][0]
             inj.flip(entry)
             static.flip(entry, 2)
-            await bench.settle(message)
+            await bench.settle(message, timeout=OP_DEADLINE + 20000)
         assert (message.state, message.code) == (R.NACKED, R.ST_ECC), f"message ended {message.state}/{message.code}"
+        # The poll that sees the end comes at most one poll after it
+        head = first.packets[0].head_cycle
+        assert message.final_cycle > store + OP_DEADLINE, f"ended at {message.final_cycle}, store at {store}"
+        assert message.final_cycle <= head + OP_DEADLINE + DEADLINE_SLACK + 100, f"ended at {message.final_cycle}, first copy at {head}"
+        assert bench.in_ring(message) <= 1
         for chan in (0, 1, 3):
             value, resp = await bench.read64(k, R.chan_addr(vi, chan, R.CH_STATUS))
             assert value & 7 == R.IDLE, f"channel {vi}.{chan} of no launch shows state {value & 7}"
-        await inj.check_double(index=entry, once=False)
+        await inj.check_double(index=entry, once=False, other_node=False)
         await inj.check_no_teardown()
 
 
 async def rel_message_both(bench, vi=19, k=0):
     """Two bits in a message record and two in its generation copy, for a 4 KiB WRITE whose ACKs are held.
-    The WRITE must end once with ECC."""
+    The WRITE must end once with ECC, at its deadline in kh_tx."""
     async with Injection(bench, k, REL_MSG_GEN, 2) as inj:
         record = bench.array(k, REL_MSG)
         op = bench.post_pair(k, vi, vi, DESC_WRITE, 1 << 12, bench.rng)
@@ -1524,9 +1557,89 @@ async def rel_message_both(bench, vi=19, k=0):
             assert len(found) == 1, f"cookie found in message table words {found}"
             inj.flip(found[0])
             record.flip(found[0], 2)
-            await bench.wait_ops([op], 40000)
-        await inj.check_double(index=False, once=False)
+            await bench.wait_ops([op], OP_DEADLINE + 40000)
+        # The deadline starts at the final count, after the last packet took its tag and no later than its first copy
+        last = first.packets[-1].head_cycle
+        assert bench.cycle > last + OP_DEADLINE - ECC_GLOBALS["DRAIN"] // 2, f"record seen at {bench.cycle}, last packet at {last}"
+        await inj.check_double(index=False, once=False, other_node=False)
         await inj.check_no_teardown()
+
+
+async def rel_job_both(bench, vi=20, k=0):
+    """Two bits in the message record and two in the generation copy of a served job at the owner, while
+    the ACKs of its READ_RESP packets are held.
+
+    The data lands, so the READ ends OK. The job gets no done from kh_rel and must still end once, at its
+    deadline, with one READ_ERR ECC to the initiator, which finds the chunk closed.
+    """
+    owner = 1 - k
+    async with Injection(bench, owner, REL_MSG_GEN, 2) as inj:
+        record = bench.array(owner, REL_MSG)
+        op = bench.post_pair(k, vi, vi, DESC_READ, 1 << 13, bench.rng)
+        packets = (op.local_va + op.length - 1) // 1024 - op.local_va // 1024 + 1
+        requests, resps = [], []
+
+        def hook(packet):
+            head = packet.head
+            if packet.src == k and packet.opcode == pk.READ_REQ and head["src_vi"] == vi and not requests:
+                requests.append(head)
+            elif packet.src == owner and packet.opcode == pk.READ_RESP and requests and head["read_tag"] == requests[0]["read_tag"]:
+                if not head["tag_attempt"]:
+                    resps.append(packet)
+            elif packet.src == k and packet.opcode == pk.ACK and tag_key(head) in [tag_key(p.head) for p in resps]:
+                return ("delay", ACK_HOLD)
+            return None
+
+        bench.intercepts.append(hook)
+        try:
+            await bench.ring(k, vi)
+            await bench.h.wait_for(lambda: len(resps) >= packets and resps[-1].complete, 8000, "READ_RESP first copies")
+            tag = requests[0]["read_tag"]
+            # Reply word, low bits first: read tag 32, incarnation 16, PDID 16, VI 8, node 16
+            reply = bench.array(owner, TX_REPLY)
+            want = tag | INCARNATIONS[k] << 32 | vi << 64 | NODES[k] << 72
+            mask = (1 << 48) - 1 | 0xFF << 64 | 0xFFFF << 72
+            found = [i for i in range(reply.depth) if reply.data(i) & mask == want]
+            assert len(found) == 1, f"read tag {tag:#x} found in reply words {found}"
+            entry = NUM_MSG + found[0]
+            inj.flip(entry)
+            record.flip(entry, 2)
+            await bench.wait_ops([op], 40000)
+        finally:
+            bench.intercepts.remove(hook)
+        assert op.record["status"] == R.ST_OK, f"READ ended with status {op.record['status']}"
+
+        def errors():
+            return bench.fabric.sent(src=owner, opcode=pk.READ_ERR, pred=lambda p: p.head["read_tag"] == tag)
+
+        await bench.h.wait_for(lambda: errors(), OP_DEADLINE + 20000, "READ_ERR at the job's deadline")
+        await bench.h.cycles(4 * (NUM_MSG + NUM_SERVED) + 1000)
+        sent = errors()
+        assert len(sent) == 1, f"{len(sent)} READ_ERR for read tag {tag:#x}"
+        head = sent[0].head
+        want = {"nack": R.ST_ECC, "dst_node": NODES[k], "dst_vi": vi, "peer_inc": INCARNATIONS[k]}
+        wrong = {name: head[name] for name, value in want.items() if head[name] != value}
+        assert not wrong, f"READ_ERR fields {wrong}, expected {want}"
+        last = resps[-1].head_cycle
+        assert sent[0].head_cycle > last + OP_DEADLINE - ECC_GLOBALS["DRAIN"] // 2, f"READ_ERR at {sent[0].head_cycle}, last packet at {last}"
+        await inj.check_double(index=False, once=False, other_node=False)
+        await inj.check_no_teardown()
+
+
+async def double_copies_together(bench):
+    """The three double losses at once, each ended by its owner's deadline: the mailbox message from
+    nic0, the WRITE from nic1 and the served job at nic1. The two at nic1 share the RAM code, so
+    each accepts the other's records."""
+    await set_deadline(bench)
+    bodies = (rel_owner_both(bench, k=0), rel_message_both(bench, k=1), rel_job_both(bench, k=0))
+    tasks = [cocotb.start_soon(body) for body in bodies]
+    errors = []
+    for task in tasks:
+        try:
+            await task
+        except AssertionError as error:
+            errors.append(str(error))
+    assert not errors, "; ".join(errors)
 
 
 def rel_word_steps(bench, bits):
@@ -1783,10 +1896,12 @@ def rel_steps(bench, bits):
 # TESTS
 
 
-async def run_steps(bench, steps, allowed=((R.ACKED, R.ST_OK),), statuses=(R.ST_OK,), mailbox_from=(0, 1), early=False):
+async def run_steps(
+    bench, steps, allowed=((R.ACKED, R.ST_OK),), statuses=(R.ST_OK,), mailbox_from=(0, 1), early=False, globals_=None
+):
     """Background traffic, the steps, then the end checks. With early set, a failed step ends the test at once,
     for steps that leave an operation with no end."""
-    await bench.setup()
+    await bench.setup(globals_)
     bench.start_background(mailbox_from)
     await bench.h.cycles(600)
     for title, body in steps:
@@ -1915,12 +2030,9 @@ async def test_ecc_double_rel_live(dut):
 
 @cocotb.test()
 async def test_ecc_double_copies(dut):
-    bench = EccBench(dut, seed=916, watchdog=200000)
-    steps = [
-        ("0x10 static word and owner copy", lambda: rel_owner_both(bench)),
-        ("0x14 record and generation copy", lambda: rel_message_both(bench)),
-    ]
-    await run_steps(bench, steps, early=True)
+    bench = EccBench(dut, seed=916, watchdog=300000)
+    steps = [("0x10 and 0x14 words with both copies lost", lambda: double_copies_together(bench))]
+    await run_steps(bench, steps, early=True, globals_=DOUBLE_COPY_GLOBALS)
 
 
 @cocotb.test()

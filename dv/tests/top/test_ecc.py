@@ -7,8 +7,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from test_recovery import KnownFailure, run_case  # noqa: E402
 
-# The known failures of test_ecc_double_copies, by the titles of its steps
-DOUBLE_COPIES = ("0x10 static word and owner copy: ", "0x14 record and generation copy: ")
+# The known failure of test_ecc_double_copies: background traffic of the node whose message record was lost
+DOUBLE_COPIES = ("ops not done by cycle",)
 
 TESTS = [
     pytest.param("test_ecc_single"),
@@ -30,8 +30,9 @@ TESTS = [
         marks=pytest.mark.xfail(
             raises=KnownFailure,
             strict=True,
-            reason="two bits in a tracking word and its owner copy, or in a message record and its generation copy,"
-            " leave the operation without a completion",
+            reason="the three double losses end at their deadlines, but a later background WRITE of the node whose"
+            " message record was lost gets no completion within 60,000 cycles, which kh_rel's handling of a dead"
+            " record may explain",
         ),
     ),
     pytest.param("test_ecc_drain_hold"),
