@@ -721,3 +721,12 @@ E14 in a review of the specification of the change once it was written.
      - low
      - The queue holds 24.
      - no test, since ``kh_rel`` lets out 8 in this tree
+   * - E15
+     - After the deadline has ended a WRITE whose message record and
+       generation copy were lost, a later background WRITE of the same node
+       got no completion within 60,000 cycles at the top level.
+     - high
+     - None yet. The cause is not confirmed. A slot reused while ``kh_rel``
+       still holds the dead record is the likely one, which the ``kh_rel``
+       handling of a dead record decides.
+     - ``test_ecc_double_copies``, an expected failure
