@@ -851,3 +851,12 @@ independent reading of its notes.
      - An expired departure ends the packet as a cancel does, with OK after
        an ACK seen. The Reliability section says so.
      - kh_rel ``expired_after_ack``
+   * - E15
+     - After the deadline has ended a WRITE whose message record and
+       generation copy were lost, a later background WRITE of the same node
+       got no completion within 60,000 cycles at the top level.
+     - high
+     - None yet. The cause is not confirmed. A slot reused while ``kh_rel``
+       still holds the dead record is the likely one, which the ``kh_rel``
+       handling of a dead record decides.
+     - ``test_ecc_double_copies``, an expected failure
