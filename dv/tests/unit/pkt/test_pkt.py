@@ -13,7 +13,7 @@ HERE = Path(__file__).resolve().parent
 
 
 @pytest.mark.parametrize("num_vi", [32, 256])
-@pytest.mark.injects_ecc("ecc_single_bit", "ecc_double_bit", "ecc_cmd_single_bit", "ecc_cmd_double_bit")
+@pytest.mark.injects_ecc("ecc_single_bit", "ecc_double_bit", "ecc_cmd_single_bit", "ecc_cmd_double_bit", "deadline_time_word_ecc")
 def test_pkt(num_vi, monkeypatch):
     monkeypatch.setenv("KH_NUM_VI", str(num_vi))
     run(
