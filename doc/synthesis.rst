@@ -965,8 +965,20 @@ repair. Peak memory is the largest of any flow step (detailed routing).
      - 0
      - 51 min
      - 15.9 GB
+   * - kh_mbx_wr
+     - 15,203
+     - 1,983
+     - +1,123.9 / 0
+     - +1,370.5 / 0
+     - +82.6 / +51.5
+     - 0
+     - 2 h 16 min
+     - 5.1 GB
 
-kh_axi_m and kh_err were laid out from the tree before the copy age bound,
+kh_mbx_wr was laid out from the tree at the start of the release review,
+whose kh_mbx is unchanged since, while the machine also ran two syntheses
+and seven simulation jobs (load average 30 to 70), so its run time says
+little about the flow. kh_axi_m and kh_err were laid out from the tree before the copy age bound,
 and kh_net from the final tree, with the machine less loaded. Every net of
 the three units is routed, and the detailed router went from 3,505
 (kh_axi_m) and 5,720 (kh_err) violations after its first iteration to none.
