@@ -591,10 +591,14 @@ no completion, and the quiet time after reset covers its copies.
        completion, as ``kh_pkt`` does, with the model's checks on.
      - kh_rel ``line_rate`` on seeds 15 to 22
 
+
 Release review
 --------------
 
-Rows F1 onwards were found in the review of the release tree.
+The landed design was reviewed again before the release. Rows T come from
+the resend path, F from kh_rel's teardown fence and lost tracking words, and
+E from the operation deadline, whose rows include the findings of an
+independent reading of its notes.
 
 .. list-table::
    :header-rows: 1
@@ -666,3 +670,70 @@ Rows F1 onwards were found in the review of the release tree.
      - An expired departure ends the packet as a cancel does, with OK after
        an ACK seen. The Reliability section says so.
      - kh_rel ``expired_after_ack``
+   * - T1
+     - After a path loss about 20 WRITE and READ_RESP copies of one node fall
+       due within 300 cycles. ``kh_rel`` allowed 8 resends out and
+       ``kh_tx_src`` held 4 of them, each for a whole 200-cycle source read,
+       so only about 4 copies left per read latency. The later copies left up
+       to 162 cycles past the bound, in the kh_tx unit bench up to 489.
+     - high
+     - The resend lane is work-conserving. Resend source reads issue back to
+       back and overlap like those of new packets, the resend cap and the
+       ``kh_tx_sched`` resend queue hold 24, the ``kh_tx_src`` resend queue
+       holds 16 with a reserve of 272 landing lines, and the landing buffer
+       holds 512 lines so that new packets keep their 240. The sizes are
+       derived in the Resend lane section of the ``kh_tx`` note.
+     - kh_tx ``resend_burst_bound`` (15 of 20 copies late before the change),
+       top-level ``test_recovery`` (61 resends, none late, 21 of 62 before)
+   * - T2
+     - A VC runs out of credits for about 450 cycles while resends keep
+       falling due. When the credits return, 25 resent copies (425 flits)
+       leave one after another, and the last of them is past its bound,
+       which allowed only 64 staged flits and 18 cycles for each packet due
+       within 31 cycles. No order of sending can meet that bound for every
+       copy of such a backlog.
+     - medium
+     - The Reliability section now also lets a copy wait for the copies of
+       other resends of its VC that fell due before it, or less than 32
+       cycles after it, one cycle for each of their flits. The fabric
+       model's resend check counts those cycles in full.
+     - top-level ``test_both_vcs_out_of_credit``
+   * - T3
+     - With B responses held at the peer, VC1 credits trickle and kh_fmt's
+       VC1 stream stays full. READ_RESPs that ``kh_tx`` launched during a
+       WRITE resend's source read wait in its single output stream, and the
+       resend behind them leaves 146 cycles after its source read, 54 past
+       the bound, while VC0 is idle.
+     - medium
+     - None in this release. ``kh_tx`` passes every packet still inside
+       ``kh_tx_src``, but one descriptor and payload stream per VC between
+       ``kh_tx`` and ``kh_fmt`` is needed so that VC1 credits never hold a
+       VC0 packet inside the NIC.
+     - top-level ``test_b_hold_reads_both_ways``, kept as a strict expected
+       failure
+   * - T4
+     - A WRITE resend due on a backoff is requested 36 cycles after its due
+       time, issues its read 8 cycles later and leaves on an idle port 26
+       cycles after the last R beat, 5 cycles past the bound. The bound
+       counts the source read but leaves only the 64 cycles of request
+       slack for the timer wheel and the NIC's own latency around the read,
+       of which the 16 payload beats ahead of the CRC in the head are about
+       17 cycles.
+     - low
+     - None in this release. The bound should count the copy's own flits
+       after its source read, or the request slack should be raised.
+     - top-level ``test_recovery_sustained`` (161 resends, 1 late by 5
+       cycles), kept as a strict expected failure
+   * - T5
+     - With the resend cap at 24, departures wait longer behind answers in
+       ``kh_rel``. An ACK of the first copy of a mailbox packet then issues
+       ahead of the queued expired departure of its resend and is
+       remembered in RESEND, but the expired departure fails the packet with
+       TIMEOUT without looking at it. The reference model applies the two in
+       arrival order and expects OK.
+     - medium
+     - Not made here. An expired departure with a remembered ACK should
+       finish OK, as a cancel does, in ``kh_rel_decide`` and in the kh_rel
+       model, and the specification should say so. With both changed the
+       test passes.
+     - kh_rel ``drain_and_resend_pending``, which fails with the larger cap
