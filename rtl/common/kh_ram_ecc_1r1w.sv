@@ -23,6 +23,13 @@ module kh_ram_ecc_1r1w #(
   // ENCODE AND STORE
   logic [CODE_W-1:0] wr_code;
   logic [CODE_W-1:0] rd_code;
+  logic              wr_en;
+  logic              rd_en;
+
+  // Both ports stay idle in reset. The callers drive them from flops that hold
+  // power-up values until the first reset edge.
+  assign wr_en = i_rst_n && i_wr_en;
+  assign rd_en = i_rst_n && i_rd_en;
 
   kh_secded_enc #(
       .DATA_W(DATA_W)
@@ -36,10 +43,10 @@ module kh_ram_ecc_1r1w #(
       .WIDTH(CODE_W)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (i_wr_en),
+      .i_wr_en  (wr_en),
       .i_wr_addr(i_wr_addr),
       .i_wr_data(wr_code),
-      .i_rd_en  (i_rd_en),
+      .i_rd_en  (rd_en),
       .i_rd_addr(i_rd_addr),
       .o_rd_data(rd_code)
   );
