@@ -1294,7 +1294,8 @@ cover may read as zero.
        packet is not retransmitted, its answers are stale, and it is freed
        no earlier than ``D`` after the later of the failure and its last
        copy's departure, with no completion, message result, stop or chunk
-       abort. Its owner ends the operation by its own deadline. Every later
+       abort. Its tag is not reused, so one tag is lost until reset. Its
+       owner ends the operation by its own deadline. Every later
        teardown, until reset, stays busy until every packet tracked at its
        start has finished
    * - ``0x11``

@@ -776,11 +776,21 @@ until the index is allocated again, and only the first read is reported
 - it fails as any lost tracking word does, so it drains as an ``ECC``
   failure, no earlier than ``DRAIN`` after the later of the read and its
   last departure, and is held while a resend of it is out,
-- at the end of the drain it is freed and posts nothing: no channel
-  completion, no message unit, error or stop, no chunk abort, no served-job
-  done and no ``PKT_FAILED`` record,
-- the freed index carries the decoded generation plus one. Any value is safe
-  there, because no copy or answer of the entry is left once it has drained.
+- at the end of the drain its live flop is cleared and it posts nothing: no
+  channel completion, no message unit, error or stop, no chunk abort, no
+  served-job done and no ``PKT_FAILED`` record,
+- its index is not returned to the free list, so one tag is lost until reset
+  (``o_free_reuse`` of ``kh_rel_pipe`` is low for that free).
+
+We keep the index out of the free list because its generation is gone. The
+sender has no copy or answer of the entry left after the drain, but a
+receiver keeps a delivered mailbox entry for the dedup lifetime ``L``, which
+is far longer than ``DRAIN``. An index comes round several hundred times
+within ``L`` under mailbox load, so any guessed generation may match such an
+entry, and a new message with that tag would be ACKed without a write.
+Holding the index for ``L`` after its last copy would also work, but it needs
+a timer per held index for a double error. Teardowns do not wait for the lost
+index, because its live flop is clear.
 
 The entry's VI is unknown too, so its free does not touch the per-VI counts
 and the launched count of its VI stays one ahead for good. Detection sets a
@@ -1248,7 +1258,8 @@ tests check that at least the expected reads were counted as corrected.
        stale, both entries freed no earlier than ``DRAIN`` after the read
        with no channel completion, message done or stop. A teardown of the
        channel packet's VI then ends once the entries live at its start
-       are freed
+       are freed. Packet traffic then cycles the free list three times, and
+       neither index is offered again
    * - ``track_ecc_resend``
      - a static word lost while the entry's resend has not left, found by a
        late ACK, and a dynamic word lost while a resend waits 300 cycles.

@@ -98,6 +98,7 @@ module kh_rel
 
   // FREE LIST
   logic                 free_valid;
+  logic                 free_reuse;
   kh_tag_offer_t        free_tag;
 
   logic                 free_ecc_corrected;
@@ -118,7 +119,7 @@ module kh_rel
       .o_tx_tag_valid (o_tx_tag_valid),
       .i_tx_tag_ready (i_tx_tag_ready),
       .o_tx_tag       (o_tx_tag),
-      .i_free_valid   (free_valid),
+      .i_free_valid   (free_reuse),
       .i_free         (free_tag),
       .o_ecc_corrected(free_ecc_corrected),
       .o_ecc_lost     (free_ecc_lost),
@@ -294,6 +295,7 @@ module kh_rel
       .o_linked             (linked),
       .o_live               (live),
       .o_free_valid         (free_valid),
+      .o_free_reuse         (free_reuse),
       .o_free               (free_tag),
       .o_resend_valid       (resend_valid),
       .o_resend             (resend),

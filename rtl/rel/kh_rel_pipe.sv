@@ -61,7 +61,8 @@ module kh_rel_pipe
     output logic [NUM_TRACK-1:0] o_live,
 
     // Results
-    output logic            o_free_valid,
+    output logic            o_free_valid,         // entry leaves live
+    output logic            o_free_reuse,         // its index goes back to the free list
     output kh_tag_offer_t   o_free,
     output logic            o_resend_valid,
     output kh_resend_t      o_resend,
@@ -434,7 +435,23 @@ module kh_rel_pipe
   assign o_pipe_link_valid = s3_link;
   assign o_pipe_link_index = s3_idx;
   assign o_pipe_link_deadline = s3_deadline;
+
+  // An ownerless entry names no VI, so its free is counted nowhere and the counts stop being
+  // used for any teardown until reset. Its index never goes back to the free list either,
+  // because its generation is lost and a guessed one can match a dedup entry that a
+  // receiver still keeps.
+  logic s3_ownerless_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_ownerless_r <= 1'b0;
+    end else begin
+      s3_ownerless_r <= s2_valid && s2_ownerless;
+    end
+  end
+
   assign o_free_valid = s3_free;
+  assign o_free_reuse = s3_free && !s3_ownerless_r;
   assign o_free = '{index: TAG_INDEX_W'(s3_idx), gen: s3_sta.gen + 1'b1};
 
   // ENTRY FLOP UPDATES
@@ -526,18 +543,6 @@ module kh_rel_pipe
   logic             count_ecc_valid;
   logic [VIX_W-1:0] count_ecc_vi;
   logic             count_ecc_disable;
-
-  // An ownerless entry names no VI, so its free is counted nowhere and the counts stop being
-  // used for any teardown until reset.
-  logic             s3_ownerless_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_ownerless_r <= 1'b0;
-    end else begin
-      s3_ownerless_r <= s2_valid && s2_ownerless;
-    end
-  end
 
   assign td_valid = i_teardown.valid && 32'(i_teardown.vi) < NUM_VI;
   assign td_vi = i_teardown.vi[VIX_W-1:0];

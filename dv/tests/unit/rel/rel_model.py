@@ -106,6 +106,7 @@ class RelModel:
         self.inc = inc
         self.live = {}  # index -> Entry
         self.gen_next = {}  # index -> generation expected at the next offer
+        self.lost_indices = set()  # freed ownerless, never offered again until reset
         self.ctr = {k: 0 for k in (CTR_ACK_RX, CTR_NACK_RX, CTR_STALE_ANSWER, CTR_RETRANSMIT,
                                    CTR_TIMEOUT, CTR_RETRY_EXHAUSTED, CTR_STALE_INCARNATION,
                                    CTR_ANSWER_DROPPED)}
@@ -143,9 +144,9 @@ class RelModel:
     # Inputs
     def offer(self, index, gen):
         self.check(index not in self.live, f"offered live index {index}")
+        self.check(index not in self.lost_indices, f"offered ownerless index {index}")
         want = self.gen_next.get(index, 0)
-        self.check(want is None or gen == want,
-                   f"index {index} offered with gen {gen}, expected {want}")
+        self.check(gen == want, f"index {index} offered with gen {gen}, expected {want}")
 
     def launch_first(self, entry):
         self.check(entry.index not in self.live, f"allocation of live index {entry.index}")
@@ -541,8 +542,11 @@ class RelModel:
             else:
                 self.check(False, f"unexpected completion of {index} in {entry.state}")
         del self.live[index]
-        # An ownerless entry gives its index back with whatever generation its word decoded to
-        self.gen_next[index] = None if entry.ownerless else (entry.gen + 1) & 0xFFFF
+        # An ownerless index has no generation left to offer, so it stays out of the free list
+        if entry.ownerless:
+            self.lost_indices.add(index)
+        else:
+            self.gen_next[index] = (entry.gen + 1) & 0xFFFF
         entry.done = True
         entry.done_time = time
         entry.status = status

@@ -198,6 +198,10 @@ class Env:
         self.longest_hold = max(self.longest_hold, self.hold_run)
         if int(dut.o_msg_stop_valid.value):
             self.observe_stop(unpack(MSG_REF, int(dut.o_msg_stop.value)))
+        # An ownerless entry is freed without an offer, so its free is taken from the pipeline
+        pipe = dut.u_pipe
+        if int(pipe.o_free_valid.value) and not int(pipe.o_free_reuse.value):
+            self.observe_lost(int(pipe.o_free.value) >> 16)
         # Tag offers: a new offer proves the index was freed
         for port in ("pkt", "tx"):
             valid = int(getattr(dut, f"o_{port}_tag_valid").value)
@@ -271,13 +275,24 @@ class Env:
         model = self.model
         self.offers_seen.add(index)
         entry = model.live.get(index)
-        if entry is not None and (entry.ownerless or ((entry.gen + 1) & 0xFFFF) == gen):
+        if entry is not None and ((entry.gen + 1) & 0xFFFF) == gen:
             model.check(entry.kind != OWN_PKT or entry.fenced,
                         f"packetizer entry {index} freed with no chan_done")
             freed = model.complete(index, None, self.now(), None)
             if freed is not None and self.on_free:
                 self.on_free(freed)
         model.offer(index, gen)
+
+    def observe_lost(self, index):
+        model = self.model
+        entry = model.live.get(index)
+        model.check(entry is not None and entry.ownerless,
+                    f"index {index} kept out of the free list but not ownerless")
+        if entry is None:
+            return
+        freed = model.complete(index, None, self.now(), None)
+        if freed is not None and self.on_free:
+            self.on_free(freed)
 
     def observe_abort(self, abort):
         """An abort names a READ_REQ entry of its message that has failed or is failing."""
@@ -497,7 +512,7 @@ class Env:
         assert not model.errors, "\n".join(model.errors[:20])
 
     async def collect_all_tags(self):
-        """Take every free tag: each index must come back exactly once."""
+        """Take every free tag: each index but the lost ones must come back exactly once."""
         got = set()
         taken = []
 
@@ -508,14 +523,15 @@ class Env:
                 taken.append(index)
             return cb
 
-        for _ in range(NUM_TRACK):
+        want = set(range(NUM_TRACK)) - self.model.lost_indices
+        for _ in range(len(want)):
             self.tag_want["pkt"].append(take("pkt"))
-        await self.run_until(lambda: len(got) >= NUM_TRACK - 1, 4000)
+        await self.run_until(lambda: len(got) >= len(want) - 1, 4000)
         self.tag_want["pkt"].clear()
         self.tag_want["tx"].append(take("tx"))
-        await self.run_until(lambda: len(got) >= NUM_TRACK, 200)
+        await self.run_until(lambda: len(got) >= len(want), 200)
         self.tag_want["tx"].clear()
-        assert got == set(range(NUM_TRACK)), f"missing indices {set(range(NUM_TRACK)) - got}"
+        assert got == want, f"missing indices {want - got}, extra {got - want}"
 
 
 # PACKETIZER TRAFFIC

@@ -5,7 +5,7 @@ import cocotb
 from rel_model import (ECC_RAM_REL_DEPART, ECC_RAM_REL_FREE, ECC_RAM_REL_MSG, ECC_RAM_REL_NEXT,
                        ECC_RAM_REL_PATH, ECC_RAM_REL_TRACK, ECC_RAM_REL_VI, ECC_RPT, NACK_FAULT, OWN_MSG, OWN_PKT, ST_ECC, ST_OK,
                        ST_TIMEOUT, TAG, TEARDOWN, pack, unpack)
-from tb_rel import NUM_TRACK, NUM_VI, RESEND_BOUND, Env, FullLoad, drain_load
+from tb_rel import NUM_TRACK, NUM_VI, RESEND_BOUND, Env, FullLoad, drain_load, pkt_traffic
 
 BUSY_LATENCY = 16  # an answer driven into kh_rel has freed its entry and cleared busy by then
 COUNT_RAMS = ("u_launched", "u_freed", "u_launched_td", "u_freed_td")
@@ -516,7 +516,8 @@ async def track_ecc_ownerless(dut):
     a message packet. Each is reported once with ECC_RAM_REL_TRACK, its answer is stale, and
     the entry is freed no earlier than DRAIN after the read with no channel completion, no
     message unit and no stop. A teardown of the channel packet's VI then waits for every entry
-    live at its start and ends once they are freed."""
+    live at its start and ends once they are freed. Neither index is offered again while
+    packet traffic cycles the free list three times."""
     env = EccEnv(dut, seed=55)
     await env.start()
     slot = 8
@@ -554,6 +555,15 @@ async def track_ecc_ownerless(dut):
     assert at_teardown, "no entry live at the teardown"
     env.answer(200, *other[0], 0)
     await watch_busy(env, lambda: [e for e in at_teardown if e.expect is None])
+
+    # Cycle the free list
+    lost = {pkts[0][0], msg[0][0]}
+    assert env.model.lost_indices == lost, env.model.lost_indices
+    env.offers_seen = set()
+    await pkt_traffic(env, 3 * NUM_TRACK, vis=range(8, 16))
+    assert not lost & env.offers_seen, f"lost index offered again: {lost & env.offers_seen}"
+    # One index waits on the kh_tx tag port, which this traffic does not use
+    assert len(env.offers_seen) == NUM_TRACK - len(lost) - 1, f"{len(env.offers_seen)} offered"
     await finish(env)
 
 

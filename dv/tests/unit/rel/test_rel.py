@@ -22,6 +22,8 @@ REL_ECC_INJECTING = (
     "drain_ecc_resend_late",
     "drain_ecc_double",
     "msg_ecc_double",
+    "track_ecc_ownerless",
+    "msg_ecc_dead",
     "depart_path_ecc_single",
     "depart_path_ecc_double",
     "msg_ecc_owed",
