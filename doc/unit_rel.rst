@@ -997,7 +997,9 @@ or the chunk close may have stopped the message.
      - 900 packetizer packets, 30% mailbox, with ACKs, losses, NACKs of every
        code, duplicate ACKs, late ACKs after a retransmission, wrong
        generation and incarnation, NACKs of older attempts, cancels and
-       mailbox expiry
+       mailbox expiry. ``RETRY_LIMIT`` is 3, so that some packets fail at the
+       limit (with the resend cap at 24 the default of 4 no longer runs out
+       on this mix)
    * - ``time_wrap``
      - the same traffic with the cycle counter crossing 2^32
    * - ``backoff_and_limit``

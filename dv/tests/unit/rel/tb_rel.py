@@ -573,8 +573,10 @@ async def pkt_traffic(env, count, mbx_share=0.3, vis=range(NUM_VI)):
 
 @cocotb.test()
 async def random_mix(dut):
-    """Random answers, losses, NACKs, duplicates and late ACKs on packetizer traffic."""
-    env = Env(dut, seed=11)
+    """Random answers, losses, NACKs, duplicates and late ACKs on packetizer traffic, with three
+    tries per packet so that some packets fail at the retry limit."""
+    # With the resend cap at 24 the default four tries no longer run out on this mix
+    env = Env(dut, seed=11, cfg={"retry_limit": 3})
     await env.start()
     await pkt_traffic(env, 900)
     await env.run(2000)
