@@ -1318,9 +1318,13 @@ cover may read as zero.
      - the message ends once with ``ECC`` after its last tracked packet is
        freed. Its stop may come first. When the record's generation copy is
        lost too, the record takes the generation of the event that read it
-       and posts a stop for it but no done. Later events of that or an older
-       generation are stale, a newer generation starts the record afresh,
-       and the owner ends the message by its own deadline
+       and posts a stop for it but no done. That stop is marked dead and
+       applies to the message open on the slot, whatever its generation,
+       which then completes with ``ECC`` and a zero cookie, descriptor index
+       and length, whether a done or the owner's deadline ends it. A dead
+       stop that finds the slot free is dropped. Later events of the dead
+       record's generation or an older one are stale, and a newer generation
+       starts the record afresh
    * - ``0x15``
      - per-VI launched and freed counts
      - VI

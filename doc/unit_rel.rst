@@ -807,22 +807,31 @@ Dead message records
 A record read with both the record and its generation copy uncorrectable is
 dead. An event that uses it (any event but an owed notice) writes it back
 with the event's message generation, ``done`` and ``stop_sent`` set, first
-error ``ECC`` and the poisoned bit, and posts a stop for that generation, or
-drops the stop when the stop queue has no room. The write clears the record's
+error ``ECC`` and the poisoned bit, and posts a stop for that generation with
+the ``dead`` bit of ``kh_msg_ref_t`` set, or drops the stop when the stop
+queue has no room. The write clears the record's
 owed notices and its poison walk, so the done flag in the record is never
 posted. From then on every event of that generation or an older one is stale,
 and a newer generation starts the record afresh as for any record. An owed
 notice that finds the record dead posts nothing and writes nothing, and the
 next event that uses the record writes it.
 
-Nothing of the message is posted, and ``kh_tx`` ends it by its own deadline.
-No other message can be completed, because no done comes from a dead
-record. If the event that finds the record dead carries an older generation
-than the open message (a stale chunk completion, say), the open message's
-events start the record afresh and count only the units that finish after
-the loss, so their done can never come before all of them have finished.
-A first error recorded before the loss is lost with it in that case. The mailbox TIMEOUT rule does not apply to
-``ECC``. A static word
+``kh_tx`` applies a stop with ``dead`` set to whatever message is open on
+the slot, of any generation, and sets that entry's ECC flag. The message
+then stops, and its CQ record has status ``ECC`` (with the zero cookie,
+descriptor index and length of a lost table word) whether a done or the
+owner's deadline ends it. A stop that finds the slot free is dropped.
+
+The dead bit is needed because the event that finds the record dead can
+carry an older generation than the open message (a pop of a READ_REQ entry
+that outlived its message, say). The open message's later events then start
+the record afresh, with no counts and no error, and could complete it with
+``OK`` after its first error was lost (a stopped WRITE whose last packets
+were never sent). The ECC flag turns that done into ``ECC``. No other
+message can be completed by a dead record, because it posts no done. The
+stop reaches ``kh_tx`` before any done of the restarted record, since the
+restart needs a later event and ``kh_tx`` takes stops on every cycle. The
+mailbox TIMEOUT rule does not apply to ``ECC``. A static word
 stays bad until the entry is allocated again, so later reads take the copy
 (counted as corrected reads of the copy) and report nothing new, because the
 dynamic word already shows DRAIN with ``ECC``.
@@ -1290,9 +1299,10 @@ tests check that at least the expected reads were counted as corrected.
    * - ``msg_ecc_dead``
      - two flipped bits in an open message's record and two in its
        generation copy, after its final count. One report with
-       ``ECC_RAM_REL_MSG`` and two uncorrectable reads, one stop, no done,
-       and all four packets stale. The slot then completes a new generation
-       with OK
+       ``ECC_RAM_REL_MSG`` and two uncorrectable reads, one stop with the
+       dead bit, no done, and all four packets stale. The slot then completes
+       a new generation with OK. Every other stop of every test is checked
+       to carry the dead bit only for a slot with a dead record
    * - ``depart_path_ecc_single``
      - one flipped bit in the departure word and in the path word of two lost
        copies. Both resends are on time and avoid the right path
@@ -1482,7 +1492,9 @@ Known issues
 - A poisoned message ends once its tracking entries are free. A read chunk
   that ``kh_rx`` closes after that is counted stale, and a packet that
   ``kh_tx`` launched before it saw the stop finishes stale.
-- A record found dead by an event of an older generation than the open
-  message loses the message's first error if that came before the loss (see
-  Dead message records). The message then ends by the owner's deadline
-  or, if every unit finishes after the loss, with OK.
+- The stop of a dead record is dropped when the stop and done queues have
+  no room, which needs ``kh_tx`` to hold back dones for a while. If the
+  record was found by an event of an older generation than the open
+  message, that message can then still complete with ``OK`` after losing its
+  first error (see Dead message records). Owing the dead stop would close
+  this, but it needs an owed-stop kind per record in ``kh_rel_notes``.

@@ -594,6 +594,7 @@ package kh_pkg;
   typedef struct packed {
     logic [7:0]  slot;
     logic [15:0] gen;
+    logic        dead;  // from a dead record: stops whatever message is open on the slot
   } kh_msg_ref_t;
 
   typedef struct packed {

@@ -208,7 +208,7 @@ module kh_rel_write
           avoid_path: resend_avoid_r,
           first_time: resend_first_r
       };
-  assign o_msg_stop = '{slot: 8'(o_s3_rec_idx), gen: msg_gen_r};
+  assign o_msg_stop = '{slot: 8'(o_s3_rec_idx), gen: msg_gen_r, dead: o_s3_dead};
   assign o_msg_done = '{slot: 8'(o_s3_rec_idx), gen: msg_gen_r, status: done_status_r};
   assign o_chunk_abort = '{
           index: o_s3_sta.owner.number[RTAG_INDEX_W-1:0],

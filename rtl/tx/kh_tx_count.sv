@@ -27,7 +27,9 @@ module kh_tx_count
     output logic        [NUM_W-1:0] o_house_launched,
     input  logic                    i_launch,
     input  logic        [ENT_W-1:0] i_launch_ent,
-    input  kh_msg_ref_t             i_stop,
+    // verilator lint_off UNUSEDSIGNAL
+    input  kh_msg_ref_t             i_stop,            // the dead bit is taken in kh_tx_ent
+    // verilator lint_on UNUSEDSIGNAL
     output logic                    o_stop_gen_match,
 
     output logic [NUM_ENT-1:0][15:0] o_gen,

@@ -132,7 +132,11 @@ module kh_tx_ent
   logic             event_launch;
 
   assign event_ent  = ENT_W'(i_event.entry);
-  assign stop_match = 32'(i_stop.slot) < NUM_ENT && alloc_r[ENT_W'(i_stop.slot)] && stop_gen_match;
+  // A stop from a dead kh_rel record may carry the generation of an older message, so it
+  // applies to any generation and marks the entry ECC. The record's counts are gone, and a
+  // done that kh_rel posts later would otherwise report OK.
+  assign stop_match = 32'(i_stop.slot) < NUM_ENT && alloc_r[ENT_W'(i_stop.slot)] &&
+      (stop_gen_match || (i_stop.dead && !imm_r[ENT_W'(i_stop.slot)]));
 
   kh_tx_count #(
       .NUM_MSG   (NUM_MSG),
@@ -244,7 +248,7 @@ module kh_tx_ent
             if (!stop_r[e] && !fault_r[e]) fault_first_r[e] <= 1'b1;
           end
           if (final_hit[e]) final_sent_r[e] <= 1'b1;
-          if (ecc_hit[e]) ecc_r[e] <= 1'b1;
+          if (ecc_hit[e] || (stop_hit[e] && i_stop.dead)) ecc_r[e] <= 1'b1;
         end
       end
     end

@@ -69,6 +69,7 @@ class Env:
         self.msg_done = []
         self.msg_done_at = {}  # (slot, gen) -> time the done was taken
         self.msg_stop = []
+        self.msg_stop_dead = []  # stops that carry the dead record bit
         self.depart_time = {}  # (index, gen, attempt) -> (time, expired)
         self.expire_share = 0.3
         self.chan_done = []
@@ -245,6 +246,11 @@ class Env:
         if int(dut.o_msg_stop_valid.value) and ready:
             ref = unpack(MSG_REF, int(dut.o_msg_stop.value))
             self.msg_stop.append((ref["slot"], ref["gen"]))
+            if ref["dead"]:
+                self.msg_stop_dead.append((ref["slot"], ref["gen"]))
+                self.model.check(any(rec.get("dead") for key, rec in self.model.messages.items()
+                                     if key[0] == ref["slot"]),
+                                 f"stop {ref} marked dead for a slot with no dead record")
             if self.on_stop:
                 self.on_stop(ref["slot"], ref["gen"])
         ready = int(self.rng.random() > self.backpressure and not self.hold_msg)

@@ -592,6 +592,7 @@ async def msg_ecc_dead(dut):
     assert env.totals()[1] == 2, f"ECC reports {env.reports}"
     assert not env.msg_done, env.msg_done
     assert env.msg_stop == [(slot, 1)], env.msg_stop
+    assert env.msg_stop_dead == [(slot, 1)], "the stop does not carry the dead record bit"
 
     again = []
     for _ in range(2):

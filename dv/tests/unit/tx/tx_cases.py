@@ -245,6 +245,38 @@ async def resend_and_stop(dut):
 
 
 @cocotb.test()
+async def dead_record_stop(dut):
+    """A stop that carries the dead record bit and the previous generation of the slot halts the
+    WRITE open on it and marks it ECC, so kh_rel's done with OK gives a CQ record of ECC. The same
+    stop on a free slot is dropped, and a later message ends OK."""
+    bench = await setup(dut, seed=31)
+    bench.data_ready_p = 0.3
+    ring = Ring(bench, 0)
+    ring.post(1, 40000, 0x30_0000, 0x90_0100)
+    await bench.wait(lambda: len(bench.packets) >= 3, 20000)
+    victim = bench.packets[0]
+    key = (victim.owner["slot"], victim.desc["msg_gen"])
+    bench.stop_queue.append(m.MSG_REF.pack(slot=key[0], gen=(key[1] - 1) & 0xFFFF, dead=1))
+    await bench.wait(lambda: len(bench.recs) == 1, 20000)
+    fin = [f for f in bench.finals if (f["slot"], f["gen"]) == key]
+    sent = [p for p in bench.packets if (p.owner["slot"], p.desc["msg_gen"]) == key]
+    assert len(fin) == 1 and fin[0]["count"] == len(sent) < 40, f"final {fin}, {len(sent)} sent"
+    assert bench.done_status.get(key, 0) == m.ST_OK
+    rec = bench.recs[0]
+    assert (rec["vi"], rec["opcode"], rec["status"]) == (0, 1, m.ST_ECC), f"record {rec}"
+
+    # Free slot
+    bench.stop_queue.append(m.MSG_REF.pack(slot=key[0], gen=key[1], dead=1))
+    await bench.wait(lambda: not bench.stop_queue, 200)
+    start = bench.cycle
+    await bench.wait(lambda: bench.cycle >= start + 20, 50)
+    ring.post(1, 3000, 0x20_0010, 0x80_0000)
+    await bench.wait(lambda: len(bench.recs) == 2, 20000)
+    rec = bench.recs[1]
+    assert (rec["cookie"], rec["status"]) == (ring.posted[1]["cookie"], m.ST_OK), f"record {rec}"
+
+
+@cocotb.test()
 async def resend_passes_queue(dut):
     """Resends of a READ_REQ and of a WRITE pass the new packets queued for a slow port."""
     bench = await setup(dut, seed=19)
