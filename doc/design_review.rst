@@ -670,6 +670,42 @@ independent reading of its notes.
      - An expired departure ends the packet as a cancel does, with OK after
        an ACK seen. The Reliability section says so.
      - kh_rel ``expired_after_ack``
+   * - F7
+     - An ownerless entry's index went back to the free list with its
+       decoded generation plus one. A receiver keeps a delivered mailbox
+       entry for the dedup lifetime ``L``, and an index uses several hundred
+       generations within ``L``, so a later mailbox message with a reused
+       tag could hit that entry and be ACKed without a write.
+     - medium
+     - An ownerless index is not returned to the free list, so one tag is
+       lost until reset. Its live flop is cleared, so no teardown waits for
+       it. Row 0x10 of the ECC table says so.
+     - kh_rel ``track_ecc_ownerless``, which cycles the free list three
+       times after the free. Not run on the RTL before the fix
+   * - F8
+     - A dead message record found first by a stale event of the slot's
+       previous generation. It was written with that generation, so the
+       open message's next event started the record afresh, and a stopped
+       WRITE whose later packets were never sent completed with ``OK``.
+     - medium
+     - The stop of a dead record carries a ``dead`` bit. ``kh_tx`` applies
+       it to the message open on the slot, whatever its generation, and sets
+       the entry's ECC flag, so the CQ record has status ``ECC`` whether a
+       done or the deadline ends it. The stop is dropped when the slot is
+       free. A dead stop dropped for lack of queue room still leaves the
+       case open (kh_rel note, Known issues).
+     - kh_rel ``msg_ecc_dead`` (the stop carries the bit), kh_tx
+       ``dead_record_stop``
+   * - F9
+     - Started from random initial values, the message record RAM of
+       ``kh_rel`` was written at the first clock edge in reset from flops
+       that still held power-up values, and the RAM's address assertion
+       stopped every kh_rel unit test.
+     - low
+     - ``kh_ram_ecc_1r1w`` gates both RAM enables with reset, which covers
+       every SECDED RAM and keeps random writes out of the arrays in reset.
+       ``kh_rel`` has no other RAM instance.
+     - kh_rel unit tests from random initial values
    * - T1
      - After a path loss about 20 WRITE and READ_RESP copies of one node fall
        due within 300 cycles. ``kh_rel`` allowed 8 resends out and
