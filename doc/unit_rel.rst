@@ -1336,8 +1336,10 @@ the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
 ``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (25, 24, 21
-and 1 tests, ``line_rate`` once per seed) on one build, and all pass. With
-three workers the run took about four and a half minutes.
+and 1 tests, ``line_rate`` once per seed) on one build, and all pass. The
+runner starts every run from random initial values, and the ECC tests that
+flip no bits run with the quiet ECC check. With three workers the run took
+about two and a half minutes.
 
 We checked the directed tests against broken copies of the RTL. On the RTL
 before the fenced entry was freed by the drain rule, ``teardown_drain`` sees
@@ -1492,6 +1494,13 @@ Known issues
 - A poisoned message ends once its tracking entries are free. A read chunk
   that ``kh_rx`` closes after that is counted stale, and a packet that
   ``kh_tx`` launched before it saw the stop finishes stale.
+- ``random_mix`` with ``RETRY_LIMIT`` 2 (seeds 11 and 12), or at 4 with
+  about twice the losses and NACKs, ends with the model two ACKs off the
+  tracker and, in two runs, one packet's status off. In the one case we
+  traced, the ACK of a resent copy was driven six cycles after the copy
+  left, far below ``fabric_lat`` (100), and the tracker finished the packet
+  TIMEOUT where the model took the ACK. We suspect the testbench's answer
+  delay (4 to 80 cycles) rather than the tracker, but this was not settled.
 - The stop of a dead record is dropped when the stop and done queues have
   no room, which needs ``kh_tx`` to hold back dones for a while. If the
   record was found by an event of an older generation than the open
