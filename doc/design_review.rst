@@ -620,6 +620,92 @@ independent reading of its notes.
        while a resend is out. The teardown stays busy until then. The
        Teardown section of the specification says so.
      - kh_rel ``teardown_drain``, which fails on the RTL before the fix
+   * - F2
+     - The static word of an entry and its owner copy both uncorrectable. The
+       decoded copy was used as it stood, so the ECC failure could complete
+       a wrong channel or message, the real owner waited forever, and the
+       free could count against a wrong VI, so that a teardown of the right
+       one never ended.
+     - medium
+     - The entry is ownerless: fenced, drained as an ``ECC`` failure, and
+       freed with nothing posted and no count touched. A flag set at the
+       read makes every teardown until reset wait for the entries live at
+       its start. The owner ends the operation by its own deadline.
+     - kh_rel ``track_ecc_ownerless``, which sees a completion on the RTL
+       before the fix
+   * - F3
+     - A message record and its generation copy both uncorrectable. The
+       record was rebuilt with the decoded generation and, once no live
+       entry was seen, posted a done with ``ECC`` for that generation.
+     - medium
+     - The record is dead: it takes the generation of the event that read
+       it, posts a stop but never a done, drops its owed notices and poison
+       walk, and only a newer generation starts it afresh.
+     - kh_rel ``msg_ecc_dead``, which sees a done for a garbage generation on
+       the RTL before the fix
+   * - F4
+     - NACK STALE: the protocol model finished the packet with a STALE
+       status, which the specification does not have, and ``kh_rel``
+       finished it with OK.
+     - low
+     - The specification decides for OK (the packet is finished, and there
+       is no STALE status). The model now finishes it with OK, and its OK
+       check for a READ_RESP allows a read closed by a reset of the
+       initiator.
+     - ``make model`` (``proto_read``), kh_rel ``nack_stale_ok``
+   * - F5
+     - The large build failed setup by 18.5 ps from the registered launch
+       index through the allocation wait at issue into the ``live`` lookup.
+     - medium
+     - The entry flops are looked up in stage 1 from the registered index,
+       with the allocation and first departure of the issue cycle masked.
+     - unit tests with ``a_stage1_live_lookup`` and
+       ``a_stage1_entry_lookup``. Not synthesized again
+   * - F6
+     - A mailbox packet whose late ACK of its first copy is remembered in
+       RESEND, after which its resend is stopped at the retry stop. The
+       expired departure ended the packet TIMEOUT, though the ACK proved
+       delivery and a cancel in the same place gives OK.
+     - medium
+     - An expired departure ends the packet as a cancel does, with OK after
+       an ACK seen. The Reliability section says so.
+     - kh_rel ``expired_after_ack``
+   * - F7
+     - An ownerless entry's index went back to the free list with its
+       decoded generation plus one. A receiver keeps a delivered mailbox
+       entry for the dedup lifetime ``L``, and an index uses several hundred
+       generations within ``L``, so a later mailbox message with a reused
+       tag could hit that entry and be ACKed without a write.
+     - medium
+     - An ownerless index is not returned to the free list, so one tag is
+       lost until reset. Its live flop is cleared, so no teardown waits for
+       it. Row 0x10 of the ECC table says so.
+     - kh_rel ``track_ecc_ownerless``, which cycles the free list three
+       times after the free. Not run on the RTL before the fix
+   * - F8
+     - A dead message record found first by a stale event of the slot's
+       previous generation. It was written with that generation, so the
+       open message's next event started the record afresh, and a stopped
+       WRITE whose later packets were never sent completed with ``OK``.
+     - medium
+     - The stop of a dead record carries a ``dead`` bit. ``kh_tx`` applies
+       it to the message open on the slot, whatever its generation, and sets
+       the entry's ECC flag, so the CQ record has status ``ECC`` whether a
+       done or the deadline ends it. The stop is dropped when the slot is
+       free. A dead stop dropped for lack of queue room still leaves the
+       case open (kh_rel note, Known issues).
+     - kh_rel ``msg_ecc_dead`` (the stop carries the bit), kh_tx
+       ``dead_record_stop``
+   * - F9
+     - Started from random initial values, the message record RAM of
+       ``kh_rel`` was written at the first clock edge in reset from flops
+       that still held power-up values, and the RAM's address assertion
+       stopped every kh_rel unit test.
+     - low
+     - ``kh_ram_ecc_1r1w`` gates both RAM enables with reset, which covers
+       every SECDED RAM and keeps random writes out of the arrays in reset.
+       ``kh_rel`` has no other RAM instance.
+     - kh_rel unit tests from random initial values
    * - T1
      - After a path loss about 20 WRITE and READ_RESP copies of one node fall
        due within 300 cycles. ``kh_rel`` allowed 8 resends out and

@@ -1402,7 +1402,8 @@ cover may read as zero.
        packet is not retransmitted, its answers are stale, and it is freed
        no earlier than ``D`` after the later of the failure and its last
        copy's departure, with no completion, message result, stop or chunk
-       abort. Its owner ends the operation by its own deadline. Every later
+       abort. Its tag is not reused, so one tag is lost until reset. Its
+       owner ends the operation by its own deadline. Every later
        teardown, until reset, stays busy until every packet tracked at its
        start has finished
    * - ``0x11``
@@ -1425,9 +1426,13 @@ cover may read as zero.
      - the message ends once with ``ECC`` after its last tracked packet is
        freed. Its stop may come first. When the record's generation copy is
        lost too, the record takes the generation of the event that read it
-       and posts a stop for it but no done. Later events of that or an older
-       generation are stale, a newer generation starts the record afresh,
-       and the owner ends the message by its own deadline
+       and posts a stop for it but no done. That stop is marked dead and
+       applies to the message open on the slot, whatever its generation,
+       which then completes with ``ECC`` and a zero cookie, descriptor index
+       and length, whether a done or the owner's deadline ends it. A dead
+       stop that finds the slot free is dropped. Later events of the dead
+       record's generation or an older one are stale, and a newer generation
+       starts the record afresh
    * - ``0x15``
      - per-VI launched and freed counts
      - VI

@@ -776,11 +776,21 @@ until the index is allocated again, and only the first read is reported
 - it fails as any lost tracking word does, so it drains as an ``ECC``
   failure, no earlier than ``DRAIN`` after the later of the read and its
   last departure, and is held while a resend of it is out,
-- at the end of the drain it is freed and posts nothing: no channel
-  completion, no message unit, error or stop, no chunk abort, no served-job
-  done and no ``PKT_FAILED`` record,
-- the freed index carries the decoded generation plus one. Any value is safe
-  there, because no copy or answer of the entry is left once it has drained.
+- at the end of the drain its live flop is cleared and it posts nothing: no
+  channel completion, no message unit, error or stop, no chunk abort, no
+  served-job done and no ``PKT_FAILED`` record,
+- its index is not returned to the free list, so one tag is lost until reset
+  (``o_free_reuse`` of ``kh_rel_pipe`` is low for that free).
+
+We keep the index out of the free list because its generation is gone. The
+sender has no copy or answer of the entry left after the drain, but a
+receiver keeps a delivered mailbox entry for the dedup lifetime ``L``, which
+is far longer than ``DRAIN``. An index comes round several hundred times
+within ``L`` under mailbox load, so any guessed generation may match such an
+entry, and a new message with that tag would be ACKed without a write.
+Holding the index for ``L`` after its last copy would also work, but it needs
+a timer per held index for a double error. Teardowns do not wait for the lost
+index, because its live flop is clear.
 
 The entry's VI is unknown too, so its free does not touch the per-VI counts
 and the launched count of its VI stays one ahead for good. Detection sets a
@@ -797,22 +807,31 @@ Dead message records
 A record read with both the record and its generation copy uncorrectable is
 dead. An event that uses it (any event but an owed notice) writes it back
 with the event's message generation, ``done`` and ``stop_sent`` set, first
-error ``ECC`` and the poisoned bit, and posts a stop for that generation, or
-drops the stop when the stop queue has no room. The write clears the record's
+error ``ECC`` and the poisoned bit, and posts a stop for that generation with
+the ``dead`` bit of ``kh_msg_ref_t`` set, or drops the stop when the stop
+queue has no room. The write clears the record's
 owed notices and its poison walk, so the done flag in the record is never
 posted. From then on every event of that generation or an older one is stale,
 and a newer generation starts the record afresh as for any record. An owed
 notice that finds the record dead posts nothing and writes nothing, and the
 next event that uses the record writes it.
 
-Nothing of the message is posted, and ``kh_tx`` ends it by its own deadline.
-No other message can be completed, because no done comes from a dead
-record. If the event that finds the record dead carries an older generation
-than the open message (a stale chunk completion, say), the open message's
-events start the record afresh and count only the units that finish after
-the loss, so their done can never come before all of them have finished.
-A first error recorded before the loss is lost with it in that case. The mailbox TIMEOUT rule does not apply to
-``ECC``. A static word
+``kh_tx`` applies a stop with ``dead`` set to whatever message is open on
+the slot, of any generation, and sets that entry's ECC flag. The message
+then stops, and its CQ record has status ``ECC`` (with the zero cookie,
+descriptor index and length of a lost table word) whether a done or the
+owner's deadline ends it. A stop that finds the slot free is dropped.
+
+The dead bit is needed because the event that finds the record dead can
+carry an older generation than the open message (a pop of a READ_REQ entry
+that outlived its message, say). The open message's later events then start
+the record afresh, with no counts and no error, and could complete it with
+``OK`` after its first error was lost (a stopped WRITE whose last packets
+were never sent). The ECC flag turns that done into ``ECC``. No other
+message can be completed by a dead record, because it posts no done. The
+stop reaches ``kh_tx`` before any done of the restarted record, since the
+restart needs a later event and ``kh_tx`` takes stops on every cycle. The
+mailbox TIMEOUT rule does not apply to ``ECC``. A static word
 stays bad until the entry is allocated again, so later reads take the copy
 (counted as corrected reads of the copy) and report nothing new, because the
 dynamic word already shows DRAIN with ``ECC``.
@@ -987,7 +1006,9 @@ or the chunk close may have stopped the message.
      - 900 packetizer packets, 30% mailbox, with ACKs, losses, NACKs of every
        code, duplicate ACKs, late ACKs after a retransmission, wrong
        generation and incarnation, NACKs of older attempts, cancels and
-       mailbox expiry
+       mailbox expiry. ``RETRY_LIMIT`` is 3, so that some packets fail at the
+       limit (with the resend cap at 24 the default of 4 no longer runs out
+       on this mix)
    * - ``time_wrap``
      - the same traffic with the cycle counter crossing 2^32
    * - ``backoff_and_limit``
@@ -1248,7 +1269,8 @@ tests check that at least the expected reads were counted as corrected.
        stale, both entries freed no earlier than ``DRAIN`` after the read
        with no channel completion, message done or stop. A teardown of the
        channel packet's VI then ends once the entries live at its start
-       are freed
+       are freed. Packet traffic then cycles the free list three times, and
+       neither index is offered again
    * - ``track_ecc_resend``
      - a static word lost while the entry's resend has not left, found by a
        late ACK, and a dynamic word lost while a resend waits 300 cycles.
@@ -1277,9 +1299,10 @@ tests check that at least the expected reads were counted as corrected.
    * - ``msg_ecc_dead``
      - two flipped bits in an open message's record and two in its
        generation copy, after its final count. One report with
-       ``ECC_RAM_REL_MSG`` and two uncorrectable reads, one stop, no done,
-       and all four packets stale. The slot then completes a new generation
-       with OK
+       ``ECC_RAM_REL_MSG`` and two uncorrectable reads, one stop with the
+       dead bit, no done, and all four packets stale. The slot then completes
+       a new generation with OK. Every other stop of every test is checked
+       to carry the dead bit only for a slot with a dead record
    * - ``depart_path_ecc_single``
      - one flipped bit in the departure word and in the path word of two lost
        copies. Both resends are on time and avoid the right path
@@ -1313,8 +1336,10 @@ the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
 ``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (25, 24, 21
-and 1 tests, ``line_rate`` once per seed) on one build, and all pass. With
-three workers the run took about four and a half minutes.
+and 1 tests, ``line_rate`` once per seed) on one build, and all pass. The
+runner starts every run from random initial values, and the ECC tests that
+flip no bits run with the quiet ECC check. With three workers the run took
+about two and a half minutes.
 
 We checked the directed tests against broken copies of the RTL. On the RTL
 before the fenced entry was freed by the drain rule, ``teardown_drain`` sees
@@ -1469,7 +1494,16 @@ Known issues
 - A poisoned message ends once its tracking entries are free. A read chunk
   that ``kh_rx`` closes after that is counted stale, and a packet that
   ``kh_tx`` launched before it saw the stop finishes stale.
-- A record found dead by an event of an older generation than the open
-  message loses the message's first error if that came before the loss (see
-  Dead message records). The message then ends by the owner's deadline
-  or, if every unit finishes after the loss, with OK.
+- ``random_mix`` with ``RETRY_LIMIT`` 2 (seeds 11 and 12), or at 4 with
+  about twice the losses and NACKs, ends with the model two ACKs off the
+  tracker and, in two runs, one packet's status off. In the one case we
+  traced, the ACK of a resent copy was driven six cycles after the copy
+  left, far below ``fabric_lat`` (100), and the tracker finished the packet
+  TIMEOUT where the model took the ACK. We suspect the testbench's answer
+  delay (4 to 80 cycles) rather than the tracker, but this was not settled.
+- The stop of a dead record is dropped when the stop and done queues have
+  no room, which needs ``kh_tx`` to hold back dones for a while. If the
+  record was found by an event of an older generation than the open
+  message, that message can then still complete with ``OK`` after losing its
+  first error (see Dead message records). Owing the dead stop would close
+  this, but it needs an owed-stop kind per record in ``kh_rel_notes``.

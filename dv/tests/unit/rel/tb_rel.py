@@ -69,6 +69,7 @@ class Env:
         self.msg_done = []
         self.msg_done_at = {}  # (slot, gen) -> time the done was taken
         self.msg_stop = []
+        self.msg_stop_dead = []  # stops that carry the dead record bit
         self.depart_time = {}  # (index, gen, attempt) -> (time, expired)
         self.expire_share = 0.3
         self.chan_done = []
@@ -198,6 +199,10 @@ class Env:
         self.longest_hold = max(self.longest_hold, self.hold_run)
         if int(dut.o_msg_stop_valid.value):
             self.observe_stop(unpack(MSG_REF, int(dut.o_msg_stop.value)))
+        # An ownerless entry is freed without an offer, so its free is taken from the pipeline
+        pipe = dut.u_pipe
+        if int(pipe.o_free_valid.value) and not int(pipe.o_free_reuse.value):
+            self.observe_lost(int(pipe.o_free.value) >> 16)
         # Tag offers: a new offer proves the index was freed
         for port in ("pkt", "tx"):
             valid = int(getattr(dut, f"o_{port}_tag_valid").value)
@@ -241,6 +246,11 @@ class Env:
         if int(dut.o_msg_stop_valid.value) and ready:
             ref = unpack(MSG_REF, int(dut.o_msg_stop.value))
             self.msg_stop.append((ref["slot"], ref["gen"]))
+            if ref["dead"]:
+                self.msg_stop_dead.append((ref["slot"], ref["gen"]))
+                self.model.check(any(rec.get("dead") for key, rec in self.model.messages.items()
+                                     if key[0] == ref["slot"]),
+                                 f"stop {ref} marked dead for a slot with no dead record")
             if self.on_stop:
                 self.on_stop(ref["slot"], ref["gen"])
         ready = int(self.rng.random() > self.backpressure and not self.hold_msg)
@@ -271,13 +281,24 @@ class Env:
         model = self.model
         self.offers_seen.add(index)
         entry = model.live.get(index)
-        if entry is not None and (entry.ownerless or ((entry.gen + 1) & 0xFFFF) == gen):
+        if entry is not None and ((entry.gen + 1) & 0xFFFF) == gen:
             model.check(entry.kind != OWN_PKT or entry.fenced,
                         f"packetizer entry {index} freed with no chan_done")
             freed = model.complete(index, None, self.now(), None)
             if freed is not None and self.on_free:
                 self.on_free(freed)
         model.offer(index, gen)
+
+    def observe_lost(self, index):
+        model = self.model
+        entry = model.live.get(index)
+        model.check(entry is not None and entry.ownerless,
+                    f"index {index} kept out of the free list but not ownerless")
+        if entry is None:
+            return
+        freed = model.complete(index, None, self.now(), None)
+        if freed is not None and self.on_free:
+            self.on_free(freed)
 
     def observe_abort(self, abort):
         """An abort names a READ_REQ entry of its message that has failed or is failing."""
@@ -497,7 +518,7 @@ class Env:
         assert not model.errors, "\n".join(model.errors[:20])
 
     async def collect_all_tags(self):
-        """Take every free tag: each index must come back exactly once."""
+        """Take every free tag: each index but the lost ones must come back exactly once."""
         got = set()
         taken = []
 
@@ -508,14 +529,15 @@ class Env:
                 taken.append(index)
             return cb
 
-        for _ in range(NUM_TRACK):
+        want = set(range(NUM_TRACK)) - self.model.lost_indices
+        for _ in range(len(want)):
             self.tag_want["pkt"].append(take("pkt"))
-        await self.run_until(lambda: len(got) >= NUM_TRACK - 1, 4000)
+        await self.run_until(lambda: len(got) >= len(want) - 1, 4000)
         self.tag_want["pkt"].clear()
         self.tag_want["tx"].append(take("tx"))
-        await self.run_until(lambda: len(got) >= NUM_TRACK, 200)
+        await self.run_until(lambda: len(got) >= len(want), 200)
         self.tag_want["tx"].clear()
-        assert got == set(range(NUM_TRACK)), f"missing indices {set(range(NUM_TRACK)) - got}"
+        assert got == want, f"missing indices {want - got}, extra {got - want}"
 
 
 # PACKETIZER TRAFFIC
@@ -557,8 +579,10 @@ async def pkt_traffic(env, count, mbx_share=0.3, vis=range(NUM_VI)):
 
 @cocotb.test()
 async def random_mix(dut):
-    """Random answers, losses, NACKs, duplicates and late ACKs on packetizer traffic."""
-    env = Env(dut, seed=11)
+    """Random answers, losses, NACKs, duplicates and late ACKs on packetizer traffic, with three
+    tries per packet so that some packets fail at the retry limit."""
+    # With the resend cap at 24 the default four tries no longer run out on this mix
+    env = Env(dut, seed=11, cfg={"retry_limit": 3})
     await env.start()
     await pkt_traffic(env, 900)
     await env.run(2000)
