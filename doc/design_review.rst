@@ -887,56 +887,6 @@ independent reading of its notes.
      - low
      - The queue holds 24.
      - no test, since ``kh_rel`` lets out 8 in this tree
-   * - F2
-     - The static word of an entry and its owner copy both uncorrectable. The
-       decoded copy was used as it stood, so the ECC failure could complete
-       a wrong channel or message, the real owner waited forever, and the
-       free could count against a wrong VI, so that a teardown of the right
-       one never ended.
-     - medium
-     - The entry is ownerless: fenced, drained as an ``ECC`` failure, and
-       freed with nothing posted and no count touched. A flag set at the
-       read makes every teardown until reset wait for the entries live at
-       its start. The owner ends the operation by its own deadline.
-     - kh_rel ``track_ecc_ownerless``, which sees a completion on the RTL
-       before the fix
-   * - F3
-     - A message record and its generation copy both uncorrectable. The
-       record was rebuilt with the decoded generation and, once no live
-       entry was seen, posted a done with ``ECC`` for that generation.
-     - medium
-     - The record is dead: it takes the generation of the event that read
-       it, posts a stop but never a done, drops its owed notices and poison
-       walk, and only a newer generation starts it afresh.
-     - kh_rel ``msg_ecc_dead``, which sees a done for a garbage generation on
-       the RTL before the fix
-   * - F4
-     - NACK STALE: the protocol model finished the packet with a STALE
-       status, which the specification does not have, and ``kh_rel``
-       finished it with OK.
-     - low
-     - The specification decides for OK (the packet is finished, and there
-       is no STALE status). The model now finishes it with OK, and its OK
-       check for a READ_RESP allows a read closed by a reset of the
-       initiator.
-     - ``make model`` (``proto_read``), kh_rel ``nack_stale_ok``
-   * - F5
-     - The large build failed setup by 18.5 ps from the registered launch
-       index through the allocation wait at issue into the ``live`` lookup.
-     - medium
-     - The entry flops are looked up in stage 1 from the registered index,
-       with the allocation and first departure of the issue cycle masked.
-     - unit tests with ``a_stage1_live_lookup`` and
-       ``a_stage1_entry_lookup``. Not synthesized again
-   * - F6
-     - A mailbox packet whose late ACK of its first copy is remembered in
-       RESEND, after which its resend is stopped at the retry stop. The
-       expired departure ended the packet TIMEOUT, though the ACK proved
-       delivery and a cancel in the same place gives OK.
-     - medium
-     - An expired departure ends the packet as a cancel does, with OK after
-       an ACK seen. The Reliability section says so.
-     - kh_rel ``expired_after_ack``
    * - E15
      - After the deadline has ended a WRITE whose message record and
        generation copy were lost, a later background WRITE of the same node

@@ -13,15 +13,8 @@ from test_recovery import KnownFailure, run_case  # noqa: E402
 RESEND_LATE = "resend late"
 
 
-# Known failure from random initial state: the kh_rel message record RAM is
-# written out of range at the first clock edge in reset, so the run stops at time 0
-REL_RAM_IN_RESET = pytest.mark.xfail(
-    strict=True,
-    reason="the kh_rel message record RAM is written out of range at the first clock edge in reset",
-)
-
 TESTS = [
-    pytest.param("test_mailbox_hold_drop", marks=REL_RAM_IN_RESET),
+    "test_mailbox_hold_drop",
     "test_b_hold_ack_burst",
     pytest.param(
         "test_b_hold_reads_both_ways",

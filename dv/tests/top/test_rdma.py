@@ -19,25 +19,18 @@ sys.path.insert(0, str(HERE))
 from test_recovery import KnownFailure, failure_text  # noqa: E402
 
 
-# Known failure from random initial state: the kh_rel message record RAM is
-# written out of range at the first clock edge in reset, so the run stops at time 0
-REL_RAM_IN_RESET = pytest.mark.xfail(
-    strict=True,
-    reason="the kh_rel message record RAM is written out of range at the first clock edge in reset",
-)
-
 TESTS = [
     "test_write_sizes",
     "test_read_sizes",
     "test_both_ways_many_vis",
-    pytest.param("test_one_mib", marks=REL_RAM_IN_RESET),
+    "test_one_mib",
     "test_overlap",
-    pytest.param("test_zero_and_bad", marks=REL_RAM_IN_RESET),
+    "test_zero_and_bad",
     "test_cq_wrap",
-    pytest.param("test_remote_fault_transient", marks=REL_RAM_IN_RESET),
+    "test_remote_fault_transient",
     "test_remote_fault_permanent",
     "test_pdid_mismatch",
-    pytest.param("test_read_owner_disabled", marks=REL_RAM_IN_RESET),
+    "test_read_owner_disabled",
 ]
 
 

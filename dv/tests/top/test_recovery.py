@@ -19,13 +19,6 @@ class KnownFailure(AssertionError):
     """A test failed with exactly the message of a design failure already reported."""
 
 
-# Known failure from random initial state: the kh_rel message record RAM is
-# written out of range at the first clock edge in reset, so the run stops at time 0
-REL_RAM_IN_RESET = pytest.mark.xfail(
-    strict=True,
-    reason="the kh_rel message record RAM is written out of range at the first clock edge in reset",
-)
-
 TESTS = [
     "test_recovery",
     "test_recovery_sustained",
@@ -34,7 +27,7 @@ TESTS = [
     "test_prot_with_siblings",
     "test_path_fails_loaded",
     "test_mailbox_retry_stop",
-    pytest.param("test_prot_stops_message", marks=REL_RAM_IN_RESET),
+    "test_prot_stops_message",
 ]
 
 

@@ -52,11 +52,6 @@ def test_rel():
     run_module("tb_rel")
 
 
-@pytest.mark.xfail(
-    strict=True,
-    reason="the message record RAM is written out of range at the first clock edge in reset from random initial"
-    " values, so the run stops at time 0",
-)
 def test_rel_cases():
     run_module("tb_rel_cases")
 
