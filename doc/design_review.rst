@@ -657,10 +657,14 @@ bound in the Reliability section of the interface specification.
        of which the 16 payload beats ahead of the CRC in the head are about
        17 cycles.
      - low
-     - None in this release. The bound should count the copy's own flits
-       after its source read, or the request slack should be raised.
+     - The restated bound in the Reliability section counts the copy's own
+       store and forward after its source read, one cycle for each of its
+       flits (17 for a 1 KiB WRITE or READ_RESP), because ``kh_fmt`` must
+       hold a whole packet for its CRC before the head leaves. The same
+       paragraph keeps the resent copies due ahead of T2. The fabric
+       model's resend check adds the copy's flits to its bound.
      - top-level ``test_recovery_sustained`` (161 resends, 1 late by 5
-       cycles), kept as a strict expected failure
+       cycles before the change)
    * - T5
      - With the resend cap at 24, departures wait longer behind answers in
        ``kh_rel``. An ACK of the first copy of a mailbox packet then issues

@@ -1050,16 +1050,19 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   copy left. After NACK FAULT, FULL or BUSY it is sent again after
   ``BACKOFF_BASE * 2^n`` cycles, where n is the number of such NACKs before
   this one, capped at ``BACKOFF_MAX``. A retransmission leaves no earlier than
-  these times. Its resend is normally requested within 64 cycles after them,
-  and a WRITE or READ_RESP copy then reads its payload from memory again, so
-  it leaves one source read later. While answers arrive on every cycle, the
+  these times. Its resend is normally requested within 64 cycles after them.
+  A WRITE or READ_RESP copy then reads its payload from memory again and is
+  held whole for its CRC before its head flit leaves (Packet format), so it
+  leaves one source read and one cycle for each of its own flits later (17
+  cycles for a 1 KiB payload). While answers arrive on every cycle, the
   timers get one issue slot in 16, and a resend can come up to 18 cycles
   later for each packet due in the same 32 cycles. A resend is not queued
   behind the new packets that wait inside the NIC, so apart from that source
-  read its copy waits only for credits, for answers on VC1, for at most 64
-  flits of its VC that were staged for the fabric port before it, and for the
-  copies of other resends of its VC that fell due before it or less than 32
-  cycles after it, one cycle for each of their flits.
+  read and its own flits its copy waits only for credits, for answers on
+  VC1, for at most 64 flits of its VC that were staged for the fabric port
+  before it, and for the copies of other resends of its VC that fell due
+  before it or less than 32 cycles after it, one cycle for each of their
+  flits.
 - When a packet's attempts reach ``RETRY_LIMIT``, the packet fails with
   ``TIMEOUT`` or with the code of its last NACK. NACK PROT fails it at once.
 - A mailbox packet also fails with ``TIMEOUT``, without a further copy, once

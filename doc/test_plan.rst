@@ -74,19 +74,24 @@ The copy fails the test when it leaves before its due time. Its bound is the
 due time plus 64 cycles, plus 18 cycles for each other packet of the node
 whose timeout or backoff fell due within 31 cycles of it without an ACK, plus
 for a WRITE or READ_RESP the longest memory read of the node that started
-after the due time and ended before the copy left (AR to the last R beat).
+after the due time and ended before the copy left (AR to the last R beat) and
+one cycle for each flit of the copy, which is held whole for its CRC.
 The tests that damage a timer link add the ``4096 + 4 * NUM_TRACK`` cycles of
 the ECC table for the entries involved.
 
 Beyond this bound the specification lets a resend wait only for credits,
-for answers on VC1 and for at most 64 flits of its VC staged ahead of it, and
-never behind new packets. From the due time to the departure we therefore
-add:
+for answers on VC1, for at most 64 flits of its VC staged ahead of it and for
+the copies of other resends of its VC due before it, and never behind new
+packets. From the due time to the departure we therefore add:
 
 - every cycle in which the port sent an ACK or NACK,
 - every cycle in which the copy's VC held fewer credits than the next packet
   to start on it needs, outside a packet already started there,
-- at most 64 cycles in which the port sent another flit of the copy's VC.
+- every cycle in which the port sent a flit of another resent copy of the
+  copy's VC whose earliest due time is at most 31 cycles after the copy's
+  latest due time,
+- at most 64 of the other cycles in which the port sent a flit of the copy's
+  VC.
 
 Flits of the other VC that are not answers (READ_RESP and READ_ERR for a VC0
 copy, VC0 packets for a READ_RESP) add nothing. A copy that leaves later than

@@ -697,6 +697,7 @@ class Resend:
     bound: int  # latest allowed departure on an idle port
     others: int  # other packets due in the same 32 cycles
     source_read: int
+    own_flits: int  # store and forward after the source read
     wait: int  # cycles the specification lets credits, answers and staged flits add
     previous: object = None  # the copy before
     verdict: str = "ok"  # ok, early, late, undecided
@@ -714,8 +715,8 @@ class ResendCheck:
 
     A copy must leave no earlier than its due time. On an idle port it leaves
     no later than the due time plus the request slack, 18 cycles for each
-    other packet due in the same 32 cycles, and one source read for a WRITE or
-    READ_RESP. Beyond that it may wait only for credits, for answers sent on
+    other packet due in the same 32 cycles, and for a WRITE or READ_RESP one
+    source read and one cycle for each of its own flits. Beyond that it may wait only for credits, for answers sent on
     VC1 and for at most 64 flits of its own VC staged ahead of it, so a copy
     later than the sum fails. Flits of other resent copies of its VC that fell
     due before it, or less than 32 cycles after it, also count in full. A copy
@@ -821,13 +822,17 @@ class ResendCheck:
         others = self._others_due(port, key, due_low - DUE_WINDOW + 1, due_high + DUE_WINDOW - 1)
         read = self._source_read(port, due_low, depart) if copy.opcode in SOURCE_READ else None
         source = read[1] - read[0] if read else 0
+        # The whole copy is held for its CRC before the head leaves
+        own = packet_flit_count(copy.head) if copy.opcode in SOURCE_READ else 0
         extra = sum(
             a[4] for a in self.allowances if a[0] == port and a[1] == key[3] and a[2] <= due_high and a[3] >= due_low
         )
-        bound = due_high + REQUEST_SLACK + PER_DUE * others + source + extra
+        bound = due_high + REQUEST_SLACK + PER_DUE * others + source + own + extra
         self.due_of[copy.seq] = due_low
         wait, usage = self._port_wait(port, copy, due_low, depart, due_high + DUE_WINDOW - 1)
-        record = Resend(port, copy.head, depart, kind, due_low, bound, others, source, wait, last, read=read, usage=usage)
+        record = Resend(
+            port, copy.head, depart, kind, due_low, bound, others, source, own, wait, last, read=read, usage=usage
+        )
         self.seen.append(record)
 
         skipped = copy.head["tag_attempt"] - attempt - 1
@@ -959,8 +964,9 @@ class ResendCheck:
         return (
             f"left at {record.depart}, {record.depart - record.bound} cycles after its idle bound {record.bound}"
             f" = due {record.due} ({record.kind}) + {REQUEST_SLACK} + {PER_DUE} x {record.others} others due"
-            f" + source read {record.source_read}{read}, allowed {record.wait} more for credits, answers and"
-            f" staged flits; port cycles from due to departure: {usage}; last copy left at {record.previous.head_cycle}"
+            f" + source read {record.source_read}{read} + own flits {record.own_flits}, allowed {record.wait} more"
+            f" for credits, answers and staged flits; port cycles from due to departure: {usage};"
+            f" last copy left at {record.previous.head_cycle}"
         )
 
     def _fail(self, record, text):
