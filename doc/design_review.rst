@@ -663,8 +663,8 @@ bound in the Reliability section of the interface specification.
        hold a whole packet for its CRC before the head leaves. The same
        paragraph keeps the resent copies due ahead of T2. The fabric
        model's resend check adds the copy's flits to its bound.
-     - top-level ``test_recovery_sustained`` (161 resends, 1 late by 5
-       cycles before the change)
+     - top-level ``test_recovery_sustained`` (161 resends, none late, 1
+       late by 5 cycles before the change)
    * - T5
      - With the resend cap at 24, departures wait longer behind answers in
        ``kh_rel``. An ACK of the first copy of a mailbox packet then issues

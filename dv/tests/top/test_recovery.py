@@ -19,18 +19,12 @@ class KnownFailure(AssertionError):
     """A test failed with exactly the message of a design failure already reported."""
 
 
-# One WRITE resend of node 0, due on a backoff, leaves on an idle port 26
-# cycles after the last beat of its source read and 5 cycles past the bound,
-# whose 64 cycles of request slack must also hold the NIC's own latency before
-# and after the read. The goodput checks run before the resend check
+# The goodput checks run before the resend check
 RESEND_LATE = "resend late"
-RESEND_REASON = "a WRITE resend on an idle port leaves past the resend bound by the NIC's latency around its source read"
 
 TESTS = [
     "test_recovery",
-    pytest.param(
-        "test_recovery_sustained", marks=pytest.mark.xfail(raises=KnownFailure, strict=True, reason=RESEND_REASON)
-    ),
+    "test_recovery_sustained",
     "test_late_ack_duplicate",
     "test_fault_mid_packet",
     "test_prot_with_siblings",
