@@ -74,7 +74,8 @@ The copy fails the test when it leaves before its due time. Its bound is the
 due time plus 64 cycles, plus 18 cycles for each other packet of the node
 whose timeout or backoff fell due within 31 cycles of it without an ACK, plus
 for a WRITE or READ_RESP the longest memory read of the node that started
-after the due time and ended before the copy left (AR to the last R beat).
+after the due time and ended before the copy left (AR to the last R beat) and
+one cycle for each flit of the copy, which is held whole for its CRC.
 The tests that damage a timer link add the ``4096 + 4 * NUM_TRACK`` cycles of
 the ECC table for the entries involved.
 
