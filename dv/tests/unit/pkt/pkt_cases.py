@@ -544,7 +544,7 @@ class Tb:
     def check_packet(self, desc, beats, expected_fields, expected_beats):
         for name, value in expected_fields.items():
             assert desc[name] == value, f"{name}: {desc[name]:#x} expected {value:#x}"
-        care = self.model.chan[(desc["owner_slot"], desc["owner_number"])].care or [MASK512] * len(beats)
+        care = self.model.chan[(desc["owner_slot"], desc["owner_number"] & 3)].care or [MASK512] * len(beats)
         assert len(beats) == len(expected_beats), "payload beat count differs"
         seen = [beat & mask for beat, mask in zip(beats, care)]
         assert seen == [beat & mask for beat, mask in zip(expected_beats, care)], "payload beats differ"
