@@ -896,7 +896,8 @@ independent reading of its notes.
        generation copy were lost, a later background WRITE of the same node
        got no completion within 60,000 cycles at the top level.
      - high
-     - None yet. The cause is not confirmed. A slot reused while ``kh_rel``
-       still holds the dead record is the likely one, which the ``kh_rel``
-       handling of a dead record decides.
-     - ``test_ecc_double_copies``, an expected failure
+     - The stop of a dead record carries a dead bit, and ``kh_tx`` applies
+       it to the message open on the slot with status ``ECC`` (row F8). The
+       background WRITE then completes.
+     - ``test_ecc_double_copies``, still an expected failure on one
+       ``LOG_OVERFLOW`` count that the model does not expect

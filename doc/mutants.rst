@@ -25,8 +25,9 @@ Method
   once its unit's own tests pass (column ``in_ci``).
 - ``make mutants`` runs every enabled row in parallel. A row is killed when
   its test fails, including a failure on the testbench's cycle watchdog. A
-  wall-clock time-out or a build error is never counted as a kill, and makes
-  the run fail.
+  row gets 20 minutes of wall-clock time, since up to eight rows share the
+  machine and a kh_rel row builds four testbenches. A wall-clock time-out or
+  a build error is never counted as a kill, and makes the run fail.
 
 The table has 30 rows over the eleven units, 15 in control logic and 15 in
 data logic.

@@ -22,7 +22,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
 TOTAL = 30
 SEED = "khabarovsk-nic-mutants"
-TIME_LIMIT = 600
+TIME_LIMIT = 1200  # seconds a row may take, with eight rows sharing the machine
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "in_ci"]
 
 # Fault operators, tried in this order on a drawn line

@@ -54,7 +54,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM MACROS
 # The sizes that the RAM wrappers pick in either build. Both builds use only
-# fakeregfile tiles (330 in the large build, 119 in the small one).
+# fakeregfile tiles, counted in the synthesis notes.
 KH_MACROS = \
   fakeregfile_128x64 \
   fakeregfile_32x46 \

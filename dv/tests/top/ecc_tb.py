@@ -1544,12 +1544,14 @@ async def rel_owner_both(bench, vi=18, k=0):
 
 async def rel_message_both(bench, vi=19, k=0):
     """Two bits in a message record and two in its generation copy, for a 4 KiB WRITE whose ACKs are held.
-    The WRITE must end once with ECC, at its deadline in kh_tx."""
+    The WRITE must end once with ECC, at its deadline in kh_tx, and its record carries a zero cookie, index and
+    length, as the ECC table gives for a record lost with its generation copy."""
     async with Injection(bench, k, REL_MSG_GEN, 2) as inj:
         record = bench.array(k, REL_MSG)
         op = bench.post_pair(k, vi, vi, DESC_WRITE, 1 << 12, bench.rng)
         packets = (op.remote_va + op.length - 1) // 1024 - op.remote_va // 1024 + 1
         bench.model.expect_status(op, R.ST_ECC)
+        bench.model.expect_fields(op, cookie=0, index=0, length=0, opcode=None)
         with FirstCopies(bench, k, vi, "hold") as first:
             await bench.ring(k, vi)
             await first.sent(packets)

@@ -7,8 +7,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from test_recovery import KnownFailure, run_case  # noqa: E402
 
-# The known failure of test_ecc_double_copies: background traffic of the node whose message record was lost
-DOUBLE_COPIES = ("ops not done by cycle",)
+# The known failure of test_ecc_double_copies, by its end-check message
+DOUBLE_COPIES = ("LOG_OVERFLOW",)
 
 TESTS = [
     pytest.param("test_ecc_single"),
@@ -30,13 +30,13 @@ TESTS = [
         marks=pytest.mark.xfail(
             raises=KnownFailure,
             strict=True,
-            reason="the three double losses end at their deadlines, but a later background WRITE of the node whose"
-            " message record was lost gets no completion within 60,000 cycles, which kh_rel's handling of a dead"
-            " record may explain",
+            reason="the three double losses each end once with the right record, but node 0 counts one LOG_OVERFLOW"
+            " that the model does not expect, not yet traced to the design or the expectation",
         ),
     ),
     pytest.param("test_ecc_drain_hold"),
 ]
+
 
 KNOWN = {"test_ecc_double_copies": DOUBLE_COPIES}
 

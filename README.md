@@ -41,10 +41,16 @@ one 400 MHz clock on ASAP7.
 - Mailbox delivery with a 4-way dedup table, ordered tail publication and
   slot-fault rollback, so a message is enqueued once or reported failed.
 - Reliability in hardware: tags with generation and attempt, selective
-  retransmission from a resend lane ahead of new packets, exponential backoff
-  on NACK, retry limit, a drain wait after the last copy without an answer, an
-  age bound on every copy at the port, multipath spray with path failure and
-  probes, and incarnation checks across resets.
+  retransmission from a work-conserving resend lane ahead of new packets,
+  exponential backoff on NACK, retry limit, a drain wait after the last copy
+  without an answer, an age bound on every copy at the port, multipath spray
+  with path failure and probes, and incarnation checks across resets.
+- VI teardown that fences in-flight packets: done is reported only once no
+  copy of the VI can still land.
+- An operation deadline (`OP_DEADLINE`) kept by the owner of every channel,
+  RDMA message and served read job, which ends an operation with status
+  `ECC` when two uncorrectable errors have destroyed both copies of its
+  tracking state.
 - Answers taken one per cycle, none dropped inside the NIC: VC1 ingress is
   held, and its credits with it, while the answer queue could fill.
 - Per-VI context copies and ring pointers in 1R1W RAMs with their own
@@ -100,121 +106,147 @@ sets `KH_COVERAGE=1`, so the one test run also leaves the counts that
 
 Figures from `make test` (printed at its end under "measured figures"), on
 the small build with a 200-cycle memory read latency and a 24-cycle credit
-round trip.
+round trip. Every simulation starts from random flop and RAM values.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | TX latency, launching store to head flit | at most 12 cycles | 12 cycles worst over 354 launches on an idle port | `test_sizes_alignments` |
 | RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
-| Goodput, 64 KiB RDMA writes one way | at least 85% | 93.7% | `test_goodput_one_way` |
+| Goodput, 64 KiB RDMA writes one way | at least 85% | 94.1% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
 | Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.71 of clean (56.5% against 79.4%, 9,054 cycles against 6,449) | `test_recovery` |
-| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.91 of clean (77.2% against 85.1%, 27,837 cycles against 25,266), at `DRAIN` 1,536 | `test_recovery_sustained` |
+| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.86 of clean (73.4% against 85.1%, 29,280 cycles against 25,270) | `test_recovery_sustained` |
 
-Both recovery runs now set `DRAIN` 3,072, within the specification's
-software rule. The `test_recovery` figure is from that value with the resend
-lane and kh_rel fence changes, where it also passes the resend bound (0.69
-on the release tree, 0.81 there at the earlier 1,536). The drain after the
-last packet's lost first copy makes up the difference (see the test plan,
-Recovery time by cause). The sustained figure is still the one at 1,536.
+Both recovery runs set `DRAIN` to 3,072, within the specification's software
+rule `D > 2 * (W + H + M)`, and pass the fabric model's check of every
+resend against the bound of the specification (67 and 159 resends, none
+late). At the earlier `DRAIN` of 1,536, which broke the rule, the short run
+measured 0.81. The difference is the drain after the last packet's lost
+first copy (see the test plan, Recovery time by cause).
 
-| Check | Result | Wall time in CI |
-|---|---|---|
-| `make lint` | clean on both builds | 17 s |
-| `make test` | 138 passed, 5 expected failures (listed below) | 8 min 45 s |
-| `make elab` | clean on both builds | 36 s |
-| `make coverage` | 99.2% of lines (5,392 of 5,434), 97.3% of branches (2,164 of 2,223), every bound cover point hit; the test-level bins came later and were not in this run | 2 s |
-| `make formal` | 16 of 16 proofs pass, each unbounded (depths and engines in the formal notes) | 67 s |
-| `make mutants` | 29 of 30 killed, row 1 proved equivalent by eqy under `make formal`, no waiver | 3 min 17 s |
+| Check | Result |
+|---|---|
+| `make lint` | clean on both builds |
+| `make test` | 144 passed, 2 strict expected failures (`test_b_hold_reads_both_ways` and `test_ecc_double_copies`, listed below) |
+| `make elab` | clean on both builds |
+| `make coverage` | 99.5% of lines (5,546 of 5,572), 98.5% of branches (2,240 of 2,274), every bound cover point and all 153 test-level cover points hit |
+| `make formal` | 16 of 16 proofs pass, each unbounded (depths and engines in the formal notes) |
+| `make mutants` | 28 of 30 killed and row 1 proved equivalent by eqy under `make formal`, no waiver. Row 25 timed out under load in the full run and was killed when run alone (6 min) |
 
-The CI figures are from one `.ci/run` on 8 cores, 14 minutes 9 seconds in
-all. `make model` passes both protocol models in 5 minutes 9 seconds
-(state counts are in the protocol check notes). `make flops` counted 7,828
-per-VI flops in the large build against a budget of 8,192 before this
-release and was not run again.
+These are from the merged tree of this release, run target by target on 8
+cores shared with a synthesis and a layout (the full `make test` took 44
+minutes there). Two testbench faults that the first full run found (a kh_pkt
+bench lookup and the expected record fields of `test_ecc_double_copies`)
+were fixed after it. The kh_pkt tests then passed, and
+`test_ecc_double_copies` failed on the `LOG_OVERFLOW` count above. The
+coverage figures are from the first full run. A `.ci/run` on a clean clone
+was not run before this release was cut. `make model` was not run whole in this release. Its read
+protocol model (991,560 states) and three other variants passed alone after
+the NACK STALE change. `make flops` was not run again. The deadline backstop
+adds no per-VI flop.
 
 Synthesis (`make synth`, before placement, after `repair_design`, slow corner
 for setup, hold with ideal clocks):
 
-| Figure | Small build | Large build | Large build, later tree |
+| Figure | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build, previous release |
 |---|---|---|---|
-| RTL | release start | release start with the kh_rel allocation register | also the drain rule, the resend lane and the copy age bound |
-| cells | 995,608 | 1,179,747 | 1,212,137 |
-| flops | 156,914 | 155,906 | 163,057 |
-| area | 162,377 um2 | 262,832 um2 | 270,270 um2 |
-| setup WNS / TNS | +151.5 ps / 0 | +23.8 ps / 0 | -18.5 ps / -18.5 ps (1 endpoint) |
+| RTL | tree at the start of the release review | the same with the new RAM threshold | previous release, before its review fixes in kh_rel |
+| cells | 1,030,757 | 868,794 | 1,212,137 |
+| flops | 164,412 | 133,534 | 163,057 |
+| area | 167,842 um2 | 147,811 um2 | 270,270 um2 |
+| macros | 123 | 149 | 422 |
+| setup WNS / TNS | +233.6 ps / 0 | +188.4 ps / 0 | -18.5 ps / -18.5 ps (1 endpoint) |
 | hold WNS, slow / fast corner | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
 | netlist check | passed | passed | one constant flop in kh_rel, cut in the RTL since |
 
-The layout parameter set of the final tree, synthesized whole by
-`make synth SYN_BUILD=layout`, meets setup with +235.4 ps (870,979 cells).
-
-The one failing endpoint runs from kh_rel's registered allocation index
-through the issue select's allocation wait into the live-bit lookup of stage
-1 (`u_rel/u_pipe/s1_live`). Neither build was synthesized on the final tree.
 The synthesis notes give flops per unit, the 20 largest flop groups and the
-paths.
+paths. Arrays between 2,048 and 4,096 bits now sit on fakeregfile tiles
+(the RAM wrapper's threshold was 4,096 bits), which took 30,878 flops and
+12% of the area out of the small build.
 
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
 paths, WC and BC corners at 400 MHz): kh_axi_m (18,240 cells), kh_err
-(27,069 cells) and kh_net (43,082 cells) are routed with no DRC violation
-and no negative setup or hold slack. The other units and the large
-submodules were not laid out.
+(27,069 cells), kh_net (43,082 cells) and kh_mbx_wr (15,203 cells) are
+routed with no DRC violation and no negative setup or hold slack. The other
+units and the large submodules were not laid out.
 
 ## Known issues
 
-- Timing at 400 MHz is not closed on the final tree. The large build on the
-  tree with the drain rule, the resend lane and the copy age bound fails
-  setup by 18.5 ps on one kh_rel path (allocation index to the stage-1 live
-  bit). The review fixes in kh_rel that came after were synthesized only as
-  a unit alone (worst 96.6 ps at the large build). Hold is negative at the
-  fast corner before clock tree synthesis (-2.0 ps, into a macro's write
-  data).
-- `make pnr` has finished only for kh_axi_m, kh_err and kh_net. The layout set
-  cannot go below 16 VIs, because kh_tx picks VIs and message slots in
-  groups of 16. At that set the whole block is still 845,890 cells, so five
-  units are laid out as their submodules.
+This release is not 1.0: timing is not closed on the final tree, most units
+have not been through layout, the netlist simulation fails, and the issues
+marked below as possible data corruption or wrong status block a release.
+
+- Timing at 400 MHz is shown only on trees before the final one. The small
+  build meets setup (+188.4 ps) on the tree at the start of the release
+  review. The large build last failed setup by 18.5 ps on one kh_rel path (allocation index to the stage-1 live bit), which the RTL now cuts by looking the entry flops up in stage 1. The large build and the final tree were not synthesized to completion in this release. Hold is negative at the fast corner before clock tree
+  synthesis (-2.0 ps, into a macro's write data).
+- `make pnr` has finished only for kh_axi_m, kh_err, kh_net and kh_mbx_wr.
+  The layout set cannot go below 16 VIs, because kh_tx picks VIs and message
+  slots in groups of 16. At that set the whole block is still about 850,000
+  cells, so five units are laid out as their submodules.
 - `make netlist_test` fails and is an expected failure: in two gate-level
   NICs in Icarus, `o_m_awvalid` of one NIC goes unknown during the first
-  launches. The cause is not found, and the same test passes on the RTL
-  started from X in Icarus (see the synthesis notes). `make netlist_reset`
-  passes on the final tree after kh_host_if was changed to drive the AXI
-  slave responses to zero while no beat is offered.
-- Some resends are still late. In `test_recovery_sustained` one WRITE resend
-  leaves an idle port 5 cycles past the bound that the specification gives,
-  from the NIC's own latency around its source read, and in
-  `test_b_hold_reads_both_ways` a WRITE resend waits behind READ_RESPs in
-  kh_tx's single output stream. The fabric model checks every resend, so
-  both are strict expected failures on that check. `test_recovery` passes
-  it since the resend lane change.
-- Two bits in a kh_rel tracking word and its owner copy, or in a message
-  record and its generation copy, leave the operation without a completion
-  (`test_ecc_double_copies`, a strict expected failure). This is a hang, so
-  it blocks a release.
+  launches. The cause is not found. The RTL written out by Yosys, with its
+  shifts and case statements as mux trees, passes the same test in Icarus
+  started from X (see the synthesis notes). The netlist
+  was not rebuilt in this release, because its Icarus run needs 15 GB.
+  `make netlist_reset` passed on the previous release's tree.
+- Possible data corruption, found by reading the RTL and not shown by a
+  test: kh_tx_src allocates landing lines from a ring pointer but counts free
+  lines as packets leave, and resends leave ahead of older new packets. If
+  the oldest unread packet stays unread while more than the 272-line resend
+  reserve of later lines is freed around it, a new allocation can wrap onto
+  its lines.
+- Possible wrong status: a kh_rel stop from a message record lost with its
+  generation copy is dropped when the stop and done queues are full, and the
+  message can then complete `OK` with packets never sent (release review
+  row F8).
+- A kh_tx resend whose source read page-faults keeps its kh_rel resend slot
+  through every backoff (about 258,000 cycles at the reset values). Many
+  such resends can hold all 24 slots long enough for a healthy operation to
+  reach `OP_DEADLINE` and end with `ECC`.
+- A completion from kh_rel carries no launch bits, so with an `OP_DEADLINE`
+  that breaks its software rule a late completion can end the next launch of
+  the same channel.
+- `test_ecc_double_copies` is a strict expected failure: the three double
+  losses (a tracking word and its owner copy, a message record and its
+  generation copy, a served job's record) each end once with the right
+  record at their deadlines, but node 0 counts one `LOG_OVERFLOW` that the
+  model does not expect. Whether the repeated reports of the ownerless
+  entry or the expectation is wrong is not traced.
+- `test_b_hold_reads_both_ways` is a strict expected failure: with B
+  responses held at the peer, a WRITE resend waits behind READ_RESPs in
+  kh_tx's one output stream while VC0 is idle, 37 cycles past the bound. One
+  stream per VC was built and unit-tested but not run at the top level, and
+  is not in this release. This test also keeps `DRAIN` at 1,536, below the
+  software rule, because its 3,000-cycle B hold is what it checks (see the
+  test plan).
+- The kh_rel unit test `random_mix` runs with `RETRY_LIMIT` 3. At 2, or with
+  twice the losses, the unit model and the RTL disagree by one or two
+  answers and in one packet's final status. The cause, bench or RTL, is not
+  found.
+- A served read job whose table word and reply word both fail sends no
+  READ_ERR, and the initiator's READ ends at its read timeout. The
+  specification gives the reason: without those words a READ_ERR could reach
+  the wrong initiator.
+- An ownerless tracking entry (tracking word and owner copy both lost) makes
+  every later teardown wait for all entries live at its start, until reset,
+  and its index is lost until reset.
 - The drain rule is safe only if the fabric never delivers a packet twice.
   The specification states it as a condition on the fabric, and the protocol
   model shows the failure with a duplicating fabric.
-- Four top-level tests set `DRAIN` below the specification's software rule
-  `D > 2 * (W + H + M)`, because their stimulus is a memory hold longer than
-  the M that software would plan for (`test_ecc_served_reuse`,
-  `test_mailbox_hold_drop` and the two B-hold tests). The test plan says
-  what each of them checks that a setting within the rule would hide.
-- The 20 largest flop groups of the small build are listed in the synthesis
-  notes, 12 of them storage that a RAM would hold more cheaply (35,616
-  flops). None was moved yet.
-- Coverage leaves 43 lines and 62 branches unhit, with no test or waiver
+- Verilator 5.052 gives every word of an array the same random start value,
+  and only the first cocotb test of a simulation starts from random state,
+  so a fault that needs two unwritten words to differ is not found.
+- Coverage leaves 26 lines and 34 branches unhit, with no test or waiver
   yet.
 - Several top modules pass 600 lines with their port lists and instance
-  wiring (`kh_rx.sv`, `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`,
-  `kh_rel_pipe.sv`).
+  wiring (`kh_rx.sv`, `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`).
 - A corrected ECC error is not written back, so a word with a stuck bit is
   counted at every read until it is rewritten.
-- A served read job whose two protected words both fail sends no READ_ERR,
-  so the initiator's READ ends at its read timeout.
 - While answers arrive on every cycle, kh_rel gives timer pops one issue
   slot in 16 (a timer-link rescue at once).
 - A failed CQ record write leaves the old record in its slot, so software
   that polls the phase bit stops there and must read the error log.
 - The protocol model leaves out two own mailbox messages at once, teardown,
-  paths and the served-read table, and finishes a NACK STALE with status
-  STALE where kh_rel finishes it OK (see the protocol check notes).
+  paths and the served-read table (see the protocol check notes).
