@@ -974,11 +974,31 @@ repair. Peak memory is the largest of any flow step (detailed routing).
      - 0
      - 2 h 16 min
      - 5.1 GB
+   * - kh_mbx_ptr
+     - 16,224
+     - 2,133
+     - +430.0 / 0
+     - +1,189.6 / 0
+     - +65.3 / +36.1
+     - 0
+     - 65 min
+     - 5.8 GB
+   * - kh_rx_vc1
+     - 17,967
+     - 2,373
+     - +734.5 / 0
+     - +1,212.8 / 0
+     - +30.0 / +30.0
+     - 0
+     - 48 min
+     - 6.1 GB
 
-kh_mbx_wr was laid out from the tree at the start of the release review,
-whose kh_mbx is unchanged since, while the machine also ran two syntheses
-and seven simulation jobs (load average 30 to 70), so its run time says
-little about the flow. kh_axi_m and kh_err were laid out from the tree before the copy age bound,
+kh_mbx_wr, kh_mbx_ptr and kh_rx_vc1 were laid out from the tree at the
+start of the release review, while the machine also ran two syntheses and
+seven simulation jobs (load average 30 to 70), so their run times say
+little about the flow. Since then kh_mbx_wr and kh_rx_vc1 are unchanged,
+and the SECDED RAMs of kh_mbx_ptr gate their ports with reset (two AND
+gates each), which was not laid out. kh_axi_m and kh_err were laid out from the tree before the copy age bound,
 and kh_net from the final tree, with the machine less loaded. Every net of
 the three units is routed, and the detailed router went from 3,505
 (kh_axi_m) and 5,720 (kh_err) violations after its first iteration to none.

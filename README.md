@@ -166,8 +166,9 @@ paths. Arrays between 2,048 and 4,096 bits now sit on fakeregfile tiles
 
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
 paths, WC and BC corners at 400 MHz): kh_axi_m (18,240 cells), kh_err
-(27,069 cells), kh_net (43,082 cells) and kh_mbx_wr (15,203 cells) are
-routed with no DRC violation and no negative setup or hold slack. The other
+(27,069 cells), kh_net (43,082 cells), kh_mbx_wr (15,203 cells), kh_mbx_ptr
+(16,224 cells) and kh_rx_vc1 (17,967 cells) are routed with no DRC violation
+and no negative setup or hold slack. The other
 units and the large submodules were not laid out.
 
 ## Known issues
@@ -180,7 +181,9 @@ marked below as possible data corruption or wrong status block a release.
   build meets setup (+188.4 ps) on the tree at the start of the release
   review. The large build last failed setup by 18.5 ps on one kh_rel path (allocation index to the stage-1 live bit), which the RTL now cuts by looking the entry flops up in stage 1. The large build and the final tree were not synthesized to completion in this release. Hold is negative at the fast corner before clock tree
   synthesis (-2.0 ps, into a macro's write data).
-- `make pnr` has finished only for kh_axi_m, kh_err, kh_net and kh_mbx_wr.
+- `make pnr` has finished only for kh_axi_m, kh_err, kh_net, kh_mbx_wr,
+  kh_mbx_ptr and kh_rx_vc1, each from a tree before this release's last
+  changes (the synthesis notes say which).
   The layout set cannot go below 16 VIs, because kh_tx picks VIs and message
   slots in groups of 16. At that set the whole block is still about 850,000
   cells, so five units are laid out as their submodules.
