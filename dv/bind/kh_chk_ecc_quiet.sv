@@ -46,68 +46,67 @@ module kh_chk_ecc_quiet #(
 
 endmodule
 
-// kh_ecc_rpt_t: corrected 30:28, uncorrected 27:25, ram 24:17, index 16:1, disable_vi 0
 bind kh_host_if kh_chk_ecc_quiet u_chk_ecc_quiet (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_corrected  (o_ecc[30:28]),
-    .i_uncorrected(o_ecc[27:25]),
-    .i_ram        (o_ecc[24:17]),
-    .i_index      (o_ecc[16:1])
+    .i_corrected  (o_ecc.corrected),
+    .i_uncorrected(o_ecc.uncorrected),
+    .i_ram        (o_ecc.ram),
+    .i_index      (o_ecc.index)
 );
 
 bind kh_pkt kh_chk_ecc_quiet u_chk_ecc_quiet (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_corrected  (o_ecc[30:28]),
-    .i_uncorrected(o_ecc[27:25]),
-    .i_ram        (o_ecc[24:17]),
-    .i_index      (o_ecc[16:1])
+    .i_corrected  (o_ecc.corrected),
+    .i_uncorrected(o_ecc.uncorrected),
+    .i_ram        (o_ecc.ram),
+    .i_index      (o_ecc.index)
 );
 
 bind kh_rel kh_chk_ecc_quiet u_chk_ecc_quiet (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_corrected  (o_ecc[30:28]),
-    .i_uncorrected(o_ecc[27:25]),
-    .i_ram        (o_ecc[24:17]),
-    .i_index      (o_ecc[16:1])
+    .i_corrected  (o_ecc.corrected),
+    .i_uncorrected(o_ecc.uncorrected),
+    .i_ram        (o_ecc.ram),
+    .i_index      (o_ecc.index)
 );
 
 bind kh_rx kh_chk_ecc_quiet u_chk_ecc_quiet (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_corrected  (o_ecc[30:28]),
-    .i_uncorrected(o_ecc[27:25]),
-    .i_ram        (o_ecc[24:17]),
-    .i_index      (o_ecc[16:1])
+    .i_corrected  (o_ecc.corrected),
+    .i_uncorrected(o_ecc.uncorrected),
+    .i_ram        (o_ecc.ram),
+    .i_index      (o_ecc.index)
 );
 
 bind kh_tx kh_chk_ecc_quiet u_chk_ecc_quiet (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_corrected  (o_ecc[30:28]),
-    .i_uncorrected(o_ecc[27:25]),
-    .i_ram        (o_ecc[24:17]),
-    .i_index      (o_ecc[16:1])
+    .i_corrected  (o_ecc.corrected),
+    .i_uncorrected(o_ecc.uncorrected),
+    .i_ram        (o_ecc.ram),
+    .i_index      (o_ecc.index)
 );
 
 bind kh_mbx kh_chk_ecc_quiet u_chk_ecc_quiet (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_corrected  (o_ecc[30:28]),
-    .i_uncorrected(o_ecc[27:25]),
-    .i_ram        (o_ecc[24:17]),
-    .i_index      (o_ecc[16:1])
+    .i_corrected  (o_ecc.corrected),
+    .i_uncorrected(o_ecc.uncorrected),
+    .i_ram        (o_ecc.ram),
+    .i_index      (o_ecc.index)
 );
 
 bind kh_cq kh_chk_ecc_quiet u_chk_ecc_quiet (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_corrected  (o_ecc[30:28]),
-    .i_uncorrected(o_ecc[27:25]),
-    .i_ram        (o_ecc[24:17]),
-    .i_index      (o_ecc[16:1])
+    .i_corrected  (o_ecc.corrected),
+    .i_uncorrected(o_ecc.uncorrected),
+    .i_ram        (o_ecc.ram),
+    .i_index      (o_ecc.index)
 );
 
 bind kh_ram_ecc_1r1w kh_chk_ecc_quiet #(
