@@ -787,7 +787,8 @@ the sending VI's PDID.
   zero completes at once with ``OK``.
 - A page fault on a source read is retried after backoff up to
   ``RETRY_LIMIT``. A permission or other fault, or retries that run out, end
-  the operation with ``SRC_FAULT``.
+  the operation with ``SRC_FAULT``. For a resend (see Reliability) the retry
+  is the packet's next attempt.
 
 Completion queue
 ~~~~~~~~~~~~~~~~
@@ -1094,8 +1095,13 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   before it, and for the copies of other resends of its VC that fell due
   before it or less than 32 cycles after it, one cycle for each of their
   flits.
+- A WRITE or READ_RESP resend whose source read returns a page fault is not
+  sent. It counts as an attempt without a copy, and the packet is sent again
+  after the backoff of a NACK FAULT, so a faulting source read never holds
+  back other resends.
 - When a packet's attempts reach ``RETRY_LIMIT``, the packet fails with
-  ``TIMEOUT`` or with the code of its last NACK. NACK PROT fails it at once.
+  ``TIMEOUT``, with the code of its last NACK, or with ``SRC_FAULT`` when its
+  last resend met a source page fault. NACK PROT fails it at once.
 - A mailbox packet also fails with ``TIMEOUT``, without a further copy, once
   ``L - W - H`` cycles have passed since its first copy left. This is checked
   as each copy's head flit is about to leave the NIC, so no copy leaves after

@@ -508,6 +508,7 @@ package kh_pkg;
 
   // LAUNCHER CANCEL (kh_pkt or kh_tx to kh_rel: resend dropped before departure)
   typedef struct packed {
+    logic    page_fault;  // source read page-faulted, send again after backoff
     kh_tag_t tag;
   } kh_cancel_t;
 

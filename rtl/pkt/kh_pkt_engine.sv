@@ -119,6 +119,7 @@ module kh_pkt_engine
   logic cancel_push;
   logic cancel_ready;
   logic [1:0] cancel_count;
+  kh_cancel_t cancel_in;
 
   // TAGS
   logic tag_take;
@@ -251,7 +252,7 @@ module kh_pkt_engine
       .i_rst_n(i_rst_n),
       .i_valid(cancel_push),
       .o_ready(cancel_ready),
-      .i_data (s1_work_r.tag),
+      .i_data (cancel_in),
       .o_valid(o_cancel_valid),
       .i_ready(i_cancel_ready),
       .o_data (o_cancel),
@@ -318,6 +319,7 @@ module kh_pkt_engine
   assign x_bad = x_valid && (i_pdid_bad || i_cmd_bad);
   assign x_send = x_valid && !x_bad && !x_stale;
   assign cancel_push = s1_cancel_r || ((x_bad || x_stale) && x_work.resend);
+  assign cancel_in = '{page_fault: 1'b0, tag: s1_work_r.tag};
 
   // A direct launch sends the command as just merged with the launching beat
   assign x_cmd = i_direct_send ? i_cmd_merged : i_cmd_word;

@@ -22,10 +22,14 @@ module kh_rel_issue
     output logic o_dep_blind,  // first departure, recorded without a slot
     input logic i_pkt_cancel_valid,
     output logic o_pkt_cancel_ready,
-    input kh_cancel_t i_pkt_cancel,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kh_cancel_t i_pkt_cancel,  // packetizer resends never read memory
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic i_tx_cancel_valid,
     output logic o_tx_cancel_ready,
-    input kh_cancel_t i_tx_cancel,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kh_cancel_t i_tx_cancel,  // page fault not yet handled here
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic i_final_valid,
     output logic o_final_ready,
     input kh_final_t i_final,

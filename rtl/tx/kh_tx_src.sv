@@ -542,6 +542,7 @@ module kh_tx_src
   logic       [2:0] retry_count;  // room comes from o_ready
   // verilator lint_on UNUSEDSIGNAL
 
+  assign cancel_in.page_fault = 1'b0;
   assign cancel_in.tag = h_plan.desc.tag;
   assign last_pop = o_data_valid && i_data_ready && o_data.last;
 
