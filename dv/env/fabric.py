@@ -692,6 +692,7 @@ PER_DUE = 18  # and this much later for each other packet due in the same 32 cyc
 DUE_WINDOW = 32
 BACKOFF_CAP = 1 << 30
 STAGED_FLITS = 64  # flits of its VC that may leave ahead of a resend
+SOURCE_GROUP = 128  # R beats of one faulted source read, against a backoff of at least 2 * NUM_TRACK
 LATE_TEXT = "resend late"
 
 
@@ -700,6 +701,7 @@ class _Track:
     copies: list = field(default_factory=list)
     answers: list = field(default_factory=list)  # (cycle, opcode, code, attempt)
     backoffs: int = 0
+    source_faults: list = field(default_factory=list)  # [first, last R cycle] of resend reads that page-faulted
 
 
 @dataclass
@@ -738,7 +740,9 @@ class ResendCheck:
     later than the sum fails. Flits of other resent copies of its VC that fell
     due before it, or less than 32 cycles after it, also count in full. A copy
     whose attempt skips one that never left the port is undecided, because the
-    port does not show when that copy was dropped.
+    port does not show when that copy was dropped, unless each skipped attempt
+    is a resend whose source read page-faulted (source_fault). That copy falls
+    due one backoff after the last of those faults.
     """
 
     def __init__(self, fabric):
@@ -764,6 +768,21 @@ class ResendCheck:
     def allow(self, port, index, extra, first, last):
         """A resend of tag index due between first and last may be extra cycles later, as an ECC rule allows."""
         self.allowances.append((port, index, first, last, extra))
+
+    def source_fault(self, port, inc, index, gen, cycle):
+        """A resend of the packet met a page fault on its source read, seen at cycle. It is an attempt
+        without a copy, and the packet falls due again one FAULT backoff later."""
+        key = (port, self.fabric.ports[port].epoch, inc, index, gen)
+        track = self.tracks.get(key)
+        if track is None:
+            return
+        faults = track.source_faults
+        if faults and cycle - faults[-1][1] < SOURCE_GROUP:
+            faults[-1][1] = cycle
+        else:
+            faults.append([cycle, cycle])
+        backoffs = track.backoffs + len(faults) - 1
+        bisect.insort(self.timers.setdefault(port, []), (cycle + self._backoff(port, backoffs), cycle, key))
 
     def reset_port(self, port):
         self.registers[port] = dict(TIMER_RESET)
@@ -832,6 +851,16 @@ class ResendCheck:
                 candidates.append((due, due, "either"))
             if depart >= due:
                 track.backoffs += 1
+        skipped = copy.head["tag_attempt"] - attempt - 1
+        faults = [f for f in track.source_faults if last.head_cycle < f[0] < depart]
+        if skipped > 0 and skipped == len(faults):
+            # Whether a source fault raises the backoff shift is left open, so both shifts are allowed
+            fault = faults[-1]
+            before = next(n for n, f in enumerate(track.source_faults) if f is fault)
+            low = fault[0] + self._backoff(port, track.backoffs)
+            high = fault[1] + self._backoff(port, track.backoffs + before)
+            candidates = [(low, high, "source fault")]
+            skipped = 0
         kind = candidates[0][2] if len(candidates) == 1 else "either"
         due_low = min(c[0] for c in candidates)
         due_high = max(c[1] for c in candidates)
@@ -852,7 +881,6 @@ class ResendCheck:
         )
         self.seen.append(record)
 
-        skipped = copy.head["tag_attempt"] - attempt - 1
         if skipped > 0:
             # The copy between was dropped inside the sender, at a time the port does not show
             record.verdict = "undecided"

@@ -195,6 +195,7 @@ class MemRequest:
     fault: int = MemFault.NONE
     ready_cycle: int = 0
     sent: int = 0
+    forced_fault: int = MemFault.NONE  # read fault chosen by a test for this burst alone
 
 
 @dataclass
@@ -267,6 +268,8 @@ class MemoryModel:
 
         self.on_aw = []
         self.on_ar = []
+        self.on_read = []  # (req, cycle) at the last R beat of a burst
+        self.read_faults = []  # req -> fault code or None, asked once per AR
         self.on_write = []
         self.on_bresp = []
         self.writes = []  # every MemWrite, in landing order
@@ -552,6 +555,11 @@ class MemoryModel:
             self.requests.append(req)
         for hook in self.on_ar:
             hook(req)
+        for choose in self.read_faults:
+            code = choose(req)
+            if code:
+                req.forced_fault = code
+                break
         req.ready_cycle = now + self._pick(self.read_latency)
         self._r_wait.append(req)
 
@@ -567,6 +575,8 @@ class MemoryModel:
         if current.sent > current.len:
             self._r_current = None
             self._reads_out -= 1
+            for hook in self.on_read:
+                hook(current, now)
 
     # RESPONSES
 
@@ -651,6 +661,9 @@ class MemoryModel:
 
     def _read_beat(self, req, index, now):
         va = (req.addr & ~(FLIT_BYTES - 1)) + index * FLIT_BYTES
+        if req.forced_fault and req.fault_from is None:
+            req.fault_from = index
+            req.fault = req.forced_fault
         if req.fault_from is None:
             pa, fault = self.smmu.translate(req.asid, va, False, now)
             if fault == MemFault.NONE:
