@@ -11,6 +11,9 @@ CHUNK_BYTES = 1 << 16
 DESC_BYTES = 64
 RECORD_BYTES = 32
 BAD_NODE = 0xFFFF
+LINE_BYTES = 64
+# Bursts of one source read leave back to back, and two reads of one packet are a backoff apart
+READ_GROUP = 128
 
 # Descriptor and CQ record opcodes
 DESC_WRITE = 1
@@ -118,6 +121,9 @@ class RdmaModel:
         self.free_areas = []  # (port, asid, start, end) that other traffic may write, such as mailbox rings
         self.launches = set()  # (port, dst node, dst VI, va, payload) of packetizer writes
         self.foreign = set()  # (owner port, node) whose READ_RESPs serve a node off the fabric, not modelled
+        self.retry_limit = None  # RETRY_LIMIT of the run, set by a bench that checks source faults
+        self.sources = {}  # (port, inc, index, gen) -> (asid, first byte, end, op) of a WRITE or READ_RESP
+        self.source_faults = {}  # (port, inc, index, gen) -> [AR cycle, last R cycle] of resend reads since its last copy
 
     def error(self, text):
         self.errors.append(text)
@@ -214,10 +220,76 @@ class RdmaModel:
         if op is not None:
             op.sent = True
             index, gen, attempt = pk.tag_fields(head["tag"])
+            key = (packet.src, head["inc"], index, gen)
             self.tags[(packet.src, index, gen)] = op
-            self.copies.setdefault((packet.src, head["inc"], index, gen), []).append(attempt)
+            self._check_attempt(op, key, attempt)
+            self.copies.setdefault(key, []).append(attempt)
+            if opcode in (pk.WRITE, pk.READ_RESP):
+                self.sources[key] = self._source_of(packet.src, op, head) + (op,)
             if head["path"] >= self.num_path:
                 self.error(f"{op}: path {head['path']}")
+
+    def _source_of(self, port, op, head):
+        """(asid, first byte, end) of the memory a WRITE or READ_RESP copy is read from."""
+        if head["opcode"] == pk.WRITE:
+            first = op.local_va + head["va"] - op.remote_va
+            asid = self.vis[(op.node, op.vi)].asid
+        else:
+            first = op.remote_va + head["va"] - op.local_va
+            owner = self.vis.get((port, op.remote_vi))
+            asid = owner.asid if owner else None
+        return asid, first, first + head["len"]
+
+    def _check_attempt(self, op, key, attempt):
+        """A resend whose source read page-faulted is an attempt without a copy, so the next copy skips it."""
+        faults = self.source_faults.pop(key, [])
+        sent = self.copies.get(key)
+        if not sent:
+            return
+        skipped = attempt - sent[-1] - 1
+        if skipped < len(faults):
+            self.error(
+                f"{op}: copy with attempt {attempt} after attempt {sent[-1]} and {len(faults)} resends whose"
+                f" source read faulted, each of them an attempt"
+            )
+        if self.retry_limit is not None and attempt >= self.retry_limit:
+            self.error(f"{op}: copy with attempt {attempt}, RETRY_LIMIT {self.retry_limit}")
+
+    def on_read(self, port, req, now):
+        """A source read burst of port returned. Returns the tracked packet key of a resend it faulted, or None.
+
+        A page fault makes the resend an attempt without a copy. Once the
+        attempts reach RETRY_LIMIT that way, or on any other fault, the
+        operation ends with SRC_FAULT.
+        """
+        if req.write or not req.fault:
+            return None
+        start = req.addr & ~(LINE_BYTES - 1)
+        end = start + (req.len + 1) * LINE_BYTES
+        found = []
+        for key, (asid, first, last, op) in self.sources.items():
+            if key[0] != port or asid != req.asid or key in self.acked or op.record is not None:
+                continue
+            if first & ~(LINE_BYTES - 1) <= start and end <= -(-last // LINE_BYTES) * LINE_BYTES:
+                found.append((key, op))
+        if len(found) != 1:
+            return None
+        key, op = found[0]
+        faults = self.source_faults.setdefault(key, [])
+        if faults and req.valid_cycle - faults[-1][0] < READ_GROUP:
+            faults[-1][1] = now
+            return key
+        faults.append([req.valid_cycle, now])
+        used = self.copies[key][-1] + 1 + len(faults)
+        if self.retry_limit is not None and used > self.retry_limit:
+            self.error(f"{op}: resend source read at cycle {req.valid_cycle} after {used - 1} attempts, RETRY_LIMIT {self.retry_limit}")
+        if req.fault != R.MF_PAGE or (self.retry_limit is not None and used >= self.retry_limit):
+            self._fail_source(op)
+        return key
+
+    def _fail_source(self, op):
+        if op.status == R.ST_OK:
+            op.status = R.ST_SRC_FAULT
 
     def _candidates(self, port, head, opcode):
         for op in self.ops:
