@@ -1915,9 +1915,15 @@ async def run_steps(
     await bench.finish(timeout=40000)
     for (k, vi), entries in bench.mailboxes.entries.items():
         assert len(entries) == len(set(entries)), f"nic{k} VI {vi}: a message is in its ring twice"
+    # The log is read often enough never to fill, so LOG_OVERFLOW holds only the uncorrectable errors that a
+    # unit found while its last record had not yet entered the log, such as two words of one entry read together
     for k in range(2):
         overflow = await bench.overflow(k)
-        assert overflow == 0, f"nic{k} LOG_OVERFLOW {overflow}"
+        uncorrected = await bench.counter(k, "ECC_UNCORRECTED")
+        logged = len(bench.log_records.since(k, 0, LOG_ECC))
+        assert overflow == uncorrected - logged, (
+            f"nic{k} LOG_OVERFLOW {overflow}, with {uncorrected} uncorrectable errors and {logged} type 6 records"
+        )
     bench.raise_failures()
 
 

@@ -5,10 +5,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from test_recovery import KnownFailure, run_case  # noqa: E402
-
-# The known failure of test_ecc_double_copies, by its end-check message
-DOUBLE_COPIES = ("LOG_OVERFLOW",)
+from test_recovery import run_case  # noqa: E402
 
 TESTS = [
     pytest.param("test_ecc_single"),
@@ -25,23 +22,12 @@ TESTS = [
     pytest.param("test_ecc_double_rel_words"),
     pytest.param("test_ecc_path_not_charged"),
     pytest.param("test_ecc_served_reuse"),
-    pytest.param(
-        "test_ecc_double_copies",
-        marks=pytest.mark.xfail(
-            raises=KnownFailure,
-            strict=True,
-            reason="the three double losses each end once with the right record, but node 0 counts one LOG_OVERFLOW"
-            " that the model does not expect, not yet traced to the design or the expectation",
-        ),
-    ),
+    pytest.param("test_ecc_double_copies"),
     pytest.param("test_ecc_drain_hold"),
 ]
-
-
-KNOWN = {"test_ecc_double_copies": DOUBLE_COPIES}
 
 
 @pytest.mark.injects_ecc
 @pytest.mark.parametrize("testcase", TESTS)
 def test_ecc(testcase):
-    run_case("ecc_tb", testcase, seed=900, known=KNOWN.get(testcase))
+    run_case("ecc_tb", testcase, seed=900)
