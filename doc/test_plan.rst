@@ -654,6 +654,69 @@ under Software rules gives.
        ``STALE_INCARNATION`` at the owner and matching nothing, the second
        READ complete with its data and the new incarnation
 
+Source faults on resends
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A WRITE or READ_RESP resend whose source read page-faults is not sent and
+counts as an attempt, so the next copy of the packet skips that attempt
+number. The memory model can fault one chosen AR burst alone, and the tests
+use that to fault only the resend reads of one packet.
+
+The RDMA model keeps the source bytes of every WRITE and READ_RESP packet
+that has left. A faulted read burst that lies within the lines of exactly one
+unanswered packet is taken as a fault of that packet's resend, and bursts
+whose ARs are less than 128 cycles apart are one read. The next copy must
+skip at least one attempt for each such read (more when a copy expired in
+the sender), no copy or resend read may come after the attempts have reached
+``RETRY_LIMIT``, and once they reach it with a page fault, or at once on any
+other fault, the model expects ``SRC_FAULT``.
+
+The bench reports each faulted resend read to the resend check, which then
+judges the next copy from the last fault instead of counting it undecided.
+Its due time is one backoff after the fault returned, with a shift of n at
+the earliest and of n plus the earlier faults of the packet at the latest,
+where n counts its FAULT, FULL and BUSY NACKs. The specification does not
+say whether a source fault raises the shift, so both are allowed.
+
+Both tests use ``RETRY_LIMIT`` 5 and ``DRAIN`` 3,072 with the other timers
+of the table above. The bench posts an 8 KiB WRITE from VI 1 whose local and
+remote buffers share their offset in the line, so that each packet reads
+lines of its own, and drops the first copy of its fourth packet (the
+target), of two sibling packets and of two packets of a 4 KiB WRITE from VI
+3. A second 4 KiB WRITE from VI 5, with two first copies dropped, is posted
+when the first faulted read is seen, so that its resends fall due while the
+target backs off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``test_src_fault_then_ok``
+     - the first two resend reads of the target page-fault, the third
+       returns its data
+     - every WRITE ends ``OK`` once with its data, the target's copies carry
+       attempts 0 and 3, three reads of its lines after its first copy, each
+       read after a fault starts at least ``BACKOFF_BASE`` after the fault
+       returned, and the target's resend and every other resend of node 0
+       that left during the faults are within the bound
+   * - ``test_src_fault_every_read``
+     - every resend read of the target page-faults
+     - the model expects ``SRC_FAULT`` and the 8 KiB WRITE ends with it in
+       exactly one record, four faulted reads and no copy after the first,
+       the record after ``DRAIN`` from the lost first copy and within the
+       retry bound (the right side of the ``OP_DEADLINE`` rule without the
+       read chunk term, 279,408 cycles here), the other WRITEs ``OK`` and
+       the other resends within the bound
+
+On this tree the RTL for the rule is not in, and both tests fail. In the
+first the target's copy after two faulted reads carries attempt 2, and in
+the second five resend reads fault before the WRITE ends ``SRC_FAULT``,
+because ``kh_tx`` retries the read behind its own backoff. The tests are
+kept unmarked until the RTL of the rule is integrated.
+
 Teardown fence
 ~~~~~~~~~~~~~~
 
@@ -1004,9 +1067,9 @@ lost, so its one-bit case is paired with two bits in that word.
        copy, with the other channels of its VI idle. The WRITE ends ``ECC``
        once at its deadline. The READ ends ``OK``, and the owner sends
        exactly one READ_ERR ``ECC`` to the initiator at the job's deadline.
-       This is an expected failure: the three pass, but a background WRITE
-       of the node whose message record was lost then gets no completion
-       within the 60,000 cycles that the background loop waits
+       Each lost pair counts two uncorrectable errors with one record and
+       one ``LOG_OVERFLOW`` (node 0 counts 2, 1 and 1, node 1 counts 4, 2
+       and 2)
    * - ``test_ecc_drain_hold``
      - A packetizer write whose first copy's ACK is held past ``TIMEOUT``,
        with the VC0 credits of the sender kept back and used up, so its
@@ -1018,7 +1081,13 @@ lost, so its one-bit case is paired with two bits in that word.
 
 Every ECC test also checks that ``ECC_UNCORRECTED`` equals the type 6
 records plus ``LOG_OVERFLOW``, that the other node counts nothing, that no
-mailbox ring holds a message twice, and that the watchdog never fires.
+mailbox ring holds a message twice, and that the watchdog never fires. The
+check is made for each injection and again for the whole run at its end.
+The bench reads the log every 400 cycles, so the log never fills, and
+``LOG_OVERFLOW`` then holds only the uncorrectable errors that a unit found
+while its previous record had not yet entered the log (Errors and counters
+in the interface specification). A word and its copy that are read for one
+event are such a pair.
 
 Random initial state
 --------------------
@@ -1156,6 +1225,15 @@ benches, and the design faults went to their designers as failing cases.
        in ``test_rel_cases`` and eleven top-level tests
      - the RAM's write port is driven from state not yet reset
      - design, open. These tests are expected failures until it is fixed
+   * - ``LOG_OVERFLOW`` 1 at node 0 in ``test_ecc_double_copies``, whose
+       three double losses otherwise ended as specified
+     - the end check asked for no ``LOG_OVERFLOW``. A tracking word and its
+       owner copy lost together count two uncorrectable errors, and the
+       specification keeps one record and counts the other in
+       ``LOG_OVERFLOW`` when a unit finds the second before the first has
+       entered the log. The end check now asks for the uncorrectable errors
+       without a record
+     - testbench, fixed
 
 No test that injects no error counted an ECC error in the runs that got past
 reset.
