@@ -282,7 +282,10 @@ class RdmaModel:
         faults.append([req.valid_cycle, now])
         used = self.copies[key][-1] + 1 + len(faults)
         if self.retry_limit is not None and used > self.retry_limit:
-            self.error(f"{op}: resend source read at cycle {req.valid_cycle} after {used - 1} attempts, RETRY_LIMIT {self.retry_limit}")
+            self.error(
+                f"{op}: resend source read at cycle {req.valid_cycle} after {used - 1} attempts,"
+                f" RETRY_LIMIT {self.retry_limit}"
+            )
         if req.fault != R.MF_PAGE or (self.retry_limit is not None and used >= self.retry_limit):
             self._fail_source(op)
         return key
