@@ -563,7 +563,7 @@ Teardown, error log and counters
    * - ``0x10A010``
      - ``LOG_OVERFLOW``
      - read
-     - records lost to a full log, saturating at ``2^32 - 1``
+     - records lost to a full log, and uncorrectable errors that got no record (see ECC), saturating at ``2^32 - 1``
    * - ``0x10B000 + 8 * N``
      - ``COUNTER[N]``
      - read, write clears
@@ -1358,7 +1358,11 @@ RAM code (bits 23:16) and the word index (bits 15:0). Only reads whose data
 is used are counted, so a word that has not been written since reset never
 reports an error. When one unit finds several uncorrectable errors in a
 cycle, or a second one before its first has entered the log, one record is
-kept and the others are counted in ``LOG_OVERFLOW``. A corrected word is not
+kept and the others are counted in ``LOG_OVERFLOW``. The two words of a
+protected pair (a tracking word and its owner copy, a message record and its
+generation copy) may be found in one cycle or in two, so when both fail, the
+pair counts two errors, at least one record and the rest in
+``LOG_OVERFLOW``. A corrected word is not
 written back, so it is counted again at each read until it is rewritten.
 
 An uncorrectable error in a word that holds a VI's context copy or ring
