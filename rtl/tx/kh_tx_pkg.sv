@@ -7,6 +7,7 @@ package kh_tx_pkg;
   localparam int unsigned NUM_W = 24;  // packet or chunk number
   localparam int unsigned LB_DEPTH = 512;  // landing buffer beats
   localparam int unsigned LB_W = 9;
+  localparam int unsigned LB_REGION_W = LB_W - 1;  // new packets land in the lower half, resends above
 
   // Entry kinds
   typedef enum logic [1:0] {

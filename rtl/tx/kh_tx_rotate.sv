@@ -15,6 +15,7 @@ module kh_tx_rotate
     input  logic [DATA_W-1:0] i_lb_rd_data,
     output logic              o_free_valid,  // the job's landing lines are read
     output logic [       4:0] o_free_lines,
+    output logic [  LB_W-1:0] o_free_base,
 
     output logic     o_data_valid,
     input  logic     i_data_ready,
@@ -73,9 +74,13 @@ module kh_tx_rotate
   assign rd_last_step = rd_go && rd_step_r == rd_steps - 1'b1;
   assign job_pop = job_valid && (!rd_active_r || rd_last_step);
   assign o_lb_rd_en = rd_go && !rd_job_r.skip && rd_step_r < rd_job_r.nsrc;
-  assign o_lb_rd_addr = rd_job_r.base + LB_W'(rd_step_r);
+  // Lines wrap inside the region of the base, whose top address bit is kept
+  assign o_lb_rd_addr = {
+    rd_job_r.base[LB_W-1], rd_job_r.base[LB_REGION_W-1:0] + LB_REGION_W'(rd_step_r)
+  };
   assign o_free_valid = rd_last_step;
   assign o_free_lines = rd_job_r.nsrc;
+  assign o_free_base = rd_job_r.base;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -62,9 +62,12 @@ module kh_tx_src
   localparam int RQ_W = $clog2(RESEND_DEPTH);
   localparam int NUM_SLOT = QUEUE_DEPTH + RESEND_DEPTH;  // resend slots follow the queue slots
   localparam int SLOT_W = $clog2(NUM_SLOT);
-  localparam int RESERVE = RESEND_DEPTH * MAX_PKT_FLITS;  // landing lines kept from new packets
+  localparam int REGION_LINES = 1 << LB_REGION_W;  // landing lines of each lane
+  localparam int SUM_W = LB_REGION_W + 2;
   localparam int RETRY_DEPTH = 4;
   localparam int ENT_W = $clog2(NUM_ENT);
+
+  typedef logic [LB_REGION_W:0] lb_ptr_t;  // region line count or pointer with a wrap bit
 
   typedef struct packed {
     kh_tx_plan_t       plan;
@@ -76,6 +79,7 @@ module kh_tx_src
   retry_t                   retry_head;
   logic                     retry_due;
   logic                     retry_pop;
+  logic        [       2:0] retry_count;
   logic                     cur_valid_r;
   kh_tx_plan_t              cur_r;
   logic                     cur_first_r;
@@ -90,10 +94,8 @@ module kh_tx_src
   logic        [       4:0] load_lines;
   logic        [       4:0] retry_lines;
   logic        [       4:0] plan_lines;
-  logic                     retry_go;
   logic                     resend_go;
   logic                     plan_go;
-  logic                     retry_fits;
   logic                     plan_fits;
 
   function automatic logic is_resend(kh_tx_item_e kind);
@@ -144,8 +146,12 @@ module kh_tx_src
   logic        [              NUM_SLOT-1:0][     1:0][4:0] q_beat_r;
 
   // Burst issue
-  logic        [                    LB_W:0]                used_r;  // landing buffer beats reserved
-  logic        [                  LB_W-1:0]                alloc_ptr_r;
+  // Landing regions, 0 for new packets and 1 for resends. Each region is a ring freed in
+  // allocation order, because its lane pops in order and the reader takes jobs in pop order.
+  lb_ptr_t     [                       1:0]                alloc_ptr_r;
+  lb_ptr_t     [                       1:0]                free_ptr_r;
+  lb_ptr_t     [                       1:0]                used;
+  lb_ptr_t                                                 retry_held_r;  // lines of queued retries
   logic        [                       4:0]                burst_beats;
   logic        [                       6:0]                to_page;
   logic                                                    space_ok;
@@ -158,9 +164,11 @@ module kh_tx_src
     burst_beats = cur_remain_r;
     if (burst_beats > 5'd16) burst_beats = 5'd16;
     if (7'(burst_beats) > to_page) burst_beats = 5'(to_page);
-    space_ok = (used_r + (LB_W + 1)'(burst_beats)) <= (LB_W + 1)'(LB_DEPTH);
+    space_ok = SUM_W'(used[cur_resend]) + SUM_W'(burst_beats) <= SUM_W'(REGION_LINES);
   end
 
+  assign used[0] = alloc_ptr_r[0] - free_ptr_r[0];
+  assign used[1] = alloc_ptr_r[1] - free_ptr_r[1];
   assign cur_resend = is_resend(cur_r.kind);
   assign lane_ready = cur_resend ? rq_in_ready : q_in_ready;
   assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rq_wr_ptr_r) : SLOT_W'(q_wr_ptr_r);
@@ -176,9 +184,10 @@ module kh_tx_src
   assign q_push = slot_push && !cur_resend;
   assign rq_push = slot_push && cur_resend;
 
-  // A new packet is taken only with its landing lines and a queue slot free and one whole packet
-  // of landing space left over, so it never holds the intake while a resend waits. Resends and
-  // cancels may use the reserve.
+  // A new packet is taken only when its lines and a queue slot are free beside those held for
+  // the retry queue, so it never holds the intake while a resend waits. Holding them also lets
+  // a due retry load at once. Otherwise new packets could fill the region while a faulting head
+  // waits for retry room, and neither would move.
   assign retry_lines = source_lines(
       retry_head.plan.kind,
       retry_head.plan.desc.opcode,
@@ -188,23 +197,18 @@ module kh_tx_src
   assign plan_lines = source_lines(
       i_plan.kind, i_plan.desc.opcode, i_plan.src_va[5:0], i_plan.desc.len
   );
-  assign retry_fits = is_resend(
-      retry_head.plan.kind
-  ) || (used_r + (LB_W + 1)'(retry_lines) + (LB_W + 1)'(RESERVE) <= (LB_W + 1)'(LB_DEPTH) &&
-        32'(q_count) < QUEUE_DEPTH);
-  assign plan_fits = used_r + (LB_W + 1)'(plan_lines) + (LB_W + 1)'(RESERVE) <=
-      (LB_W + 1)'(LB_DEPTH) && 32'(q_count) < QUEUE_DEPTH;
+  assign plan_fits = SUM_W'(used[0]) + SUM_W'(retry_held_r) + SUM_W'(plan_lines) <=
+      SUM_W'(REGION_LINES) && 32'(q_count) + 32'(retry_count) < QUEUE_DEPTH;
 
   assign retry_due = retry_valid && $signed(i_time - retry_head.due) >= 0;
-  assign retry_go = retry_due && retry_fits;
-  assign resend_go = !retry_go && i_resend_plan_valid;
+  assign resend_go = !retry_due && i_resend_plan_valid;
   assign plan_go = !retry_due && !i_resend_plan_valid && i_plan_valid && plan_fits;
-  assign load = !cur_valid_r && (retry_go || resend_go || plan_go);
-  assign retry_pop = load && retry_go;
+  assign load = !cur_valid_r && (retry_due || resend_go || plan_go);
+  assign retry_pop = load && retry_due;
   assign o_resend_plan_ready = !cur_valid_r && resend_go;
   assign o_plan_ready = !cur_valid_r && plan_go;
-  assign load_plan = retry_go ? retry_head.plan : resend_go ? i_resend_plan : i_plan;
-  assign load_lines = retry_go ? retry_lines : resend_go ? source_lines(
+  assign load_plan = retry_due ? retry_head.plan : resend_go ? i_resend_plan : i_plan;
+  assign load_lines = retry_due ? retry_lines : resend_go ? source_lines(
       i_resend_plan.kind,
       i_resend_plan.desc.opcode,
       i_resend_plan.src_va[5:0],
@@ -221,7 +225,9 @@ module kh_tx_src
       end else if (empty_push || (burst_go && cur_remain_r == burst_beats)) begin
         cur_valid_r <= 1'b0;
       end
-      if (burst_go) alloc_ptr_r <= alloc_ptr_r + LB_W'(burst_beats);
+      if (burst_go) begin
+        alloc_ptr_r[cur_resend] <= alloc_ptr_r[cur_resend] + lb_ptr_t'(burst_beats);
+      end
     end
   end
 
@@ -296,9 +302,16 @@ module kh_tx_src
     end
   end
 
+  logic [LB_W-1:0] land_base;
+
+  assign land_base = q_base_r[land_slot];
+
   always_ff @(posedge i_clk) begin
-    land_addr_r <= q_base_r[land_slot] + (land_burst ? LB_W'(q_split_r[land_slot]) : '0) +
-        LB_W'(q_beat_r[land_slot][land_burst]);
+    land_addr_r <= {
+      land_base[LB_W-1],
+      land_base[LB_REGION_W-1:0] + (land_burst ? LB_REGION_W'(q_split_r[land_slot]) : '0) +
+          LB_REGION_W'(q_beat_r[land_slot][land_burst])
+    };
     land_data_r <= i_r.data;
   end
 
@@ -318,7 +331,7 @@ module kh_tx_src
 
   always_ff @(posedge i_clk) begin
     if (slot_push) begin
-      q_base_r[push_slot]   <= alloc_ptr_r;
+      q_base_r[push_slot]   <= {cur_resend, alloc_ptr_r[cur_resend][LB_REGION_W-1:0]};
       q_split_r[push_slot]  <= burst_beats;
       q_nsrc_r[push_slot]   <= cur_nsrc_r;
       q_expect_r[push_slot] <= empty_push ? 2'd0 : (cur_remain_r > burst_beats ? 2'd2 : 2'd1);
@@ -363,7 +376,9 @@ module kh_tx_src
   logic                         h_stop;
   logic                         h_payload;
   logic                         h_fault;
+  logic                         h_page_fault;
   logic                         h_retry;
+  logic                         page_cancel;
   logic                         h_read_req;
   logic                         desc_room;
   logic                         reader_room;
@@ -392,7 +407,8 @@ module kh_tx_src
   assign h_stop = i_stop[ENT_W'(h_plan.entry)];
   assign h_payload = q_nsrc_r[hs] != '0;
   assign h_fault = q_fault_r[hs] != MFLT_NONE;
-  assign h_retry = q_fault_r[hs] == MFLT_PAGE && h_plan.attempts < i_cfg.retry_limit;
+  assign h_page_fault = q_fault_r[hs] == MFLT_PAGE;
+  assign h_retry = h_page_fault && h_plan.kind == IT_NEW && h_plan.attempts < i_cfg.retry_limit;
   assign h_read_req = h_plan.desc.opcode == OP_READ_REQ;
 
   // Retry delay, capped at 2^30 cycles
@@ -428,6 +444,7 @@ module kh_tx_src
     desc_push = 1'b0;
     job_push = 1'b0;
     cancel_push = 1'b0;
+    page_cancel = 1'b0;
     retry_push = 1'b0;
     event_push = 1'b0;
     o_tag_ready = 1'b0;
@@ -461,6 +478,15 @@ module kh_tx_src
               h_pop = 1'b1;
               retry_push = 1'b1;
               job_push = 1'b1;
+            end
+          end else if (h_page_fault && h_plan.kind == IT_RESEND && !h_stop) begin
+            // kh_rel backs off and resends, so the message sees no fault
+            if (reader_room && cancel_room) begin
+              h_pop = 1'b1;
+              job_push = h_payload;
+              cancel_push = 1'b1;
+              page_cancel = 1'b1;
+              event_push = 1'b1;
             end
           end else if (h_fault || h_stop) begin
             if (reader_room && (h_plan.kind == IT_NEW || cancel_room)) begin
@@ -536,13 +562,10 @@ module kh_tx_src
   end
 
   // OUTPUT AND SIDE QUEUES
-  kh_cancel_t       cancel_in;
-  logic             last_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [2:0] retry_count;  // room comes from o_ready
-  // verilator lint_on UNUSEDSIGNAL
+  kh_cancel_t cancel_in;
+  logic       last_pop;
 
-  assign cancel_in.page_fault = 1'b0;
+  assign cancel_in.page_fault = page_cancel;
   assign cancel_in.tag = h_plan.desc.tag;
   assign last_pop = o_data_valid && i_data_ready && o_data.last;
 
@@ -583,8 +606,9 @@ module kh_tx_src
   );
 
   // READER AND ROTATOR
-  logic       free_valid;
-  logic [4:0] free_lines;
+  logic            free_valid;
+  logic [     4:0] free_lines;
+  logic [LB_W-1:0] free_base;
 
   kh_tx_rotate u_rotate (
       .i_clk       (i_clk),
@@ -597,6 +621,7 @@ module kh_tx_src
       .i_lb_rd_data(lb_rd_data),
       .o_free_valid(free_valid),
       .o_free_lines(free_lines),
+      .o_free_base (free_base),
       .o_data_valid(o_data_valid),
       .i_data_ready(i_data_ready),
       .o_data      (o_data)
@@ -605,10 +630,14 @@ module kh_tx_src
   // LANDING SPACE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r <= '0;
+      free_ptr_r   <= '0;
+      retry_held_r <= '0;
     end else begin
-      used_r <= used_r + (burst_go ? (LB_W + 1)'(burst_beats) : '0) -
-          (free_valid ? (LB_W + 1)'(free_lines) : '0);
+      if (free_valid) begin
+        free_ptr_r[free_base[LB_W-1]] <= free_ptr_r[free_base[LB_W-1]] + lb_ptr_t'(free_lines);
+      end
+      retry_held_r <= retry_held_r + (retry_push ? lb_ptr_t'(q_nsrc_r[hs]) : '0) -
+          (retry_pop ? lb_ptr_t'(retry_lines) : '0);
     end
   end
 
@@ -617,12 +646,22 @@ module kh_tx_src
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> q_in_ready);
   a_resend_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> rq_in_ready);
-  a_new_leaves_reserve :
+  // A burst takes lines at its region's allocation pointer and a free takes them at the free
+  // pointer, so together these mean that no allocation overlaps lines not yet read.
+  a_alloc_free_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      burst_go && !cur_resend |-> used_r + (LB_W + 1)'(burst_beats) + (LB_W + 1)'(RESERVE) <=
-      (LB_W + 1)'(LB_DEPTH));
-  a_landing_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) <= LB_DEPTH);
+      burst_go |-> SUM_W'(used[cur_resend]) + SUM_W'(burst_beats) <= SUM_W'(REGION_LINES));
+  a_free_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_valid |-> free_base[LB_REGION_W-1:0] == free_ptr_r[free_base[LB_W-1]][LB_REGION_W-1:0]);
+  a_region_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(used[0]) <= REGION_LINES && 32'(used[1]) <= REGION_LINES);
+  a_retry_new_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_push |-> h_plan.kind == IT_NEW);
+  a_retry_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retry_pop |-> 32'(q_count) < QUEUE_DEPTH && retry_held_r >= lb_ptr_t'(retry_lines));
   a_land_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sr_r_valid |-> q_landed_r[land_slot] < q_expect_r[land_slot]);

@@ -25,6 +25,18 @@ def test_tx():
     )
 
 
+def test_tx_src():
+    run(
+        toplevel="kh_tx",
+        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("tx.f"),
+        module="tx_src_cases",
+        test_dir=HERE,
+        build_name="nettx/tx_small",
+        parameters=SMALL,
+        seed=37,
+    )
+
+
 @pytest.mark.injects_ecc("ecc_context_word", "ecc_pointer_word", "ecc_message_table", "ecc_job_table")
 def test_tx_doorbells():
     run(

@@ -10,6 +10,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import tx_models as m
 
+CANCEL = m.Struct(("page_fault", 1), ("tag", 32))
+
 
 class Bench:
     def __init__(self, dut, seed, latency=40, num_vi=32):
@@ -57,6 +59,7 @@ class Bench:
         self.recs = []
         self.finals = []
         self.cancels = []
+        self.cancel_words = []  # (cycle, kh_cancel_t) of every cancel taken
         self.logs = []
         self.rsv = []
         self.tagged = {}  # (slot, gen) -> tags launched
@@ -290,6 +293,7 @@ class Bench:
             self.data_cycles.append(self.cycle)
         if v("o_cancel_valid") and v("i_cancel_ready"):
             self.cancels.append(m.TAG.unpack(v("o_cancel")))
+            self.cancel_words.append((self.cycle, v("o_cancel")))
         if v("o_final_valid"):
             fin = m.FINAL.unpack(v("o_final"))
             self.final_seen.setdefault((fin["slot"], fin["gen"]), self.cycle)
