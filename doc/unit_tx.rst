@@ -105,7 +105,8 @@ Flow
   Resends and cancels go into a resend plan queue of their own, with credits
   of their own.
 - ``kh_tx_src`` splits each payload into at most two bursts that neither pass
-  16 beats nor cross 4 KiB, reserving landing buffer space per burst. A packet
+  16 beats nor cross 4 KiB, taking landing lines per burst (see Landing
+  buffer). A packet
   launches from the head of a 32-entry queue once all its bursts have landed.
   The tag is taken then, so a packet that faults never holds a tag.
 - Resends pass new packets everywhere inside the unit (see Resend lane).
@@ -113,6 +114,61 @@ Flow
   line is at or above the destination offset the first line only primes it,
   so a 1 KiB packet takes 16 or 17 cycles, which is no more than its 17
   flits at the port.
+
+Landing buffer
+--------------
+
+The landing buffer is one ``kh_ram_1r1w`` of 512 lines of 64 bytes, split
+into two regions. New packets and their retries land in lines 0 to 239,
+resends in lines 240 to 511. Each region is a ring with an allocation
+pointer, a free pointer and a count of the lines in use.
+
+- A burst takes its lines at the allocation pointer of its lane's region. It
+  waits while the region has fewer free lines than the burst.
+- The rotator frees a packet's lines at the free pointer once it has read
+  the last of them. A packet that is dropped, cancelled or sent to the retry
+  queue passes through the rotator as a skip job that frees its lines in one
+  cycle.
+- A packet's lines are contiguous and wrap at the end of its region. Every
+  landing, rotator and pointer address is a 10-bit sum from which the region
+  size is subtracted once it passes the region's end (``lb_line`` in
+  ``kh_tx_pkg``).
+
+Each region frees its lines in the order they were allocated, because its
+lane's queue pops in order and the rotator takes jobs in pop order. An
+allocation therefore never overlaps lines that are still to be read.
+Assertions check every burst against the free lines of its region, every
+free against the free pointer, and the count against the pointers.
+
+The regions are sized as follows:
+
+- The resend region holds one packet of 17 lines for each of the 16 resend
+  queue slots, 272 lines, so a resend with a slot waits for lines only while
+  the rotator still reads resends that have launched. Copies at line rate
+  through a 200-cycle read keep 238 of them in use (see Resend lane).
+- The other 240 lines are what new packets need in flight for the goodput
+  target at 200-cycle read latency.
+
+We first tried halves of 256 lines, which wrap with no compare.
+``resend_burst_bound`` then kept 90 cycles of slack against 133. Its source
+reads queue behind each other for up to 396 cycles, so more resend lines are
+in use than at 200 cycles, and a 256-line region holds only 15 packets.
+
+An earlier design allocated both lanes from one ring and counted lines free
+as packets left. Resends leave ahead of older new packets, so that ring did
+not free in order. A new packet held at the queue head for want of a tag
+could then have its lines taken by a later burst once more than the
+272-line resend reserve had been freed behind it, and
+``landing_held_head`` showed its payload overwritten.
+
+The lines and queue slots of new packets in the retry queue stay reserved
+while they back off. A new packet is loaded only when its lines fit beside
+the lines in use and those of the queued retries, and when the queue count
+plus the retry count is below 32. A due retry therefore always loads at
+once. Without the reservation, new packets could fill the region and the
+queue while a faulting head waited for room in a full retry queue, and
+neither would move. ``retry_queue_full`` hung that way on the earlier
+design.
 
 Per-VI state
 ------------
@@ -187,10 +243,10 @@ the new packets that are queued for the port:
 - ``kh_tx_plan`` pushes resends and cancels into a 4-entry resend plan queue.
   Only resends in the stages count against its credits.
 - The intake of ``kh_tx_src`` loads a due fault retry first, then a resend,
-  then a new packet. A new packet is loaded only when its landing lines plus
-  the 272-line resend reserve are free and the 32-entry queue has a slot, so
-  it never holds the intake while it waits for space. A due retry of a new
-  packet follows the same rule.
+  then a new packet. A new packet is loaded only when its lines are free in
+  the region of new packets and the 32-entry queue has a slot, so it never
+  holds the intake while it waits for space. A due retry always has both
+  (see Landing buffer).
 - A resend or cancel goes into a 16-entry resend queue with its first burst,
   or at once when it reads nothing. Its slots follow the 32 queue slots in
   the landing bookkeeping, and the slot number on the memory tag is 6 bits
@@ -216,7 +272,7 @@ beat:
        landing and launch
      - 206 / 17, so 13
      - 16
-   * - landing lines kept from new packets
+   * - lines of the resend region of the landing buffer
      - from its first burst until the rotator has read its last line, one
        packet longer than the slot
      - 14 packets of 17 lines, 238 lines
@@ -239,11 +295,6 @@ bursts), and the four credits pass a plan through the three stages in five
 cycles. A deeper plan queue would only move the wait out of the
 ``kh_tx_sched`` queue.
 
-The landing buffer grows from 256 to 512 lines, so new packets keep the 240
-lines that the goodput target at 200-cycle latency needs. A resend may use
-any free line. It can wait for space only while the rotator still reads the
-lines of resends that have already launched, which is a few cycles.
-
 New packets can take most of the 28 reads that ``kh_axi_m`` leaves to bulk
 clients. A resend burst then waits for the bursts of a new packet already in
 the intake and for the next ID to come back, about 8 cycles each at 200-cycle
@@ -263,7 +314,8 @@ A resend then waits for its own source read, for the resends ahead of it and
 for the descriptors already in the two-entry output queue. Against the RTL
 before the resend queues were sized, ``resend_burst_bound`` failed with 15 of
 the 20 copies past the bound, the last by 489 cycles. With the sizes above
-every copy leaves inside the bound, the closest with 133 cycles to spare. In
+every copy leaves inside the bound, the closest with 133 cycles to spare
+(99 with the landing regions, see Landing buffer). In
 the top-level ``test_recovery`` none of the 61 resends is late, against 21 of
 62 before.
 
@@ -368,8 +420,9 @@ of the READ.
 Faults and resends
 ------------------
 
-- A page fault on a source read goes to a four-entry retry queue and is read
-  again after ``BACKOFF_BASE << min(attempt - 1, BACKOFF_MAX)`` cycles. At
+- A page fault on a source read of a new packet goes to a four-entry retry
+  queue and is read again after
+  ``BACKOFF_BASE << min(attempt - 1, BACKOFF_MAX)`` cycles. At
   ``RETRY_LIMIT`` attempts, and on any other fault, the entry stops with a
   source fault and its landing space is released.
 - A resend re-reads the packet from the table and packet number and leaves
@@ -377,6 +430,16 @@ Faults and resends
   ``OWN_CHUNK`` the READ_REQ is rebuilt from the chunk's table index kept in
   ``owner.number`` (see below). A resend of a stopped or free entry, or one
   whose re-read fails, is answered with ``o_cancel``.
+- A resend whose source read returns a page fault leaves the resend queue as
+  soon as its bursts have landed. Its lines are skipped through the rotator
+  and ``o_cancel`` goes out with ``page_fault`` set. The entry sees no fault,
+  because ``kh_rel`` counts the attempt, backs off and resends, and fails the
+  packet with ``SRC_FAULT`` at ``RETRY_LIMIT``. The resend never enters the
+  retry queue, so it holds neither the resend lane nor its slot in the
+  ``kh_rel`` resend cap through the backoff.
+- A permission or other fault on a resend, and a page fault on a resend of a
+  stopped entry, are cancelled with ``page_fault`` clear. The permission or
+  other fault also stops the entry with a source fault.
 
 Teardown
 --------
@@ -555,8 +618,8 @@ the counts into banks of 64 entries.
 Verification
 ------------
 
-``python3 -m pytest dv/tests/unit/tx`` runs twenty cocotb tests on the
-small build in two modules. ECC
+``python3 -m pytest dv/tests/unit/tx`` runs 24 cocotb tests on the
+small build in three modules, besides the four deadline tests. ECC
 errors are injected by flipping bits of the RAM model's array
 (``u_ram.g_behav.mem_r``). Register outcomes come from a doorbell model of
 the specification, and served job packets, READ_ERRs and ECC reports from a
@@ -570,7 +633,10 @@ outstanding source reads.
 ``stop_around_tag`` passed on the stop and final-count logic without a change.
 ``teardown_after_launch`` failed before the output queue count was added
 (busy fell with two packets of the VI still queued), and ``reset_mid_traffic``
-failed on ``o_msg_stop_ready`` before the reset gating.
+failed on ``o_msg_stop_ready`` before the reset gating. On the RTL before
+the landing regions, ``landing_held_head`` failed on the payload of the first
+held packet, ``resend_page_fault`` on a faulting resend cancelled without
+``page_fault`` after its retries, and ``retry_queue_full`` hung.
 
 .. list-table::
    :header-rows: 1
@@ -601,6 +667,22 @@ failed on ``o_msg_stop_ready`` before the reset gating.
        64 flits of other packets. Payloads and both messages are checked
    * - ``source_faults``
      - page fault retried, permission and exhausted retries end in SRC_FAULT
+   * - ``landing_held_head``
+     - the four packets of a 4 KiB WRITE held at the queue head with no tag
+       offered while 36 resends of 1 KiB land and leave, at most six out at
+       once: payload bytes of the held packets and of every resend, both
+       records
+   * - ``resend_page_fault``
+     - 20 WRITE resends as in ``resend_burst_bound``, five of them reading a
+       source page that faults: each of the five is cancelled with
+       ``page_fault`` set, its resend tag and no copy, the other 15 copies
+       leave with their payload, and every copy or cancel keeps the bound of
+       ``resend_burst_bound``. Both records are ``OK``
+   * - ``retry_queue_full``
+     - a 20 KiB WRITE whose first eight packets read two pages that always
+       fault, so the retry queue fills while later packets fill the landing
+       region: the record is ``SRC_FAULT``, no packet of the faulting pages
+       is sent, and the packets sent are whole
    * - ``doorbell_registers``
      - reason-9 refusal, ``DB_TAIL`` and ``DB_HEAD`` read-back
    * - ``goodput``
@@ -657,4 +739,9 @@ failed on ``o_msg_stop_ready`` before the reset gating.
 Measured goodput: 1,024 payload beats in 1,089 cycles (94.0% of the data
 channel, which is 16 beats per 17 cycles). It was 1,087 cycles before the
 first landing reserve for resends, and it is the same with the 512-line buffer
-and the 272-line reserve.
+and with the two landing regions.
+
+With the two regions, ``resend_burst_bound`` keeps 99 cycles of slack on its
+closest copy, against 133 when resends could take any free line, because
+resends whose lines the rotator still reads now count against their own 272
+lines. ``resend_page_fault`` keeps 82 cycles on its closest copy or cancel.

@@ -74,10 +74,7 @@ module kh_tx_rotate
   assign rd_last_step = rd_go && rd_step_r == rd_steps - 1'b1;
   assign job_pop = job_valid && (!rd_active_r || rd_last_step);
   assign o_lb_rd_en = rd_go && !rd_job_r.skip && rd_step_r < rd_job_r.nsrc;
-  // Lines wrap inside the region of the base, whose top address bit is kept
-  assign o_lb_rd_addr = {
-    rd_job_r.base[LB_W-1], rd_job_r.base[LB_REGION_W-1:0] + LB_REGION_W'(rd_step_r)
-  };
+  assign o_lb_rd_addr = lb_line(rd_job_r.base, 6'(rd_step_r));
   assign o_free_valid = rd_last_step;
   assign o_free_lines = rd_job_r.nsrc;
   assign o_free_base = rd_job_r.base;

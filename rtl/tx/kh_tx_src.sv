@@ -58,16 +58,14 @@ module kh_tx_src
   // Resends and cancels pass the new packets. A resend holds its slot from its first burst to
   // its launch, about one longest source read, so 16 slots keep 17-flit copies at line rate
   // through a 200-cycle read.
-  localparam int RESEND_DEPTH = 16;
+  localparam int RESEND_DEPTH = RESEND_SLOTS;
   localparam int RQ_W = $clog2(RESEND_DEPTH);
   localparam int NUM_SLOT = QUEUE_DEPTH + RESEND_DEPTH;  // resend slots follow the queue slots
   localparam int SLOT_W = $clog2(NUM_SLOT);
-  localparam int REGION_LINES = 1 << LB_REGION_W;  // landing lines of each lane
-  localparam int SUM_W = LB_REGION_W + 2;
   localparam int RETRY_DEPTH = 4;
   localparam int ENT_W = $clog2(NUM_ENT);
 
-  typedef logic [LB_REGION_W:0] lb_ptr_t;  // region line count or pointer with a wrap bit
+  typedef logic [LB_W:0] lb_count_t;
 
   typedef struct packed {
     kh_tx_plan_t       plan;
@@ -148,10 +146,12 @@ module kh_tx_src
   // Burst issue
   // Landing regions, 0 for new packets and 1 for resends. Each region is a ring freed in
   // allocation order, because its lane pops in order and the reader takes jobs in pop order.
-  lb_ptr_t     [                       1:0]                alloc_ptr_r;
-  lb_ptr_t     [                       1:0]                free_ptr_r;
-  lb_ptr_t     [                       1:0]                used;
-  lb_ptr_t                                                 retry_held_r;  // lines of queued retries
+  logic        [                       1:0][LB_W-1:0]      alloc_ptr_r;
+  logic        [                       1:0][LB_W-1:0]      free_ptr_r;
+  lb_count_t   [                       1:0]                used_r;
+  lb_count_t   [                       1:0]                region_lines;
+  lb_count_t                                               retry_held_r;  // lines of queued retries
+  logic                                                    free_resend;
   logic        [                       4:0]                burst_beats;
   logic        [                       6:0]                to_page;
   logic                                                    space_ok;
@@ -164,11 +164,11 @@ module kh_tx_src
     burst_beats = cur_remain_r;
     if (burst_beats > 5'd16) burst_beats = 5'd16;
     if (7'(burst_beats) > to_page) burst_beats = 5'(to_page);
-    space_ok = SUM_W'(used[cur_resend]) + SUM_W'(burst_beats) <= SUM_W'(REGION_LINES);
+    space_ok = used_r[cur_resend] + lb_count_t'(burst_beats) <= region_lines[cur_resend];
   end
 
-  assign used[0] = alloc_ptr_r[0] - free_ptr_r[0];
-  assign used[1] = alloc_ptr_r[1] - free_ptr_r[1];
+  assign region_lines[0] = lb_count_t'(LB_NEW_LINES);
+  assign region_lines[1] = lb_count_t'(LB_RESEND_LINES);
   assign cur_resend = is_resend(cur_r.kind);
   assign lane_ready = cur_resend ? rq_in_ready : q_in_ready;
   assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rq_wr_ptr_r) : SLOT_W'(q_wr_ptr_r);
@@ -197,8 +197,8 @@ module kh_tx_src
   assign plan_lines = source_lines(
       i_plan.kind, i_plan.desc.opcode, i_plan.src_va[5:0], i_plan.desc.len
   );
-  assign plan_fits = SUM_W'(used[0]) + SUM_W'(retry_held_r) + SUM_W'(plan_lines) <=
-      SUM_W'(REGION_LINES) && 32'(q_count) + 32'(retry_count) < QUEUE_DEPTH;
+  assign plan_fits = used_r[0] + retry_held_r + lb_count_t'(plan_lines) <= region_lines[0] &&
+      32'(q_count) + 32'(retry_count) < QUEUE_DEPTH;
 
   assign retry_due = retry_valid && $signed(i_time - retry_head.due) >= 0;
   assign resend_go = !retry_due && i_resend_plan_valid;
@@ -217,8 +217,9 @@ module kh_tx_src
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_valid_r <= 1'b0;
-      alloc_ptr_r <= '0;
+      cur_valid_r    <= 1'b0;
+      alloc_ptr_r[0] <= '0;
+      alloc_ptr_r[1] <= LB_W'(LB_NEW_LINES);
     end else begin
       if (load) begin
         cur_valid_r <= 1'b1;
@@ -226,7 +227,7 @@ module kh_tx_src
         cur_valid_r <= 1'b0;
       end
       if (burst_go) begin
-        alloc_ptr_r[cur_resend] <= alloc_ptr_r[cur_resend] + lb_ptr_t'(burst_beats);
+        alloc_ptr_r[cur_resend] <= lb_line(alloc_ptr_r[cur_resend], 6'(burst_beats));
       end
     end
   end
@@ -307,11 +308,10 @@ module kh_tx_src
   assign land_base = q_base_r[land_slot];
 
   always_ff @(posedge i_clk) begin
-    land_addr_r <= {
-      land_base[LB_W-1],
-      land_base[LB_REGION_W-1:0] + (land_burst ? LB_REGION_W'(q_split_r[land_slot]) : '0) +
-          LB_REGION_W'(q_beat_r[land_slot][land_burst])
-    };
+    land_addr_r <= lb_line(
+        land_base,
+        (land_burst ? 6'(q_split_r[land_slot]) : 6'd0) + 6'(q_beat_r[land_slot][land_burst])
+    );
     land_data_r <= i_r.data;
   end
 
@@ -331,7 +331,7 @@ module kh_tx_src
 
   always_ff @(posedge i_clk) begin
     if (slot_push) begin
-      q_base_r[push_slot]   <= {cur_resend, alloc_ptr_r[cur_resend][LB_REGION_W-1:0]};
+      q_base_r[push_slot]   <= alloc_ptr_r[cur_resend];
       q_split_r[push_slot]  <= burst_beats;
       q_nsrc_r[push_slot]   <= cur_nsrc_r;
       q_expect_r[push_slot] <= empty_push ? 2'd0 : (cur_remain_r > burst_beats ? 2'd2 : 2'd1);
@@ -628,20 +628,35 @@ module kh_tx_src
   );
 
   // LANDING SPACE
+  assign free_resend = free_base >= LB_W'(LB_NEW_LINES);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_ptr_r   <= '0;
-      retry_held_r <= '0;
+      free_ptr_r[0] <= '0;
+      free_ptr_r[1] <= LB_W'(LB_NEW_LINES);
+      used_r        <= '0;
+      retry_held_r  <= '0;
     end else begin
-      if (free_valid) begin
-        free_ptr_r[free_base[LB_W-1]] <= free_ptr_r[free_base[LB_W-1]] + lb_ptr_t'(free_lines);
+      if (free_valid) free_ptr_r[free_resend] <= lb_line(free_base, 6'(free_lines));
+      for (int r = 0; r < 2; r++) begin
+        used_r[r] <= used_r[r] + (burst_go && cur_resend == 1'(r) ? lb_count_t'(burst_beats) : '0) -
+            (free_valid && free_resend == 1'(r) ? lb_count_t'(free_lines) : '0);
       end
-      retry_held_r <= retry_held_r + (retry_push ? lb_ptr_t'(q_nsrc_r[hs]) : '0) -
-          (retry_pop ? lb_ptr_t'(retry_lines) : '0);
+      retry_held_r <= retry_held_r + (retry_push ? lb_count_t'(q_nsrc_r[hs]) : '0) -
+          (retry_pop ? lb_count_t'(retry_lines) : '0);
     end
   end
 
   // ASSERTIONS
+  lb_count_t [1:0] ring_span;  // lines from the free to the allocation pointer
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      ring_span[r] = lb_count_t'(alloc_ptr_r[r]) - lb_count_t'(free_ptr_r[r]);
+      if (alloc_ptr_r[r] < free_ptr_r[r]) ring_span[r] = ring_span[r] + region_lines[r];
+    end
+  end
+
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> q_in_ready);
   a_resend_queue_room :
@@ -650,18 +665,23 @@ module kh_tx_src
   // pointer, so together these mean that no allocation overlaps lines not yet read.
   a_alloc_free_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      burst_go |-> SUM_W'(used[cur_resend]) + SUM_W'(burst_beats) <= SUM_W'(REGION_LINES));
+      burst_go |-> used_r[cur_resend] + lb_count_t'(burst_beats) <= region_lines[cur_resend]);
   a_free_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_valid |-> free_base[LB_REGION_W-1:0] == free_ptr_r[free_base[LB_W-1]][LB_REGION_W-1:0]);
+      free_valid |-> free_base == free_ptr_r[free_resend] &&
+      lb_count_t'(free_lines) <= used_r[free_resend]);
   a_region_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(used[0]) <= REGION_LINES && 32'(used[1]) <= REGION_LINES);
+      used_r[0] <= region_lines[0] && used_r[1] <= region_lines[1]);
+  a_lines_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_span[0] == (used_r[0] == region_lines[0] ? '0 : used_r[0]) &&
+      ring_span[1] == (used_r[1] == region_lines[1] ? '0 : used_r[1]));
   a_retry_new_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_push |-> h_plan.kind == IT_NEW);
   a_retry_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retry_pop |-> 32'(q_count) < QUEUE_DEPTH && retry_held_r >= lb_ptr_t'(retry_lines));
+      retry_pop |-> 32'(q_count) < QUEUE_DEPTH && retry_held_r >= lb_count_t'(retry_lines));
   a_land_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sr_r_valid |-> q_landed_r[land_slot] < q_expect_r[land_slot]);

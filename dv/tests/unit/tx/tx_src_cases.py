@@ -59,9 +59,9 @@ async def landing_held_head(dut):
 
 @cocotb.test()
 async def resend_page_fault(dut):
-    """Twenty WRITE resends at 200-cycle read latency, four of them on a source page that faults:
-    those four are cancelled with the page-fault bit within the resend bound, the others leave
-    within it, and the message keeps its OK status."""
+    """Twenty WRITE resends at 200-cycle read latency, five of them reading a source page that
+    faults: those five are cancelled with the page-fault bit within the resend bound, the others
+    leave within it, and the message keeps its OK status."""
     bench = await setup(dut, seed=47, latency=200)
     bench.sr_limit = 28
     bench.auto_done = False
@@ -72,7 +72,7 @@ async def resend_page_fault(dut):
     busy.post(1, 65536, 0x30_0010, 0xA0_0000)
     await bench.wait(lambda: sum(p.desc["va"] >= 0xA0_0000 for p in bench.packets) >= 4, 5000)
 
-    # Packets 8 to 11 read only page 0x202000, and packets 7 and 12 read into it
+    # Packets 8 to 10 read only page 0x202000, and packets 7 and 11 also read a page beside it
     bench.mem.fault(0x20_2000, m.MFLT_PAGE)
     first = sorted((p for p in bench.packets if p.desc["va"] < 0xA0_0000), key=lambda p: p.owner["number"])
     faulting = {n for n, p in enumerate(first)
@@ -137,3 +137,24 @@ async def resend_page_fault(dut):
     await bench.wait(lambda: len(bench.recs) == 2, 30000)
     check_write_packets(bench, lost.posted + busy.posted)
     check_records(bench, lost.posted + busy.posted)
+
+
+@cocotb.test()
+async def retry_queue_full(dut):
+    """Eight packets of a 20 KiB WRITE read two pages that always fault, so the retry queue fills
+    while later packets fill the landing region: retries still load, the message ends with
+    SRC_FAULT, and every packet sent is whole."""
+    bench = await setup(dut, seed=53)
+    ring = Ring(bench, 2)
+    bench.mem.fault(0x40_0000, m.MFLT_PAGE)
+    bench.mem.fault(0x40_1000, m.MFLT_PAGE)
+    ring.post(1, 20 * 1024, 0x40_0030, 0xB0_0000)
+    await bench.wait(lambda: len(bench.recs) == 1, 20000, "record of the faulting WRITE")
+    check_records(bench, ring.posted, {(2, 0): m.ST_SRC_FAULT})
+    sent = [p for p in bench.packets if not p.desc["retransmit"]]
+    assert all(p.owner["number"] >= 8 for p in sent), "a packet of a faulting page was sent"
+    for pkt in sent:
+        check_packet(bench, pkt, pkt.owner["number"], pkt.desc["va"], pkt.desc["len"],
+                     0x40_0030 + pkt.desc["va"] - 0xB0_0000)
+    retried = [addr for client, addr, _ in bench.mem.reads if client == "sr" and addr >> 12 in (0x400, 0x401)]
+    dut._log.info("%d packets sent, %d source bursts on the faulting pages", len(sent), len(retried))
