@@ -317,7 +317,7 @@ the 20 copies past the bound, the last by 489 cycles. With the sizes above
 every copy leaves inside the bound, the closest with 133 cycles to spare
 (99 with the landing regions, see Landing buffer). In
 the top-level ``test_recovery`` none of the 61 resends is late, against 21 of
-62 before.
+62 before, and with the landing regions none of 63 is late.
 
 Message completion
 ------------------
