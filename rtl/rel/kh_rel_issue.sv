@@ -152,6 +152,63 @@ module kh_rel_issue
       .o_lost_addr()
   );
 
+  // QUEUED ANSWER INDICES
+  // A cancel must not pass an answer of its entry that reached us first, or an ACK that had
+  // come would be lost to a TIMEOUT. The indices of the queued answers are kept in flops beside
+  // the FIFO, and a cancel whose entry has one waits until it has issued.
+  localparam int ANS_PTR_W = $clog2(ANS_DEPTH);
+
+  logic [ANS_DEPTH-1:0] ans_slot_valid_r;
+  logic [    IDX_W-1:0] ans_slot_idx_r    [ANS_DEPTH];
+  logic [ANS_PTR_W-1:0] ans_wr_ptr_r;
+  logic [ANS_PTR_W-1:0] ans_rd_ptr_r;
+  logic                 ans_push;
+  logic                 pkt_cancel_behind;
+  logic                 tx_cancel_behind;
+
+  assign ans_push = i_ans_valid && ans_in_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ans_slot_valid_r <= '0;
+      ans_wr_ptr_r <= '0;
+      ans_rd_ptr_r <= '0;
+    end else begin
+      if (ans_take) begin
+        ans_slot_valid_r[ans_rd_ptr_r] <= 1'b0;
+        ans_rd_ptr_r <= ans_rd_ptr_r + 1'b1;
+      end
+      if (ans_push) begin
+        ans_slot_valid_r[ans_wr_ptr_r] <= idx_in_range(i_ans.tag);
+        ans_wr_ptr_r <= ans_wr_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ans_push) begin
+      ans_slot_idx_r[ans_wr_ptr_r] <= tag_idx(i_ans.tag);
+    end
+  end
+
+  function automatic logic answer_queued(input logic [IDX_W-1:0] idx,
+                                         input logic [ANS_DEPTH-1:0] valid,
+                                         input logic [IDX_W-1:0] keys[ANS_DEPTH]);
+    logic hit;
+    hit = 1'b0;
+    for (int slot = 0; slot < ANS_DEPTH; slot++) begin
+      hit |= valid[slot] && keys[slot] == idx;
+    end
+    return hit;
+  endfunction
+
+  assign pkt_cancel_behind = answer_queued(
+      tag_idx(i_pkt_cancel.tag), ans_slot_valid_r, ans_slot_idx_r
+  );
+  assign tx_cancel_behind = answer_queued(
+      tag_idx(i_tx_cancel.tag), ans_slot_valid_r, ans_slot_idx_r
+  );
+
   // The VC1 hold keeps the queue from filling, so a drop means the hold was not obeyed
   assign o_ans_dropped = i_ans_valid && !ans_in_ready;
 
@@ -253,14 +310,14 @@ module kh_rel_issue
 
     cand_ev[SRC_PCAN].kind = EV_CANCEL;
     cand_ev[SRC_PCAN].tag = i_pkt_cancel.tag;
-    cand_valid[SRC_PCAN] = i_pkt_cancel_valid;
+    cand_valid[SRC_PCAN] = i_pkt_cancel_valid && !pkt_cancel_behind;
     cand_entry[SRC_PCAN] = 1'b1;
     cand_idx[SRC_PCAN] = tag_idx(i_pkt_cancel.tag);
     cand_idx_ok[SRC_PCAN] = idx_in_range(i_pkt_cancel.tag);
 
     cand_ev[SRC_TCAN].kind = EV_CANCEL;
     cand_ev[SRC_TCAN].tag = i_tx_cancel.tag;
-    cand_valid[SRC_TCAN] = i_tx_cancel_valid;
+    cand_valid[SRC_TCAN] = i_tx_cancel_valid && !tx_cancel_behind;
     cand_entry[SRC_TCAN] = 1'b1;
     cand_idx[SRC_TCAN] = tag_idx(i_tx_cancel.tag);
     cand_idx_ok[SRC_TCAN] = idx_in_range(i_tx_cancel.tag);
@@ -482,6 +539,12 @@ module kh_rel_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resend_back && o_idx_ok |-> $onehot(
       out_clear
   ));
+  a_answer_slots_follow_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ans_wr_ptr_r - ans_rd_ptr_r == ans_count[ANS_PTR_W-1:0]);
+  c_cancel_behind_answer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pkt_cancel_valid && pkt_cancel_behind) || (i_tx_cancel_valid && tx_cancel_behind));
   a_ans_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ans_dropped);
   a_ans_issue_unless_entry_busy :

@@ -59,6 +59,10 @@ class Env:
         self.final_q = []
         self.chunk_q = []
         self.cancel_q = {"pkt": [], "tx": []}
+        # Answers and later departures wait in the tracker's own queues, and answers can pass
+        # departures there, so the model takes each one when the tracker issues it
+        self.queued_answers = []
+        self.queued_departs = []
         self.tag_want = {"pkt": [], "tx": []}  # callbacks waiting for a tag
         self.seen_offer = {"pkt": None, "tx": None}
         self.chan_owner = {}  # (vi, chan) -> index
@@ -152,6 +156,8 @@ class Env:
             self.check_quiet()
             self.cycle += 1
             self.dut.i_time.value = self.now()
+        self.queued_answers.clear()
+        self.queued_departs.clear()
         self.dut.i_rst_n.value = 1
         self.in_reset = False
 
@@ -330,6 +336,8 @@ class Env:
             dut.i_depart_valid.value = 1
             self.deferred.append(lambda args=(index, gen, attempt, t, expired):
                                  self.apply_depart(*args))
+            if attempt > 0 or expired:
+                self.queued_departs.append((index, gen, attempt, t, expired))
         self.net_answer()
         dut.i_ans_valid.value = 0
         if self.fmt_pipe and self.fmt_pipe[0][0] <= self.cycle:
@@ -343,9 +351,13 @@ class Env:
             if not ans["nack"] and ans["inc"] == self.inc:
                 self.acks_driven = self.acks_driven[-63:] + [(ans["index"], ans["gen"],
                                                               ans["attempt"])]
-            # Queued answers reach the pipeline after events taken by handshake this cycle
-            self.deferred.insert(0, lambda ans=ans, t=t: model.answer(
-                ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"], ans["inc"], t))
+            if ans["inc"] == self.inc:
+                self.queued_answers.append(ans)
+            else:
+                # Dropped on entry, before the answer queue
+                self.deferred.insert(0, lambda ans=ans, t=t: model.answer(
+                    ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"], ans["inc"],
+                    t))
         for port in ("pkt", "tx"):
             queue = self.cancel_q[port]
             valid = bool(queue) and queue[0][0] <= self.cycle
@@ -392,12 +404,24 @@ class Env:
 
     def apply_depart(self, index, gen, attempt, t, expired):
         self.depart_time[(index, gen, attempt)] = (t, expired)
-        self.model.depart(index, gen, attempt, t, expired)
+        if attempt == 0 and not expired:
+            self.model.depart(index, gen, attempt, t, expired)
         if not expired:
             self.on_depart(index, gen, attempt)
 
     def sample_readies(self):
         dut, model, t = self.dut, self.model, self.now()
+        issue = dut.u_pipe.u_issue
+        if int(issue.ans_take.value):
+            model.check(self.queued_answers, "answer issued from an empty queue")
+            if self.queued_answers:
+                ans = self.queued_answers.pop(0)
+                model.answer(ans["index"], ans["gen"], ans["attempt"], ans["nack"], ans["code"],
+                             ans["inc"], t)
+        if int(issue.dep_take.value):
+            model.check(self.queued_departs, "departure issued from an empty queue")
+            if self.queued_departs:
+                model.depart(*self.queued_departs.pop(0))
         for port in ("pkt", "tx"):
             if int(getattr(dut, f"i_{port}_cancel_valid").value) and \
                     int(getattr(dut, f"o_{port}_cancel_ready").value):
@@ -577,12 +601,8 @@ async def pkt_traffic(env, count, mbx_share=0.3, vis=range(NUM_VI)):
     await env.run(4)
 
 
-@cocotb.test()
-async def random_mix(dut):
-    """Random answers, losses, NACKs, duplicates and late ACKs on packetizer traffic, with three
-    tries per packet so that some packets fail at the retry limit."""
-    # With the resend cap at 24 the default four tries no longer run out on this mix
-    env = Env(dut, seed=11, cfg={"retry_limit": 3})
+async def mix_run(dut, seed, retry_limit, fates=None):
+    env = Env(dut, seed=seed, cfg={"retry_limit": retry_limit}, fates=fates)
     await env.start()
     await pkt_traffic(env, 900)
     await env.run(2000)
@@ -592,6 +612,29 @@ async def random_mix(dut):
     assert {0, 1, 4}.issubset(statuses), statuses
     assert env.ctr.get(13, 0) > 20 and env.ctr.get(17, 0) > 0, "too few NACKs or failures"
     assert env.ctr.get(15, 0) > 50, "too few retransmissions to be a test"
+
+
+@cocotb.test()
+async def random_mix(dut):
+    """Random answers, losses, NACKs, duplicates and late ACKs on packetizer traffic, with three
+    tries per packet so that some packets fail at the retry limit."""
+    # With the resend cap at 24 the default four tries no longer run out on this mix
+    await mix_run(dut, 11, 3)
+
+
+@cocotb.test()
+async def random_mix_limit_two(dut):
+    """The same mix with two tries per packet, where departures wait behind answers more often
+    at the moment a packet fails."""
+    await mix_run(dut, 12, 2)
+
+
+@cocotb.test()
+async def random_mix_lossy(dut):
+    """Twice the losses and retry NACKs at four tries per packet."""
+    lossy = [(fate, weight * 2 if fate in ("drop", "nack_retry") else weight)
+             for fate, weight in FATES]
+    await mix_run(dut, 13, 4, fates=lossy)
 
 
 @cocotb.test()
@@ -1472,3 +1515,4 @@ async def vc1_hold_no_wait(dut):
     runner.check()
     assert env.hold_cycles > 20, f"the queue never needed the hold ({env.hold_cycles} cycles)"
     assert env.longest_hold <= 24, f"VC1 held for {env.longest_hold} cycles in a row"
+

@@ -924,3 +924,42 @@ async def stop_at_failure(dut):
     await env.run(100)
     await env.collect_all_tags()
     env.check_counters()
+
+
+# CANCEL BEHIND A QUEUED ANSWER
+@cocotb.test()
+async def cancel_behind_answer(dut):
+    """The ACK of a lost first copy waits in the answer queue behind duplicates of one stale
+    index when the launcher cancels the resend. The cancel waits for that ACK, so the packet
+    ends OK, and a second packet cancelled with no ACK ends TIMEOUT."""
+    env = directed_env(dut, 41, cfg={"drain": 300})
+    await env.start()
+    tags = await take_tags(env, 2, "pkt")
+    for chan, (index, gen) in enumerate(tags):
+        env.launch(index, gen, OWN_PKT, 3, chan, 0)
+    await env.run_until(lambda: len(env.resends) == 2, 1000)
+    by_index = {item[1][0]: item for item in env.resends}
+    stale = NUM_TRACK - 1
+    for delay in range(1, 13):
+        env.answer(delay, stale, 0, 0)
+    env.answer(13, tags[0][0], tags[0][1], 0)
+    cancel_copy(env, by_index[tags[0][0]], 16)
+    cancel_copy(env, by_index[tags[1][0]], 16)
+    waited = []
+
+    def watch():
+        issue = dut.u_pipe.u_issue
+        if int(dut.i_pkt_cancel_valid.value) and int(issue.pkt_cancel_behind.value):
+            waited.append(env.cycle)
+
+    for _ in range(200):
+        watch()
+        await env.step()
+    assert waited, "no cancel waited behind its answer"
+    code, _ = chan_result(env, 3, 0)
+    assert code == ST_OK, code
+    code, _ = chan_result(env, 3, 1)
+    assert code == ST_TIMEOUT, code
+    await env.collect_all_tags()
+    env.check_counters()
+
