@@ -221,9 +221,10 @@ module kh_rel_decide
             d_dyn.status = nack_result;
             d_dyn_we = 1'b1;
           end else if (i_s2_ev.tag.attempt != i_s2_dyn.attempt || i_s2_dyn.state != ES_WAIT) begin
-            // A NACK of the copy that left before a pending resend still answers that copy
+            // A NACK of the copy that left before a pending resend, or before a source fault,
+            // still answers that copy
             d_stale = 1'b1;
-            if (i_s2_dyn.state == ES_RESEND && i_s2_ans_newest && !i_s2_dyn.answered) begin
+            if (i_s2_dyn.state != ES_WAIT && i_s2_ans_newest && !i_s2_dyn.answered) begin
               d_dyn.answered = 1'b1;
               d_dyn_we = 1'b1;
             end
@@ -300,12 +301,13 @@ module kh_rel_decide
               fin = 1'b1;
               fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
                   i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
-              d_dyn.last_unsent = 1'b1;
+              d_dyn.unsent = i_s2_dyn.unsent + 1'b1;
               d_dyn.nack_held = 1'b0;
             end else begin
               d_dyn.resent = 1'b1;
               d_dyn.last_depart = i_s2_ev.time_stamp;
               d_dyn.answered = 1'b0;
+              d_dyn.unsent = '0;
               d_dyn.nack_held = 1'b0;
               d_dyn.older_valid = i_s2_older_valid;
               d_dyn.older_seen = i_s2_dyn.older_seen || i_s2_older_valid;
@@ -333,11 +335,29 @@ module kh_rel_decide
 
         EV_CANCEL: begin
           if (i_s2_match && i_s2_dyn.state == ES_RESEND && i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-            fin = 1'b1;
-            fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
-                i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
-            d_dyn.last_unsent = 1'b1;
+            d_dyn.unsent = i_s2_dyn.unsent + 1'b1;
             d_dyn.nack_held = 1'b0;
+            if (i_s2_ev.page_fault && i_s2_dyn.status != ST_ECC && !i_s2_dyn.ack_seen) begin
+              // A source page fault counts as an attempt without a copy, backed off as after a
+              // NACK FAULT. The newest copy that left keeps its answered bit.
+              if (stopped || i_s2_last_try) begin
+                d_exhausted = !stopped;
+                fin = 1'b1;
+                fin_status = ST_SRC_FAULT;
+              end else begin
+                d_dyn.state = ES_BACKOFF;
+                d_dyn.deadline = i_s2_backoff_deadline;
+                d_dyn.nacks = (i_s2_dyn.nacks == 4'hf) ? 4'hf : i_s2_dyn.nacks + 4'd1;
+                d_dyn.status = ST_SRC_FAULT;
+                d_dyn_we = 1'b1;
+                d_hold = 1'b1;
+                d_deadline = i_s2_backoff_deadline;
+              end
+            end else begin
+              fin = 1'b1;
+              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
+                  i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
+            end
           end
         end
 
@@ -404,7 +424,7 @@ module kh_rel_decide
       d_dyn.state = ES_RESEND;
       d_dyn.attempt = i_s2_dyn.attempt + 1'b1;
       d_dyn.ack_seen = 1'b0;
-      d_dyn.answered = i_s2_dyn.state == ES_BACKOFF;
+      d_dyn.answered = i_s2_dyn.state == ES_BACKOFF && i_s2_dyn.answered;
       d_dyn_we = 1'b1;
     end
 

@@ -22,14 +22,10 @@ module kh_rel_issue
     output logic o_dep_blind,  // first departure, recorded without a slot
     input logic i_pkt_cancel_valid,
     output logic o_pkt_cancel_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input kh_cancel_t i_pkt_cancel,  // packetizer resends never read memory
-    /* verilator lint_on UNUSEDSIGNAL */
+    input kh_cancel_t i_pkt_cancel,
     input logic i_tx_cancel_valid,
     output logic o_tx_cancel_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input kh_cancel_t i_tx_cancel,  // page fault not yet handled here
-    /* verilator lint_on UNUSEDSIGNAL */
+    input kh_cancel_t i_tx_cancel,
     input logic i_final_valid,
     output logic o_final_ready,
     input kh_final_t i_final,
@@ -310,6 +306,7 @@ module kh_rel_issue
 
     cand_ev[SRC_PCAN].kind = EV_CANCEL;
     cand_ev[SRC_PCAN].tag = i_pkt_cancel.tag;
+    cand_ev[SRC_PCAN].page_fault = i_pkt_cancel.page_fault;
     cand_valid[SRC_PCAN] = i_pkt_cancel_valid && !pkt_cancel_behind;
     cand_entry[SRC_PCAN] = 1'b1;
     cand_idx[SRC_PCAN] = tag_idx(i_pkt_cancel.tag);
@@ -317,6 +314,7 @@ module kh_rel_issue
 
     cand_ev[SRC_TCAN].kind = EV_CANCEL;
     cand_ev[SRC_TCAN].tag = i_tx_cancel.tag;
+    cand_ev[SRC_TCAN].page_fault = i_tx_cancel.page_fault;
     cand_valid[SRC_TCAN] = i_tx_cancel_valid && !tx_cancel_behind;
     cand_entry[SRC_TCAN] = 1'b1;
     cand_idx[SRC_TCAN] = tag_idx(i_tx_cancel.tag);

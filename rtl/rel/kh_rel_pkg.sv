@@ -48,7 +48,7 @@ package kh_rel_pkg;
     logic                     ack_seen;
     logic                     resent;
     logic                     answered;      // the newest copy that left has an answer
-    logic                     last_unsent;   // the latest attempt never left
+    logic [TAG_ATTEMPT_W-1:0] unsent;        // attempts since the newest copy that never left
     logic                     nack_held;     // the resend was NACKed before it was seen to leave
     logic                     abort_owed;    // failed READ_REQ waiting for room to post its abort
     logic                     first_lost;    // departure word lost, last_depart holds the time
@@ -131,6 +131,7 @@ package kh_rel_pkg;
     logic [PATH_W-1:0] path;
     logic [NODE_W-1:0] node;
     logic              expired;
+    logic              page_fault;  // cancel: the source read of the resend page-faulted
     logic [TIME_W-1:0] time_stamp;
     logic [7:0]        slot;
     logic [15:0]       gen;

@@ -116,7 +116,7 @@ module kh_rel_read
       ack_seen: 1'b0,
       resent: 1'b0,
       answered: 1'b0,
-      last_unsent: 1'b0,
+      unsent: '0,
       nack_held: 1'b0,
       abort_owed: 1'b0,
       first_lost: 1'b0,
@@ -309,8 +309,8 @@ module kh_rel_read
   assign s1_new_copy = s1_ev.kind == EV_DEPART && !s1_ev.expired && !s1_dyn.answered;
   assign s1_older = s1_new_copy ? s1_newest : s1_dyn.older_depart;
   assign s1_older_valid = s1_new_copy || s1_dyn.older_valid;
-  assign s1_newest_attempt = s1_dyn.attempt -
-      TAG_ATTEMPT_W'(s1_dyn.state == ES_RESEND || s1_dyn.last_unsent);
+  assign s1_newest_attempt = s1_dyn.attempt - TAG_ATTEMPT_W'(s1_dyn.state == ES_RESEND) -
+      s1_dyn.unsent;
 
   assign s1_sent = s1_dyn.resent || i_s1_departed || s1_ev.kind == EV_DEPART;
   // An owed notice reads the record as it stands

@@ -4,7 +4,7 @@ import random
 
 # kh_pkg codes
 NACK_PROT, NACK_FAULT, NACK_FULL, NACK_BUSY, NACK_STALE = 1, 2, 3, 4, 5
-ST_OK, ST_PROT, ST_FAULT, ST_TIMEOUT, ST_FULL, ST_BUSY, ST_ECC = 0, 1, 2, 4, 5, 6, 9
+ST_OK, ST_PROT, ST_FAULT, ST_SRC_FAULT, ST_TIMEOUT, ST_FULL, ST_BUSY, ST_ECC = 0, 1, 2, 3, 4, 5, 6, 9
 CH_ACKED, CH_NACKED, CH_TIMEOUT = 2, 3, 4
 OWN_PKT, OWN_MSG, OWN_SERVED, OWN_CHUNK = 0, 1, 2, 3
 CTR_ACK_RX, CTR_NACK_RX, CTR_STALE_ANSWER = 12, 13, 14
@@ -79,7 +79,7 @@ class Entry:
         self.older = None  # newest departure among older copies unanswered when superseded
         self.older_seen = False  # some copy was unanswered when the next one left
         self.held_nack = None  # NACK code of the resend that came before its departure
-        self.unsent = False  # the latest attempt never left (cancelled or expired)
+        self.unsent = 0  # attempts since the newest copy left that never left
         self.draining = False
         self.backoff_deadline = None
         self.backoff_status = None
@@ -116,6 +116,7 @@ class RelModel:
         self.max_late = 0
         self.aborts = []  # (index, msg slot, msg gen, status) owed by failed READ_REQs
         self.path_rpt_missing = 0  # timeouts whose path could not be read
+        self.src_faults = [0, 0]  # source fault cancels backed off, and failed with SRC_FAULT
 
     def check(self, cond, text):
         if not cond:
@@ -124,9 +125,7 @@ class RelModel:
     @staticmethod
     def newest_attempt(entry):
         """Attempt of the newest copy that has left."""
-        if entry.state == "RESEND" or entry.unsent:
-            return entry.attempt - 1
-        return entry.attempt
+        return entry.attempt - int(entry.state == "RESEND") - entry.unsent
 
     def last_try(self, entry):
         limit = self.cfg["retry_limit"] or 1
@@ -237,7 +236,7 @@ class RelModel:
             return
         if entry.ecc_wait and entry.state == "RESEND" and attempt == entry.attempt:
             if expired:
-                entry.unsent = True
+                entry.unsent += 1
             else:
                 self.newer_copy(entry, time)
             self.finish(entry, ST_ECC, time, fenced=entry.fenced)
@@ -251,7 +250,7 @@ class RelModel:
             return
         if entry.fenced:
             if expired:
-                entry.unsent = True
+                entry.unsent += 1
             else:
                 self.newer_copy(entry, time)
                 if entry.held_nack is not None:
@@ -261,7 +260,7 @@ class RelModel:
             return
         if expired:
             # An ACK remembered in RESEND stands, as for a cancel
-            entry.unsent = True
+            entry.unsent += 1
             self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
             return
         self.newer_copy(entry, time)
@@ -282,18 +281,31 @@ class RelModel:
             entry.older = entry.last_depart
             entry.older_seen = True
         entry.answered = False
+        entry.unsent = 0
         entry.resent = True
         entry.last_depart = time
 
-    def cancel(self, index, gen, attempt, time):
+    def cancel(self, index, gen, attempt, time, page_fault=False):
         entry = self.live.get(index)
         if entry is not None and self.lost_read(entry, time):
             return
         if entry is None or entry.gen != gen or entry.state != "RESEND" or attempt != entry.attempt:
             return
-        entry.unsent = True
+        entry.unsent += 1
+        entry.held_nack = None
         if entry.ecc_wait or entry.fenced:
             self.finish(entry, ST_ECC, time, fenced=entry.fenced)
+            return
+        if page_fault and not entry.ack_seen:
+            # An attempt without a copy, sent again after the backoff of a NACK FAULT
+            failed = self.stopped(entry) or self.last_try(entry)
+            self.src_faults[failed] += 1
+            if failed:
+                if not self.stopped(entry):
+                    self.ctr[CTR_RETRY_EXHAUSTED] += 1
+                self.finish(entry, ST_SRC_FAULT, time)
+            else:
+                self.back_off(entry, ST_SRC_FAULT, time)
             return
         self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
 
@@ -381,13 +393,16 @@ class RelModel:
                     self.ctr[CTR_RETRY_EXHAUSTED] += 1
                 self.finish(entry, status, time)
             else:
-                shift = min(entry.nacks, self.cfg["backoff_max"])
-                entry.backoff_deadline = time + (self.cfg["backoff_base"] << shift)
-                entry.backoff_status = status
-                entry.nacks += 1
-                entry.state = "BACKOFF"
+                self.back_off(entry, status, time)
         else:
             self.finish(entry, ST_PROT, time)
+
+    def back_off(self, entry, status, time):
+        shift = min(entry.nacks, self.cfg["backoff_max"])
+        entry.backoff_deadline = time + (self.cfg["backoff_base"] << shift)
+        entry.backoff_status = status
+        entry.nacks += 1
+        entry.state = "BACKOFF"
 
     def teardown(self, vi):
         for entry in self.live.values():
@@ -458,7 +473,9 @@ class RelModel:
         self.check(attempt == entry.attempt + 1, f"resend attempt {attempt} for {index}")
         self.check(entry.path_lost or avoid_path == entry.path,
                    f"resend avoid path {avoid_path} != {entry.path}")
-        entry.answered = entry.state == "BACKOFF"
+        # After a NACK the copy has its answer. After a source fault the newest copy that left
+        # keeps its own answered bit.
+        entry.answered = entry.state == "BACKOFF" and entry.answered
         if entry.state == "WAIT":
             self.check(entry.departed, f"resend of {index} before its copy left")
             deadline = entry.last_depart + self.cfg["timeout"]

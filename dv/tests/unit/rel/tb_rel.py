@@ -90,6 +90,7 @@ class Env:
         self.teardown_vi = None
         self.deferred = []
         self.cancel_share = 0.06
+        self.fault_share = 0.08  # RDMA WRITE and READ_RESP resends whose source read faults
         # kh_net and kh_fmt as kh_rel sees them: an answer leaves the VC1 buffer while the hold
         # is low, or when kh_fmt left it waiting, and reaches kh_rel FMT_DELAY cycles later
         self.vc1_hold = 0
@@ -363,8 +364,9 @@ class Env:
             valid = bool(queue) and queue[0][0] <= self.cycle
             getattr(dut, f"i_{port}_cancel_valid").value = int(valid)
             if valid:
-                _, _, (index, gen, attempt) = queue[0]
-                getattr(dut, f"i_{port}_cancel").value = tag_word(index, gen, attempt)
+                index, gen, attempt, fault = queue[0][2]
+                getattr(dut, f"i_{port}_cancel").value = \
+                    (fault << 32) | tag_word(index, gen, attempt)
         valid = bool(self.final_q) and self.final_q[0][0] <= self.cycle
         dut.i_final_valid.value = int(valid)
         if valid:
@@ -425,8 +427,8 @@ class Env:
         for port in ("pkt", "tx"):
             if int(getattr(dut, f"i_{port}_cancel_valid").value) and \
                     int(getattr(dut, f"o_{port}_cancel_ready").value):
-                _, _, (index, gen, attempt) = heapq.heappop(self.cancel_q[port])
-                model.cancel(index, gen, attempt, t)
+                _, _, (index, gen, attempt, fault) = heapq.heappop(self.cancel_q[port])
+                model.cancel(index, gen, attempt, t, page_fault=bool(fault))
         if int(dut.i_final_valid.value) and int(dut.o_final_ready.value):
             _, _, fields = heapq.heappop(self.final_q)
             self.apply_final(fields)
@@ -509,8 +511,13 @@ class Env:
             # Late ACK of the old copy, before or after the new copy leaves
             early = rng.random() < 0.5
             self.answer(rng.randint(1, 4) if early else delay + 10, index, gen, late[1])
+        if entry is not None and port == "tx" and entry.kind in (OWN_MSG, OWN_SERVED) and \
+                self.fault_share and rng.random() < self.fault_share:
+            # The source re-read page-faults after up to a memory latency
+            self.push(self.cancel_q[port], rng.randint(10, 220), (index, gen, attempt, 1))
+            return
         if entry is not None and rng.random() < self.cancel_share:
-            self.push(self.cancel_q[port], rng.randint(2, 10), (index, gen, attempt))
+            self.push(self.cancel_q[port], rng.randint(2, 10), (index, gen, attempt, 0))
             return
         path = rng.randrange(4)
         self.copy_path[(index, gen, attempt)] = path
@@ -531,6 +538,7 @@ class Env:
     def check_counters(self):
         model = self.model
         self.dut._log.info("largest resend delay past its deadline: %d cycles", model.max_late)
+        self.dut._log.info("source faults backed off %d, failed %d", *model.src_faults)
         for bit, want in model.ctr.items():
             got = self.ctr.get(bit, 0)
             model.check(got == want, f"counter {bit}: {got}, model {want}")
@@ -1090,6 +1098,7 @@ async def served_and_reads(dut):
     served = [d for d in env.msg_done if d[0] >= NUM_MSG]
     assert len(served) >= 5, "too few served jobs completed"
     assert any(d[2] != ST_OK for d in env.msg_done), "no failed message"
+    assert env.model.src_faults[0] > 0, "no resend met a source fault"
 
 
 class AbortReads(Messages):

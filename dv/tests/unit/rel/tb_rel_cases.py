@@ -3,7 +3,8 @@
 import cocotb
 
 from rel_model import (CFG, CTR_NACK_RX, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE,
-                       OWN_MSG, OWN_PKT, OWN_SERVED, ST_FAULT, ST_FULL, ST_OK, ST_PROT, ST_TIMEOUT,
+                       OWN_MSG, OWN_PKT, OWN_SERVED, ST_FAULT, ST_FULL, ST_OK, ST_PROT,
+                       ST_SRC_FAULT, ST_TIMEOUT,
                        TAG, pack, unpack)
 from tb_rel import INC, NUM_MSG, NUM_TRACK, RESEND_BOUND, Env
 
@@ -60,9 +61,9 @@ def send_copy(env, item, delay, expired=0, path=1):
     env.push(env.launch_q, delay, (fields, action))
 
 
-def cancel_copy(env, item, delay):
+def cancel_copy(env, item, delay, fault=0):
     port, key, _, _ = item
-    env.push(env.cancel_q[port], delay, key)
+    env.push(env.cancel_q[port], delay, (*key, fault))
 
 
 async def take_tags(env, count, port):
@@ -963,3 +964,69 @@ async def cancel_behind_answer(dut):
     await env.collect_all_tags()
     env.check_counters()
 
+
+# SOURCE PAGE FAULT OF A RESEND
+@cocotb.test()
+async def src_fault_cancel(dut):
+    """Resends of four message packets, all with their first copy lost, meet source page faults.
+    One faults on every resend: each next resend comes BACKOFF_BASE * 2^n after its cancel,
+    and the third fault fails it with SRC_FAULT at the retry limit, stopping its message at once
+    and completing it DRAIN after the lost copy. One was ACKed on its first copy before the
+    fault and ends OK at once. One faults once and is then sent and ACKed, and still waits
+    DRAIN after the lost copy. One is fenced by a teardown before its fault, is freed with no
+    completion, and its busy flag drops. The resend cap is free again at the end."""
+    env = directed_env(dut, 61)
+    await env.start()
+    drain = env.cfg["drain"]
+    stops = {}
+    env.on_stop = lambda slot, gen: stops.setdefault((slot, gen), env.cycle)
+    plan = {5: ("fault", 1, OWN_MSG), 6: ("acked", 1, OWN_SERVED), 7: ("once", 1, OWN_MSG),
+            8: ("fenced", 4, OWN_MSG)}
+    tags = await take_tags(env, len(plan), "tx")
+    index_of = {}
+    for (slot, (_, vi, kind)), (index, gen) in zip(plan.items(), tags):
+        env.launch(index, gen, kind, vi, 0, 0, (slot, 1))
+        env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": 1})
+        index_of[slot] = (index, gen)
+    slot_of = {index: slot for slot, (index, _) in index_of.items()}
+    cancels = {}
+
+    def react(item):
+        _, (index, gen, attempt), _, _ = item
+        slot = slot_of[index]
+        what = plan[slot][0]
+        if what == "fault" or (what == "once" and attempt == 1):
+            cancel_copy(env, item, 30, fault=1)
+            cancels[(slot, attempt)] = env.cycle + 30
+        elif what == "once":
+            send_copy(env, item, 5)
+            env.answer(40, index, gen, attempt)
+        elif what == "acked":
+            env.answer(5, index, gen, 0)
+            cancel_copy(env, item, 30, fault=1)
+            cancels[(slot, attempt)] = env.cycle + 30
+        elif what == "fenced":
+            env.teardown_vi = 4
+            cancel_copy(env, item, 30, fault=1)
+
+    env.resend_hook = react
+    await env.run_until(lambda: all((slot, 1) in env.msg_done_at for slot in (5, 6, 7)),
+                        5 * drain)
+    await env.run_until(lambda: not env.td_busy, drain)
+    first = {slot: env.depart_time[(*index_of[slot], 0)][0] for slot in plan}
+
+    # The model checks each resend against the backoff deadline of its fault count
+    attempts = {slot: sorted(key[2] for _, key, _, _ in env.resends if slot_of[key[0]] == slot)
+                for slot in plan}
+    assert attempts == {5: [1, 2, 3], 6: [1], 7: [1, 2], 8: [1]}, attempts
+    assert env.msg_done_at[(5, 1)] >= first[5] + drain
+    assert (5, 1) in stops and stops[(5, 1)] - cancels[(5, 3)] <= 16, (stops, cancels)
+    assert (6, 1) not in stops and env.msg_done_at[(6, 1)] - cancels[(6, 1)] <= 16
+    assert env.msg_done_at[(7, 1)] >= first[7] + drain
+    assert (8, 1) not in env.msg_done_at
+    done = {(slot, gen): status for slot, gen, status in env.msg_done}
+    assert done == {(5, 1): ST_SRC_FAULT, (6, 1): ST_OK, (7, 1): ST_OK}, done
+    assert int(dut.u_pipe.u_issue.resend_out_r.value) == 0
+    await env.run(100)
+    await env.collect_all_tags()
+    env.check_counters()

@@ -425,7 +425,7 @@ async def drain_ecc_resend_late(dut):
               "owner": held[left_idx][1]["owner"], "vi": 5}
     env.push(env.launch_q, 2 * drain, (fields, lambda t: env.push(env.depart_q, 2,
                                                                   (left_idx, left_gen, 1, 0))))
-    env.push(env.cancel_q[held[gone_idx][0]], 2 * drain, (gone_idx, gone_gen, 1))
+    env.push(env.cancel_q[held[gone_idx][0]], 2 * drain, (gone_idx, gone_gen, 1, 0))
     cancel_at = env.now() + 2 * drain
     await env.run_until(lambda: len(env.chan_done) == 2, 4 * drain)
     done = {key: entry for key, _, entry in env.chan_done}
@@ -841,3 +841,4 @@ async def next_ecc_full_load(dut):
     assert env.model.max_late > 2048, "no entry was cut off, so nothing was rescued"
     assert max(late) <= bound + env.cfg["drain"] + 100, f"an entry ended {max(late)} cycles late"
     await finish(env)
+
