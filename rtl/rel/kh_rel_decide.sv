@@ -537,16 +537,17 @@ module kh_rel_decide
     // A lost record is written back whole as poisoned, and a poisoned one takes no count.
     d_rec_used = (i_s2_has_msg && (msg_count || msg_final || msg_err != ST_OK)) ||
         i_s2_ev.kind == EV_NOTE;
-    // A dead record names no generation of its own. An owed notice drops it unwritten, and
-    // any other event writes it with the event's generation and posts only a stop.
+    // A dead record names no generation of its own. An event with queue room writes it with
+    // the event's generation and posts only a stop. Without room, and for an owed notice, it
+    // stays unwritten, so no done can follow and the next event with room posts the stop.
     if (d_rec_used && i_s2_rec_lost && !i_s2_msg_newer) begin
-      d_msg_we = !(i_s2_rec_dead && i_s2_ev.kind == EV_NOTE);
+      d_msg_we = !(i_s2_rec_dead && (i_s2_ev.kind == EV_NOTE || !i_s2_ev.room));
       d_stale  = d_stale || (i_s2_ev.kind != EV_NOTE && (!i_s2_msg_same || i_s2_base.done));
       d_poison = !i_s2_base.done;
       if (!i_s2_base.done && !i_s2_base.stop_sent) begin
         d_rec.stop_sent = 1'b1;
         want_stop = 1'b1;
-      end else if (i_s2_rec_dead && i_s2_ev.kind != EV_NOTE) begin
+      end else if (i_s2_rec_dead && i_s2_ev.kind != EV_NOTE && i_s2_ev.room) begin
         want_stop = 1'b1;
         d_dead = 1'b1;
       end
@@ -583,10 +584,10 @@ module kh_rel_decide
 
     // NOTICES
     // Without queue room a notice is owed to the record and posted later by an EV_NOTE. The
-    // stop of a dead record is never owed, because the notice would find the record done.
+    // stop of a dead record is only decided with room.
     d_stop = want_stop && i_s2_ev.room;
     d_done = want_done && i_s2_ev.room;
-    d_owe_stop = want_stop && !i_s2_ev.room && !d_dead;
+    d_owe_stop = want_stop && !i_s2_ev.room;
     d_owe_done = want_done && !i_s2_ev.room;
     d_drop_stop = want_done;
   end
@@ -658,6 +659,11 @@ module kh_rel_decide
   a_abort_owed_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_valid && i_s2_entry && d_dyn_we && d_dyn.abort_owed |-> i_s2_sta.owner.kind == OWN_CHUNK);
+  a_dead_stop_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid && d_dead |-> d_stop);
+  a_dead_written_with_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && i_s2_rec_dead && d_msg_we |-> d_dead);
   a_msg_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_valid && d_drop_stop |-> d_msg_we || i_s2_ev.kind == EV_NOTE);

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from rel_model import (ECC_RAM_REL_DEPART, ECC_RAM_REL_FREE, ECC_RAM_REL_MSG, ECC_RAM_REL_NEXT,
+from rel_model import (CTR_STALE_ANSWER, ECC_RAM_REL_DEPART, ECC_RAM_REL_FREE, ECC_RAM_REL_MSG, ECC_RAM_REL_NEXT,
                        ECC_RAM_REL_PATH, ECC_RAM_REL_TRACK, ECC_RAM_REL_VI, ECC_RPT, NACK_FAULT, OWN_MSG, OWN_PKT, ST_ECC, ST_OK,
                        ST_TIMEOUT, TAG, TEARDOWN, pack, unpack)
 from tb_rel import NUM_TRACK, NUM_VI, RESEND_BOUND, Env, FullLoad, drain_load, pkt_traffic
@@ -842,3 +842,60 @@ async def next_ecc_full_load(dut):
     assert max(late) <= bound + env.cfg["drain"] + 100, f"an entry ended {max(late)} cycles late"
     await finish(env)
 
+
+@cocotb.test()
+async def msg_ecc_dead_full(dut):
+    """A record and its generation copy go bad, after the final count of four packets wrote
+    the record, while kh_tx holds the stop and done ports low and six dones fill the done
+    queue. A stale chunk of the previous generation finds the record dead first, then two ACKs
+    of the open message. None of them has queue room, so none writes
+    the record, and the first ACK after the ports open posts the one dead stop. The open message
+    gets no done, and every other message its done."""
+    env = EccEnv(dut, seed=57)
+    await env.start()
+    slot = 9
+    msg = []
+    for _ in range(4):
+        def take(index, gen):
+            env.launch(index, gen, OWN_MSG, 1, len(msg), msg=(slot, 2), delay=1)
+            msg.append((index, gen))
+        env.tag_want["pkt"].append(take)
+    await env.run_until(lambda: len(msg) == 4 and not env.launch_q and not env.depart_q, 100)
+    env.push(env.final_q, 2, {"slot": slot, "gen": 2, "count": 4})
+    await env.run(20)
+    env.hold_msg = True
+    fillers = []
+    for filler in range(6):
+        out = []
+        def take(index, gen, filler=filler, out=out):
+            env.launch(index, gen, OWN_MSG, 2, 0, msg=(16 + filler, 1), delay=1)
+            out.append((index, gen))
+        env.tag_want["pkt"].append(take)
+        fillers.append(out)
+    await env.run_until(lambda: all(fillers), 200)
+    for filler, out in enumerate(fillers):
+        env.push(env.final_q, 2, {"slot": 16 + filler, "gen": 1, "count": 1})
+        env.answer(20 + filler, *out[0], 0)
+    await env.run_until(lambda: not int(dut.msg_room.value), 300)
+
+    flip_store(dut, "u_msg_ram", slot, [0, 11])
+    flip_store(dut, "u_msg_tag_ram", slot, [2, 5])
+    env.model.msg_lost((slot, 2), dead=True)
+    env.push(env.chunk_q, 2, {"slot": slot, "gen": 1, "status": ST_OK})
+    env.model.ctr[CTR_STALE_ANSWER] += 1  # the chunk is older than the open message
+    env.answer(10, *msg[0], 0)
+    env.answer(14, *msg[1], 0)
+    await env.run(200)
+    assert not int(dut.msg_room.value), "the done queue drained before the dead reads"
+    assert not env.msg_stop and not env.msg_done
+
+    env.hold_msg = False
+    await env.run(40)
+    env.answer(2, *msg[2], 0)
+    env.answer(30, *msg[3], 0)
+    await env.run(500)
+    assert env.msg_stop_dead == [(slot, 2)], env.msg_stop
+    assert env.msg_stop == [(slot, 2)], env.msg_stop
+    assert sorted(env.msg_done) == [(16 + filler, 1, ST_OK) for filler in range(6)], env.msg_done
+    assert {(ram, index) for ram, index, _ in uncorrected_reports(env)} == {(ECC_RAM_REL_MSG, slot)}
+    await finish(env)
