@@ -1098,7 +1098,9 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
 - A WRITE or READ_RESP resend whose source read returns a page fault is not
   sent. It counts as an attempt without a copy, and the packet is sent again
   after the backoff of a NACK FAULT, so a faulting source read never holds
-  back other resends.
+  back other resends. The fault counts in n like such a NACK. A packet whose
+  message has stopped is not sent again and fails with ``SRC_FAULT``, and one
+  that had an ACK of an earlier copy before the fault finishes with OK.
 - When a packet's attempts reach ``RETRY_LIMIT``, the packet fails with
   ``TIMEOUT``, with the code of its last NACK, or with ``SRC_FAULT`` when its
   last resend met a source page fault. NACK PROT fails it at once.
@@ -1118,7 +1120,9 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   time. A packetizer resend that register accesses keep from the packetizer's
   RAMs for more than ``D / 2`` after its request is cancelled without a
   read. The packet then fails with ``TIMEOUT`` unless an ACK of an earlier
-  copy has come. A lost tracking word ends its packet ``D`` cycles after a time later
+  copy has come. An ACK that has reached ``kh_rel`` before a cancel of its
+  packet is always applied first, also while it waits in the answer
+  queue. A lost tracking word ends its packet ``D`` cycles after a time later
   than every request of it, so with ``D > 2 * (W + H + M)`` a copy that
   leaves has landed before that completion. The age is kept modulo ``2^25``
   cycles, so a copy held upstream of the port for more than ``2^24`` cycles
@@ -1435,7 +1439,9 @@ cover may read as zero.
      - the message ends once with ``ECC`` after its last tracked packet is
        freed. Its stop may come first. When the record's generation copy is
        lost too, the record takes the generation of the event that read it
-       and posts a stop for it but no done. That stop is marked dead and
+       and posts a stop for it but no done. The stop is posted by the first
+       event that finds the record while the stop and done queues have room,
+       and no done of the slot is posted before it. That stop is marked dead and
        applies to the message open on the slot, whatever its generation,
        which then completes with ``ECC`` and a zero cookie, descriptor index
        and length, whether a done or the owner's deadline ends it. A dead

@@ -89,8 +89,8 @@ Each RAM has exactly one writer, so no write port is shared.
        message generation, mailbox, VI, epoch
    * - dynamic RAM
      - pipeline write-back
-     - state, attempt, ACK seen, resent, last copy answered, latest attempt
-       unsent, NACK held, abort owed, departure lost, NACK count, status, last
+     - state, attempt, ACK seen, resent, last copy answered, count of unsent
+       attempts, NACK held, abort owed, departure lost, NACK count, status, last
        departure, older unanswered departure with its valid and seen bits,
        deadline
    * - departure RAM
@@ -130,7 +130,8 @@ Entry states
      - a copy is out, or about to leave
      - ACK, NACK of the latest attempt, timer expiry
    * - BACKOFF
-     - the latest copy was NACKed FAULT, FULL or BUSY
+     - the latest copy was NACKed FAULT, FULL or BUSY, or the source read of
+       the latest resend page-faulted
      - timer expiry, ACK of any attempt
    * - RESEND
      - a resend was requested and its copy has not left
@@ -156,6 +157,18 @@ Rules applied by the pipeline:
   once. NACK PROT fails at once, NACK STALE finishes with OK.
 - An ACK in RESEND is remembered. The packet finishes when the copy leaves or
   is cancelled. A cancel without an ACK fails the packet with TIMEOUT.
+- A cancel from ``kh_tx`` with ``page_fault`` set means that the resend's
+  source read page-faulted and its copy never left. Without an ACK seen, the
+  attempt counts as used and the entry goes to BACKOFF with the deadline and
+  NACK count of a NACK FAULT and status ``SRC_FAULT``. When attempt + 1
+  reaches ``RETRY_LIMIT``, or the message has stopped, the packet fails with
+  ``SRC_FAULT`` at once (``RETRY_EXHAUSTED`` at the limit), and the drain rule
+  applies as after a plain cancel. After an ACK seen it finishes with OK, and
+  a fenced entry finishes as for any cancel. The packetizer sends
+  ``page_fault`` clear, but the bit is taken from both ports.
+- A cancel issues only once no answer of its entry waits in the answer queue
+  (see Answer queue and VC1 hold), so an ACK that reached the tracker first
+  is always seen before it.
 - A NACK in RESEND that carries the resend's attempt is held. It counts in
   ``NACK_RX``, sets ``nack_held`` and puts its outcome in ``status`` (OK for
   NACK STALE). When the departure issues, the NACK acts as in WAIT, unless an
@@ -181,8 +194,12 @@ departure times:
 
 When a later copy leaves, ``last_depart`` moves into ``older_depart`` unless
 ``answered`` is set, and ``answered`` is cleared. The newest copy's attempt is
-the entry's attempt, or one less in RESEND and after a cancel or an expired
-departure, which set ``last_unsent`` because that attempt never left. A NACK
+the entry's attempt, less one in RESEND, less the count ``unsent`` of attempts
+that never left since that copy. A cancel, a source fault or an expired
+departure adds one to ``unsent``, and a departure clears it. Source faults
+can follow each other, which is why ``unsent`` is a count. A resend decided
+in BACKOFF keeps ``answered`` as it stands, which is set after a NACK and is
+the newest departed copy's own bit after a source fault. A NACK
 held in RESEND sets ``answered`` when its departure issues. An answer to an
 older attempt changes no time, which can only make the wait longer.
 
@@ -351,6 +368,20 @@ cycle after it reaches the head unless its own entry is in the stages, which
 only duplicates of one answer within three cycles can cause, or a boosted
 event goes first. Answers of one message, and any mix of entries, issue one
 per cycle apart from the boosted slots.
+
+A cancel can issue while the answer at the head waits for its own entry, or
+pass the answers while a pop is boosted, and an answer of the cancelled entry
+could then still wait behind the head. Issued in that order, a cancel
+without an ACK seen would end with TIMEOUT a packet whose ACK had already
+come. The indices of the queued answers are therefore kept in flops beside
+the RAM (32 slots of an index and a valid bit, with their own pointers), and a
+cancel whose entry matches one of them is not a candidate until that answer
+has issued. The wait is bounded by the answers ahead of it, so the cancel
+ports and the resend cap still drain. Departures are not held this way, since
+an answer may pass a departure report as the interface specification allows.
+``cancel_behind_answer`` shows the case: with the
+flops, the ACK queued behind 12 stale answers is seen first and the packet
+ends OK, and without them it ends TIMEOUT.
 
 ``o_vc1_hold`` is a flop, set when the queue holds more than 28 answers. While
 it is high ``kh_net`` offers no new VC1 flit to ``kh_fmt``, so no VC1 credit
@@ -805,16 +836,28 @@ Dead message records
 ~~~~~~~~~~~~~~~~~~~~
 
 A record read with both the record and its generation copy uncorrectable is
-dead. An event that uses it (any event but an owed notice) writes it back
-with the event's message generation, ``done`` and ``stop_sent`` set, first
-error ``ECC`` and the poisoned bit, and posts a stop for that generation with
-the ``dead`` bit of ``kh_msg_ref_t`` set, or drops the stop when the stop
-queue has no room. The write clears the record's
-owed notices and its poison walk, so the done flag in the record is never
-posted. From then on every event of that generation or an older one is stale,
-and a newer generation starts the record afresh as for any record. An owed
-notice that finds the record dead posts nothing and writes nothing, and the
-next event that uses the record writes it.
+dead. An event that uses it (any event but an owed notice) and has room in
+the stop and done queues writes it back with the event's message generation,
+``done`` and ``stop_sent`` set, first error ``ECC`` and the poisoned bit, and
+posts a stop for that generation with the ``dead`` bit of ``kh_msg_ref_t``
+set. The write clears the record's owed notices and its poison walk, so the
+done flag in the record is never posted. From then on every event of that
+generation or an older one is stale, and a newer generation starts the record
+afresh as for any record.
+
+An event without room, and an owed notice, find the record dead, count as
+stale, post nothing and leave the record unwritten, so the next event that
+uses it finds it dead again. The dead stop is therefore never dropped and
+never owed. It is posted by the first event with room, and until then no
+done of the slot can be posted, because every done needs a record write.
+Each such read is reported, so a record that stays dead while ``kh_tx``
+holds its ports low is reported once per event. When no further event comes,
+the open message ends at its own deadline with ``ECC``. We chose this over an
+owed dead stop, which needs a third owed flag per record and must also hold
+back a done of a newer generation until the stop has gone.
+``msg_ecc_dead_full`` shows it: the stale chunk and two ACKs find the record
+with the done queue full, and the first ACK after the ports open posts the one
+dead stop.
 
 ``kh_tx`` applies a stop with ``dead`` set to whatever message is open on
 the slot, of any generation, and sets that entry's ECC flag. The message
@@ -1009,6 +1052,11 @@ or the chunk close may have stopped the message.
        mailbox expiry. ``RETRY_LIMIT`` is 3, so that some packets fail at the
        limit (with the resend cap at 24 the default of 4 no longer runs out
        on this mix)
+   * - ``random_mix_limit_two``
+     - the same mix on seed 12 with ``RETRY_LIMIT`` 2
+   * - ``random_mix_lossy``
+     - the same mix on seed 13 with twice the losses and retry NACKs, at
+       ``RETRY_LIMIT`` 4
    * - ``time_wrap``
      - the same traffic with the cycle counter crossing 2^32
    * - ``backoff_and_limit``
@@ -1205,12 +1253,45 @@ cycles at these settings.
        of a further packet 0 to 7 cycles later, unless it has seen the stop.
        The final count includes that packet, and the message completes once,
        with PROT, after the packet is ACKed or has timed out and drained
+   * - ``cancel_behind_answer``
+     - with ``DRAIN`` 300, the ACK of a lost first copy waits in the answer
+       queue behind 12 stale answers of one index when the resend is
+       cancelled. The cancel is seen waiting, the packet ends OK, and a
+       second packet cancelled in the same cycle with no ACK ends TIMEOUT
+   * - ``src_fault_cancel``
+     - four message packets with their first copy lost and source page
+       faults on their resends. One faults on attempts 1 to 3, each resend
+       within 64 cycles of ``BACKOFF_BASE * 2^n`` after its fault, and fails
+       with ``SRC_FAULT`` at the limit, its stop within 16 cycles of the last
+       fault and its done no earlier than ``DRAIN`` after the lost copy. One
+       has the ACK of its first copy before the fault and ends OK within 16
+       cycles of it. One faults once, is sent and ACKed, and still ends no
+       earlier than ``DRAIN`` after the lost copy. One is torn down before
+       its fault and is freed with no done. The resend cap count is zero at
+       the end
 
 The testbench stands in for ``kh_net`` and ``kh_fmt`` on the answer path. An
 answer leaves the VC1 buffer two cycles before it is due while
 ``o_vc1_hold`` is low, or when it was left waiting by ``kh_fmt``, and reaches
 ``kh_rel`` two cycles later. Every test treats an ``ANSWER_DROPPED`` pulse as
 an error.
+
+The model takes an answer, and a departure report of a later copy, in the
+cycle the tracker takes it from its queue (``ans_take`` and ``dep_take`` of
+``kh_rel_issue``), and every other event at its port handshake. The order of
+an answer and a departure report inside the tracker is left free by the
+interface specification, and the outcome differs with it. Before this, the
+model took both at the port, and ``random_mix`` at ``RETRY_LIMIT`` 2 or with
+twice the losses disagreed with the tracker. On seed 11 a resend's departure
+waited 25 cycles behind answers, the ACKs of both copies came first, and the
+tracker counted the second in ``ACK_RX`` where the model, having seen the
+departure, counted it stale. On seed 12 a cancel issued ahead of a queued ACK
+of its own entry, and the tracker ended the packet TIMEOUT where the model had
+OK. The second case was a tracker fault, fixed as described under Answer queue
+and VC1 hold, and the first was the model's. After both changes, and before
+source faults were added, seeds 11 to 14 at ``RETRY_LIMIT`` 2, seed 11 at 3,
+and seeds 11 and 12 with twice the losses at 4 passed. The three
+``random_mix`` tests keep seeds 11, 12 and 13.
 
 The model learns of a timer failure at the retry limit only from the stop it
 posts, because it sees a message packet's completion only when the freed tag
@@ -1303,6 +1384,14 @@ tests check that at least the expected reads were counted as corrected.
        dead bit, no done, and all four packets stale. The slot then completes
        a new generation with OK. Every other stop of every test is checked
        to carry the dead bit only for a slot with a dead record
+   * - ``msg_ecc_dead_full``
+     - the same loss after the final count of a generation 2 message, while
+       ``kh_tx`` holds the stop and done ports and six dones of other
+       messages fill the done queue. A generation 1 chunk and two ACKs find
+       the record dead without room. After the ports open, exactly one stop
+       with the dead bit comes for the message and no done, and the six other
+       messages get their dones. Before this change the stop was dropped and
+       no stop came
    * - ``depart_path_ecc_single``
      - one flipped bit in the departure word and in the path word of two lost
        copies. Both resends are on time and avoid the right path
@@ -1335,11 +1424,11 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (25, 24, 21
+``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (27, 26, 22
 and 1 tests, ``line_rate`` once per seed) on one build, and all pass. The
 runner starts every run from random initial values, and the ECC tests that
-flip no bits run with the quiet ECC check. With three workers the run took
-about two and a half minutes.
+flip no bits run with the quiet ECC check. With two workers the run took
+about five minutes.
 
 We checked the directed tests against broken copies of the RTL. On the RTL
 before the fenced entry was freed by the drain rule, ``teardown_drain`` sees
@@ -1361,6 +1450,12 @@ model's checks on, on the RTL before and after these changes. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 Without the wait at issue for the allocation write, ``reuse_old_ack`` fails,
 because the old ACK finishes the new packet for the previous owner.
+Without the queued answer indices, ``cancel_behind_answer`` ends the ACKed
+packet TIMEOUT. With a resend in BACKOFF setting ``answered`` as it did
+before source faults, ``src_fault_cancel`` completes the faulting message
+1,674 cycles in, where the drain after the lost copy ends at 2,013. With the
+dead stop dropped for want of room as before, ``msg_ecc_dead_full`` sees no
+stop.
 Before the drain was counted from the last unanswered copy, with the drain
 limited to resent packets and no mailbox TIMEOUT rule, five directed tests and
 seven random tests failed. With the drain of every resent packet counted from
@@ -1481,10 +1576,6 @@ Known issues
   answers, so a final count or an owed notice can still wait behind chunk
   completions offered on every cycle. ``kh_rx`` offers one per read chunk,
   far below that rate.
-- The testbench model applies an answer in the cycle it is driven, which
-  matches the pipeline while answers issue first. A boosted pop, departure or
-  cancel that passes a queued answer of its own entry would make the model
-  disagree. No test has met this.
 - A stream of answers at one per cycle leaves the wheel one issue slot in 16.
   When more than two pops per wheel slot fall due during such a stream (the
   lazy wheel visits every live entry once per ``min(TIMEOUT, BACKOFF_BASE)``),
@@ -1494,16 +1585,10 @@ Known issues
 - A poisoned message ends once its tracking entries are free. A read chunk
   that ``kh_rx`` closes after that is counted stale, and a packet that
   ``kh_tx`` launched before it saw the stop finishes stale.
-- ``random_mix`` with ``RETRY_LIMIT`` 2 (seeds 11 and 12), or at 4 with
-  about twice the losses and NACKs, ends with the model two ACKs off the
-  tracker and, in two runs, one packet's status off. In the one case we
-  traced, the ACK of a resent copy was driven six cycles after the copy
-  left, far below ``fabric_lat`` (100), and the tracker finished the packet
-  TIMEOUT where the model took the ACK. We suspect the testbench's answer
-  delay (4 to 80 cycles) rather than the tracker, but this was not settled.
-- The stop of a dead record is dropped when the stop and done queues have
-  no room, which needs ``kh_tx`` to hold back dones for a while. If the
-  record was found by an event of an older generation than the open
-  message, that message can then still complete with ``OK`` after losing its
-  first error (see Dead message records). Owing the dead stop would close
-  this, but it needs an owed-stop kind per record in ``kh_rel_notes``.
+- The testbench takes the order of answers and later departures from the
+  tracker's issue handshakes, so the random tests do not check that order.
+  Only the cancel order is checked, by ``cancel_behind_answer``.
+- A dead record that is read while the stop and done queues lack room is
+  reported once per event until an event with room writes it.
+- A source fault cancel of an ownerless entry or of one whose dynamic word is
+  lost is handled as any cancel of such an entry, but no test sends one.
