@@ -1392,6 +1392,13 @@ tests check that at least the expected reads were counted as corrected.
        with the dead bit comes for the message and no done, and the six other
        messages get their dones. Before this change the stop was dropped and
        no stop came
+   * - ``src_fault_ecc``
+     - source fault cancels of two held message resends, one entry with its
+       static word and owner copy lost and one with its static word lost.
+       Neither backs off or is resent. Both are freed no earlier than
+       ``DRAIN`` after the cancel, the message stops once and gets no done
+       (its ownerless packet posts no unit), and the ownerless index stays out
+       of the free list
    * - ``depart_path_ecc_single``
      - one flipped bit in the departure word and in the path word of two lost
        copies. Both resends are on time and avoid the right path
@@ -1424,7 +1431,7 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (27, 26, 22
+``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (27, 26, 23
 and 1 tests, ``line_rate`` once per seed) on one build, and all pass. The
 runner starts every run from random initial values, and the ECC tests that
 flip no bits run with the quiet ECC check. With two workers the run took
@@ -1590,5 +1597,5 @@ Known issues
   Only the cancel order is checked, by ``cancel_behind_answer``.
 - A dead record that is read while the stop and done queues lack room is
   reported once per event until an event with room writes it.
-- A source fault cancel of an ownerless entry or of one whose dynamic word is
-  lost is handled as any cancel of such an entry, but no test sends one.
+- A source fault cancel of an entry whose dynamic word is lost is handled as
+  any cancel of such an entry, but no test sends one.

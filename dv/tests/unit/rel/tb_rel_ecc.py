@@ -899,3 +899,52 @@ async def msg_ecc_dead_full(dut):
     assert sorted(env.msg_done) == [(16 + filler, 1, ST_OK) for filler in range(6)], env.msg_done
     assert {(ram, index) for ram, index, _ in uncorrected_reports(env)} == {(ECC_RAM_REL_MSG, slot)}
     await finish(env)
+
+
+@cocotb.test()
+async def src_fault_ecc(dut):
+    """Two message packets whose first copies are lost get source fault cancels of their
+    resends after their tracking words went bad: the static word and owner copy of one, the
+    static word alone of the other. The cancel fails both with ECC instead of backing off. The
+    ownerless one is freed DRAIN after the cancel with nothing posted and its index kept out of
+    the free list, the other stops its message with ECC and is freed DRAIN after the cancel.
+    Neither is resent again, and the resend cap count is zero at the end."""
+    env = EccEnv(dut, seed=58)
+    await env.start()
+    slot = 10
+    resends = []
+
+    def hold(port, resend):
+        tag = unpack(TAG, resend["tag"])
+        env.model.resend(tag["index"], tag["gen"], tag["attempt"], resend["avoid_path"],
+                         env.now(), env.slack)
+        resends.append((port, tag))
+
+    env.on_resend = hold
+    msg = await launch_wait(env, 1, slot, 2)
+    env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": 2})
+    await env.run_until(lambda: len(resends) == 2, env.cfg["timeout"] + 400)
+    flip_store(dut, "u_static_ram", msg[0][0], [1, 9])
+    flip_store(dut, "u_owner_ram", msg[0][0], [2, 7])
+    env.model.ownerless(msg[0][0])
+    flip_store(dut, "u_static_ram", msg[1][0], [3, 8])
+    env.model.track_lost(msg[1][0])
+    for port, tag in resends:
+        env.push(env.cancel_q[port], 4, (tag["index"], tag["gen"], tag["attempt"], 1))
+    cancel_at = env.cycle + 4
+    frees = {}
+    while len(frees) < 2:
+        assert env.cycle - cancel_at < env.cfg["drain"] + 600, f"watchdog: frees {frees}"
+        await env.step()
+        pipe = dut.u_pipe
+        if int(pipe.o_free_valid.value):
+            frees.setdefault(int(pipe.o_free.value) >> 16, env.cycle)
+    for index, _ in msg:
+        assert frees[index] >= cancel_at + env.cfg["drain"], f"entry {index} freed at {frees}"
+    await env.run(200)
+    assert len(resends) == 2, resends
+    assert env.msg_stop == [(slot, 1)] and not env.msg_done, (env.msg_stop, env.msg_done)
+    assert {ram for ram, _, _ in uncorrected_reports(env)} == {ECC_RAM_REL_TRACK}, env.reports
+    assert env.model.lost_indices == {msg[0][0]}, env.model.lost_indices
+    assert int(dut.u_pipe.u_issue.resend_out_r.value) == 0
+    await finish(env)

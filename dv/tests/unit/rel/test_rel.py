@@ -28,6 +28,7 @@ REL_ECC_INJECTING = (
     "depart_path_ecc_double",
     "msg_ecc_owed",
     "msg_ecc_dead_full",
+    "src_fault_ecc",
     "free_ecc_single",
     "free_ecc_double",
     "next_ecc_single",
