@@ -692,9 +692,11 @@ independent reading of its notes.
        it to the message open on the slot, whatever its generation, and sets
        the entry's ECC flag, so the CQ record has status ``ECC`` whether a
        done or the deadline ends it. The stop is dropped when the slot is
-       free. A dead stop dropped for lack of queue room still leaves the
-       case open (kh_rel note, Known issues).
-     - kh_rel ``msg_ecc_dead`` (the stop carries the bit), kh_tx
+       free. An event that finds the dead record while the stop and done
+       queues are full leaves the record unwritten, and the first event
+       that finds it with room posts the stop, so no done can come first.
+     - kh_rel ``msg_ecc_dead`` (the stop carries the bit),
+       ``msg_ecc_dead_full`` (no stop seen on the RTL before the fix), kh_tx
        ``dead_record_stop``
    * - F9
      - Started from random initial values, the message record RAM of
@@ -706,6 +708,22 @@ independent reading of its notes.
        every SECDED RAM and keeps random writes out of the arrays in reset.
        ``kh_rel`` has no other RAM instance.
      - kh_rel unit tests from random initial values
+   * - F10
+     - A cancel issued ahead of an ACK of the same entry still waiting in
+       the answer queue. The cancel ended a delivered packet with
+       ``TIMEOUT`` (kh_rel ``random_mix`` at ``RETRY_LIMIT`` 2).
+     - high
+     - The queued answer indices are kept in flops, and a cancel of an entry
+       with an answer queued waits for it.
+     - kh_rel ``cancel_behind_answer``, ``random_mix_limit_two``,
+       ``random_mix_lossy``
+   * - F11
+     - The kh_rel unit model took answers and departure reports in port
+       order, while the specification lets answers pass departures inside
+       the NIC, so it disagreed with the RTL at ``RETRY_LIMIT`` 2.
+     - low
+     - The model takes both at the tracker's issue handshakes.
+     - kh_rel ``random_mix_limit_two``
    * - T1
      - After a path loss about 20 WRITE and READ_RESP copies of one node fall
        due within 300 cycles. ``kh_rel`` allowed 8 resends out and
@@ -777,6 +795,45 @@ independent reading of its notes.
        model, and the specification should say so. With both changed the
        test passes.
      - kh_rel ``drain_and_resend_pending``, which fails with the larger cap
+   * - T6
+     - A new packet held at the main queue head (no tag free) while 36
+       resends land and leave. The landing ring was freed by count, out of
+       allocation order, so a resend burst wrapped onto the held packet's
+       lines and the packet left with wrong bytes.
+     - high
+     - The landing buffer has a region of 240 lines for new packets and
+       their retries and one of 272 lines for resends, each allocated and
+       freed in order, with assertions on every burst and free.
+     - kh_tx ``landing_held_head``, which fails on the RTL before the fix
+   * - T7
+     - A resend whose source read page-faults backed off in the kh_tx retry
+       queue for up to about 258,000 cycles at the reset values, holding its
+       kh_rel resend slot and the resend lane behind it, and kh_tx ended the
+       message with ``SRC_FAULT`` on kh_rel's behalf.
+     - medium
+     - The resend is removed as soon as it lands and cancelled with the
+       ``page_fault`` bit. ``kh_rel`` counts it as an attempt without a copy,
+       backs off as after NACK FAULT and fails the packet with ``SRC_FAULT``
+       at ``RETRY_LIMIT`` (Reliability in the specification).
+     - kh_tx ``resend_page_fault``, kh_rel ``src_fault_cancel`` and
+       ``src_fault_ecc``, top-level ``test_src_fault``
+   * - T8
+     - Five page-faulting new packets within one backoff. The four-entry
+       retry queue filled, new packets filled the landing region, and the
+       faulting head waited for retry room while the due retries waited for
+       lines, so nothing moved.
+     - high
+     - The lines and queue slots of queued retries stay reserved when new
+       packets are admitted, so a due retry always loads.
+     - kh_tx ``retry_queue_full``, which hangs on the RTL before the fix
+   * - T9
+     - A resend from BACKOFF after a source-fault cancel marked the lost
+       first copy as answered, so the packet completed about 340 cycles
+       before its drain ended.
+     - high
+     - The answered bit of the newest copy that left is kept, and the
+       unsent-attempt flag became a count of attempts without a copy.
+     - kh_rel ``src_fault_cancel``
    * - E1
      - Two bits in a tracking word and two in its owner copy. ``kh_rel`` no
        longer knows the owner, and the packetizer channel stays ONGOING
@@ -899,5 +956,15 @@ independent reading of its notes.
      - The stop of a dead record carries a dead bit, and ``kh_tx`` applies
        it to the message open on the slot with status ``ECC`` (row F8). The
        background WRITE then completes.
-     - ``test_ecc_double_copies``, still an expected failure on one
-       ``LOG_OVERFLOW`` count that the model does not expect
+     - ``test_ecc_double_copies``
+   * - E16
+     - Both words of a protected pair uncorrectable. The unit counts two
+       errors and logs one record, and the specification's ``LOG_OVERFLOW``
+       row counted only records lost to a full log, so the top-level end
+       check expected no overflow.
+     - low
+     - The ``LOG_OVERFLOW`` row and the ECC section say that an
+       uncorrectable error that gets no record is counted there, and the
+       end check requires overflows plus type 6 records to equal
+       ``ECC_UNCORRECTED``.
+     - ``test_ecc_double_copies``, no longer an expected failure
