@@ -314,6 +314,11 @@ target's workload or seed:
      - 6,144
      - 2,004
      - within the rule (was 3,500), the 2,000-cycle AW hold included
+   * - ``test_landing.py`` tests
+     - 2,012
+     - 6,144
+     - 385
+     - within the rule
    * - ``test_b_hold_ack_burst``
      - 6,400
      - 20,480
@@ -653,6 +658,90 @@ under Software rules gives.
        data landed, the initiator's ACKs of the old incarnation counted as
        ``STALE_INCARNATION`` at the owner and matching nothing, the second
        READ complete with its data and the new incarnation
+
+Transmit source stress
+~~~~~~~~~~~~~~~~~~~~~~
+
+The transmit engine reads every WRITE and READ_RESP payload into its landing
+buffer before the packet leaves, and a resend reads its source again and
+passes the new packets that wait. If landing space were reused while an older
+new packet still waited for a tag or for credits, that packet would leave with
+another packet's bytes under a good CRC. The tests in ``test_landing.py``
+build that situation from the outside: new packets wait for tags or
+for VC0 credits while many resends land and leave.
+
+Every WRITE and READ_RESP copy is compared with the posted source as it leaves
+the port. A wrong copy is reported with its tag, attempt, op and offset, and
+with the op and offset whose bytes it carries and the last copies that carried
+them. Memory, CQ records and statuses are checked as in the RDMA tests, and
+every status must be ``OK``. The resend bound is checked last, so a late
+resend never hides a data fault.
+
+All four tests use ``TIMEOUT`` 1024, ``BACKOFF_BASE`` 512, ``BACKOFF_MAX`` 2,
+``RETRY_LIMIT`` 8, ``FABRIC_LAT`` 1500, ``RX_HOLD`` 512, ``DRAIN`` 6144,
+``LIFETIME`` 16384 and ``READ_TIMEOUT`` 400000, with ``OP_DEADLINE`` at its
+reset value, which is above the deadline rule for M up to 1,000 cycles. The
+memory model keeps its 200-cycle read latency. The fabric drops only first
+copies and holds an ACK for at most 1,400 cycles, below ``W``. A test fails
+when the memory times it saw break the ``DRAIN`` rule. Operations use random
+byte offsets for both VAs and lengths from 70 bytes to 60 KiB, so packets start
+and end anywhere within their 1 KiB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``test_landing_tags_busy``
+     - 24 WRITEs and READs per node over six VIs. 45% of first WRITE and
+       READ_RESP copies and 15% of first READ_REQ copies are dropped, 40% of
+       ACKs held 50 to 500 cycles and 8% held 1,100 to 1,400, 5% of first-copy
+       ACKs dropped
+     - at least 20 data resends of each node leave while 120 or more of its
+       128 tags are live and new data still waits. A tag counts as live from
+       its first copy to its first ACK, and for ``D`` after every copy that
+       had no answer before the next one left
+   * - ``test_landing_credits_held``
+     - 18 operations per node, WRITE and READ in turn, 30% of first data
+       copies dropped, and VC0 credits kept back from each node in turn for
+       600 to 1,500 cycles
+     - at least 10 READ_RESP resends leave on VC1 inside the credit holds
+       while WRITEs of the node wait
+   * - ``test_landing_ack_blackout``
+     - 24 operations per node, 20% of first data copies dropped, and every
+       ACK to one node held for 1,300 cycles in turn, so all its packets in
+       flight fall due together while their tags stay taken
+     - at least 15 data resends of each node leave inside the holds while
+       WRITEs of the node wait
+   * - ``test_landing_mixed_path_lost``
+     - 12 operations per node on VIs 1 to 4, 24 mailbox messages from each
+       of VIs 5 and 6 of both nodes, 20% of first data copies and 10% of
+       first READ_REQ and MBX copies dropped, path 1 killed after 400 packets
+     - every message in its ring exactly once, each path shown failed only
+       after ``PATH_FAIL_CNT`` of its copies went unanswered for ``TIMEOUT``,
+       no packet on the killed path after it failed unless every path failed
+
+On the current RTL no copy left with a wrong payload, and every byte, record,
+status and mailbox entry was right in all four tests. The tags test reached
+127 live tags on each node, with 149 and 113 data resends leaving past
+waiting new data. All four tests then fail on the resend bound and are strict
+expected failures for these reasons:
+
+- a READ_REQ resend waits for the source reads of WRITE and READ_RESP resends
+  that fell due shortly before it (tags and mixed tests, 13 to 74 cycles
+  late),
+- a landed resend waits behind the packets staged in order for the port, new
+  ones included, while the first of them has no credits on its own VC. So
+  READ_RESP resends leave only after VC0 credits come back (credits test, up
+  to 1,458 cycles after due), and WRITE resends only after VC1 credits come
+  back (blackout test, where the held ACKs keep the other node's VC1 credits,
+  up to 737 cycles after due).
+
+Because of the second fault the VC1 resends cannot pass a WRITE that waits
+for credits, so the credits test does not reach its own stress condition yet.
+Its count of resends inside the holds is checked after the resend bound.
 
 Teardown fence
 ~~~~~~~~~~~~~~

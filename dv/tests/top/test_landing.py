@@ -22,11 +22,11 @@ TESTS = [
     ),
     pytest.param(
         "test_landing_credits_held",
-        marks=late("READ_RESP resends on VC1 leave only after VC0 credits come back"),
+        marks=late("landed READ_RESP resends wait behind packets staged for the port that have no VC0 credits"),
     ),
     pytest.param(
         "test_landing_ack_blackout",
-        marks=late("WRITE and READ_RESP resends that fall due together leave hundreds of cycles past their bound"),
+        marks=late("landed WRITE resends wait behind packets staged for the port that have no VC1 credits"),
     ),
     pytest.param(
         "test_landing_mixed_path_lost",
