@@ -730,8 +730,8 @@ waiting new data. All four tests then fail on the resend bound and are strict
 expected failures for these reasons:
 
 - a READ_REQ resend waits for the source reads of WRITE and READ_RESP resends
-  that fell due shortly before it (tags and mixed tests, 13 to 74 cycles
-  late),
+  that fell due shortly before it (18 cycles late in the tags test, 67 in
+  the mixed test),
 - a landed resend waits behind the packets staged in order for the port, new
   ones included, while the first of them has no credits on its own VC. So
   READ_RESP resends leave only after VC0 credits come back (credits test, up
