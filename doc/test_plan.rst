@@ -677,7 +677,7 @@ them. Memory, CQ records and statuses are checked as in the RDMA tests, and
 every status must be ``OK``. The resend bound is checked last, so a late
 resend never hides a data fault.
 
-All four tests use ``TIMEOUT`` 1024, ``BACKOFF_BASE`` 512, ``BACKOFF_MAX`` 2,
+All five tests use ``TIMEOUT`` 1024, ``BACKOFF_BASE`` 512, ``BACKOFF_MAX`` 2,
 ``RETRY_LIMIT`` 8, ``FABRIC_LAT`` 1500, ``RX_HOLD`` 512, ``DRAIN`` 6144,
 ``LIFETIME`` 16384 and ``READ_TIMEOUT`` 400000, with ``OP_DEADLINE`` at its
 reset value, which is above the deadline rule for M up to 1,000 cycles. The
@@ -715,6 +715,12 @@ and end anywhere within their 1 KiB.
        flight fall due together while their tags stay taken
      - at least 15 data resends of each node leave inside the holds while
        WRITEs of the node wait
+   * - ``test_landing_ack_loss``
+     - 24 operations per node, 15% of first data copies dropped, and every
+       first-copy ACK to one node lost for 3,000 cycles in turn, so its tags
+       stay taken for ``D`` while the resends of the burst land and leave
+     - at least 20 data resends of each node leave while 120 or more tags
+       are live and new data still waits
    * - ``test_landing_mixed_path_lost``
      - 12 operations per node on VIs 1 to 4, 24 mailbox messages from each
        of VIs 5 and 6 of both nodes, 20% of first data copies and 10% of
@@ -724,10 +730,12 @@ and end anywhere within their 1 KiB.
        no packet on the killed path after it failed unless every path failed
 
 On the current RTL no copy left with a wrong payload, and every byte, record,
-status and mailbox entry was right in all four tests. The tags test reached
+status and mailbox entry was right in all five tests. The tags test reached
 127 live tags on each node, with 149 and 113 data resends leaving past
-waiting new data. All four tests then fail on the resend bound and are strict
-expected failures for these reasons:
+waiting new data, and the ACK loss test 127 with 79 and 31.
+``test_landing_ack_loss`` passes, with none of its 513 resends late. The
+other four fail on the resend bound and are strict expected failures for
+these reasons:
 
 - a READ_REQ resend waits for the source reads of WRITE and READ_RESP resends
   that fell due shortly before it (18 cycles late in the tags test, 67 in

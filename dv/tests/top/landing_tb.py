@@ -34,6 +34,7 @@ LANDING_GLOBALS = {
 MEMORY_BOUND = 1000
 LATE_ACK = (1100, 1400)  # past TIMEOUT, so the packet is sent again before its ACK lands
 BLACKOUT = 1300
+LOSS_BURST = 3000
 SHORT_ACK = (50, 500)
 OP_DEADLINE_RESET = 16777216
 
@@ -243,10 +244,9 @@ class Impairment:
         self.short_ack = short_ack
         self.on = True
         self.blackout = {}  # requester port -> cycle until which every ACK to it is held
-        self.counts = dict.fromkeys(
-            ("data dropped", "request dropped", "mailbox dropped", "ACK dropped", "ACK late", "ACK held", "ACK held long"),
-            0,
-        )
+        self.ack_loss = {}  # requester port -> cycle until which every first-copy ACK to it is lost
+        names = ("data dropped", "request dropped", "mailbox dropped", "ACK dropped", "ACK late", "ACK held")
+        self.counts = dict.fromkeys(names + ("ACK held long", "ACK lost in a burst"), 0)
 
     def __call__(self, packet):
         head = packet.head
@@ -269,6 +269,9 @@ class Impairment:
         answered = DATA_OPCODES + ((pk.MBX,) if self.drop_mailbox else ())
         if not copies or copies[0].opcode not in answered:
             return None
+        if head["tag_attempt"] == 0 and self.ack_loss.get(requester, 0) > self.bench.cycle:
+            self.counts["ACK lost in a burst"] += 1
+            return "drop"
         hold = self.blackout.get(requester, 0) - self.bench.cycle
         if hold > 0:
             self.counts["ACK held long"] += 1
@@ -317,6 +320,34 @@ async def ack_blackouts(bench, impair, rng, ports, length=BLACKOUT, gap=(600, 12
         impair.blackout[k] = bench.cycle + length
         windows[k].append((bench.cycle, bench.cycle + length))
         await bench.h.cycles(length)
+
+
+async def ack_loss_bursts(bench, impair, rng, ports, length=LOSS_BURST, gap=(1000, 2000)):
+    """Lose every first-copy ACK to each port in turn, so its tags stay taken for D while the resends of
+    all its packets of the burst land and leave."""
+    windows = bench.loss_windows = {k: [] for k in ports}
+    turn = 0
+    while True:
+        await bench.h.cycles(rng.randint(*gap))
+        k = ports[turn % len(ports)]
+        turn += 1
+        impair.ack_loss[k] = bench.cycle + length
+        windows[k].append((bench.cycle, bench.cycle + length))
+        await bench.h.cycles(length)
+
+
+def longest_pause(bench, port):
+    """(cycles, data resends inside) of the longest pause between two first data copies of port."""
+    firsts = bench.first_copies(port)
+    if len(firsts) < 2:
+        return 0, 0
+    start, end = max(zip(firsts, firsts[1:]), key=lambda pair: pair[1] - pair[0])
+    resent = [
+        p
+        for p in bench.fabric.sent(src=port)
+        if p.opcode in DATA_OPCODES and p.head["tag_attempt"] and start < p.head_cycle < end
+    ]
+    return end - start, len(resent)
 
 
 def resends_in_windows(bench, port, windows, opcode):
@@ -603,6 +634,47 @@ async def test_landing_ack_blackout(dut):
         assert op.record["status"] == R.ST_OK, f"{op}: status {op.record['status']}"
     bench.fabric.resend.check()
     assert min(passed) >= 15, f"only {passed} data resends left inside the ACK blackouts"
+
+
+@cocotb.test()
+async def test_landing_ack_loss(dut):
+    """Every first-copy ACK to one node lost for a while in turn. Its tags then stay taken for D, and its
+    oldest new packet waits for a tag while the resends of all the packets of the burst pass it."""
+    bench = LandingBench(dut, seed=1305)
+    rng = random.Random(1305)
+    await bench.setup()
+    impair = Impairment(bench, rng, drop_data=0.15, drop_request=0.05, late_ack=0.0, short_ack=0.2)
+    bench.fabric.intercept = impair
+    for k in range(2):
+        lengths = sizes(rng, 4 * len(LANDING_VIS), longest=60000)
+        for n, length in enumerate(lengths):
+            vi = LANDING_VIS[n % len(LANDING_VIS)]
+            remote_vi = LANDING_VIS[(n + 2) % len(LANDING_VIS)]
+            opcode = DESC_READ if n % 3 == 1 else DESC_WRITE
+            bench.post_unaligned(k, vi, remote_vi, opcode, length, rng)
+    await bench.ring_all()
+    bursts = cocotb.start_soon(ack_loss_bursts(bench, impair, random.Random(1315), (0, 1)))
+    await wait_all(bench, 250000)
+    bursts.cancel()
+    impair.on = False
+    await bench.finish(timeout=60000)
+    bench.rules_kept()
+    summary(bench, impair, "LANDING ACK LOSS")
+
+    pauses = [longest_pause(bench, k) for k in range(2)]
+    peaks = [bench.peak_tags(k) for k in range(2)]
+    passed = [bench.resends_past_full_tags(k, TAG_MARGIN) for k in range(2)]
+    for k in range(2):
+        bench.log.info("nic%d ACK loss bursts: %s", k, bench.loss_windows[k])
+    record_figure(
+        bench.log,
+        f"LANDING ACK LOSS most tags live at once {peaks}, data resends with at least {NUM_TRACK - TAG_MARGIN}"
+        f" live and new data waiting {passed}, longest pause of new data and the data resends inside it {pauses}",
+    )
+    for op in bench.model.ops:
+        assert op.record["status"] == R.ST_OK, f"{op}: status {op.record['status']}"
+    bench.fabric.resend.check()
+    assert min(passed) >= 20, f"only {passed} resends left while the tags were taken, the stress was not reached"
 
 
 KILLED_PATH = 1

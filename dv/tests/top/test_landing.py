@@ -28,6 +28,7 @@ TESTS = [
         "test_landing_ack_blackout",
         marks=late("landed WRITE resends wait behind packets staged for the port that have no VC1 credits"),
     ),
+    "test_landing_ack_loss",
     pytest.param(
         "test_landing_mixed_path_lost",
         marks=late("a READ_REQ resend waits for the source reads of WRITE and READ_RESP resends ahead of it"),
