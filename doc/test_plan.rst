@@ -716,11 +716,11 @@ target backs off.
        read chunk term, 279,408 cycles here), the other WRITEs ``OK`` and
        the other resends within the bound
 
-On this tree the RTL for the rule is not in, and both tests fail. In the
-first the target's copy after two faulted reads carries attempt 2, and in
-the second five resend reads fault before the WRITE ends ``SRC_FAULT``,
-because ``kh_tx`` retries the read behind its own backoff. The tests are
-kept unmarked until the RTL of the rule is integrated.
+Before the rule was in the RTL both tests failed. In the first the target's
+copy after two faulted reads carried attempt 2, and in the second five
+resend reads faulted before the WRITE ended ``SRC_FAULT``, because ``kh_tx``
+retried the read behind its own backoff. With the page-fault cancel in
+``kh_tx`` and the backoff in ``kh_rel`` both pass.
 
 Transmit source stress
 ~~~~~~~~~~~~~~~~~~~~~~
