@@ -9,3 +9,4 @@ common/kh_rr_arb.sv
 common/kh_prio_enc2.sv
 common/kh_first_set.sv
 common/kh_crc32_512.sv
+common/kh_deadline_sweep.sv
