@@ -62,60 +62,60 @@ module kh_tx_dead
     end
   end
 
-  // SWEEP POINTER
-  logic [ENT_W-1:0] sweep_r;
-  logic [ENT_W-1:0] sweep_next;
-  logic [TICK_W-1:0] limit_r;
+  // SWEEP
   logic req_valid_r;
   logic [ENT_W-1:0] req_ent_r;
   logic [15:0] req_gen_r;
   logic req_load;
   logic req_take;
-  logic check_valid_r;
-  logic check_expired_r;
-  logic check_corrected_r;
-  logic check_bad_r;
-  logic [ENT_W-1:0] check_ent_r;
+  logic check_valid;
+  logic check_expired;
+  logic check_corrected;
+  logic check_bad;
+  logic [ENT_W-1:0] check_ent_r;  // verdict stage register of u_sweep
   logic check_used;
   logic check_fire;
   logic check_lost;  // expired while the request is held
+  logic wr_en;
+  logic [ENT_W-1:0] wr_ent;
+  logic [TICK_W-1:0] wr_stamp;
+  logic [ENT_W-1:0] rd_ent;
+  logic rd_valid;
+  logic [TICK_W-1:0] rd_stamp;
+  logic rd_corrected;
+  logic rd_bad;
 
-  assign sweep_next = 32'(sweep_r) == NUM_ENT - 1 ? '0 : sweep_r + ENT_W'(1);
-
-  // An expired verdict that finds the request held takes the pointer back to its entry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_r <= '0;
-    end else if (check_lost) begin
-      sweep_r <= check_ent_r;
-    end else if (!req_valid_r) begin
-      sweep_r <= sweep_next;
-    end
-  end
-
-  // Two rounded stamps can make the age one tick long, so one tick is added to the limit
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      limit_r <= '0;
-    end else begin
-      limit_r <= TICK_W'(i_deadline >> TICK_SHIFT) + TICK_W'(1);
-    end
-  end
+  // The pointer waits while the request is held, and an expired verdict that finds the request
+  // held takes it back to its entry. The arm takes the write port ahead of a repair.
+  kh_deadline_sweep #(
+      .NUM_ENT(NUM_ENT),
+      .STAMP_W(TICK_W)
+  ) u_sweep (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_now            (i_tick),
+      .i_limit          (TICK_W'(i_deadline >> TICK_SHIFT)),
+      .i_stamp_valid    (arm_ok),
+      .i_stamp_ent      (i_arm_ent),
+      .i_hold           (req_valid_r),
+      .i_rewind         (check_lost),
+      .o_ram_wr_en      (wr_en),
+      .o_ram_wr_ent     (wr_ent),
+      .o_ram_wr_stamp   (wr_stamp),
+      .o_ram_rd_ent     (rd_ent),
+      .i_ram_rd_valid   (rd_valid),
+      .i_ram_rd_stamp   (rd_stamp),
+      .i_ram_corrected  (rd_corrected),
+      .i_ram_bad        (rd_bad),
+      .o_check_valid    (check_valid),
+      .o_check_ent      (check_ent_r),
+      .o_check_expired  (check_expired),
+      .o_check_corrected(check_corrected),
+      .o_check_bad      (check_bad),
+      .i_check_used     (check_used)
+  );
 
   // DEADLINE RAM
-  logic              wr_en;
-  logic [ ENT_W-1:0] wr_ent;
-  logic              repair;
-  logic              rd_valid;
-  logic [TICK_W-1:0] rd_stamp;
-  logic              rd_corrected;
-  logic              rd_bad;
-
-  // The arm takes the write port first, and a repair that loses is found again a pass later
-  assign repair = check_used && check_bad_r && !arm_ok;
-  assign wr_en  = arm_ok || repair;
-  assign wr_ent = arm_ok ? i_arm_ent : check_ent_r;
-
   kh_ram_ecc_1r1w #(
       .DEPTH  (NUM_ENT),
       .DATA_W (TICK_W),
@@ -125,55 +125,19 @@ module kh_tx_dead
       .i_rst_n            (i_rst_n),
       .i_wr_en            (wr_en),
       .i_wr_addr          (wr_ent),
-      .i_wr_data          (i_tick),
+      .i_wr_data          (wr_stamp),
       .i_rd_en            (1'b1),
-      .i_rd_addr          (sweep_r),
+      .i_rd_addr          (rd_ent),
       .o_rd_valid         (rd_valid),
       .o_rd_data          (rd_stamp),
       .o_err_corrected    (rd_corrected),
       .o_err_uncorrectable(rd_bad)
   );
 
-  // READ STAGE
-  // A word written in the read cycle or the cycle after comes out old, so its verdict is dropped.
-  logic [ENT_W-1:0] read_ent_r;
-  logic             read_hit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_hit_r <= 1'b0;
-    end else begin
-      read_hit_r <= wr_en && wr_ent == sweep_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    read_ent_r <= sweep_r;
-  end
-
-  // VERDICT STAGE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      check_valid_r     <= 1'b0;
-      check_expired_r   <= 1'b0;
-      check_corrected_r <= 1'b0;
-      check_bad_r       <= 1'b0;
-    end else begin
-      check_valid_r     <= rd_valid && !read_hit_r && !(wr_en && wr_ent == read_ent_r);
-      check_expired_r   <= !rd_bad && TICK_W'(i_tick - rd_stamp) > limit_r;
-      check_corrected_r <= rd_corrected;
-      check_bad_r       <= rd_bad;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    check_ent_r <= read_ent_r;
-  end
-
   // The armed bit is read now, so an entry freed since its read is skipped
-  assign check_used = check_valid_r && armed_r[check_ent_r] && i_alloc[check_ent_r] &&
+  assign check_used = check_valid && armed_r[check_ent_r] && i_alloc[check_ent_r] &&
       !i_td[check_ent_r];
-  assign check_fire = check_used && check_expired_r;
+  assign check_fire = check_used && check_expired;
   assign check_lost = check_fire && req_valid_r;
   assign req_load = check_fire && !req_valid_r;
 
@@ -209,13 +173,11 @@ module kh_tx_dead
     end
   end
 
-  assign o_corrected = check_used && check_corrected_r;
-  assign o_bad       = check_used && check_bad_r;
+  assign o_corrected = check_used && check_corrected;
+  assign o_bad       = check_used && check_bad;
   assign o_bad_ent   = check_ent_r;
 
   // ASSERTIONS
-  a_sweep_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sweep_r) < NUM_ENT);
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_valid_r && !req_take |=> req_valid_r && $stable(
