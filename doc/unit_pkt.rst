@@ -302,22 +302,25 @@ Every ONGOING channel has a deadline, so that a launch whose tracking word
 and owner copy were both lost in ``kh_rel`` still ends. ``kh_pkt_dead``
 holds the launch time of each channel in a ``kh_ram_ecc_1r1w`` (``OUT_REG``
 0, ``NUM_VI * 4`` words of 24 bits, ``TIME`` bits 31:8, with 6 check bits).
+The pointer, the limit register and the read and verdict stages around that
+RAM are the common ``kh_deadline_sweep``, which ``kh_tx_dead`` uses as well.
 The word is written when the channel becomes ONGOING: by a direct launch in
 stage B and by a backlog launch in the engine read cycle. The engine reads
 only in cycles that stage B leaves free, and a launch reads in stage B, so
 the two writes never meet.
 
 A pointer visits one line per cycle on the RAM's own read port, so a pass
-takes ``NUM_VI * 4`` cycles and waits for nothing. The verdict comes a
-cycle after the read, against the state and ``ENABLE`` of that cycle. The
-channel ends NACKED with ``ECC`` when it is ONGOING, its VI is live, no
-completion for the line comes in the same cycle, the line was not written in
-the read cycle, and ``(now - stamp) mod 2^24 > (OP_DEADLINE >> 8) + 1`` in
-units of 256 cycles. The ``+ 1`` makes up for the two rounded stamps, so the
-channel never ends before ``OP_DEADLINE`` has passed, and it ends at most
-512 cycles and one pass later. A write in the read cycle returns the old
-word, which is why the written line is compared and skipped. That channel is
-visited again a pass later.
+takes ``NUM_VI * 4`` cycles and waits for nothing (the hold and rewind inputs
+of the sweep are tied low). The verdict comes a cycle after the read, against
+the state and ``ENABLE`` of that cycle. The channel ends NACKED with ``ECC``
+when it is ONGOING, its VI is live, no completion for the line comes in the
+same cycle, the line was not written in the read cycle, and
+``(now - stamp) mod 2^24 > (OP_DEADLINE >> 8) + 1`` in units of 256 cycles.
+The ``+ 1`` makes up for the two rounded stamps, so the channel never ends
+before ``OP_DEADLINE`` has passed, and it ends at most 512 cycles and one pass
+later. A write in the read cycle returns the old word, which is why the
+written line is compared and skipped. That channel is visited again a pass
+later.
 
 A word is used only for an ONGOING channel, and every way into ONGOING
 writes it, so no unwritten word is read for a verdict. A corrected word is

@@ -300,11 +300,16 @@ as long as its source reads and launches take, so it is not timed.
 - An armed bit per entry is set by that handshake and cleared when the entry
   is freed. The start time (``TIME`` bits 31:8) goes into a
   ``kh_ram_ecc_1r1w`` of ``NUM_ENT`` words of 24 bits with its own ports.
+  The pointer, the limit register and the read and verdict stages are the
+  common ``kh_deadline_sweep``, shared with ``kh_pkt_dead``. The armed bits,
+  the done request and the pointer control stay in ``kh_tx_dead``.
 - A pointer reads one entry per cycle. A cycle later an entry that is still
   armed, allocated and not torn down, that was not armed in the read cycle,
   and whose age in units of 256 cycles is above ``(OP_DEADLINE >> 8) + 1``,
   loads a done request with its slot, its current generation and status
-  ``ECC``. The pointer waits while the request is held.
+  ``ECC``. The pointer waits while the request is held. An expired verdict
+  that finds the request held sends the pointer back to its entry, so that
+  entry is judged again once the request has gone.
 - The request goes to the scheduler on the ``i_msg_done`` path only in
   cycles when ``kh_rel`` offers no done. It then takes the same way as a
   done from ``kh_rel``: a message writes its CQ record (``ECC``, or
