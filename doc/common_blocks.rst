@@ -275,6 +275,49 @@ gap. Stage 1 registers the data contribution of a beat, an XOR tree over the
 in the registered term. Both matrices are computed by constant functions at
 elaboration.
 
+kh_deadline_sweep
+-----------------
+
+The packetizer and the RDMA engine keep each open operation's start time in a
+SECDED RAM of their own and look for expired entries with this block. The RAM
+stays in the owner, and the block drives its ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_now``, ``i_limit``
+     - ``STAMP_W``
+     - Current time and the deadline, in the same stamp units
+   * - ``i_stamp_valid``, ``i_stamp_ent``
+     - 1, ``ENT_W``
+     - Write the current time for an entry (a launch or arm)
+   * - ``i_hold``, ``i_rewind``
+     - 1
+     - Keep the sweep pointer on its entry, or send it back to the entry of
+       the current verdict
+   * - ``o_ram_wr_*``, ``o_ram_rd_ent``
+     -
+     - RAM write port and read address. The RAM is read every cycle.
+   * - ``i_ram_rd_*``, ``i_ram_corrected``, ``i_ram_bad``
+     -
+     - RAM read data and its SECDED flags, one cycle after the address
+   * - ``o_check_*``
+     - 1, ``ENT_W``
+     - Verdict on one entry (valid, expired, corrected, uncorrectable), two
+       cycles after its read
+   * - ``i_check_used``
+     - 1
+     - The owner still times the verdict's entry
+
+The pointer walks every entry, one per cycle. A new stamp takes the write
+port ahead of a repair, and a repair that loses is found again on the next
+pass. A word written in the cycle of its read or the next one comes out old,
+so its verdict is dropped. One tick is added to the limit, because two rounded
+stamps can make an age one tick short.
+
 Verification
 ------------
 
