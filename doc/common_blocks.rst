@@ -316,7 +316,7 @@ The pointer walks every entry, one per cycle. A new stamp takes the write
 port ahead of a repair, and a repair that loses is found again on the next
 pass. A word written in the cycle of its read or the next one comes out old,
 so its verdict is dropped. One tick is added to the limit, because two rounded
-stamps can make an age one tick short.
+stamps can make an age read one tick longer than it is.
 
 Verification
 ------------
