@@ -459,10 +459,13 @@ module kh_axi_m
     end
   end
 
+  // The output register loads only a beat that is taken. While no burst is
+  // granted, w_client comes from an order entry that may never have been
+  // written, so an idle load would put an unknown beat on WLAST and WSTRB.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_out_r <= '0;
-    end else if (!w_valid_r || i_m_wready) begin
+    end else if ((!w_valid_r || i_m_wready) && (w_skid_valid_r || w_push)) begin
       w_out_r <= w_skid_valid_r ? w_skid_r : w_beat;
     end
   end
