@@ -1067,7 +1067,7 @@ Both netlist simulations run the ``kh_nic`` netlist that ``make synth
 SYN_BUILD=layout`` writes (``1_2_yosys.v``) in Icarus, with the platform's
 RVT cell models and ``empty.v`` read from the flow's platform folder, and
 the fakeregfile models of ``rtl/common/asap7_macros``. The layout netlist
-has 845,890 cells. ``dv/netlist/netlist.py`` copies it into
+has 878,843 cells. ``dv/netlist/netlist.py`` copies it into
 ``build/netlist`` with the seven size parameters added to its top module, so
 that the testbench top can pass them, and elaboration stops if any differs
 from the layout set.
@@ -1086,81 +1086,92 @@ flop and macro word starts at X, every input is idle and known, and reset is
 held for 8 cycles. For 64 cycles after reset the bench checks that the
 host port's ``awready``, ``wready``, ``bvalid``, ``bresp``, ``arready``,
 ``rvalid`` and ``rresp``, the memory port's ``awvalid``, ``wvalid``,
-``bready``, ``arvalid`` and ``rready``, and the fabric port's ``o_tx_valid``
-and ``o_rx_credit`` are known.
+``wlast``, ``bready``, ``arvalid`` and ``rready``, and the fabric port's
+``o_tx_valid`` and ``o_rx_credit`` are known.
+
+Icarus needs about 15 GB to compile the two-NIC netlist testbench, and
+about 8 GB for the reset bench with one NIC. Verilator reads the cell
+models too (it skips their specify blocks), but it ran out of 10 GB on the
+two-NIC testbench.
+
+Results
+~~~~~~~
+
+The netlist came from ``make synth SYN_BUILD=layout`` of the tree without
+the source page-fault bit of the launcher cancel (a change to ``kh_pkg``,
+kh_pkt_engine, kh_rel_issue and kh_tx_src that leaves kh_axi_m alone). Yosys and
+ABC took 69 minutes on a loaded machine, and the timing and netlist check
+steps that follow were stopped, so they have no result. For the runs with
+the kh_axi_m fix below, kh_axi_m was synthesized alone at the layout set
+from the same configuration and its module replaced the one in that
+netlist.
 
 .. list-table:: Netlist simulation results
    :header-rows: 1
 
    * - Target
+     - Netlist
      - Result
-   * - ``make netlist_reset``
-     - Passes on the final tree: all 14 control outputs are known for the
-       64 cycles after reset. The first run failed, because
-       ``o_s_bresp[1]`` and both bits of ``o_s_rresp`` stayed X. They came
-       from the head entries of kh_host_if's B and R FIFOs, whose storage
-       is not reset, and kh_host_if now drives them to zero while no beat
-       is offered.
    * - ``make netlist_test``
-     - Fails, and is marked as an expected failure. Programming, the
-       quiet period and the ``BUILD`` read pass on both gate-level NICs,
-       and the launch stores sent before the failure are accepted. At
-       3,437.5 ns, during the
-       first packets, one NIC's ``o_m_awvalid`` goes X and the memory
-       model stops. The cause is not found yet (see below). The RTL passes
-       the same test at the layout sizes in Verilator, where storage
-       starts at random values instead of X. The run took 29 minutes.
+     - Layout netlist as synthesized
+     - Passes (4,507.5 ns, 16 minutes of simulation after 12 minutes of
+       compile). This run used ``netlist_tb.py`` with the same sources and
+       seed, with a waveform dump module added. A later run of the make
+       target itself was stopped by the out-of-memory killer during
+       compile.
+   * - ``make netlist_test``
+     - With the kh_axi_m fix
+     - Not run, for lack of memory and time
+   * - ``make netlist_reset``
+     - With the kh_axi_m fix
+     - Passes: all 15 control outputs are known for the 64 cycles after
+       reset
+   * - ``make netlist_reset``
+     - Layout netlist as synthesized
+     - Fails on ``o_m_wlast`` alone, which is X in 63 of the 64 cycles
+       from the first cycle after reset on. The other 14 outputs are
+       known.
 
-The netlist of the final tree came from ``make synth SYN_BUILD=layout``,
-which also timed it before placement: 870,979 cells, 138,724 flops, 111
-macros, setup WNS +235.4 ps with no failing endpoint, hold 47.8 ps at WC and
--2.0 ps at BC with ideal clocks, and the netlist check passed. Yosys and ABC
-took 21 minutes. ``make netlist_test`` was not run on this netlist.
+An earlier run of ``make netlist_reset`` failed because ``o_s_bresp[1]``
+and both bits of ``o_s_rresp`` stayed X. They came from the head entries
+of kh_host_if's B and R FIFOs, whose storage is not reset, and kh_host_if
+now drives them to zero while no beat is offered.
 
-Icarus needed 15.1 GB to compile the two-NIC netlist testbench, and about
-8 GB for the reset bench with one NIC. Verilator reads the cell models too
-(it skips their specify blocks), but it ran out of 10 GB on the two-NIC
-testbench.
+Unknown W beat on an idle memory port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We then looked for the unknown on ``o_m_awvalid`` at the RTL level, because
-there was not enough free memory to build and simulate the gate netlist
-again. Icarus 13 cannot compile the RTL itself (it stops on the concurrent
-assertions and on packed array parameters), so Yosys read the layout build
-as ``make elab`` does, ran ``proc`` and wrote the design back as Verilog,
-with the RAMs left on the fakeregfile models. ``netlist_tb.py`` then ran on
-that design in Icarus, where every flop and RAM word starts at X.
+An earlier layout netlist failed ``make netlist_test`` at 3,437.5 ns, when
+one NIC's ``o_m_awvalid`` went X during the first packets. The fresh
+netlist above passes the same test, so that failure no longer reproduces. Its netlist was not kept, and the RAM wrappers and the RAM
+ports in reset have changed since, so its cause was not found.
 
-.. list-table:: Two-NIC test on the RTL started from X (Icarus)
-   :header-rows: 1
+We then checked kh_axi_m alone, because the unknown had appeared on its
+port. The memory-port arbiter's module was cut out of the layout netlist
+and run in Icarus from X, driven cycle by cycle with the inputs of both
+NICs' kh_axi_m recorded from the Verilator RTL run of the same test, and
+its outputs were compared with the recorded RTL outputs. Every client
+payload, B and R field was also driven to X whenever its valid was low.
+The handshake outputs matched the RTL in all 1,849 cycles after reset
+and were never X. However, ``o_m_wlast`` and ``o_m_wstrb`` were X in 1,844
+of those cycles. While the W channel was idle, the W output register
+loaded the beat of ``w_client`` in every cycle, and with no burst granted
+``w_client`` is the head of the W order FIFO, whose storage is not reset
+and is written only when a burst is granted.
 
-   * - Form of the design
-     - Result
-   * - Word level after ``proc``
-     - Fails at 62.5 ns, 17 cycles after reset, with ``o_m_arvalid`` X.
-       The first control flop to go X is ``poison_r`` of kh_rel_poison,
-       whose one-hot set term shifts ``i_set`` (low) by an unwritten
-       record index. A word-level shift by X gives X, where the gates give
-       zero, so this form is more pessimistic than the netlist and the
-       run says nothing about the netlist failure.
-   * - Flop arrays, shifts and case statements as mux trees
-     - Passes (4,507.5 ns).
-   * - As above, with every mux as AND-OR gates (ASAP7 has no mux cell,
-       so an X select gives X even between equal inputs)
-     - Passes.
-   * - As above, with kh_axi_m, kh_mbx, kh_rx, kh_cq and kh_fmt_rx mapped
-       by ABC to simple gates
-     - Not finished. Icarus was still compiling this form after 31
-       minutes on a loaded machine, and the run was stopped.
+The fix is in kh_axi_m. The W output register now loads only a beat that
+is taken (a push or the skid entry) and holds its value otherwise. The
+port is unchanged whenever ``o_m_wvalid`` is high. The same replay on
+kh_axi_m synthesized alone with the fix shows no X on ``o_m_wlast`` or
+``o_m_wstrb`` and no difference from the RTL. ``make netlist_reset`` now
+checks ``o_m_wlast`` too, and fails on the netlist without the fix.
 
-In the passing runs, at 3,437.5 ns the first mailbox slot write of NIC 1
-has just left on the AW channel. Its W beat is being taken, the B response
-of the receive write before it arrives, and the head entry of
-kh_axi_m's W order FIFO has never been written, so ``w_client`` is X while
-``order_valid`` is low. None of these runs turned that into an X on a
-control output. The gate netlist has also not been simulated since the
-RTL changes that followed the failing run (none of them in kh_axi_m,
-kh_mbx, kh_rx or kh_cq), so ``make netlist_test`` stays an expected failure
-until it is run again.
+Word-level forms of the RTL are not a substitute for the gates. Yosys can
+write the layout build back as Verilog after ``proc`` for Icarus (which
+cannot compile the RTL itself), but the word-level form fails 17 cycles
+after reset, because a shift by an unwritten index gives X where the gates
+give zero. The same design with flop arrays, shifts and case statements
+written as mux trees, and then with every mux as AND-OR gates, passes
+``netlist_tb.py`` from X.
 
 Per-VI flops
 ------------
@@ -1220,3 +1231,5 @@ Not run
   ``PNR_UNITS``.
 - ``make synth SYN_BUILD=layout`` with its timing and netlist checks. Only
   its synthesis step was run, to produce the netlist for the simulations.
+- ``make synth SYN_BUILD=layout`` on the final tree with the kh_axi_m fix,
+  and ``make netlist_test`` on a netlist that contains the fix.

@@ -153,6 +153,7 @@ module kh_reset_x_tb
     expect_known("o_s_rresp", s_rresp, cycle);
     expect_known("o_m_awvalid", {1'b0, m_awvalid}, cycle);
     expect_known("o_m_wvalid", {1'b0, m_wvalid}, cycle);
+    expect_known("o_m_wlast", {1'b0, m_wlast}, cycle);
     expect_known("o_m_bready", {1'b0, m_bready}, cycle);
     expect_known("o_m_arvalid", {1'b0, m_arvalid}, cycle);
     expect_known("o_m_rready", {1'b0, m_rready}, cycle);
@@ -172,7 +173,7 @@ module kh_reset_x_tb
     end
 
     if (errors == 0) begin
-      $display("PASS: 14 control outputs known for %0d cycles after reset", CHECK_CYCLES);
+      $display("PASS: 15 control outputs known for %0d cycles after reset", CHECK_CYCLES);
     end else begin
       $display("FAIL: %0d unknown control output samples", errors);
     end

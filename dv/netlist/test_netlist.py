@@ -2,7 +2,6 @@ import shutil
 import sys
 from pathlib import Path
 
-import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -18,12 +17,6 @@ from netlist import BUILD, OUT_DIR, RTL, layout_sizes, sources  # noqa: E402
 TOPLEVEL = "kh_tb_top"
 
 
-@pytest.mark.xfail(
-    reason="o_m_awvalid of the gate netlist goes X at 3,437.5 ns, after the first launches, in Icarus; "
-    "the same test passes on the RTL at the layout sizes",
-    raises=SystemExit,
-    strict=True,
-)
 def test_netlist_traffic():
     assert shutil.which("iverilog"), "iverilog not on PATH"
     build_dir = BUILD / "netlist" / "top"
