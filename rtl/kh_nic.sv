@@ -154,6 +154,9 @@ module kh_nic
   logic tx_desc_valid, tx_desc_ready, tx_data_valid, tx_data_ready;
   kh_tx_desc_t tx_desc;
   kh_beat_t tx_data;
+  logic [NUM_VC-1:0] tx_room;
+  logic tx_claim_valid, tx_claim_vc;
+  logic [FLIT_CNT_W-1:0] tx_claim_flits;
   logic tx_resend_valid, tx_resend_ready;
   kh_resend_t tx_resend;
   logic tx_cancel_valid, tx_cancel_ready;
@@ -366,6 +369,10 @@ module kh_nic
       .i_pkt_data_valid   (pkt_data_valid),
       .o_pkt_data_ready   (pkt_data_ready),
       .i_pkt_data         (pkt_data),
+      .i_tx_claim_valid   (tx_claim_valid),
+      .i_tx_claim_vc      (tx_claim_vc),
+      .i_tx_claim_flits   (tx_claim_flits),
+      .o_tx_room          (tx_room),
       .i_tx_desc_valid    (tx_desc_valid),
       .o_tx_desc_ready    (tx_desc_ready),
       .i_tx_desc          (tx_desc),
@@ -662,6 +669,10 @@ module kh_nic
       .i_tag_valid     (tag_tx_valid),
       .o_tag_ready     (tag_tx_ready),
       .i_tag           (tag_tx),
+      .i_vc_room       (tx_room),
+      .o_claim_valid   (tx_claim_valid),
+      .o_claim_vc      (tx_claim_vc),
+      .o_claim_flits   (tx_claim_flits),
       .o_desc_valid    (tx_desc_valid),
       .i_desc_ready    (tx_desc_ready),
       .o_desc          (tx_desc),

@@ -3,57 +3,61 @@ module kh_fmt_tx
   import kh_pkg::*;
 #(
     parameter int NUM_PATH = LARGE_NUM_PATH,
-    parameter int VC0_FLITS = 35,  // two whole packets and the count register lag
-    parameter int VC1_FLITS = 35,  // served reads stream at line rate too
+    parameter int VC0_FLITS = 40,  // two whole packets and the lead of a reservation
+    parameter int VC1_FLITS = 40,  // served reads stream at line rate too
     parameter int ANS_DEPTH = 4
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic        [NODE_W-1:0] i_node_id,
-    input  logic        [ INC_W-1:0] i_incarnation,
-    input  logic        [TIME_W-1:0] i_time,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic        [    NODE_W-1:0] i_node_id,
+    input  logic        [     INC_W-1:0] i_incarnation,
+    input  logic        [    TIME_W-1:0] i_time,
     // packetizer
-    input  logic                     i_pkt_desc_valid,
-    output logic                     o_pkt_desc_ready,
-    input  kh_tx_desc_t              i_pkt_desc,
-    input  logic                     i_pkt_data_valid,
-    output logic                     o_pkt_data_ready,
-    input  kh_beat_t                 i_pkt_data,
+    input  logic                         i_pkt_desc_valid,
+    output logic                         o_pkt_desc_ready,
+    input  kh_tx_desc_t                  i_pkt_desc,
+    input  logic                         i_pkt_data_valid,
+    output logic                         o_pkt_data_ready,
+    input  kh_beat_t                     i_pkt_data,
     // RDMA engine
-    input  logic                     i_tx_desc_valid,
-    output logic                     o_tx_desc_ready,
-    input  kh_tx_desc_t              i_tx_desc,
-    input  logic                     i_tx_data_valid,
-    output logic                     o_tx_data_ready,
-    input  kh_beat_t                 i_tx_data,
+    input  logic                         i_tx_claim_valid,
+    input  logic                         i_tx_claim_vc,
+    input  logic        [FLIT_CNT_W-1:0] i_tx_claim_flits,
+    output logic        [    NUM_VC-1:0] o_tx_room,
+    input  logic                         i_tx_desc_valid,
+    output logic                         o_tx_desc_ready,
+    input  kh_tx_desc_t                  i_tx_desc,
+    input  logic                         i_tx_data_valid,
+    output logic                         o_tx_data_ready,
+    input  kh_beat_t                     i_tx_data,
     // answers to send
-    input  logic                     i_ans_rx_valid,
-    output logic                     o_ans_rx_ready,
-    input  kh_answer_t               i_ans_rx,
-    input  logic                     i_ans_mbx_valid,
-    output logic                     o_ans_mbx_ready,
-    input  kh_answer_t               i_ans_mbx,
+    input  logic                         i_ans_rx_valid,
+    output logic                         o_ans_rx_ready,
+    input  kh_answer_t                   i_ans_rx,
+    input  logic                         i_ans_mbx_valid,
+    output logic                         o_ans_mbx_ready,
+    input  kh_answer_t                   i_ans_mbx,
     // launch events
-    output logic                     o_launch_valid,
-    output kh_launch_t               o_launch,
+    output logic                         o_launch_valid,
+    output kh_launch_t                   o_launch,
     // path choice
-    output logic                     o_path_req,
-    output logic                     o_path_avoid_valid,
-    output logic        [PATH_W-1:0] o_path_avoid,
-    input  logic        [PATH_W-1:0] i_path_id,
+    output logic                         o_path_req,
+    output logic                         o_path_avoid_valid,
+    output logic        [    PATH_W-1:0] o_path_avoid,
+    input  logic        [    PATH_W-1:0] i_path_id,
     // streams to kh_net
-    output logic                     o_ans_valid,
-    input  logic                     i_ans_ready,
-    output kh_flit_t                 o_ans_flit,
-    output kh_tx_side_t              o_ans_side,
-    output logic                     o_vc0_valid,
-    input  logic                     i_vc0_ready,
-    output kh_flit_t                 o_vc0_flit,
-    output kh_tx_side_t              o_vc0_side,
-    output logic                     o_vc1_valid,
-    input  logic                     i_vc1_ready,
-    output kh_flit_t                 o_vc1_flit,
-    output kh_tx_side_t              o_vc1_side
+    output logic                         o_ans_valid,
+    input  logic                         i_ans_ready,
+    output kh_flit_t                     o_ans_flit,
+    output kh_tx_side_t                  o_ans_side,
+    output logic                         o_vc0_valid,
+    input  logic                         i_vc0_ready,
+    output kh_flit_t                     o_vc0_flit,
+    output kh_tx_side_t                  o_vc0_side,
+    output logic                         o_vc1_valid,
+    input  logic                         i_vc1_ready,
+    output kh_flit_t                     o_vc1_flit,
+    output kh_tx_side_t                  o_vc1_side
 );
 
   localparam int SRC_PKT = 0;
@@ -76,11 +80,11 @@ module kh_fmt_tx
 
   // DESCRIPTOR PICK
   // One descriptor per cycle, because kh_net answers one path request and
-  // kh_rel takes one launch event per cycle.
+  // kh_rel takes one launch event per cycle. kh_tx claims its room before it
+  // launches a packet, so its descriptors only wait for the ring to be free.
   logic        [NUM_RING-1:0] asm_busy_r;
   logic                       asm_src_r;  // source feeding ring 0
   logic        [NUM_RING-1:0] ring_room;
-  logic        [NUM_RING-1:0] ring_free;
   logic                       pkt_busy;
   logic                       tx_busy;
   logic                       tx_ring;
@@ -92,12 +96,11 @@ module kh_fmt_tx
   kh_tx_desc_t                desc;
   logic                       desc_ring;
 
-  assign ring_free = ~asm_busy_r & ring_room;
   assign pkt_busy = asm_busy_r[0] && asm_src_r == 1'(SRC_PKT);
   assign tx_busy = (asm_busy_r[0] && asm_src_r == 1'(SRC_TX)) || asm_busy_r[1];
   assign tx_ring = is_vc1(i_tx_desc.opcode);
-  assign pkt_eligible = i_pkt_desc_valid && ring_free[0];
-  assign tx_eligible = i_tx_desc_valid && !tx_busy && ring_free[tx_ring];
+  assign pkt_eligible = i_pkt_desc_valid && !asm_busy_r[0] && ring_room[0];
+  assign tx_eligible = i_tx_desc_valid && !tx_busy && !asm_busy_r[tx_ring];
 
   kh_rr_arb #(
       .N(2)
@@ -176,6 +179,21 @@ module kh_fmt_tx
     o_launch.time_stamp = i_time;
   end
 
+  // ROOM RESERVATION
+  // The packetizer reserves VC0 room as its descriptor is taken. kh_tx sees no VC0 room while a
+  // packetizer descriptor could be taken, so two reservations never meet in one cycle.
+  logic                  pkt_accept;
+  logic [  NUM_RING-1:0] rsv_valid;
+  logic [FLIT_CNT_W-1:0] rsv_flits  [NUM_RING];
+
+  assign o_tx_room[0] = i_rst_n && ring_room[0] && !pkt_eligible;
+  assign o_tx_room[1] = i_rst_n && ring_room[1];
+  assign pkt_accept   = accept && grant_index == 1'(SRC_PKT);
+  assign rsv_valid[0] = pkt_accept || (i_tx_claim_valid && !i_tx_claim_vc);
+  assign rsv_valid[1] = i_tx_claim_valid && i_tx_claim_vc;
+  assign rsv_flits[0] = pkt_accept ? side_new.nflits : i_tx_claim_flits;
+  assign rsv_flits[1] = i_tx_claim_flits;
+
   // PAYLOAD ASSEMBLY
   logic        [FLIT_CNT_W-1:0] asm_left_r[NUM_RING];  // payload beats still to come
   kh_tx_side_t                  asm_side_r[NUM_RING];
@@ -248,31 +266,35 @@ module kh_fmt_tx
   kh_fmt_tx_ring #(
       .DEPTH(VC0_FLITS)
   ) u_ring_vc0 (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(wr_valid[0]),
-      .i_wr_flit (wr_flit[0]),
-      .i_wr_side (wr_side[0]),
-      .o_room    (ring_room[0]),
-      .o_valid   (o_vc0_valid),
-      .i_ready   (i_vc0_ready),
-      .o_flit    (o_vc0_flit),
-      .o_side    (o_vc0_side)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rsv_valid(rsv_valid[0]),
+      .i_rsv_flits(rsv_flits[0]),
+      .o_room     (ring_room[0]),
+      .i_wr_valid (wr_valid[0]),
+      .i_wr_flit  (wr_flit[0]),
+      .i_wr_side  (wr_side[0]),
+      .o_valid    (o_vc0_valid),
+      .i_ready    (i_vc0_ready),
+      .o_flit     (o_vc0_flit),
+      .o_side     (o_vc0_side)
   );
 
   kh_fmt_tx_ring #(
       .DEPTH(VC1_FLITS)
   ) u_ring_vc1 (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(wr_valid[1]),
-      .i_wr_flit (wr_flit[1]),
-      .i_wr_side (wr_side[1]),
-      .o_room    (ring_room[1]),
-      .o_valid   (o_vc1_valid),
-      .i_ready   (i_vc1_ready),
-      .o_flit    (o_vc1_flit),
-      .o_side    (o_vc1_side)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rsv_valid(rsv_valid[1]),
+      .i_rsv_flits(rsv_flits[1]),
+      .o_room     (ring_room[1]),
+      .i_wr_valid (wr_valid[1]),
+      .i_wr_flit  (wr_flit[1]),
+      .i_wr_side  (wr_side[1]),
+      .o_valid    (o_vc1_valid),
+      .i_ready    (i_vc1_ready),
+      .o_flit     (o_vc1_flit),
+      .o_side     (o_vc1_side)
   );
 
   kh_fmt_tx_ans #(
@@ -325,6 +347,12 @@ module kh_fmt_tx
   ));
   a_one_writer_per_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ring_head[0] && ring_beat[0]));
+  a_one_reservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(pkt_accept && i_tx_claim_valid && !i_tx_claim_vc));
+  a_claim_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tx_claim_valid |-> o_tx_room[i_tx_claim_vc]);
   a_tx_one_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(asm_busy_r[1] && asm_busy_r[0] && asm_src_r == 1'(SRC_TX)));

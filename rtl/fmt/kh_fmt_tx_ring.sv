@@ -2,19 +2,21 @@
 module kh_fmt_tx_ring
   import kh_pkg::*;
 #(
-    parameter int DEPTH = 35,  // flits
+    parameter int DEPTH = 40,  // flits
     parameter int MAX_PACKETS = 4
 ) (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_wr_valid,
-    input  kh_flit_t    i_wr_flit,   // head with its CRC field zero
-    input  kh_tx_side_t i_wr_side,   // sampled with the tail flit
-    output logic        o_room,      // a packet of any size can start
-    output logic        o_valid,
-    input  logic        i_ready,
-    output kh_flit_t    o_flit,
-    output kh_tx_side_t o_side
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_rsv_valid,  // room taken for one packet
+    input  logic        [FLIT_CNT_W-1:0] i_rsv_flits,
+    output logic                         o_room,       // a packet of any size can be reserved
+    input  logic                         i_wr_valid,
+    input  kh_flit_t                     i_wr_flit,    // head with its CRC field zero
+    input  kh_tx_side_t                  i_wr_side,    // sampled with the tail flit
+    output logic                         o_valid,
+    input  logic                         i_ready,
+    output kh_flit_t                     o_flit,
+    output kh_tx_side_t                  o_side
 );
 
   localparam int FLIT_W = $bits(kh_flit_t);
@@ -127,18 +129,31 @@ module kh_fmt_tx_ring
   assign o_side = info.side;
 
   // ROOM
-  logic [PACKETS_W-1:0] packets_r;  // accepted, head not yet sent
+  // Room is taken for a whole packet when its writer commits to it, which can be some cycles
+  // before its head arrives, and is given back one flit at a time as the flits leave.
+  logic [  COUNT_W-1:0] reserved_r;
+  logic [  COUNT_W-1:0] reserved_nxt;
+  logic [PACKETS_W-1:0] packets_r;  // reserved, head not yet sent
+  logic [PACKETS_W-1:0] packets_nxt;
+  logic                 room_r;
+
+  assign reserved_nxt = reserved_r + (i_rsv_valid ? COUNT_W'(i_rsv_flits) : '0) - COUNT_W'(flits_pop);
+  assign packets_nxt = packets_r + PACKETS_W'(i_rsv_valid) - PACKETS_W'(info_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      packets_r <= '0;
+      reserved_r <= '0;
+      packets_r  <= '0;
+      room_r     <= 1'b1;
     end else begin
-      packets_r <= packets_r + PACKETS_W'(i_wr_valid && i_wr_flit.head) - PACKETS_W'(info_pop);
+      reserved_r <= reserved_nxt;
+      packets_r <= packets_nxt;
+      room_r     <= reserved_nxt <= COUNT_W'(DEPTH - MAX_PKT_FLITS)
+          && packets_nxt < PACKETS_W'(MAX_PACKETS);
     end
   end
 
-  assign o_room = (flits_count <= COUNT_W'(DEPTH - MAX_PKT_FLITS))
-      && (packets_r < PACKETS_W'(MAX_PACKETS));
+  assign o_room = room_r;
 
   // ASSERTIONS
   if (DEPTH < MAX_PKT_FLITS) begin : g_depth_check
@@ -151,6 +166,15 @@ module kh_fmt_tx_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n) info_push |-> info_fifo_ready);
   a_packets_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) packets_r <= PACKETS_W'(MAX_PACKETS));
+  a_rsv_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsv_valid |-> o_room);
+  a_rsv_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsv_valid |-> i_rsv_flits != '0 && i_rsv_flits <= FLIT_CNT_W'(MAX_PKT_FLITS));
+  a_flits_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flits_count <= reserved_r);
+  a_reserved_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= COUNT_W'(DEPTH));
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !i_ready |=> o_valid && $stable(

@@ -28,12 +28,16 @@ module kh_tx
     input  kh_tag_offer_t i_tag,
 
     // Packets to kh_fmt
-    output logic        o_desc_valid,
-    input  logic        i_desc_ready,
-    output kh_tx_desc_t o_desc,
-    output logic        o_data_valid,
-    input  logic        i_data_ready,
-    output kh_beat_t    o_data,
+    input  logic        [    NUM_VC-1:0] i_vc_room,
+    output logic                         o_claim_valid,
+    output logic                         o_claim_vc,
+    output logic        [FLIT_CNT_W-1:0] o_claim_flits,
+    output logic                         o_desc_valid,
+    input  logic                         i_desc_ready,
+    output kh_tx_desc_t                  o_desc,
+    output logic                         o_data_valid,
+    input  logic                         i_data_ready,
+    output kh_beat_t                     o_data,
 
     // Message events with kh_rel
     input  logic         i_resend_valid,
@@ -274,6 +278,10 @@ module kh_tx
       .o_open_valid       (o_open_valid),
       .i_open_ready       (i_open_ready),
       .o_open             (o_open),
+      .i_vc_room          (i_vc_room),
+      .o_claim_valid      (o_claim_valid),
+      .o_claim_vc         (o_claim_vc),
+      .o_claim_flits      (o_claim_flits),
       .o_desc_valid       (o_desc_valid),
       .i_desc_ready       (i_desc_ready),
       .o_desc             (o_desc),

@@ -1,4 +1,4 @@
-// Descriptor and cancel output queues and the teardown drain count of the launch stage.
+// Descriptor and cancel output queues, ring room claims and the teardown drain counts.
 module kh_tx_out
   import kh_pkg::*;
   import kh_tx_pkg::*;
@@ -8,13 +8,16 @@ module kh_tx_out
     input  logic i_td_start,
     output logic o_td_busy,
 
-    input  logic        i_desc_push,
-    output logic        o_desc_room,
-    input  kh_tx_desc_t i_desc,
-    input  logic        i_payload_push,  // the descriptor carries payload beats
-    output logic        o_desc_valid,
-    input  logic        i_desc_ready,
-    output kh_tx_desc_t o_desc,
+    input  logic                         i_desc_push,
+    output logic                         o_desc_room,
+    input  kh_tx_desc_t                  i_desc,
+    input  logic                         i_payload_push,  // the descriptor carries payload beats
+    output logic                         o_claim_valid,
+    output logic                         o_claim_vc,
+    output logic        [FLIT_CNT_W-1:0] o_claim_flits,
+    output logic                         o_desc_valid,
+    input  logic                         i_desc_ready,
+    output kh_tx_desc_t                  o_desc,
 
     input  logic       i_cancel_push,
     output logic       o_cancel_room,
@@ -25,6 +28,18 @@ module kh_tx_out
 
     input logic i_last_pop  // last payload beat taken at the port
 );
+
+  // ROOM CLAIM
+  // Each launched descriptor claims its flits in the kh_fmt ring of its VC as it is pushed,
+  // so every descriptor in the queue can drain.
+  always_comb begin
+    o_claim_valid = i_desc_push;
+    o_claim_vc = i_desc.opcode == OP_READ_RESP || i_desc.opcode == OP_READ_ERR;
+    o_claim_flits = FLIT_CNT_W'(1);
+    if (i_desc.opcode == OP_WRITE || i_desc.opcode == OP_READ_RESP) begin
+      o_claim_flits = payload_flits(i_desc.va[5:0], i_desc.len) + FLIT_CNT_W'(1);
+    end
+  end
 
   // QUEUES
   logic [1:0] desc_count;

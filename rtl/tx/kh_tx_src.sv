@@ -35,12 +35,16 @@ module kh_tx_src
     input  logic            i_open_ready,
     output kh_chunk_open_t  o_open,
 
-    output logic        o_desc_valid,
-    input  logic        i_desc_ready,
-    output kh_tx_desc_t o_desc,
-    output logic        o_data_valid,
-    input  logic        i_data_ready,
-    output kh_beat_t    o_data,
+    input  logic        [    NUM_VC-1:0] i_vc_room,
+    output logic                         o_claim_valid,
+    output logic                         o_claim_vc,
+    output logic        [FLIT_CNT_W-1:0] o_claim_flits,
+    output logic                         o_desc_valid,
+    input  logic                         i_desc_ready,
+    output kh_tx_desc_t                  o_desc,
+    output logic                         o_data_valid,
+    input  logic                         i_data_ready,
+    output kh_beat_t                     o_data,
 
     output logic       o_cancel_valid,
     input  logic       i_cancel_ready,
@@ -95,6 +99,10 @@ module kh_tx_src
   logic                     plan_go;
   logic                     retry_fits;
   logic                     plan_fits;
+
+  function automatic logic is_vc1(kh_opcode_e opcode);
+    return opcode == OP_READ_RESP || opcode == OP_READ_ERR;
+  endfunction
 
   function automatic logic is_resend(kh_tx_item_e kind);
     return kind == IT_RESEND || kind == IT_CANCEL;
@@ -351,12 +359,17 @@ module kh_tx_src
   );
 
   // LAUNCH DECISION AT THE QUEUE HEAD
-  // A landed resend or cancel goes ahead of the queue head.
+  // A landed resend or cancel goes ahead of the queue head, unless only the queue head has room
+  // in its kh_fmt ring.
   logic            [SLOT_W-1:0] hs;
   logic            [SLOT_W-1:0] rs_slot;
   logic                         rs_ready;
   logic                         main_ready;
   logic                         pick_resend;
+  logic                         rs_vc1;
+  logic                         rs_room;
+  logic                         main_room;
+  logic                         h_room;
   logic                         h_pop;
   kh_tx_plan_t                  h_plan;
   logic                         h_ready;
@@ -383,7 +396,10 @@ module kh_tx_src
   assign rs_slot = SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rq_rd_ptr_r);
   assign rs_ready = rq_valid && q_landed_r[rs_slot] == q_expect_r[rs_slot];
   assign main_ready = q_valid && q_landed_r[q_rd_ptr_r] == q_expect_r[q_rd_ptr_r];
-  assign pick_resend = rs_ready;
+  assign rs_vc1 = is_vc1(rq_head.desc.opcode);
+  assign rs_room = rq_head.kind == IT_CANCEL || q_fault_r[rs_slot] != MFLT_NONE || i_vc_room[rs_vc1];
+  assign main_room = i_vc_room[is_vc1(q_head.desc.opcode)];
+  assign pick_resend = rs_ready && (rs_room || !main_ready || !main_room);
   assign hs = pick_resend ? rs_slot : SLOT_W'(q_rd_ptr_r);
   assign h_plan = pick_resend ? rq_head : q_head;
   assign h_ready = rs_ready || main_ready;
@@ -394,6 +410,7 @@ module kh_tx_src
   assign h_fault = q_fault_r[hs] != MFLT_NONE;
   assign h_retry = q_fault_r[hs] == MFLT_PAGE && h_plan.attempts < i_cfg.retry_limit;
   assign h_read_req = h_plan.desc.opcode == OP_READ_REQ;
+  assign h_room = i_vc_room[is_vc1(h_plan.desc.opcode)];
 
   // Retry delay, capped at 2^30 cycles
   logic [ 3:0] backoff_shift;
@@ -450,7 +467,7 @@ module kh_tx_src
           end
         end
         IT_ERR: begin
-          if (desc_room) begin
+          if (desc_room && h_room) begin
             h_pop = 1'b1;
             desc_push = 1'b1;
           end
@@ -471,14 +488,14 @@ module kh_tx_src
               event_in.fault = h_fault;
             end
           end else if (h_plan.kind == IT_RESEND) begin
-            if (desc_room && reader_room) begin
+            if (desc_room && h_room && reader_room) begin
               h_pop = 1'b1;
               desc_push = 1'b1;
               job_push = h_payload;
               event_push = 1'b1;
             end
           end else if (h_read_req) begin
-            o_open_valid = desc_room && i_tag_valid && i_chunk_valid;
+            o_open_valid = desc_room && h_room && i_tag_valid && i_chunk_valid;
             if (o_open_valid && i_open_ready) begin
               h_pop = 1'b1;
               desc_push = 1'b1;
@@ -491,7 +508,7 @@ module kh_tx_src
               event_in.chunk_gen = i_chunk.gen;
             end
           end else begin
-            if (desc_room && reader_room && i_tag_valid) begin
+            if (desc_room && h_room && reader_room && i_tag_valid) begin
               h_pop = 1'b1;
               desc_push = 1'b1;
               job_push = 1'b1;
@@ -555,6 +572,9 @@ module kh_tx_src
       .o_desc_room   (desc_room),
       .i_desc        (desc_in),
       .i_payload_push(desc_push && job_push && job_in.nout != '0),
+      .o_claim_valid (o_claim_valid),
+      .o_claim_vc    (o_claim_vc),
+      .o_claim_flits (o_claim_flits),
       .o_desc_valid  (o_desc_valid),
       .i_desc_ready  (i_desc_ready),
       .o_desc        (o_desc),
@@ -631,6 +651,8 @@ module kh_tx_src
       o_sr_valid && !i_sr_ready |=> o_sr_valid && $stable(
       o_sr
   ));
+  a_claim_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_valid |-> i_vc_room[o_claim_vc]);
   a_open_needs_offers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open_valid |-> i_chunk_valid && i_tag_valid);
 
