@@ -63,6 +63,10 @@ class Env:
         self.pkt_data = Source(rng, 0.2)
         self.tx_desc = Source(rng, 0.3)
         self.tx_data = Source(rng, 0.2)
+        # kh_tx model: a packet is presented only after its room was claimed
+        self.tx_unclaimed = deque()
+        self.claim_stall = 0.2
+        self.claims = []  # (cycle, vc)
         self.ans_src = {"rx": Source(rng, 0.3), "mbx": Source(rng, 0.3)}
         self.rx_src = [Source(rng, 0.2), Source(rng, 0.2)]
         self.rx_index = [0, 0]
@@ -98,10 +102,30 @@ class Env:
         flits = fm.place(desc["opcode"], desc["va"], payload) if desc["opcode"] in fm.PAYLOAD_OPS else []
         if desc["opcode"] == fm.MBX:
             assert desc["va"] == 0
-        desc_q, data_q = (self.pkt_desc, self.pkt_data) if source == "pkt" else (self.tx_desc, self.tx_data)
-        desc_q.queue.append(dict(desc, _flits=flits))
-        for k, flit in enumerate(flits):
-            data_q.queue.append({"data": fm.to_int(flit), "last": int(k == len(flits) - 1)})
+        beats = [{"data": fm.to_int(flit), "last": int(k == len(flits) - 1)} for k, flit in enumerate(flits)]
+        if source == "tx":
+            self.tx_unclaimed.append((dict(desc, _flits=flits), beats))
+            return
+        self.pkt_desc.queue.append(dict(desc, _flits=flits))
+        self.pkt_data.queue.extend(beats)
+
+    def claim(self):
+        """Claim room for the next kh_tx packet when its VC has room, as the kh_tx launch does."""
+        dut = self.dut
+        dut.i_tx_claim_valid.value = 0
+        if not self.tx_unclaimed or self.rng.random() < self.claim_stall:
+            return
+        desc, beats = self.tx_unclaimed[0]
+        vc = int(desc["opcode"] in fm.VC1_OPS)
+        if not (bits(dut.o_tx_room.value) >> vc) & 1:
+            return
+        self.tx_unclaimed.popleft()
+        dut.i_tx_claim_valid.value = 1
+        dut.i_tx_claim_vc.value = vc
+        dut.i_tx_claim_flits.value = 1 + len(beats)
+        self.claims.append((self.cycle, vc))
+        self.tx_desc.queue.append(desc)
+        self.tx_data.queue.extend(beats)
 
     def random_desc(self, source):
         rng = self.rng
@@ -229,9 +253,11 @@ class Env:
 
         await Timer(1, unit="ns")
         if not rst_n:
+            dut.i_tx_claim_valid.value = 0
             self.check_quiet()
             await RisingEdge(dut.i_clk)
             return
+        self.claim()
 
         # TX descriptors
         pkt_take = presented["pkt_desc"] is not None and bits(dut.o_pkt_desc_ready.value)
@@ -326,7 +352,7 @@ class Env:
                      "o_ans_rx_ready", "o_ans_mbx_ready", "o_launch_valid", "o_rel_ans_valid", "o_path_req",
                      "o_ans_valid", "o_vc0_valid", "o_vc1_valid", "o_rx_ready", "o_rx0_valid", "o_rx1_valid",
                      "o_mbx_valid", "o_rx0_verdict_valid", "o_rx1_verdict_valid", "o_mbx_verdict_valid",
-                     "o_log_valid", "o_log_lost", "o_ctr"):
+                     "o_log_valid", "o_log_lost", "o_ctr", "o_tx_room"):
             assert bits(getattr(dut, name).value) == 0, f"{name} active in reset"
 
     def check_stream_flit(self, s):
@@ -360,6 +386,7 @@ class Env:
 
     def tx_idle(self):
         return (self.pkt_desc.idle() and self.pkt_data.idle() and self.tx_desc.idle() and self.tx_data.idle()
+                and not self.tx_unclaimed
                 and all(src.idle() for src in self.ans_src.values())
                 and not any(self.expect.values()) and all(cur is None for cur in self.cur.values()))
 
@@ -485,8 +512,8 @@ async def start(dut, seed):
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     env = Env(dut, seed, int(dut.NUM_VI.value), int(dut.NUM_PATH.value))
     env.limit = 60000
-    for name in ("i_pkt_desc_valid", "i_pkt_data_valid", "i_tx_desc_valid", "i_tx_data_valid", "i_ans_rx_valid",
-                 "i_ans_mbx_valid", "i_rx_valid"):
+    for name in ("i_pkt_desc_valid", "i_pkt_data_valid", "i_tx_claim_valid", "i_tx_desc_valid", "i_tx_data_valid",
+                 "i_ans_rx_valid", "i_ans_mbx_valid", "i_rx_valid"):
         getattr(dut, name).value = 0
     await env.reset()
     return env
@@ -514,6 +541,7 @@ async def tx_line_rate(dut):
     env = await start(dut, 12)
     for src in (env.pkt_desc, env.pkt_data, env.tx_desc, env.tx_data):
         src.stall = 0.0
+    env.claim_stall = 0.0
     env.sink_ready_p = {"ans": 1.0, "vc0": 1.0, "vc1": 1.0}
     for _ in range(12):
         desc, payload = env.random_desc("tx")
@@ -619,3 +647,38 @@ async def reset_mid_traffic(dut):
         env.add_rx_flits(vc, env.rx_unit(vc, "good"))
     await env.drain(40)
     env.check_rx()
+
+
+@cocotb.test()
+async def tx_vc0_past_full_vc1(dut):
+    """With VC1 stalled, READ_RESPs fill its ring, and a kh_tx WRITE still claims VC0 room and leaves."""
+    env = await start(dut, 16)
+    env.claim_stall = 0.0
+    env.tx_desc.stall = env.tx_data.stall = 0.0
+    env.sink_ready_p = {"ans": 1.0, "vc0": 1.0, "vc1": 0.0}
+    for _ in range(4):
+        desc, _ = env.random_desc("tx")
+        desc.update(opcode=fm.READ_RESP, va=desc["va"] & ~63, len=1024)
+        env.add_tx_packet("tx", desc, bytes(env.rng.randrange(256) for _ in range(1024)))
+    for _ in range(60):
+        await env.step()
+    vc1_claims = [cycle for cycle, vc in env.claims if vc == 1]
+    assert len(vc1_claims) == 2 and len(env.tx_unclaimed) == 2, f"VC1 claims {vc1_claims}, {len(env.tx_unclaimed)} left"
+    assert not (bits(dut.o_tx_room.value) >> 1) & 1, "VC1 shows room with its ring full"
+    assert (bits(dut.o_tx_room.value) & 1), "VC0 shows no room"
+
+    # A WRITE behind the two waiting READ_RESPs in the kh_tx order, as kh_tx_src picks it by room
+    desc, _ = env.random_desc("tx")
+    desc.update(opcode=fm.WRITE, va=desc["va"] & ~63, len=1024)
+    env.add_tx_packet("tx", desc, bytes(env.rng.randrange(256) for _ in range(1024)))
+    env.tx_unclaimed.appendleft(env.tx_unclaimed.pop())
+    start_cycle = env.cycle
+    while env.got_packets["vc0"] == 0:
+        assert env.cycle - start_cycle < 60, "WRITE did not leave on VC0 while VC1 was full"
+        await env.step()
+    assert env.got_packets["vc1"] == 0 and len(env.tx_unclaimed) == 2
+    dut._log.info(f"WRITE left VC0 {env.cycle - start_cycle} cycles after it was offered, VC1 still full")
+
+    env.sink_ready_p["vc1"] = 0.7
+    await env.drain()
+    assert env.got_packets == {"ans": 0, "vc0": 1, "vc1": 4}
