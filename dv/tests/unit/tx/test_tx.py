@@ -36,3 +36,15 @@ def test_tx_doorbells():
         parameters=SMALL,
         seed=29,
     )
+
+
+def test_tx_room():
+    run(
+        toplevel="kh_tx",
+        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("tx.f"),
+        module="tx_vc_cases",
+        test_dir=HERE,
+        build_name="nettx/tx_small",
+        parameters=SMALL,
+        seed=37,
+    )
