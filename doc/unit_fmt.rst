@@ -29,7 +29,7 @@ Parameters
      - 16
      - assertion on the path returned by ``kh_net``
 
-``kh_fmt_tx`` also has ``VC0_FLITS`` (35), ``VC1_FLITS`` (35) and
+``kh_fmt_tx`` also has ``VC0_FLITS`` (40), ``VC1_FLITS`` (40) and
 ``ANS_DEPTH`` (4), which are left at their defaults by ``kh_fmt``.
 
 Ports
@@ -53,6 +53,10 @@ Ports
      - ``i_tx_desc_*``, ``o_tx_desc_ready``, ``i_tx_data_*``,
        ``o_tx_data_ready``
      - WRITE, READ_REQ, READ_RESP, READ_ERR
+   * - RDMA room
+     - ``o_tx_room[2]``, ``i_tx_claim_valid``, ``i_tx_claim_vc``,
+       ``i_tx_claim_flits``
+     - a claim needs ``o_tx_room`` of its VC in the same cycle
    * - answers to send
      - ``i_ans_rx_*``, ``o_ans_rx_ready``, ``i_ans_mbx_*``,
        ``o_ans_mbx_ready``
@@ -88,7 +92,7 @@ TX path
 One descriptor is accepted per cycle, because ``kh_net`` answers one path
 request and ``kh_rel`` takes one launch event per cycle. ``kh_pkt`` and
 ``kh_tx`` are picked round-robin among the sources whose target stream can
-start a packet. The path request, the head build and the launch event all
+start a packet (see Staging room below). The path request, the head build and the launch event all
 happen in the accept cycle. The head goes straight into the stream's CRC
 engine and into its staging FIFO, and the payload beats follow on the
 source's data channel, one per cycle. A descriptor is taken only while its
@@ -107,16 +111,46 @@ Each data stream (VC0, VC1) has its own staging FIFO (``kh_fifo_ram`` of
 CRC field. When the CRC engine finishes a packet, its CRC and side info are
 queued, and the head is released with bytes 60..63 replaced by the CRC. The
 info FIFO is bypassed when empty, so a head can leave in the cycle its CRC is
-known. A stream takes a new packet only when its FIFO has room for 17 flits
-and fewer than four packets are waiting for their head to leave.
+known.
 
-- VC0 holds 35 flits: two 17-flit packets plus one flit to cover the lag of
-  the registered occupancy count. This is what lets back-to-back 1 KiB packets
-  leave with no bubble.
-- VC1 has its own 35 flits, so VC0 traffic can never block READ_RESP or
+- VC0 holds 40 flits: two 17-flit packets, plus the lead of a claim from
+  ``kh_tx`` over the arrival of its head and beats (see below). This is what
+  lets back-to-back 1 KiB packets leave with no bubble.
+- VC1 has its own 40 flits, so VC0 traffic can never block READ_RESP or
   READ_ERR, and served reads stream back to back like writes.
 - Answers have their own path. An answer is stored compact and rebuilt into
   its head at the output.
+
+Staging room
+~~~~~~~~~~~~
+
+``kh_tx`` sends the packets of both VCs through one descriptor stream and
+one payload stream, so a packet that waited in that stream for room would
+hold every packet behind it, whatever their VC. We therefore reserve room
+for a whole packet before it enters a stream:
+
+- Each data stream counts the flits reserved in it, staged or still to come,
+  and the packets reserved whose head has not left. A flit leaving gives one
+  flit back, a head leaving gives its packet back.
+- The registered room flag of a stream is set while at most
+  ``DEPTH - 17`` flits and fewer than four packets are reserved, so one more
+  packet of any size fits.
+- ``kh_pkt`` reserves its flits in VC0 in the cycle its descriptor is taken.
+- ``kh_tx`` claims the flits of a packet in its VC (``i_tx_claim_*``) in the
+  cycle it launches it, at least one cycle before its head reaches
+  ``kh_fmt``. ``o_tx_room`` is the room flag, and VC0 shows no room while a
+  ``kh_pkt`` descriptor could be taken, so two reservations never meet in
+  one cycle.
+- A ``kh_tx`` descriptor is then taken as soon as its stream is not
+  assembling another packet, and its beats are always accepted. The
+  descriptor and payload streams from ``kh_tx`` therefore always drain, and
+  a packet waits behind a packet of the other VC only for its transfer at one
+  flit per cycle.
+
+The claim carries the packet's flit count (1 plus ``payload_flits`` for
+WRITE and READ_RESP, 1 otherwise). Assertions in ``kh_fmt_tx_ring`` check
+that no flit is written beyond the reserved count and that no reservation is
+made without room.
 
 Latency and throughput, as measured by the unit test:
 
@@ -220,10 +254,12 @@ cycle after reset.
 Verification
 ------------
 
-``dv/tests/unit/fmt`` runs five cocotb tests on the small build
+``dv/tests/unit/fmt`` runs six cocotb tests on the small build
 (``NUM_VI`` 32, ``NUM_PATH`` 4) through ``tb_fmt.sv``, which flattens the RX
 arrays and models the path choice of ``kh_net`` (round-robin, skipping the
-avoided path). Packing, payload placement and the CRC in ``fmt_model.py``
+avoided path). Its ``kh_tx`` source claims room for each packet when
+``o_tx_room`` shows it, in packet order, and presents the descriptor from the
+next cycle on. Packing, payload placement and the CRC in ``fmt_model.py``
 are written from the interface specification, with ``zlib.crc32`` for the
 CRC.
 
@@ -251,7 +287,12 @@ CRC.
      - reset during TX and RX traffic, every valid and ready low in reset,
        a transfer on every input in the first cycle after reset, then an
        exact clean run
+   * - ``tx_vc0_past_full_vc1``
+     - VC1 output held. Two 17-flit READ_RESPs take the VC1 room, the next
+       two get no claim, and a WRITE offered behind them claims VC0 room and
+       leaves whole on VC0 within 60 cycles while VC1 stays full. Every
+       packet is exact once VC1 is released.
 
-The large build (``NUM_VI`` 256, ``NUM_PATH`` 16) passes lint, and all
-five tests passed on it in one run outside the suite. It is left out of the
+The large build (``NUM_VI`` 256, ``NUM_PATH`` 16) passes lint, and the
+first five tests passed on it in one run outside the suite. It is left out of the
 suite to keep the unit run under 90 seconds.

@@ -44,7 +44,8 @@ no bubble between packets. It has twelve modules:
    * - ``kh_tx_rotate``
      - landing buffer reads of launched packets, rotator, payload beat queue
    * - ``kh_tx_out``
-     - descriptor and cancel output queues, teardown drain counts
+     - descriptor and cancel output queues, room claims to ``kh_fmt``,
+       teardown drain counts
    * - ``kh_tx``
      - teardown tracking and wiring
 
@@ -267,6 +268,40 @@ every copy leaves inside the bound, the closest with 133 cycles to spare. In
 the top-level ``test_recovery`` none of the 61 resends is late, against 21 of
 62 before.
 
+Output to kh_fmt
+----------------
+
+Descriptors and payload beats of both VCs leave through one descriptor
+stream (the two-entry queue of ``kh_tx_out``) and one beat stream (the
+rotator). A packet enters them only when ``kh_fmt`` has room for all of it
+in the staging ring of its VC, so every packet in the streams drains at one
+flit per cycle and never waits there for credits of either VC:
+
+- ``i_vc_room[vc]`` shows that the ring of the VC can take one more packet
+  of any size. READ_RESP and READ_ERR use VC1, the rest VC0.
+- The launch stage needs the room of the head's VC for every branch that
+  pushes a descriptor (new packet, READ_REQ, resend, READ_ERR). A cancel, a
+  stop and a faulted source read push none and do not look at it.
+- When the packet is pushed, ``kh_tx_out`` claims its flits in that ring
+  (``o_claim_valid``, ``o_claim_vc``, ``o_claim_flits``, 1 plus
+  ``payload_flits`` for WRITE and READ_RESP, 1 otherwise). ``kh_fmt``
+  counts the claim at once, so the room shown in the next cycle already
+  covers it.
+- A landed resend goes ahead of the packet queue head as before, except
+  when its VC has no room and the queue head's VC has. The queue head then
+  launches first. A cancel or faulted resend counts as having room.
+
+The flag is registered in ``kh_fmt``, so the launch decision sees it from a
+flop. A claim is made at launch, some cycles before the head reaches the
+ring, and the rings hold 40 flits instead of 35 to cover that lead at line
+rate.
+
+A resend can therefore wait behind packets of the other VC only while they
+pass through the streams, at most the two queued descriptors and the packet
+being sent, about 51 cycles for three 1 KiB packets. A new packet of either
+VC at the head of the packet queue still waits there for its own room and
+holds the queue behind it.
+
 Message completion
 ------------------
 
@@ -477,10 +512,10 @@ Deviations and open points
 - Every valid and ready output is low in reset. ``o_msg_stop_ready``,
   ``o_resend_ready`` and ``o_msg_done_ready`` are gated with ``i_rst_n`` for
   this, like the ``kh_fifo`` input ready.
-- Descriptors and payload of both VCs leave through one stream. A READ_RESP
-  that ``kh_fmt`` cannot take for lack of VC1 room holds every packet behind
-  it, a WRITE resend included, though VC0 may be idle. Resends pass only the
-  packets still inside ``kh_tx_src``.
+- The 32-entry packet queue of ``kh_tx_src`` holds the new packets of both
+  VCs in one order. A new packet at its head that has no room in its VC
+  holds the new packets of the other VC behind it, though resends pass it
+  (see Output to kh_fmt).
 - Plans already in the scheduler stages or the plan queue still issue their
   source reads after a stop or a teardown. They are dropped at the queue head
   once they land, and ``o_td_busy`` covers them.
@@ -555,16 +590,16 @@ the counts into banks of 64 entries.
 Verification
 ------------
 
-``python3 -m pytest dv/tests/unit/tx`` runs twenty cocotb tests on the
-small build in two modules. ECC
+``python3 -m pytest dv/tests/unit/tx`` runs the cocotb tests below on the
+small build in four modules. ECC
 errors are injected by flipping bits of the RAM model's array
 (``u_ram.g_behav.mem_r``). Register outcomes come from a doorbell model of
 the specification, and served job packets, READ_ERRs and ECC reports from a
 served job model. The bench
 models ``kh_rel`` (tag offers, final counts checked against the packets sent,
 done events), ``kh_cq`` (reservations with one VI full), ``kh_rx`` (chunk
-offers, jobs), the ``kh_fmt`` sink with random backpressure and a memory read
-model with per-page faults, one R beat per cycle and an optional limit on
+offers, jobs), the ``kh_fmt`` sink with random backpressure and room on
+both VCs, and a memory read model with per-page faults, one R beat per cycle and an optional limit on
 outstanding source reads.
 
 ``stop_around_tag`` passed on the stop and final-count logic without a change.
@@ -633,6 +668,14 @@ failed on ``o_msg_stop_ready`` before the reset gating.
        least one with a fetch of the VI in stage 1: no record after the
        pulse, no descriptor read after busy, ``DB_TAIL`` kept, a new ring
        after enabling
+   * - ``vc0_launch_past_full_vc1``
+     - no VC1 room while a READ_RESP resend has landed: the four packets of a
+       4 KiB WRITE claim VC0 room and leave past it, no VC1 claim is made,
+       and the resend leaves with its payload once VC1 has room
+   * - ``resend_past_blocked_head``
+     - no VC1 room while the READ_RESPs of a served job wait at the packet
+       queue head: a WRITE resend launches past them, and they follow with
+       correct payload once VC1 has room
    * - ``ecc_context_word``
      - one bit: four corrected reads, records and packets unchanged. Two
        bits: one report with ``disable_vi``, no fetch, then an ECC teardown
