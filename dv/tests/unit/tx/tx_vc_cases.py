@@ -150,3 +150,4 @@ async def resend_past_blocked_head(dut):
     bench.auto_done = True
     bench.waiting_finals.extend(bench.finals)
     await bench.wait(lambda: len(bench.recs) == 1, 20000)
+
