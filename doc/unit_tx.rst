@@ -296,11 +296,20 @@ flop. A claim is made at launch, some cycles before the head reaches the
 ring, and the rings hold 40 flits instead of 35 to cover that lead at line
 rate.
 
-A resend can therefore wait behind packets of the other VC only while they
-pass through the streams, at most the two queued descriptors and the packet
-being sent, about 51 cycles for three 1 KiB packets. A new packet of either
-VC at the head of the packet queue still waits there for its own room and
-holds the queue behind it.
+A packet that has launched therefore waits behind packets of the other VC
+only while they pass through the streams, at most the two queued
+descriptors and the packet being sent, about 51 cycles for three 1 KiB
+packets. The two queues of ``kh_tx_src`` still keep the packets of both VCs
+in one order each:
+
+- A new packet at the head of the packet queue waits there for the room of
+  its VC and holds the new packets of the other VC behind it.
+- A resend at the head of the resend queue waits for the room of its VC and
+  holds the resends of the other VC behind it. With B responses held at the
+  peer, VC1 room comes back one READ_RESP at a time. In the top-level
+  ``test_b_hold_reads_both_ways`` a WRITE resend then leaves 41 cycles past
+  its bound while VC0 is idle and 135 flits of READ_RESP resends leave
+  ahead of it.
 
 Message completion
 ------------------
@@ -512,10 +521,11 @@ Deviations and open points
 - Every valid and ready output is low in reset. ``o_msg_stop_ready``,
   ``o_resend_ready`` and ``o_msg_done_ready`` are gated with ``i_rst_n`` for
   this, like the ``kh_fifo`` input ready.
-- The 32-entry packet queue of ``kh_tx_src`` holds the new packets of both
-  VCs in one order. A new packet at its head that has no room in its VC
-  holds the new packets of the other VC behind it, though resends pass it
-  (see Output to kh_fmt).
+- The packet queue and the resend queue of ``kh_tx_src`` each hold the
+  packets of both VCs in one order, so a packet without room in its VC
+  holds the packets of the other VC behind it in the same queue (see Output
+  to kh_fmt). One resend queue per VC is needed for the resend bound of the
+  Reliability section under a VC1 stall.
 - Plans already in the scheduler stages or the plan queue still issue their
   source reads after a stop or a teardown. They are dropped at the queue head
   once they land, and ``o_td_busy`` covers them.
@@ -676,6 +686,10 @@ failed on ``o_msg_stop_ready`` before the reset gating.
      - no VC1 room while the READ_RESPs of a served job wait at the packet
        queue head: a WRITE resend launches past them, and they follow with
        correct payload once VC1 has room
+   * - ``resend_past_blocked_resend``
+     - no VC1 room, a READ_RESP resend and then a WRITE resend offered: the
+       WRITE resend must leave within 400 cycles. It does not, because both
+       wait in one resend queue, and the test is a strict expected failure
    * - ``ecc_context_word``
      - one bit: four corrected reads, records and packets unchanged. Two
        bits: one report with ``disable_vi``, no fetch, then an ECC teardown

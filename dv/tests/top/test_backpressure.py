@@ -21,7 +21,8 @@ TESTS = [
         marks=pytest.mark.xfail(
             raises=KnownFailure,
             strict=True,
-            reason="a WRITE resend leaves past the resend bound while B responses are held",
+            reason="a WRITE resend waits behind READ_RESP resends without VC1 room in the kh_tx resend queue "
+            "while B responses are held",
         ),
     ),
 ]
