@@ -89,6 +89,7 @@ module kh_fmt_tx
   logic                       tx_busy;
   logic                       tx_ring;
   logic                       pkt_eligible;
+  logic                       tx_turn_r;  // kh_tx may take the next VC0 room
   logic                       tx_eligible;
   logic        [         1:0] grant;
   logic                       grant_index;
@@ -99,7 +100,7 @@ module kh_fmt_tx
   assign pkt_busy = asm_busy_r[0] && asm_src_r == 1'(SRC_PKT);
   assign tx_busy = (asm_busy_r[0] && asm_src_r == 1'(SRC_TX)) || asm_busy_r[1];
   assign tx_ring = is_vc1(i_tx_desc.opcode);
-  assign pkt_eligible = i_pkt_desc_valid && !asm_busy_r[0] && ring_room[0];
+  assign pkt_eligible = i_pkt_desc_valid && !asm_busy_r[0] && ring_room[0] && !tx_turn_r;
   assign tx_eligible = i_tx_desc_valid && !tx_busy && !asm_busy_r[tx_ring];
 
   kh_rr_arb #(
@@ -180,19 +181,31 @@ module kh_fmt_tx
   end
 
   // ROOM RESERVATION
-  // The packetizer reserves VC0 room as its descriptor is taken. kh_tx sees no VC0 room while a
-  // packetizer descriptor could be taken, so two reservations never meet in one cycle.
+  // The packetizer reserves VC0 room as its descriptor is taken, kh_tx as it launches. kh_tx sees
+  // no VC0 room while a packetizer descriptor waits, so the two never reserve in one cycle. The
+  // first cycle with room after a packetizer reservation is the turn of kh_tx instead, so that
+  // neither source can starve the other.
   logic                  pkt_accept;
   logic [  NUM_RING-1:0] rsv_valid;
   logic [FLIT_CNT_W-1:0] rsv_flits  [NUM_RING];
 
-  assign o_tx_room[0] = i_rst_n && ring_room[0] && !pkt_eligible;
+  assign o_tx_room[0] = i_rst_n && ring_room[0] && (tx_turn_r || !i_pkt_desc_valid);
   assign o_tx_room[1] = i_rst_n && ring_room[1];
   assign pkt_accept   = accept && grant_index == 1'(SRC_PKT);
   assign rsv_valid[0] = pkt_accept || (i_tx_claim_valid && !i_tx_claim_vc);
   assign rsv_valid[1] = i_tx_claim_valid && i_tx_claim_vc;
   assign rsv_flits[0] = pkt_accept ? side_new.nflits : i_tx_claim_flits;
   assign rsv_flits[1] = i_tx_claim_flits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_turn_r <= 1'b0;
+    end else if (pkt_accept) begin
+      tx_turn_r <= 1'b1;
+    end else if (ring_room[0]) begin
+      tx_turn_r <= 1'b0;
+    end
+  end
 
   // PAYLOAD ASSEMBLY
   logic        [FLIT_CNT_W-1:0] asm_left_r[NUM_RING];  // payload beats still to come

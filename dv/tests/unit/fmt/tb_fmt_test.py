@@ -682,3 +682,44 @@ async def tx_vc0_past_full_vc1(dut):
     env.sink_ready_p["vc1"] = 0.7
     await env.drain()
     assert env.got_packets == {"ans": 0, "vc0": 1, "vc1": 4}
+
+
+@cocotb.test()
+async def tx_vc0_sources_share(dut):
+    """A packetizer packet is taken within two kh_tx packets of a VC0 stream at line rate, and kh_tx
+    still claims VC0 room while the packetizer offers a packet in every cycle."""
+    env = await start(dut, 17)
+    for src in (env.pkt_desc, env.pkt_data, env.tx_desc, env.tx_data):
+        src.stall = 0.0
+    env.claim_stall = 0.0
+    env.sink_ready_p = {"ans": 1.0, "vc0": 1.0, "vc1": 1.0}
+    for _ in range(16):
+        desc, _ = env.random_desc("tx")
+        desc.update(opcode=fm.WRITE, va=desc["va"] & ~63, len=1024)
+        env.add_tx_packet("tx", desc, bytes(env.rng.randrange(256) for _ in range(1024)))
+    for _ in range(50):
+        await env.step()
+    desc, _ = env.random_desc("pkt")
+    desc.update(opcode=fm.MBX, va=0, len=64)
+    env.add_tx_packet("pkt", desc, bytes(env.rng.randrange(256) for _ in range(64)))
+    offered = env.cycle
+    while not [a for a in env.accepts if a[0] == "pkt"]:
+        await env.step()
+    waited = env.cycle - offered
+    assert waited <= 2 * 17 + 4, f"packetizer descriptor taken {waited} cycles after it was offered"
+    await env.drain()
+
+    env.accepts = []
+    for _ in range(40):
+        desc, _ = env.random_desc("pkt")
+        desc.update(opcode=fm.WRITE, va=desc["va"] & ~63, len=64)
+        env.add_tx_packet("pkt", desc, bytes(env.rng.randrange(256) for _ in range(64)))
+    for _ in range(4):
+        desc, _ = env.random_desc("tx")
+        desc.update(opcode=fm.WRITE, va=desc["va"] & ~63, len=1024)
+        env.add_tx_packet("tx", desc, bytes(env.rng.randrange(256) for _ in range(1024)))
+    await env.drain()
+    order = [a[0] for a in env.accepts]
+    first_tx = order.index("tx")
+    assert first_tx <= 2, f"kh_tx packet taken after {first_tx} packetizer packets: {order}"
+    dut._log.info(f"packetizer waited {waited} cycles, accept order {''.join(o[0] for o in order)}")
