@@ -138,9 +138,12 @@ for a whole packet before it enters a stream:
 - ``kh_pkt`` reserves its flits in VC0 in the cycle its descriptor is taken.
 - ``kh_tx`` claims the flits of a packet in its VC (``i_tx_claim_*``) in the
   cycle it launches it, at least one cycle before its head reaches
-  ``kh_fmt``. ``o_tx_room`` is the room flag, and VC0 shows no room while a
-  ``kh_pkt`` descriptor could be taken, so two reservations never meet in
-  one cycle.
+  ``kh_fmt``. ``o_tx_room`` is the room flag.
+- VC0 shows ``kh_tx`` no room while a ``kh_pkt`` descriptor waits, so two
+  reservations never meet in one cycle. The first cycle with VC0 room after
+  a ``kh_pkt`` reservation is the turn of ``kh_tx`` instead, and ``kh_pkt``
+  waits in it. Neither source can then take every VC0 room while the other
+  waits.
 - A ``kh_tx`` descriptor is then taken as soon as its stream is not
   assembling another packet, and its beats are always accepted. The
   descriptor and payload streams from ``kh_tx`` therefore always drain, and
@@ -254,7 +257,7 @@ cycle after reset.
 Verification
 ------------
 
-``dv/tests/unit/fmt`` runs six cocotb tests on the small build
+``dv/tests/unit/fmt`` runs seven cocotb tests on the small build
 (``NUM_VI`` 32, ``NUM_PATH`` 4) through ``tb_fmt.sv``, which flattens the RX
 arrays and models the path choice of ``kh_net`` (round-robin, skipping the
 avoided path). Its ``kh_tx`` source claims room for each packet when
@@ -292,6 +295,11 @@ CRC.
        two get no claim, and a WRITE offered behind them claims VC0 room and
        leaves whole on VC0 within 60 cycles while VC1 stays full. Every
        packet is exact once VC1 is released.
+   * - ``tx_vc0_sources_share``
+     - an MBX from ``kh_pkt`` offered into a line-rate stream of 1 KiB
+       WRITEs from ``kh_tx`` is taken within 38 cycles (20 measured), and a
+       ``kh_tx`` WRITE is taken after at most two of 40 back-to-back
+       ``kh_pkt`` packets. Without the turn the test failed on the MBX wait.
 
 The large build (``NUM_VI`` 256, ``NUM_PATH`` 16) passes lint, and the
 first five tests passed on it in one run outside the suite. It is left out of the
