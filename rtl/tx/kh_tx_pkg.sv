@@ -7,8 +7,8 @@ package kh_tx_pkg;
   localparam int unsigned NUM_W = 24;  // packet or chunk number
   localparam int unsigned LB_DEPTH = 512;  // landing buffer beats
   localparam int unsigned LB_W = 9;
-  localparam int unsigned RESEND_SLOTS = 16;  // packets between resend read issue and launch
-  localparam int unsigned LB_RESEND_LINES = RESEND_SLOTS * MAX_PKT_FLITS;
+  localparam int unsigned RESEND_SLOTS = 16;  // resends between read issue and the last line read
+  localparam int unsigned LB_RESEND_LINES = RESEND_SLOTS * MAX_PKT_FLITS;  // one packet a slot
   localparam int unsigned LB_NEW_LINES = LB_DEPTH - LB_RESEND_LINES;  // lines below the resends
 
   // Entry kinds
@@ -120,18 +120,20 @@ package kh_tx_pkg;
     logic [NUM_W-1:0]        number;
   } kh_tx_event_t;
 
-  // Landing line at an offset from a packet's base, wrapped inside the region of the base
+  // Landing line at an offset from a packet's base. New packets wrap inside their ring, and a
+  // resend slot never reaches the end of the buffer.
   function automatic logic [LB_W-1:0] lb_line(logic [LB_W-1:0] base, logic [5:0] offset);
-    logic            resend;
-    logic [  LB_W:0] line;
-    logic [  LB_W:0] region_end;
-    logic [LB_W-1:0] region_size;
-    resend = base >= LB_W'(LB_NEW_LINES);
-    region_end = resend ? (LB_W + 1)'(LB_DEPTH) : (LB_W + 1)'(LB_NEW_LINES);
-    region_size = resend ? LB_W'(LB_RESEND_LINES) : LB_W'(LB_NEW_LINES);
+    logic [LB_W:0] line;
     line = (LB_W + 1)'(base) + (LB_W + 1)'(offset);
-    if (line >= region_end) line = line - (LB_W + 1)'(region_size);
+    if (base < LB_W'(LB_NEW_LINES) && line >= (LB_W + 1)'(LB_NEW_LINES)) begin
+      line = line - (LB_W + 1)'(LB_NEW_LINES);
+    end
     return LB_W'(line);
+  endfunction
+
+  // First landing line of a resend slot
+  function automatic logic [LB_W-1:0] resend_base(logic [$clog2(RESEND_SLOTS)-1:0] slot);
+    return LB_W'(LB_NEW_LINES + MAX_PKT_FLITS * slot);
   endfunction
 
   // Landed packet handed from the launch stage to the rotator

@@ -59,9 +59,9 @@ module kh_tx_src
 
   localparam int QUEUE_DEPTH = 32;  // packets between read issue and launch
   localparam int Q_W = $clog2(QUEUE_DEPTH);
-  // Resends and cancels pass the new packets. A resend holds its slot from its first burst to
-  // its launch, about one longest source read, so 16 slots keep 17-flit copies at line rate
-  // through a 200-cycle read.
+  // Resends and cancels pass the new packets. A resend holds its slot from its first burst until
+  // the rotator has read its lines, about one longest source read, so 16 slots keep 17-flit
+  // copies at line rate through a 200-cycle read.
   localparam int RESEND_DEPTH = RESEND_SLOTS;
   localparam int RQ_W = $clog2(RESEND_DEPTH);
   localparam int NUM_SLOT = QUEUE_DEPTH + RESEND_DEPTH;  // resend slots follow the queue slots
@@ -121,65 +121,63 @@ module kh_tx_src
   endfunction
 
   // Queue bookkeeping
-  logic                                                    cur_resend;
-  logic                                                    lane_ready;
-  logic        [                SLOT_W-1:0]                push_slot;
-  logic                                                    slot_push;
-  logic                                                    q_push;
-  logic                                                    q_pop;
-  logic                                                    q_in_ready;
-  logic                                                    q_valid;
-  kh_tx_plan_t                                             q_head;
-  logic        [ $clog2(QUEUE_DEPTH+1)-1:0]                q_count;
-  logic        [                   Q_W-1:0]                q_wr_ptr_r;
-  logic        [                   Q_W-1:0]                q_rd_ptr_r;
-  logic                                                    rq_push;
-  logic                                                    rq_pop;
-  logic                                                    rq_in_ready;
-  logic                                                    rq_valid;
-  kh_tx_plan_t                                             rq_head;
-  // verilator lint_off UNUSEDSIGNAL
-  logic        [$clog2(RESEND_DEPTH+1)-1:0]                rq_count;  // room comes from o_ready
-  // verilator lint_on UNUSEDSIGNAL
-  logic        [                  RQ_W-1:0]                rq_wr_ptr_r;
-  logic        [                  RQ_W-1:0]                rq_rd_ptr_r;
-  logic        [              NUM_SLOT-1:0][LB_W-1:0]      q_base_r;
-  logic        [              NUM_SLOT-1:0][     4:0]      q_split_r;
-  logic        [              NUM_SLOT-1:0][     4:0]      q_nsrc_r;
-  logic        [              NUM_SLOT-1:0][     1:0]      q_expect_r;
-  logic        [              NUM_SLOT-1:0][     1:0]      q_landed_r;
-  logic        [              NUM_SLOT-1:0][     1:0]      q_fault_r;
-  logic        [              NUM_SLOT-1:0][     1:0][4:0] q_beat_r;
+  logic cur_resend;
+  logic lane_ready;
+  logic [SLOT_W-1:0] push_slot;
+  logic slot_push;
+  logic q_push;
+  logic q_pop;
+  logic q_in_ready;
+  logic q_valid;
+  kh_tx_plan_t q_head;
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] q_count;
+  logic [Q_W-1:0] q_wr_ptr_r;
+  logic [Q_W-1:0] q_rd_ptr_r;
+  logic rs_push;
+  logic rs_pop;
+  logic [NUM_SLOT-1:0][LB_W-1:0] q_base_r;
+  logic [NUM_SLOT-1:0][4:0] q_split_r;
+  logic [NUM_SLOT-1:0][4:0] q_nsrc_r;
+  logic [NUM_SLOT-1:0][1:0] q_expect_r;
+  logic [NUM_SLOT-1:0][1:0] q_landed_r;
+  logic [NUM_SLOT-1:0][1:0] q_fault_r;
+  logic [NUM_SLOT-1:0][1:0][4:0] q_beat_r;
+
+  // Resend slots
+  logic [RESEND_DEPTH-1:0] rs_free_r;  // slot and its lines not held
+  logic [RESEND_DEPTH-1:0] rs_pend_r;  // plan waiting for launch
+  logic [RESEND_DEPTH-1:0] rs_cancel_r;
+  logic [RESEND_DEPTH-1:0] rs_vc1_r;
+  logic [RESEND_DEPTH-1:0][RESEND_DEPTH-1:0] rs_older_r;  // row taken before column
+  logic rs_alloc_valid_r;
+  logic [RQ_W-1:0] rs_alloc_r;  // next slot to allocate
 
   // Burst issue
-  // Landing regions, 0 for new packets and 1 for resends. Each region is a ring freed in
-  // allocation order, because its lane pops in order and the reader takes jobs in pop order.
-  logic        [                       1:0][LB_W-1:0]      alloc_ptr_r;
-  logic        [                       1:0][LB_W-1:0]      free_ptr_r;
-  lb_count_t   [                       1:0]                used_r;
-  lb_count_t   [                       1:0]                region_lines;
-  lb_count_t                                               retry_held_r;  // lines of queued retries
-  logic                                                    free_resend;
-  logic        [                       4:0]                burst_beats;
-  logic        [                       6:0]                to_page;
-  logic                                                    space_ok;
-  logic                                                    burst_go;
-  logic                                                    empty_push;
-  logic        [                SLOT_W-1:0]                burst_slot;
+  // The region of new packets is a ring freed in allocation order, because the queue pops in
+  // order and the reader takes jobs in pop order. Each resend slot owns 17 lines of its own.
+  logic [LB_W-1:0] alloc_ptr_r;
+  logic [LB_W-1:0] free_ptr_r;
+  lb_count_t used_r;
+  lb_count_t retry_held_r;  // lines of queued retries
+  logic free_resend;
+  logic [4:0] burst_beats;
+  logic [6:0] to_page;
+  logic space_ok;
+  logic burst_go;
+  logic empty_push;
+  logic [SLOT_W-1:0] burst_slot;
 
   always_comb begin
     to_page = 7'd64 - 7'(cur_line_r[5:0]);
     burst_beats = cur_remain_r;
     if (burst_beats > 5'd16) burst_beats = 5'd16;
     if (7'(burst_beats) > to_page) burst_beats = 5'(to_page);
-    space_ok = used_r[cur_resend] + lb_count_t'(burst_beats) <= region_lines[cur_resend];
+    space_ok = cur_resend || used_r + lb_count_t'(burst_beats) <= lb_count_t'(LB_NEW_LINES);
   end
 
-  assign region_lines[0] = lb_count_t'(LB_NEW_LINES);
-  assign region_lines[1] = lb_count_t'(LB_RESEND_LINES);
   assign cur_resend = is_resend(cur_r.kind);
-  assign lane_ready = cur_resend ? rq_in_ready : q_in_ready;
-  assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rq_wr_ptr_r) : SLOT_W'(q_wr_ptr_r);
+  assign lane_ready = cur_resend ? rs_alloc_valid_r : q_in_ready;
+  assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rs_alloc_r) : SLOT_W'(q_wr_ptr_r);
   assign burst_slot = cur_first_r ? push_slot : cur_slot_r;
   assign o_sr_valid = cur_valid_r && cur_remain_r != '0 && space_ok && (!cur_first_r || lane_ready);
   assign o_sr.addr = {cur_line_r, 6'd0};
@@ -190,7 +188,7 @@ module kh_tx_src
   assign empty_push = cur_valid_r && cur_first_r && cur_remain_r == '0 && lane_ready;
   assign slot_push = empty_push || (burst_go && cur_first_r);
   assign q_push = slot_push && !cur_resend;
-  assign rq_push = slot_push && cur_resend;
+  assign rs_push = slot_push && cur_resend;
 
   // A new packet is taken only when its lines and a queue slot are free beside those held for
   // the retry queue, so it never holds the intake while a resend waits. Holding them also lets
@@ -205,7 +203,7 @@ module kh_tx_src
   assign plan_lines = source_lines(
       i_plan.kind, i_plan.desc.opcode, i_plan.src_va[5:0], i_plan.desc.len
   );
-  assign plan_fits = used_r[0] + retry_held_r + lb_count_t'(plan_lines) <= region_lines[0] &&
+  assign plan_fits = used_r + retry_held_r + lb_count_t'(plan_lines) <= lb_count_t'(LB_NEW_LINES) &&
       32'(q_count) + 32'(retry_count) < QUEUE_DEPTH;
 
   assign retry_due = retry_valid && $signed(i_time - retry_head.due) >= 0;
@@ -225,17 +223,16 @@ module kh_tx_src
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_valid_r    <= 1'b0;
-      alloc_ptr_r[0] <= '0;
-      alloc_ptr_r[1] <= LB_W'(LB_NEW_LINES);
+      cur_valid_r <= 1'b0;
+      alloc_ptr_r <= '0;
     end else begin
       if (load) begin
         cur_valid_r <= 1'b1;
       end else if (empty_push || (burst_go && cur_remain_r == burst_beats)) begin
         cur_valid_r <= 1'b0;
       end
-      if (burst_go) begin
-        alloc_ptr_r[cur_resend] <= lb_line(alloc_ptr_r[cur_resend], 6'(burst_beats));
+      if (burst_go && !cur_resend) begin
+        alloc_ptr_r <= lb_line(alloc_ptr_r, 6'(burst_beats));
       end
     end
   end
@@ -275,22 +272,22 @@ module kh_tx_src
       .o_lost_addr()
   );
 
-  kh_fifo_ram #(
-      .WIDTH($bits(kh_tx_plan_t)),
-      .DEPTH(RESEND_DEPTH)
-  ) u_resend_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (rq_push),
-      .o_ready    (rq_in_ready),
-      .i_data     (cur_r),
-      .o_valid    (rq_valid),
-      .i_ready    (rq_pop),
-      .o_data     (rq_head),
-      .o_count    (rq_count),
-      .o_corrected(),
-      .o_lost     (),
-      .o_lost_addr()
+  // Plans of the resend slots, read a cycle before the staged resend launches
+  kh_tx_plan_t            rs_plan;
+  logic                   rs_load;
+  logic        [RQ_W-1:0] rs_pick;
+
+  kh_ram_1r1w #(
+      .DEPTH(RESEND_DEPTH),
+      .WIDTH($bits(kh_tx_plan_t))
+  ) u_resend_plans (
+      .i_clk    (i_clk),
+      .i_wr_en  (rs_push),
+      .i_wr_addr(rs_alloc_r),
+      .i_wr_data(cur_r),
+      .i_rd_en  (rs_load),
+      .i_rd_addr(rs_pick),
+      .o_rd_data(rs_plan)
   );
 
   // LANDING
@@ -325,21 +322,17 @@ module kh_tx_src
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_wr_ptr_r  <= '0;
-      q_rd_ptr_r  <= '0;
-      rq_wr_ptr_r <= '0;
-      rq_rd_ptr_r <= '0;
+      q_wr_ptr_r <= '0;
+      q_rd_ptr_r <= '0;
     end else begin
       if (q_push) q_wr_ptr_r <= q_wr_ptr_r + 1'b1;
       if (q_pop) q_rd_ptr_r <= q_rd_ptr_r + 1'b1;
-      if (rq_push) rq_wr_ptr_r <= rq_wr_ptr_r + 1'b1;
-      if (rq_pop) rq_rd_ptr_r <= rq_rd_ptr_r + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (slot_push) begin
-      q_base_r[push_slot]   <= alloc_ptr_r[cur_resend];
+      q_base_r[push_slot]   <= cur_resend ? resend_base(rs_alloc_r) : alloc_ptr_r;
       q_split_r[push_slot]  <= burst_beats;
       q_nsrc_r[push_slot]   <= cur_nsrc_r;
       q_expect_r[push_slot] <= empty_push ? 2'd0 : (cur_remain_r > burst_beats ? 2'd2 : 2'd1);
@@ -371,12 +364,13 @@ module kh_tx_src
       .o_rd_data(lb_rd_data)
   );
 
-  // LAUNCH DECISION AT THE QUEUE HEAD
-  // A landed resend or cancel goes ahead of the queue head, unless only the queue head has room
-  // in its kh_fmt ring.
+  // LAUNCH DECISION
+  // The staged resend or cancel goes ahead of the queue head, unless only the queue head has
+  // room in its kh_fmt ring.
+  logic                         rs_valid_r;
+  logic            [  RQ_W-1:0] rs_slot_r;
   logic            [SLOT_W-1:0] hs;
   logic            [SLOT_W-1:0] rs_slot;
-  logic                         rs_ready;
   logic                         main_ready;
   logic                         pick_resend;
   logic                         rs_vc1;
@@ -408,18 +402,17 @@ module kh_tx_src
   logic                         event_push;
   kh_tx_event_t                 event_in;
 
-  assign rs_slot = SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rq_rd_ptr_r);
-  assign rs_ready = rq_valid && q_landed_r[rs_slot] == q_expect_r[rs_slot];
+  assign rs_slot = SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rs_slot_r);
   assign main_ready = q_valid && q_landed_r[q_rd_ptr_r] == q_expect_r[q_rd_ptr_r];
-  assign rs_vc1 = is_vc1(rq_head.desc.opcode);
-  assign rs_room = rq_head.kind == IT_CANCEL || q_fault_r[rs_slot] != MFLT_NONE || i_vc_room[rs_vc1];
+  assign rs_vc1 = rs_vc1_r[rs_slot_r];
+  assign rs_room = rs_cancel_r[rs_slot_r] || q_fault_r[rs_slot] != MFLT_NONE || i_vc_room[rs_vc1];
   assign main_room = i_vc_room[is_vc1(q_head.desc.opcode)];
-  assign pick_resend = rs_ready && (rs_room || !main_ready || !main_room);
+  assign pick_resend = rs_valid_r && (rs_room || !main_ready || !main_room);
   assign hs = pick_resend ? rs_slot : SLOT_W'(q_rd_ptr_r);
-  assign h_plan = pick_resend ? rq_head : q_head;
-  assign h_ready = rs_ready || main_ready;
+  assign h_plan = pick_resend ? rs_plan : q_head;
+  assign h_ready = rs_valid_r || main_ready;
   assign q_pop = h_pop && !pick_resend;
-  assign rq_pop = h_pop && pick_resend;
+  assign rs_pop = h_pop && pick_resend;
   assign h_stop = i_stop[ENT_W'(h_plan.entry)];
   assign h_payload = q_nsrc_r[hs] != '0;
   assign h_fault = q_fault_r[hs] != MFLT_NONE;
@@ -647,56 +640,204 @@ module kh_tx_src
       .o_data      (o_data)
   );
 
+  // RESEND SLOTS
+  // Among the landed resend slots whose VC has room, the oldest is staged and its plan read.
+  // A staged resend that loses its room leaves the stage, so it never holds back a younger
+  // resend of the other VC.
+  logic [RESEND_DEPTH-1:0] rs_eligible;
+  logic [RESEND_DEPTH-1:0] rs_oldest;
+  logic                    rs_pick_valid;
+  logic                    rs_keep;
+
+  always_comb begin
+    for (int s = 0; s < RESEND_DEPTH; s++) begin
+      rs_eligible[s] = rs_pend_r[s] && q_landed_r[QUEUE_DEPTH+s] == q_expect_r[QUEUE_DEPTH+s] &&
+          !(rs_valid_r && rs_slot_r == RQ_W'(s)) &&
+          (rs_cancel_r[s] || q_fault_r[QUEUE_DEPTH+s] != MFLT_NONE || i_vc_room[rs_vc1_r[s]]);
+    end
+    for (int s = 0; s < RESEND_DEPTH; s++) begin
+      rs_oldest[s] = rs_eligible[s];
+      for (int o = 0; o < RESEND_DEPTH; o++) begin
+        if (rs_eligible[o] && rs_older_r[o][s]) rs_oldest[s] = 1'b0;
+      end
+    end
+  end
+
+  kh_first_set #(
+      .N(RESEND_DEPTH)
+  ) u_resend_pick (
+      .i_req  (rs_oldest),
+      .o_valid(rs_pick_valid),
+      .o_index(rs_pick)
+  );
+
+  assign rs_keep = rs_valid_r && !rs_pop && rs_room;
+  assign rs_load = !rs_keep && rs_pick_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_valid_r <= 1'b0;
+      rs_slot_r  <= '0;
+    end else begin
+      rs_valid_r <= rs_keep || rs_pick_valid;
+      if (rs_load) rs_slot_r <= rs_pick;
+    end
+  end
+
+  // Slot allocation and release
+  // A slot is released when the rotator has read its lines, or at launch when it has none.
+  logic [RESEND_DEPTH-1:0] rs_alloc_mask;
+  logic [RESEND_DEPTH-1:0] rs_launch_mask;
+  logic [RESEND_DEPTH-1:0] rs_release_mask;
+  logic [RESEND_DEPTH-1:0] rs_free_nxt;
+  logic                    rs_any_free;
+  logic [        RQ_W-1:0] rs_first_free;
+
+  always_comb begin
+    rs_alloc_mask   = rs_push ? RESEND_DEPTH'(1) << rs_alloc_r : '0;
+    rs_launch_mask  = rs_pop ? RESEND_DEPTH'(1) << rs_slot_r : '0;
+    rs_release_mask = rs_pop && !job_push ? rs_launch_mask : '0;
+    for (int s = 0; s < RESEND_DEPTH; s++) begin
+      if (free_valid && free_base == resend_base(RQ_W'(s))) rs_release_mask[s] = 1'b1;
+    end
+    rs_free_nxt = rs_free_r & ~rs_alloc_mask | rs_release_mask;
+  end
+
+  kh_first_set #(
+      .N(RESEND_DEPTH)
+  ) u_resend_alloc (
+      .i_req  (rs_free_nxt),
+      .o_valid(rs_any_free),
+      .o_index(rs_first_free)
+  );
+
+  // The next slot is chosen a cycle ahead and held until taken, because it goes out on the
+  // memory tag of a first burst that may wait for the AR handshake.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_free_r        <= '1;
+      rs_pend_r        <= '0;
+      rs_older_r       <= '0;
+      rs_alloc_valid_r <= 1'b1;
+      rs_alloc_r       <= '0;
+    end else begin
+      rs_free_r <= rs_free_nxt;
+      rs_pend_r <= (rs_pend_r | rs_alloc_mask) & ~rs_launch_mask;
+      for (int o = 0; o < RESEND_DEPTH; o++) begin
+        for (int s = 0; s < RESEND_DEPTH; s++) begin
+          if (rs_alloc_mask[o]) rs_older_r[o][s] <= 1'b0;
+          else if (rs_alloc_mask[s]) rs_older_r[o][s] <= 1'b1;
+        end
+      end
+      if (!rs_alloc_valid_r || rs_push) begin
+        rs_alloc_valid_r <= rs_any_free;
+        rs_alloc_r       <= rs_first_free;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rs_push) begin
+      rs_cancel_r[rs_alloc_r] <= cur_r.kind == IT_CANCEL;
+      rs_vc1_r[rs_alloc_r]    <= is_vc1(cur_r.desc.opcode);
+    end
+  end
+
   // LANDING SPACE
   assign free_resend = free_base >= LB_W'(LB_NEW_LINES);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_ptr_r[0] <= '0;
-      free_ptr_r[1] <= LB_W'(LB_NEW_LINES);
-      used_r        <= '0;
-      retry_held_r  <= '0;
+      free_ptr_r   <= '0;
+      used_r       <= '0;
+      retry_held_r <= '0;
     end else begin
-      if (free_valid) free_ptr_r[free_resend] <= lb_line(free_base, 6'(free_lines));
-      for (int r = 0; r < 2; r++) begin
-        used_r[r] <= used_r[r] + (burst_go && cur_resend == 1'(r) ? lb_count_t'(burst_beats) : '0) -
-            (free_valid && free_resend == 1'(r) ? lb_count_t'(free_lines) : '0);
-      end
+      if (free_valid && !free_resend) free_ptr_r <= lb_line(free_base, 6'(free_lines));
+      used_r <= used_r + (burst_go && !cur_resend ? lb_count_t'(burst_beats) : '0) -
+          (free_valid && !free_resend ? lb_count_t'(free_lines) : '0);
       retry_held_r <= retry_held_r + (retry_push ? lb_count_t'(q_nsrc_r[hs]) : '0) -
           (retry_pop ? lb_count_t'(retry_lines) : '0);
     end
   end
 
   // ASSERTIONS
-  lb_count_t [1:0] ring_span;  // lines from the free to the allocation pointer
+  lb_count_t ring_span;  // lines from the free to the allocation pointer
+  logic      rs_lines_shared;
+  logic      rs_lines_outside;
+  lb_count_t land_offset;
 
   always_comb begin
-    for (int r = 0; r < 2; r++) begin
-      ring_span[r] = lb_count_t'(alloc_ptr_r[r]) - lb_count_t'(free_ptr_r[r]);
-      if (alloc_ptr_r[r] < free_ptr_r[r]) ring_span[r] = ring_span[r] + region_lines[r];
+    ring_span = lb_count_t'(alloc_ptr_r) - lb_count_t'(free_ptr_r);
+    if (alloc_ptr_r < free_ptr_r) ring_span = ring_span + lb_count_t'(LB_NEW_LINES);
+  end
+
+  // Lines held by two resend slots at once, or outside the resend region
+  always_comb begin
+    rs_lines_shared  = 1'b0;
+    rs_lines_outside = 1'b0;
+    for (int a = 0; a < RESEND_DEPTH; a++) begin
+      if (!rs_free_r[a]) begin
+        if (q_base_r[QUEUE_DEPTH+a] < LB_W'(LB_NEW_LINES) ||
+            lb_count_t'(q_base_r[QUEUE_DEPTH+a]) + lb_count_t'(q_nsrc_r[QUEUE_DEPTH+a]) >
+            lb_count_t'(LB_DEPTH)) begin
+          rs_lines_outside = 1'b1;
+        end
+        for (int b = a + 1; b < RESEND_DEPTH; b++) begin
+          if (!rs_free_r[b] && q_nsrc_r[QUEUE_DEPTH+a] != '0 && q_nsrc_r[QUEUE_DEPTH+b] != '0 &&
+              lb_count_t'(q_base_r[QUEUE_DEPTH+a]) <
+              lb_count_t'(q_base_r[QUEUE_DEPTH+b]) + lb_count_t'(q_nsrc_r[QUEUE_DEPTH+b]) &&
+              lb_count_t'(q_base_r[QUEUE_DEPTH+b]) <
+              lb_count_t'(q_base_r[QUEUE_DEPTH+a]) + lb_count_t'(q_nsrc_r[QUEUE_DEPTH+a])) begin
+            rs_lines_shared = 1'b1;
+          end
+        end
+      end
     end
+    land_offset = (land_burst ? lb_count_t'(q_split_r[land_slot]) : '0) +
+        lb_count_t'(q_beat_r[land_slot][land_burst]);
   end
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> q_in_ready);
-  a_resend_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> rq_in_ready);
-  // A burst takes lines at its region's allocation pointer and a free takes them at the free
-  // pointer, so together these mean that no allocation overlaps lines not yet read.
+  a_resend_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rs_push |-> rs_alloc_valid_r && rs_free_r[rs_alloc_r] && !rs_pend_r[rs_alloc_r]);
+  a_resend_alloc_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rs_alloc_valid_r |-> rs_free_r[rs_alloc_r]);
+  a_resend_lines_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rs_lines_shared && !rs_lines_outside);
+  a_resend_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rs_release_mask & (rs_free_r | rs_pend_r & ~rs_launch_mask)) == '0);
+  a_resend_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_valid && free_resend |-> rs_release_mask != '0);
+  a_resend_pick_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rs_oldest));
+  a_resend_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rs_valid_r |-> rs_pend_r[rs_slot_r] && q_landed_r[rs_slot] == q_expect_r[rs_slot]);
+  a_resend_plan_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rs_push && rs_load |-> rs_alloc_r != rs_pick);
+  // A burst takes lines at the allocation pointer and a free takes them at the free pointer, so
+  // together these mean that no allocation overlaps lines not yet read.
   a_alloc_free_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      burst_go |-> used_r[cur_resend] + lb_count_t'(burst_beats) <= region_lines[cur_resend]);
+      burst_go && !cur_resend |-> used_r + lb_count_t'(burst_beats) <= lb_count_t'(LB_NEW_LINES));
   a_free_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_valid |-> free_base == free_ptr_r[free_resend] &&
-      lb_count_t'(free_lines) <= used_r[free_resend]);
+      free_valid && !free_resend |-> free_base == free_ptr_r &&
+      lb_count_t'(free_lines) <= used_r);
   a_region_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      used_r[0] <= region_lines[0] && used_r[1] <= region_lines[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= lb_count_t'(LB_NEW_LINES));
   a_lines_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_span[0] == (used_r[0] == region_lines[0] ? '0 : used_r[0]) &&
-      ring_span[1] == (used_r[1] == region_lines[1] ? '0 : used_r[1]));
+      ring_span == (used_r == lb_count_t'(LB_NEW_LINES) ? '0 : used_r));
+  a_land_in_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sr_r_valid |-> land_offset < lb_count_t'(q_nsrc_r[land_slot]));
   a_retry_new_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_push |-> h_plan.kind == IT_NEW);
   a_retry_slot :
