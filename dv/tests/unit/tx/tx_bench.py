@@ -101,6 +101,8 @@ class Bench:
                      "i_log_ready", "i_time", "i_tag", "i_resend", "i_msg_stop", "i_msg_done", "i_job",
                      "i_chunk"):
             getattr(d, name).value = 0
+        # The kh_fmt rings of this bench always have room
+        d.i_vc_room.value = 0b11
 
     async def reset(self, cycles=3):
         """Reset from the cycle loop, which drives the first cycle after it like any other."""
