@@ -8,7 +8,6 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from env.sim import RTL, filelist, run  # noqa: E402
-from env.sim import BUILD  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SMALL = {"NUM_VI": 32, "NUM_MSG": 32, "NUM_SERVED": 16, "NUM_RCHUNK": 16}
@@ -63,32 +62,13 @@ def test_tx_room():
     )
 
 
-class KnownFailure(AssertionError):
-    """A test failed with exactly the message of a design failure already reported."""
-
-
-RESEND_ORDER = "WRITE resend waits behind a READ_RESP resend"
-
-
-@pytest.mark.xfail(
-    raises=KnownFailure,
-    strict=True,
-    reason="the kh_tx_src resend queue holds both VCs in one order, so a WRITE resend waits behind a READ_RESP "
-    "resend that has no VC1 room",
-)
 def test_tx_room_resend_order():
-    try:
-        run(
-            toplevel="kh_tx",
-            sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("tx.f"),
-            module="tx_order_cases",
-            test_dir=HERE,
-            build_name="nettx/tx_small",
-            parameters=SMALL,
-            seed=37,
-        )
-    except (AssertionError, SystemExit) as error:
-        results = BUILD / "nettx" / "tx_small" / "tx_order_cases_results.xml"
-        if RESEND_ORDER in results.read_text():
-            raise KnownFailure(RESEND_ORDER) from error
-        raise
+    run(
+        toplevel="kh_tx",
+        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("tx.f"),
+        module="tx_order_cases",
+        test_dir=HERE,
+        build_name="nettx/tx_small",
+        parameters=SMALL,
+        seed=37,
+    )

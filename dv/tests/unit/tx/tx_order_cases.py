@@ -1,9 +1,9 @@
-"""kh_tx unit test of the resend order across VCs, kept as an expected failure."""
+"""kh_tx unit tests of the resend order across VCs and source reads."""
 
 import cocotb
 
 import tx_models as m
-from tx_cases import Ring, check_packet
+from tx_cases import Ring, check_packet, check_records, setup
 from tx_vc_cases import RoomBench, served_job
 
 
@@ -41,3 +41,45 @@ async def resend_past_blocked_resend(dut):
     bench.auto_done = True
     bench.waiting_finals.extend(bench.finals)
     await bench.wait(lambda: len(bench.recs) == 1, 20000)
+
+
+@cocotb.test()
+async def read_req_resend_past_reads(dut):
+    """A READ_REQ resend offered behind eight WRITE resends at 200-cycle read latency leaves
+    while their source reads are still out."""
+    bench = await setup(dut, seed=59, latency=200)
+    bench.auto_done = False
+    writes = Ring(bench, 0)
+    reads = Ring(bench, 1)
+    writes.post(1, 8 * 1024, 0x20_0040, 0x80_0000)
+    reads.post(2, 4096, 0x40_0000, 0xA0_0000)
+    await bench.wait(lambda: len(bench.packets) == 9 and all(p.done for p in bench.packets), 20000)
+    wrs = sorted((p for p in bench.packets if p.desc["opcode"] == m.OP_WRITE), key=lambda p: p.owner["number"])
+    req = next(p for p in bench.packets if p.desc["opcode"] == m.OP_READ_REQ)
+
+    before = len(bench.packets)
+    for pkt in wrs + [req]:
+        tag = dict(pkt.tag)
+        tag["attempt"] = 1
+        bench.resend_queue.append(m.RESEND.pack(owner=pkt.desc["owner"], tag=m.TAG.pack(**tag), avoid_path=2))
+    offered = bench.cycle
+    await bench.wait(lambda: sum(p.desc["retransmit"] and p.done for p in bench.packets) == 9, 5000)
+    later = bench.packets[before:]
+    order = [p.desc["opcode"] for p in later]
+    resent_read = next(p for p in later if p.desc["opcode"] == m.OP_READ_REQ)
+    first_write = min(p.cycle for p in later if p.desc["opcode"] == m.OP_WRITE)
+    dut._log.info("READ_REQ resend left %d cycles after the offer, the first WRITE resend %d",
+                  resent_read.cycle - offered, first_write - offered)
+    assert order[0] == m.OP_READ_REQ, f"READ_REQ resend waits behind the source reads of WRITE resends: {order}"
+    assert resent_read.cycle - offered < 120, f"READ_REQ resend left {resent_read.cycle - offered} cycles after the offer"
+    assert resent_read.desc["read_tag"] == req.desc["read_tag"] and resent_read.desc["aux_va"] == req.desc["aux_va"]
+    for pkt in later:
+        if pkt.desc["opcode"] == m.OP_WRITE:
+            check_packet(bench, pkt, pkt.owner["number"], pkt.desc["va"], pkt.desc["len"],
+                         0x20_0040 + pkt.desc["va"] - 0x80_0000)
+
+    bench.auto_done = True
+    bench.waiting_finals.extend(bench.finals)
+    await bench.wait(lambda: len(bench.recs) == 2, 30000)
+    check_records(bench, writes.posted + reads.posted)
+    assert not bench.cancels
