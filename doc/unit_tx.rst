@@ -39,8 +39,8 @@ no bubble between packets. It has twelve modules:
      - scheduler stages 1 to 3 (packet geometry), plan and CQ record build,
        plan, record and log queues
    * - ``kh_tx_src``
-     - source read bursts, landing buffer, packet and resend queues, launch
-       decision at the queue heads, fault retry
+     - source read bursts, landing buffer, packet queue, resend slots and
+       their age order, launch decision, fault retry
    * - ``kh_tx_rotate``
      - landing buffer reads of launched packets, rotator, payload beat queue
    * - ``kh_tx_out``
@@ -119,36 +119,37 @@ Flow
 Landing buffer
 --------------
 
-The landing buffer is one ``kh_ram_1r1w`` of 512 lines of 64 bytes, split
-into two regions. New packets and their retries land in lines 0 to 239,
-resends in lines 240 to 511. Each region is a ring with an allocation
-pointer, a free pointer and a count of the lines in use.
+The landing buffer is one ``kh_ram_1r1w`` of 512 lines of 64 bytes. New
+packets and their retries land in a ring of lines 0 to 239. Lines 240 to 511
+hold the 16 resend slots, 17 lines each, so slot n owns lines
+``240 + 17 * n`` to ``256 + 17 * n``, which is one packet at any source
+offset.
 
-- A burst takes its lines at the allocation pointer of its lane's region. It
-  waits while the region has fewer free lines than the burst.
-- The rotator frees a packet's lines at the free pointer once it has read
-  the last of them. A packet that is dropped, cancelled or sent to the retry
-  queue passes through the rotator as a skip job that frees its lines in one
-  cycle.
-- A packet's lines are contiguous and wrap at the end of its region. Every
-  landing, rotator and pointer address is a 10-bit sum from which the region
-  size is subtracted once it passes the region's end (``lb_line`` in
-  ``kh_tx_pkg``).
+- A burst of a new packet takes its lines at the allocation pointer of the
+  ring. It waits while the ring has fewer free lines than the burst.
+- A resend burst lands in the lines of its own slot and never waits for
+  lines.
+- The rotator frees a packet's lines once it has read the last of them. A
+  packet that is dropped, cancelled or sent to the retry queue passes
+  through the rotator as a skip job that frees its lines in one cycle.
+- The lines of a new packet are contiguous and wrap at line 240. Every
+  landing, rotator and pointer address is a 10-bit sum from which 240 is
+  subtracted once it passes the end of the ring (``lb_line`` in
+  ``kh_tx_pkg``). The lines of a slot never reach the end of the buffer.
 
-Each region frees its lines in the order they were allocated, because its
-lane's queue pops in order and the rotator takes jobs in pop order. An
+The ring frees its lines in the order they were allocated, because the
+packet queue pops in order and the rotator takes jobs in pop order. An
 allocation therefore never overlaps lines that are still to be read.
-Assertions check every burst against the free lines of its region, every
-free against the free pointer, and the count against the pointers.
+Assertions check every burst against the free lines of the ring, every free
+against the free pointer, and the count against the pointers. Resend slots
+launch in any order, so their lines are tied to the slot instead (see Resend
+lane). Assertions check that no two held slots share a line, that every
+landing beat falls inside the lines of its packet, and that no slot is
+allocated while it is held.
 
-The regions are sized as follows:
-
-- The resend region holds one packet of 17 lines for each of the 16 resend
-  queue slots, 272 lines, so a resend with a slot waits for lines only while
-  the rotator still reads resends that have launched. Copies at line rate
-  through a 200-cycle read keep 238 of them in use (see Resend lane).
-- The other 240 lines are what new packets need in flight for the goodput
-  target at 200-cycle read latency.
+The 240 lines of the ring are what new packets need in flight for the
+goodput target at 200-cycle read latency. Copies at line rate through a
+200-cycle read keep 14 of the 16 slots held (see Resend lane).
 
 We first tried halves of 256 lines, which wrap with no compare.
 ``resend_burst_bound`` then kept 90 cycles of slack against 133. Its source
@@ -160,7 +161,9 @@ as packets left. Resends leave ahead of older new packets, so that ring did
 not free in order. A new packet held at the queue head for want of a tag
 could then have its lines taken by a later burst once more than the
 272-line resend reserve had been freed behind it, and
-``landing_held_head`` showed its payload overwritten.
+``landing_held_head`` showed its payload overwritten. The next design kept
+resends in a second ring freed in allocation order, which forced them to
+launch in order (see Resend lane).
 
 The lines and queue slots of new packets in the retry queue stay reserved
 while they back off. A new packet is loaded only when its lines fit beside
@@ -248,11 +251,37 @@ the new packets that are queued for the port:
   the region of new packets and the 32-entry queue has a slot, so it never
   holds the intake while it waits for space. A due retry always has both
   (see Landing buffer).
-- A resend or cancel goes into a 16-entry resend queue with its first burst,
-  or at once when it reads nothing. Its slots follow the 32 queue slots in
+- A resend or cancel takes one of 16 resend slots with its first burst, or
+  at once when it reads nothing. Its plan is written to a 16-word
+  ``kh_ram_1r1w`` at the slot number. The slots follow the 32 queue slots in
   the landing bookkeeping, and the slot number on the memory tag is 6 bits
   wide.
-- At the launch stage a landed resend or cancel goes ahead of the queue head.
+- Resend slots launch out of order. Each cycle the oldest slot that has
+  landed and whose VC has room is staged, and its plan is read for the next
+  cycle. At the launch stage the staged resend or cancel goes ahead of the
+  queue head.
+
+A slot is free, pending or held:
+
+- Free slots form a mask. The next slot to allocate is the lowest free one,
+  chosen a cycle ahead and kept until it is taken, because it goes out on the
+  memory tag of a first burst that can wait for its AR handshake.
+- A pending slot waits for its bursts to land. It can be staged once every
+  burst has landed, at once when it reads nothing, and always when it is a
+  cancel or its read faulted, because those push no descriptor.
+- Age comes from a 16 x 16 matrix in which a row is set for every slot
+  taken after it. Among the slots that can be staged, the one that no other
+  such slot is older than is picked, and ``kh_first_set`` encodes it.
+- A staged resend that loses the room of its VC leaves the stage in the same
+  cycle, so a younger slot of the other VC can be staged at once.
+- A launched slot is held until the rotator has read its lines, because its
+  lines are those of the slot. A slot with no lines (READ_REQ, cancel or no
+  payload) returns to the mask at launch.
+
+A resend that reads nothing, such as a READ_REQ, therefore passes resends
+whose source reads are still out, and a resend of one VC passes a resend of
+the other VC that has no room. The 32-entry queue of new packets stays in
+order.
 
 The source reads of resends are issued back to back as the intake takes them,
 like those of new packets, and they overlap up to the reads that
@@ -268,16 +297,12 @@ beat:
      - Held by a resend
      - Needed at line rate
      - Size
-   * - resend queue slot in ``kh_tx_src``
-     - from its first burst to its launch, 200 cycles of read and about 6 of
-       landing and launch
-     - 206 / 17, so 13
+   * - resend slot in ``kh_tx_src``, with its 17 landing lines
+     - from its first burst until the rotator has read its last line, 200
+       cycles of read, about 7 of landing, staging and launch, and 17 of
+       rotator reads
+     - 224 / 17, so 14
      - 16
-   * - lines of the resend region of the landing buffer
-     - from its first burst until the rotator has read its last line, one
-       packet longer than the slot
-     - 14 packets of 17 lines, 238 lines
-     - 272 lines (16 x 17)
    * - resend cap in ``kh_rel``
      - from the timer pop to its departure event: about 15 cycles in
        ``kh_rel`` and the scheduler, the read and launch (206), at most 64
@@ -291,7 +316,7 @@ beat:
      - 24
 
 The resend plan queue is not a limit. The intake takes a resend plan at least
-every third cycle while the resend queue has a slot (one load and at most two
+every third cycle while a resend slot is free (one load and at most two
 bursts), and the four credits pass a plan through the three stages in five
 cycles. A deeper plan queue would only move the wait out of the
 ``kh_tx_sched`` queue.
@@ -311,8 +336,9 @@ While a new packet waits, no new packet of the unit is tracked, so at most
 sends new packets during every source read of a resend, because the launch
 stage takes a landed new packet whenever no landed resend is waiting.
 
-A resend then waits for its own source read, for the resends ahead of it and
-for the descriptors already in the two-entry output queue. Against the RTL
+A resend then waits for its own source read, for older resends of its VC
+that have landed, and for the descriptors already in the two-entry output
+queue. Against the RTL
 before the resend queues were sized, ``resend_burst_bound`` failed with 15 of
 the 20 copies past the bound, the last by 489 cycles. With the sizes above
 every copy leaves inside the bound, the closest with 133 cycles to spare
@@ -339,9 +365,9 @@ flit per cycle and never waits there for credits of either VC:
   ``payload_flits`` for WRITE and READ_RESP, 1 otherwise). ``kh_fmt``
   counts the claim at once, so the room shown in the next cycle already
   covers it.
-- A landed resend goes ahead of the packet queue head as before, except
-  when its VC has no room and the queue head's VC has. The queue head then
-  launches first. A cancel or faulted resend counts as having room.
+- The staged resend goes ahead of the packet queue head, except when its VC
+  has no room and the queue head's VC has. The queue head then launches
+  first. A cancel or faulted resend counts as having room.
 
 The flag is registered in ``kh_fmt``, so the launch decision sees it from a
 flop. A claim is made at launch, some cycles before the head reaches the
@@ -465,12 +491,12 @@ Faults and resends
   ``OWN_CHUNK`` the READ_REQ is rebuilt from the chunk's table index kept in
   ``owner.number`` (see below). A resend of a stopped or free entry, or one
   whose re-read fails, is answered with ``o_cancel``.
-- A resend whose source read returns a page fault leaves the resend queue as
-  soon as its bursts have landed. Its lines are skipped through the rotator
+- A resend whose source read returns a page fault can be staged as soon as
+  its bursts have landed. Its lines are skipped through the rotator
   and ``o_cancel`` goes out with ``page_fault`` set. The entry sees no fault,
   because ``kh_rel`` counts the attempt, backs off and resends, and fails the
   packet with ``SRC_FAULT`` at ``RETRY_LIMIT``. The resend never enters the
-  retry queue, so it holds neither the resend lane nor its slot in the
+  retry queue, so it holds neither its resend slot nor its slot in the
   ``kh_rel`` resend cap through the backoff.
 - A permission or other fault on a resend, and a page fault on a resend of a
   stopped entry, are cancelled with ``page_fault`` clear. The permission or
@@ -671,7 +697,11 @@ outstanding source reads.
 failed on ``o_msg_stop_ready`` before the reset gating. On the RTL before
 the landing regions, ``landing_held_head`` failed on the payload of the first
 held packet, ``resend_page_fault`` on a faulting resend cancelled without
-``page_fault`` after its retries, and ``retry_queue_full`` hung.
+``page_fault`` after its retries, and ``retry_queue_full`` hung. On the RTL
+with the in-order resend queue, ``resend_past_blocked_resend`` sent no resend
+in 400 cycles, and in ``read_req_resend_past_reads`` the READ_REQ resend left
+last, 363 cycles after the offer. With out-of-order slots it leaves after 28
+cycles, and the first WRITE resend after 225.
 
 .. list-table::
    :header-rows: 1
@@ -758,6 +788,14 @@ held packet, ``resend_page_fault`` on a faulting resend cancelled without
      - no VC1 room while the READ_RESPs of a served job wait at the packet
        queue head: a WRITE resend launches past them, and they follow with
        correct payload once VC1 has room
+   * - ``resend_past_blocked_resend``
+     - no VC1 room while a READ_RESP resend and then a WRITE resend are
+       offered: only the WRITE resend leaves within 400 cycles, and both
+       leave with correct payload once VC1 has room
+   * - ``read_req_resend_past_reads``
+     - eight WRITE resends and then a READ_REQ resend offered at 200-cycle
+       read latency: the READ_REQ resend leaves first and within 120 cycles
+       of the offer, and the WRITE payloads and both records are correct
    * - ``ecc_context_word``
      - one bit: four corrected reads, records and packets unchanged. Two
        bits: one report with ``disable_vi``, no fetch, then an ECC teardown
@@ -788,3 +826,4 @@ With the two regions, ``resend_burst_bound`` keeps 99 cycles of slack on its
 closest copy, against 133 when resends could take any free line, because
 resends whose lines the rotator still reads now count against their own 272
 lines. ``resend_page_fault`` keeps 82 cycles on its closest copy or cancel.
+With out-of-order resend slots they keep 98 and 81 cycles.
