@@ -149,6 +149,7 @@ module kh_tx_src
   logic [RESEND_DEPTH-1:0] rs_cancel_r;
   logic [RESEND_DEPTH-1:0] rs_vc1_r;
   logic [RESEND_DEPTH-1:0][RESEND_DEPTH-1:0] rs_older_r;  // row taken before column
+  logic [NUM_VC-1:0] rs_wants_room;  // picked slots that will claim room, by VC
   logic rs_alloc_valid_r;
   logic [RQ_W-1:0] rs_alloc_r;  // next slot to allocate
 
@@ -406,7 +407,13 @@ module kh_tx_src
   assign main_ready = q_valid && q_landed_r[q_rd_ptr_r] == q_expect_r[q_rd_ptr_r];
   assign rs_vc1 = rs_vc1_r[rs_slot_r];
   assign rs_room = rs_cancel_r[rs_slot_r] || q_fault_r[rs_slot] != MFLT_NONE || i_vc_room[rs_vc1];
-  assign main_room = i_vc_room[is_vc1(q_head.desc.opcode)];
+  // The queue head leaves the room of its VC to a resend picked this cycle. Otherwise it would
+  // claim that room while the resend is staged, and could do so each time the room returns.
+  assign main_room = i_vc_room[is_vc1(
+      q_head.desc.opcode
+  )] && !rs_wants_room[is_vc1(
+      q_head.desc.opcode
+  )];
   assign pick_resend = rs_valid_r && (rs_room || !main_ready || !main_room);
   assign hs = pick_resend ? rs_slot : SLOT_W'(q_rd_ptr_r);
   assign h_plan = pick_resend ? rs_plan : q_head;
@@ -419,7 +426,7 @@ module kh_tx_src
   assign h_page_fault = q_fault_r[hs] == MFLT_PAGE;
   assign h_retry = h_page_fault && h_plan.kind == IT_NEW && h_plan.attempts < i_cfg.retry_limit;
   assign h_read_req = h_plan.desc.opcode == OP_READ_REQ;
-  assign h_room = i_vc_room[is_vc1(h_plan.desc.opcode)];
+  assign h_room = pick_resend ? i_vc_room[is_vc1(h_plan.desc.opcode)] : main_room;
 
   // Retry delay, capped at 2^30 cycles
   logic [ 3:0] backoff_shift;
@@ -654,6 +661,12 @@ module kh_tx_src
       rs_eligible[s] = rs_pend_r[s] && q_landed_r[QUEUE_DEPTH+s] == q_expect_r[QUEUE_DEPTH+s] &&
           !(rs_valid_r && rs_slot_r == RQ_W'(s)) &&
           (rs_cancel_r[s] || q_fault_r[QUEUE_DEPTH+s] != MFLT_NONE || i_vc_room[rs_vc1_r[s]]);
+    end
+    rs_wants_room = '0;
+    for (int s = 0; s < RESEND_DEPTH; s++) begin
+      if (rs_eligible[s] && !rs_cancel_r[s] && q_fault_r[QUEUE_DEPTH+s] == MFLT_NONE) begin
+        rs_wants_room[rs_vc1_r[s]] = 1'b1;
+      end
     end
     for (int s = 0; s < RESEND_DEPTH; s++) begin
       rs_oldest[s] = rs_eligible[s];
