@@ -274,6 +274,11 @@ A slot is free, pending or held:
   such slot is older than is picked, and ``kh_first_set`` encodes it.
 - A staged resend that loses the room of its VC leaves the stage in the same
   cycle, so a younger slot of the other VC can be staged at once.
+- The queue head does not launch on a VC for which a slot that needs room is
+  picked in the same cycle. Otherwise the head could take the room in the
+  cycle before the resend is staged, each time the room came back. With that
+  race the top-level ``test_landing_ack_loss`` held resends up to 735 cycles
+  past the resend bound while new packets of their VC left.
 - A launched slot is held until the rotator has read its lines, because its
   lines are those of the slot. A slot with no lines (READ_REQ, cancel or no
   payload) returns to the mask at launch.
