@@ -797,6 +797,11 @@ cycles, and the first WRITE resend after 225.
      - no VC1 room while a READ_RESP resend and then a WRITE resend are
        offered: only the WRITE resend leaves within 400 cycles, and both
        leave with correct payload once VC1 has room
+   * - ``resend_keeps_returning_room``
+     - VC0 room for one packet every 40 cycles, taken away by the claim,
+       while landed WRITEs fill the queue and a WRITE resend has landed: the
+       resend takes the first or second room. The RTL before the queue head
+       left the room to a picked resend sent eight new packets first
    * - ``read_req_resend_past_reads``
      - eight WRITE resends and then a READ_REQ resend offered at 200-cycle
        read latency: the READ_REQ resend leaves first and within 120 cycles

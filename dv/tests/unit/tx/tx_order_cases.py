@@ -83,3 +83,51 @@ async def read_req_resend_past_reads(dut):
     await bench.wait(lambda: len(bench.recs) == 2, 30000)
     check_records(bench, writes.posted + reads.posted)
     assert not bench.cancels
+
+
+@cocotb.test()
+async def resend_keeps_returning_room(dut):
+    """VC0 room comes back for one packet at a time while landed WRITEs fill the queue: a landed
+    WRITE resend takes the first or second room and is not passed by the queue head each time."""
+    bench = RoomBench(dut, seed=44)
+    await bench.start()
+    bench.auto_done = False
+    first = Ring(bench, 0)
+    busy = Ring(bench, 1)
+    first.post(1, 1024, 0x20_0000, 0x80_0000)
+    await bench.wait(lambda: bench.packets and bench.packets[0].done, 5000)
+    wr = bench.packets[0]
+
+    # Queue head and resend both landed, no VC0 room
+    bench.vc_room = 0b10
+    busy.post(1, 16 * 1024, 0x30_0010, 0xA0_0000)
+    tag = dict(wr.tag)
+    tag["attempt"] = 1
+    bench.resend_queue.append(m.RESEND.pack(owner=wr.desc["owner"], tag=m.TAG.pack(**tag), avoid_path=2))
+    start = bench.cycle
+    await bench.wait(lambda: bench.cycle > start + 400)
+    assert len(bench.packets) == 1
+
+    # Room for one packet every 40 cycles, taken away by its claim like the kh_fmt ring
+    def take_room():
+        if int(dut.o_claim_valid.value) and int(dut.o_claim_vc.value) == 0:
+            bench.vc_room &= 0b10
+
+    bench.hooks.append(take_room)
+    for _ in range(8):
+        bench.vc_room |= 0b01
+        pulse = bench.cycle
+        await bench.wait(lambda: bench.cycle > pulse + 40)
+    later = bench.packets[1:]
+    order = ["resend" if p.desc["retransmit"] else "new" for p in later]
+    dut._log.info("departures in the first eight rooms: %s", order)
+    assert "resend" in order[:2], f"WRITE resend passed by the queue head at each returning room: {order}"
+    bench.hooks.remove(take_room)
+
+    bench.vc_room = 0b11
+    await bench.wait(lambda: len(bench.packets) == 18 and all(p.done for p in bench.packets), 5000)
+    again = next(p for p in bench.packets if p.desc["retransmit"])
+    check_packet(bench, again, wr.owner["number"], wr.desc["va"], wr.desc["len"], 0x20_0000)
+    bench.auto_done = True
+    bench.waiting_finals.extend(bench.finals)
+    await bench.wait(lambda: len(bench.recs) == 2, 20000)
