@@ -270,8 +270,8 @@ A slot is free, pending or held:
   burst has landed, at once when it reads nothing, and always when it is a
   cancel or its read faulted, because those push no descriptor.
 - Age comes from a 16 x 16 matrix in which a row is set for every slot
-  taken after it. Among the slots that can be staged, the one that no other
-  such slot is older than is picked, and ``kh_first_set`` encodes it.
+  taken after it. Among the slots that can be staged, the one with no older
+  slot among them is picked, and ``kh_first_set`` encodes it.
 - A staged resend that loses the room of its VC leaves the stage in the same
   cycle, so a younger slot of the other VC can be staged at once.
 - The queue head does not launch on a VC for which a slot that needs room is
