@@ -288,6 +288,14 @@ whose source reads are still out, and a resend of one VC passes a resend of
 the other VC that has no room. The 32-entry queue of new packets stays in
 order.
 
+Note that a landed resend of a VC without room keeps its slot. When all 16
+slots are held that way, resends of the other VC wait at the intake. In the
+top-level ``test_landing_credits_held`` three READ_RESP resends are still
+late, and the source read of the first started only when the VC0 credit hold
+of its node ended, which fits this case. It is not traced further. A cap on
+the slots of one VC would not be enough alone, because the intake takes
+resends in order.
+
 The source reads of resends are issued back to back as the intake takes them,
 like those of new packets, and they overlap up to the reads that
 ``kh_axi_m`` grants the source read client. We sized the lane so that 1 KiB
