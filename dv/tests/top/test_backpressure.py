@@ -7,9 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from test_recovery import KnownFailure, run_case  # noqa: E402
 
-# With B responses held at both nodes, a WRITE resend leaves 177 cycles after
-# the last beat of its source read, 31 cycles past the resend bound, while VC0
-# carries nothing else
+# Failure text of the fabric model's resend check
 RESEND_LATE = "resend late"
 
 
@@ -21,8 +19,8 @@ TESTS = [
         marks=pytest.mark.xfail(
             raises=KnownFailure,
             strict=True,
-            reason="a WRITE resend waits behind READ_RESP resends without VC1 room in the kh_tx resend queue "
-            "while B responses are held",
+            reason="with B responses held, READ_RESP resends without VC1 room can hold every kh_tx resend slot "
+            "and a WRITE resend waits at the intake",
         ),
     ),
 ]

@@ -16,23 +16,17 @@ def late(reason):
 
 
 TESTS = [
-    pytest.param(
-        "test_landing_tags_busy",
-        marks=late("a READ_REQ resend waits for the source reads of WRITE and READ_RESP resends ahead of it"),
-    ),
+    "test_landing_tags_busy",
     pytest.param(
         "test_landing_credits_held",
-        marks=late("landed READ_RESP resends wait behind packets staged for the port that have no VC0 credits"),
+        marks=late("landed resends of the VC without credits can hold every resend slot, so READ_RESP resends wait at the intake"),
     ),
     pytest.param(
         "test_landing_ack_blackout",
-        marks=late("landed WRITE resends wait behind packets staged for the port that have no VC1 credits"),
+        marks=late("landed resends of the VC without credits can hold every resend slot, so WRITE resends wait at the intake"),
     ),
     "test_landing_ack_loss",
-    pytest.param(
-        "test_landing_mixed_path_lost",
-        marks=late("a READ_REQ resend waits for the source reads of WRITE and READ_RESP resends ahead of it"),
-    ),
+    "test_landing_mixed_path_lost",
 ]
 
 

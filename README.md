@@ -187,36 +187,18 @@ marked below as possible data corruption or wrong status block a release.
   The layout set cannot go below 16 VIs, because kh_tx picks VIs and message
   slots in groups of 16. At that set the whole block is still about 850,000
   cells, so five units are laid out as their submodules.
-- `make netlist_test` fails and is an expected failure: in two gate-level
-  NICs in Icarus, `o_m_awvalid` of one NIC goes unknown during the first
-  launches. The cause is not found. The RTL written out by Yosys, with its
-  shifts and case statements as mux trees, passes the same test in Icarus
-  started from X (see the synthesis notes). The netlist
-  was not rebuilt in this release, because its Icarus run needs 15 GB.
-  `make netlist_reset` passed on the previous release's tree.
-- Possible data corruption, found by reading the RTL and not shown by a
-  test: kh_tx_src allocates landing lines from a ring pointer but counts free
-  lines as packets leave, and resends leave ahead of older new packets. If
-  the oldest unread packet stays unread while more than the 272-line resend
-  reserve of later lines is freed around it, a new allocation can wrap onto
-  its lines.
-- Possible wrong status: a kh_rel stop from a message record lost with its
-  generation copy is dropped when the stop and done queues are full, and the
-  message can then complete `OK` with packets never sent (release review
-  row F8).
-- A kh_tx resend whose source read page-faults keeps its kh_rel resend slot
-  through every backoff (about 258,000 cycles at the reset values). Many
-  such resends can hold all 24 slots long enough for a healthy operation to
-  reach `OP_DEADLINE` and end with `ECC`.
+- The netlist simulations have not run on a netlist of the final tree (the
+  layout synthesis takes about 70 minutes and the two-NIC Icarus run 15 GB).
+  On a fresh layout netlist of the tree at the start of this release, the
+  two-NIC test of `make netlist_test` passed in Icarus from X. The earlier
+  unknown `o_m_awvalid` did not come back, and its cause is not known. The
+  reset bench found `o_m_wlast` unknown on an idle W channel, from kh_axi_m's
+  W register loading a beat picked by an unwritten order entry. The RTL now
+  loads only taken beats, and `make netlist_reset` passed with kh_axi_m's
+  netlist from the fixed RTL in place of the old one.
 - A completion from kh_rel carries no launch bits, so with an `OP_DEADLINE`
   that breaks its software rule a late completion can end the next launch of
   the same channel.
-- `test_ecc_double_copies` is a strict expected failure: the three double
-  losses (a tracking word and its owner copy, a message record and its
-  generation copy, a served job's record) each end once with the right
-  record at their deadlines, but node 0 counts one `LOG_OVERFLOW` that the
-  model does not expect. Whether the repeated reports of the ownerless
-  entry or the expectation is wrong is not traced.
 - `test_b_hold_reads_both_ways` is a strict expected failure: with B
   responses held at the peer, a WRITE resend waits behind READ_RESPs in
   kh_tx's one output stream while VC0 is idle, 37 cycles past the bound. One
@@ -224,10 +206,6 @@ marked below as possible data corruption or wrong status block a release.
   is not in this release. This test also keeps `DRAIN` at 1,536, below the
   software rule, because its 3,000-cycle B hold is what it checks (see the
   test plan).
-- The kh_rel unit test `random_mix` runs with `RETRY_LIMIT` 3. At 2, or with
-  twice the losses, the unit model and the RTL disagree by one or two
-  answers and in one packet's final status. The cause, bench or RTL, is not
-  found.
 - A served read job whose table word and reply word both fail sends no
   READ_ERR, and the initiator's READ ends at its read timeout. The
   specification gives the reason: without those words a READ_ERR could reach
