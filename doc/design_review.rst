@@ -759,11 +759,13 @@ independent reading of its notes.
        resend behind them leaves 146 cycles after its source read, 54 past
        the bound, while VC0 is idle.
      - medium
-     - None in this release. ``kh_tx`` passes every packet still inside
-       ``kh_tx_src``, but one descriptor and payload stream per VC between
-       ``kh_tx`` and ``kh_fmt`` is needed so that VC1 credits never hold a
-       VC0 packet inside the NIC.
-     - top-level ``test_b_hold_reads_both_ways``, kept as a strict expected
+     - ``kh_tx`` launches a packet only when the ``kh_fmt`` ring of its VC
+       has room for all of it, claimed at launch, so its single output
+       stream always drains, and resends launch out of order by age and VC
+       room (row T10). The test is still late: READ_RESP resends without VC1
+       room can hold every resend slot (row T13).
+     - kh_fmt ``tx_vc0_past_full_vc1``, kh_tx ``vc0_launch_past_full_vc1``,
+       top-level ``test_b_hold_reads_both_ways``, kept as a strict expected
        failure
    * - T4
      - A WRITE resend due on a backoff is requested 36 cycles after its due
@@ -834,6 +836,58 @@ independent reading of its notes.
      - The answered bit of the newest copy that left is kept, and the
        unsent-attempt flag became a count of attempts without a copy.
      - kh_rel ``src_fault_cancel``
+   * - T10
+     - A READ_REQ resend, which reads nothing, due just after WRITE and
+       READ_RESP resends waited in the in-order resend queue for their
+       source reads, 18 to 67 cycles past the bound. A resend of one VC
+       waited behind an older one of the other VC that had no room.
+     - high
+     - Each of the 16 resend slots has its own 17 landing lines, and the
+       oldest landed slot whose VC has room launches first (an age matrix).
+       A slot is freed when the rotator has read its lines.
+     - kh_tx ``read_req_resend_past_reads``, ``resend_past_blocked_resend``,
+       top-level ``test_landing_tags_busy`` and
+       ``test_landing_mixed_path_lost``
+   * - T11
+     - Each time VC0 room came back, the new-packet queue head took it in
+       the cycle between a resend's pick and its stage, so eight new
+       packets left before the resend (``test_landing_ack_loss``, up to 735
+       cycles late).
+     - high
+     - The queue head leaves its VC's room to a resend picked in the same
+       cycle.
+     - kh_tx ``resend_keeps_returning_room``, ``test_landing_ack_loss``
+   * - T12
+     - ``kh_tx`` room claims took every VC0 room while a packetizer mailbox
+       resend waited, 139 cycles past the bound in
+       ``test_recovery_sustained``.
+     - medium
+     - VC0 room alternates between the packetizer and ``kh_tx`` when both
+       wait.
+     - kh_fmt ``tx_vc0_sources_share``, ``test_recovery_sustained``
+   * - T13
+     - One VC held without credits for 600 to 1,500 cycles while resends of
+       both VCs fall due. Landed resends of the held VC keep their slots,
+       and the in-order intake then holds the other VC's resends, up to 81
+       cycles past the bound (suspected from the test, not traced).
+     - medium
+     - None in this release. Per-VC slot limits with an intake that is not
+       in order are needed.
+     - top-level ``test_landing_credits_held``, ``test_landing_ack_blackout``
+       and ``test_b_hold_reads_both_ways``, strict expected failures
+   * - T14
+     - A new packet without room in its VC at the head of the main queue
+       holds the new packets of the other VC behind it.
+     - low
+     - None in this release. The specification bounds only resends.
+     - none
+   * - T15
+     - The gate netlist from X with the W channel idle. kh_axi_m's W
+       register loaded the beat picked by an unwritten order entry, so
+       ``o_m_wlast`` and ``o_m_wstrb`` stayed unknown after reset.
+     - low
+     - The register loads only a beat that is taken.
+     - ``make netlist_reset`` (checks ``o_m_wlast`` now), kh_axi_m unit tests
    * - E1
      - Two bits in a tracking word and two in its owner copy. ``kh_rel`` no
        longer knows the owner, and the packetizer channel stays ONGOING
