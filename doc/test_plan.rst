@@ -792,27 +792,17 @@ and end anywhere within their 1 KiB.
        after ``PATH_FAIL_CNT`` of its copies went unanswered for ``TIMEOUT``,
        no packet on the killed path after it failed unless every path failed
 
-On the current RTL no copy left with a wrong payload, and every byte, record,
-status and mailbox entry was right in all five tests. The tags test reached
-127 live tags on each node, with 149 and 113 data resends leaving past
-waiting new data, and the ACK loss test 127 with 79 and 31.
-``test_landing_ack_loss`` passes, with none of its 513 resends late. The
-other four fail on the resend bound and are strict expected failures for
-these reasons:
-
-- a READ_REQ resend waits for the source reads of WRITE and READ_RESP resends
-  that fell due shortly before it (18 cycles late in the tags test, 67 in
-  the mixed test),
-- a landed resend waits behind the packets staged in order for the port, new
-  ones included, while the first of them has no credits on its own VC. So
-  READ_RESP resends leave only after VC0 credits come back (credits test, up
-  to 1,458 cycles after due), and WRITE resends only after VC1 credits come
-  back (blackout test, where the held ACKs keep the other node's VC1 credits,
-  up to 737 cycles after due).
-
-Because of the second fault the VC1 resends cannot pass a WRITE that waits
-for credits, so the credits test does not reach its own stress condition yet.
-Its count of resends inside the holds is checked after the resend bound.
+Before the out-of-order resend lane, no copy left with a wrong payload, and
+every byte, record, status and mailbox entry was right in all five tests,
+but four failed on the resend bound: a READ_REQ resend waited for the source
+reads of resends ahead of it (tags and mixed tests), and landed resends
+waited behind packets staged in order for the port whose VC had no credits
+(credits and blackout tests). With launch by room and the out-of-order
+resend lane, the tags, ACK loss and mixed tests pass. The credits and
+blackout tests remain strict expected failures with fewer late resends (3
+and 11, up to 81 cycles): landed resends of the held VC keep their slots,
+and the in-order intake holds the other VC's resends behind them. The count
+of resends inside the holds is checked after the resend bound.
 
 Teardown fence
 ~~~~~~~~~~~~~~
