@@ -41,8 +41,9 @@ one 400 MHz clock on ASAP7.
 - Mailbox delivery with a 4-way dedup table, ordered tail publication and
   slot-fault rollback, so a message is enqueued once or reported failed.
 - Reliability in hardware: tags with generation and attempt, selective
-  retransmission from a work-conserving resend lane ahead of new packets,
-  exponential backoff on NACK, retry limit, a drain wait after the last copy
+  retransmission from a work-conserving resend lane ahead of new packets
+  that launches resends out of order by age and VC room, exponential backoff
+  on NACK and on a resend's source page fault, retry limit, a drain wait after the last copy
   without an answer, an age bound on every copy at the port, multipath spray
   with path failure and probes, and incarnation checks across resets.
 - VI teardown that fences in-flight packets: done is reported only once no
@@ -174,8 +175,9 @@ units and the large submodules were not laid out.
 ## Known issues
 
 This release is not 1.0: timing is not closed on the final tree, most units
-have not been through layout, the netlist simulation fails, and the issues
-marked below as possible data corruption or wrong status block a release.
+have not been through layout, the netlist simulations have not run on the
+final tree, and resends can still leave past the specification's bound while
+one VC is held without credits.
 
 - Timing at 400 MHz is shown only on trees before the final one. The small
   build meets setup (+188.4 ps) on the tree at the start of the release
@@ -183,7 +185,9 @@ marked below as possible data corruption or wrong status block a release.
   synthesis (-2.0 ps, into a macro's write data).
 - `make pnr` has finished only for kh_axi_m, kh_err, kh_net, kh_mbx_wr,
   kh_mbx_ptr and kh_rx_vc1, each from a tree before this release's last
-  changes (the synthesis notes say which).
+  changes (the synthesis notes say which). A layout of kh_host_if on the
+  tree at the start of this release was still in detailed routing after
+  three hours on the shared machine when this release was cut.
   The layout set cannot go below 16 VIs, because kh_tx picks VIs and message
   slots in groups of 16. At that set the whole block is still about 850,000
   cells, so five units are laid out as their submodules.
@@ -199,13 +203,24 @@ marked below as possible data corruption or wrong status block a release.
 - A completion from kh_rel carries no launch bits, so with an `OP_DEADLINE`
   that breaks its software rule a late completion can end the next launch of
   the same channel.
-- `test_b_hold_reads_both_ways` is a strict expected failure: with B
-  responses held at the peer, a WRITE resend waits behind READ_RESPs in
-  kh_tx's one output stream while VC0 is idle, 37 cycles past the bound. One
-  stream per VC was built and unit-tested but not run at the top level, and
-  is not in this release. This test also keeps `DRAIN` at 1,536, below the
-  software rule, because its 3,000-cycle B hold is what it checks (see the
-  test plan).
+- Resends late while one VC is held without credits: `test_landing_credits_held`,
+  `test_landing_ack_blackout` and `test_b_hold_reads_both_ways` are strict
+  expected failures on the fabric model's resend bound (3 and 11 resends up
+  to 81 cycles late in the first two). kh_tx now launches only with room in
+  the kh_fmt ring of the packet's VC and launches resends out of order, but
+  landed resends of the held VC keep their slots and the in-order intake
+  then holds the other VC's resends (suspected, not traced). Every byte,
+  record and status is right in these tests. `test_b_hold_reads_both_ways`
+  also keeps `DRAIN` at 1,536, below the software rule, because its
+  3,000-cycle B hold is what it checks (see the test plan).
+- A new packet without room at the head of kh_tx's main queue holds new
+  packets of the other VC behind it. The specification bounds only resends.
+- `kh_tx_src.sv` has about 660 lines of logic since the resend slots went in,
+  above the 600 at which a module is split.
+- Not synthesized yet: the room path from kh_fmt's packetizer descriptor
+  valid into kh_tx's launch decision, kh_rel's compare of a cancel against
+  the 32 queued answer indices on its issue path, and the resend slot pick
+  of kh_tx_src.
 - A served read job whose table word and reply word both fail sends no
   READ_ERR, and the initiator's READ ends at its read timeout. The
   specification gives the reason: without those words a READ_ERR could reach
