@@ -868,8 +868,8 @@ independent reading of its notes.
    * - T13
      - One VC held without credits for 600 to 1,500 cycles while resends of
        both VCs fall due. Landed resends of the held VC keep their slots,
-       and the in-order intake then holds the other VC's resends, up to 81
-       cycles past the bound (suspected from the test, not traced).
+       and the in-order intake then holds the other VC's resends, up to 339
+       cycles past the bound (suspected from the tests, not traced).
      - medium
      - None in this release. Per-VC slot limits with an intake that is not
        in order are needed.

@@ -799,9 +799,11 @@ reads of resends ahead of it (tags and mixed tests), and landed resends
 waited behind packets staged in order for the port whose VC had no credits
 (credits and blackout tests). With launch by room and the out-of-order
 resend lane, the tags, ACK loss and mixed tests pass. The credits and
-blackout tests remain strict expected failures with fewer late resends (3
-and 11, up to 81 cycles): landed resends of the held VC keep their slots,
-and the in-order intake holds the other VC's resends behind them. The count
+blackout tests remain strict expected failures, with READ_RESP resends up to
+339 and 208 cycles late. In the credits test the late resend's source read
+started 424 cycles after its due time, just after the VC0 hold ended, which
+fits landed VC0 resends holding every resend slot while the in-order intake
+keeps the READ_RESP resend out. The count
 of resends inside the holds is checked after the resend bound.
 
 Teardown fence

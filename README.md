@@ -205,8 +205,8 @@ one VC is held without credits.
   the same channel.
 - Resends late while one VC is held without credits: `test_landing_credits_held`,
   `test_landing_ack_blackout` and `test_b_hold_reads_both_ways` are strict
-  expected failures on the fabric model's resend bound (3 and 11 resends up
-  to 81 cycles late in the first two). kh_tx now launches only with room in
+  expected failures on the fabric model's resend bound (READ_RESP resends up
+  to 339, 208 and 15 cycles late). kh_tx now launches only with room in
   the kh_fmt ring of the packet's VC and launches resends out of order, but
   landed resends of the held VC keep their slots and the in-order intake
   then holds the other VC's resends (suspected, not traced). Every byte,
