@@ -913,8 +913,13 @@ async def rel_free_list(bench, bits, k=0, vis=(24, 26)):
         await bench.ring(k, op.vi)
     await bench.wait_ops(warm, 80000)
     await bench.quiesce()
+    # The word hit is one the list will still read, two past its read pointer, because a word
+    # outside the queued range is rewritten by the next free before any read
+    fifo = resolve(bench.nic(k), REL_FREE.path)
+    queued = int(fifo.ram_count_r.value)
+    assert queued > 2, f"kh_rel free list holds {queued} words in its RAM after the warm-up"
     async with Injection(bench, k, REL_FREE, bits) as inj:
-        inj.flip(5)
+        inj.flip((int(fifo.rd_ptr_r.value) + 2) % inj.array.depth)
         ops = [bench.post_pair(k, vi, vi, DESC_WRITE, 80 * 1024, bench.rng) for vi in vis]
         for op in ops:
             bench.model.expect_status(op, None)
