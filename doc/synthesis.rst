@@ -149,6 +149,45 @@ by hand.
 Results
 -------
 
+Large build with the stage-1 lookup fix
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` was run on the tree with random initial state, the resend lane
+of 24, the operation deadlines, the teardown fence and kh_rel's stage-1
+lookups taken off the allocation wait path, but before the landing regions,
+the page-fault cancel, the launch by ring room and the out-of-order resend
+slots. It meets the clock before placement, and the kh_rel path that failed
+by 18.5 ps before now has +120.3 ps. The netlist check passed (166,064 flops,
+no latch, no constant-driven or self-held flop). Yosys and ABC took 3 hours
+38 minutes on a machine shared with layouts and simulations, at 3.2 GB peak.
+
+.. list-table:: Large build (``make synth``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 1,255,222
+   * - flops
+     - 166,064
+   * - area
+     - 283,599 um2
+   * - macros
+     - 461 (fakeregfile 128x64: 374, 64x64: 54, 32x46: 33)
+   * - setup WNS / TNS, slow corner
+     - +112.0 ps / 0, no failing endpoint (as mapped, before
+       ``repair_design``: -192.4 ps)
+   * - hold WNS, slow / fast corner, ideal clocks
+     - 47.8 / -2.0 ps
+   * - worst paths
+     - kh_tx_src into the CRC data term of kh_fmt's VC1 ring (+112.0 ps),
+       kh_rel's allocation index into stage 1 (+120.3 ps), kh_tx_db's ring
+       pointer RAM read into its write data (+123.7 ps)
+
+The largest units are kh_tx (377,617 cells, 52,637 flops), kh_rel (211,401,
+26,796) and kh_rx (158,337, 23,714). The final tree of this release was not
+synthesized.
+
 Small build after the fixes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -115,12 +115,12 @@ round trip. Every simulation starts from random flop and RAM values.
 | RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
 | Goodput, 64 KiB RDMA writes one way | at least 85% | 94.1% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
-| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.71 of clean (56.5% against 79.4%, 9,054 cycles against 6,449) | `test_recovery` |
-| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.86 of clean (73.4% against 85.1%, 29,280 cycles against 25,270) | `test_recovery_sustained` |
+| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.71 of clean (56.0% against 79.1%, 9,147 cycles against 6,474) | `test_recovery` |
+| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.86 of clean (73.4% against 85.1%, 29,289 cycles against 25,266) | `test_recovery_sustained` |
 
 Both recovery runs set `DRAIN` to 3,072, within the specification's software
 rule `D > 2 * (W + H + M)`, and pass the fabric model's check of every
-resend against the bound of the specification (67 and 159 resends, none
+resend against the bound of the specification (51 and 163 resends, none
 late). At the earlier `DRAIN` of 1,536, which broke the rule, the short run
 measured 0.81. The difference is the drain after the last packet's lost
 first copy (see the test plan, Recovery time by cause).
@@ -128,37 +128,37 @@ first copy (see the test plan, Recovery time by cause).
 | Check | Result |
 |---|---|
 | `make lint` | clean on both builds |
-| `make test` | 144 passed, 2 strict expected failures (`test_b_hold_reads_both_ways` and `test_ecc_double_copies`, listed below) |
+| `make test` | 152 passed, 1 failed, 3 strict expected failures (`test_b_hold_reads_both_ways`, `test_landing_credits_held`, `test_landing_ack_blackout`, listed below) |
 | `make elab` | clean on both builds |
-| `make coverage` | 99.5% of lines (5,546 of 5,572), 98.5% of branches (2,240 of 2,274), every bound cover point and all 153 test-level cover points hit |
+| `make coverage` | 99.5% of lines (5,656 of 5,682), 98.5% of branches (2,289 of 2,325), every bound cover point and every test-level cover point hit |
 | `make formal` | 16 of 16 proofs pass, each unbounded (depths and engines in the formal notes) |
-| `make mutants` | 28 of 30 killed and row 1 proved equivalent by eqy under `make formal`, no waiver. Row 25 timed out under load in the full run and was killed when run alone (6 min) |
+| `make mutants` | 29 of 30 killed and row 1 proved equivalent by eqy under `make formal`, no waiver |
 
-These are from the merged tree of this release, run target by target on 8
-cores shared with a synthesis and a layout (the full `make test` took 44
-minutes there). Two testbench faults that the first full run found (a kh_pkt
-bench lookup and the expected record fields of `test_ecc_double_copies`)
-were fixed after it. The kh_pkt tests then passed, and
-`test_ecc_double_copies` failed on the `LOG_OVERFLOW` count above. The
-coverage figures are from the first full run. A `.ci/run` on a clean clone
-was not run before this release was cut. `make model` was not run whole in this release. Its read
-protocol model (991,560 states) and three other variants passed alone after
-the NACK STALE change. `make flops` was not run again. The deadline backstop
-adds no per-VI flop.
+`.ci/run` ran on a clean clone of the merged tree with an empty HOME, on 8
+cores shared with a synthesis and a layout, and its test step took 39
+minutes. The one failure was `test_ecc_double_rel`, a testbench fault: it
+flipped a fixed word of kh_rel's free list, which with this release's
+timing was rewritten by a free before any read, so no error was counted. The
+bench now flips the word two past the list's read pointer, and the kh_rel
+ECC tests then passed when run alone. Because `.ci/run` stops at the first
+failing step, coverage comes from that run's counts reported by hand, and
+lint, elab and mutants (on the same RTL) and formal (on the final RTL) were
+run as separate targets. `make model` was not run in this release, and
+`make flops` was not run again.
 
 Synthesis (`make synth`, before placement, after `repair_design`, slow corner
 for setup, hold with ideal clocks):
 
-| Figure | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build, previous release |
+| Figure | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build |
 |---|---|---|---|
-| RTL | tree at the start of the release review | the same with the new RAM threshold | previous release, before its review fixes in kh_rel |
-| cells | 1,030,757 | 868,794 | 1,212,137 |
-| flops | 164,412 | 133,534 | 163,057 |
-| area | 167,842 um2 | 147,811 um2 | 270,270 um2 |
-| macros | 123 | 149 | 422 |
-| setup WNS / TNS | +233.6 ps / 0 | +188.4 ps / 0 | -18.5 ps / -18.5 ps (1 endpoint) |
+| RTL | tree at the start of the previous release's review | the same with the new RAM threshold | previous release's final tree |
+| cells | 1,030,757 | 868,794 | 1,255,222 |
+| flops | 164,412 | 133,534 | 166,064 |
+| area | 167,842 um2 | 147,811 um2 | 283,599 um2 |
+| macros | 123 | 149 | 461 |
+| setup WNS / TNS | +233.6 ps / 0 | +188.4 ps / 0 | +112.0 ps / 0 |
 | hold WNS, slow / fast corner | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
-| netlist check | passed | passed | one constant flop in kh_rel, cut in the RTL since |
+| netlist check | passed | passed | passed |
 
 The synthesis notes give flops per unit, the 20 largest flop groups and the
 paths. Arrays between 2,048 and 4,096 bits now sit on fakeregfile tiles
@@ -179,10 +179,14 @@ have not been through layout, the netlist simulations have not run on the
 final tree, and resends can still leave past the specification's bound while
 one VC is held without credits.
 
-- Timing at 400 MHz is shown only on trees before the final one. The small
-  build meets setup (+188.4 ps) on the tree at the start of the release
-  review. The large build last failed setup by 18.5 ps on one kh_rel path (allocation index to the stage-1 live bit), which the RTL now cuts by looking the entry flops up in stage 1. The large build and the final tree were not synthesized to completion in this release. Hold is negative at the fast corner before clock tree
-  synthesis (-2.0 ps, into a macro's write data).
+- Timing at 400 MHz is shown only on trees before the final one. Both
+  builds meet setup before placement: the small build (+188.4 ps) on the
+  tree at the start of the previous release's review, and the large build
+  (+112.0 ps, `make synth`) on the previous release's final tree, where the
+  kh_rel path that failed by 18.5 ps now has +120.3 ps. This release's
+  changes in kh_tx, kh_fmt and kh_rel were not synthesized. Hold is negative
+  at the fast corner before clock tree synthesis (-2.0 ps, into a macro's
+  write data).
 - `make pnr` has finished only for kh_axi_m, kh_err, kh_net, kh_mbx_wr,
   kh_mbx_ptr and kh_rx_vc1, each from a tree before this release's last
   changes (the synthesis notes say which). A layout of kh_host_if on the
