@@ -190,8 +190,10 @@ one VC is held without credits.
 - `make pnr` has finished only for kh_axi_m, kh_err, kh_net, kh_mbx_wr,
   kh_mbx_ptr and kh_rx_vc1, each from a tree before this release's last
   changes (the synthesis notes say which). A layout of kh_host_if on the
-  tree at the start of this release was still in detailed routing after
-  three hours on the shared machine when this release was cut.
+  tree at the start of this release reached detailed routing after three
+  hours on the shared machine (41,797 cells, no global routing overflow),
+  and its router process then ended without a report, at 6,624 violations
+  in its first repair pass.
   The layout set cannot go below 16 VIs, because kh_tx picks VIs and message
   slots in groups of 16. At that set the whole block is still about 850,000
   cells, so five units are laid out as their submodules.
