@@ -101,6 +101,7 @@ module kh_rel_decide
     logic fin;
     logic fin_now;
     logic nack_apply;
+    logic source_fault;
     logic older_check;
     kh_status_e nack_result;
     logic fenced;
@@ -151,6 +152,7 @@ module kh_rel_decide
     fin = 1'b0;
     fin_now = 1'b0;
     nack_apply = 1'b0;
+    source_fault = 1'b0;
     older_check = 1'b0;
     fenced = i_s2_entry && i_s2_fenced && (i_s2_match || i_s2_track_fail);
     fin_status = ST_OK;
@@ -286,9 +288,9 @@ module kh_rel_decide
           endcase
         end
 
-        EV_DEPART: begin
+        EV_DEPART, EV_CANCEL: begin
           if (i_s2_match && i_s2_dyn.state == ES_DRAIN && i_s2_dyn.status == ST_ECC &&
-              !i_s2_ev.expired && i_s2_depart_later) begin
+              i_s2_ev.kind == EV_DEPART && !i_s2_ev.expired && i_s2_depart_later) begin
             // A copy of an ECC failure that leaves after the failure moves the drain end
             d_dyn.last_depart = i_s2_ev.time_stamp;
             d_dyn.deadline = i_s2_drain_deadline;
@@ -296,19 +298,24 @@ module kh_rel_decide
             d_hold = 1'b1;
           end else if (i_s2_match && i_s2_dyn.state == ES_RESEND &&
                        i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-            if (i_s2_ev.expired) begin
-              // The copy never left, so this ends the resend as a cancel does
-              fin = 1'b1;
-              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
-                  i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
+            d_dyn.nack_held = 1'b0;
+            if (i_s2_ev.kind == EV_CANCEL || i_s2_ev.expired) begin
+              // An expired departure never left, so it ends the resend as a cancel does
               d_dyn.unsent = i_s2_dyn.unsent + 1'b1;
-              d_dyn.nack_held = 1'b0;
+              if (i_s2_ev.kind == EV_CANCEL && i_s2_ev.page_fault && i_s2_dyn.status != ST_ECC &&
+                  !i_s2_dyn.ack_seen) begin
+                source_fault = 1'b1;
+                nack_result  = ST_SRC_FAULT;
+              end else begin
+                fin = 1'b1;
+                fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
+                    i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
+              end
             end else begin
               d_dyn.resent = 1'b1;
               d_dyn.last_depart = i_s2_ev.time_stamp;
               d_dyn.answered = 1'b0;
               d_dyn.unsent = '0;
-              d_dyn.nack_held = 1'b0;
               d_dyn.older_valid = i_s2_older_valid;
               d_dyn.older_seen = i_s2_dyn.older_seen || i_s2_older_valid;
               d_dyn.older_depart = i_s2_older;
@@ -329,34 +336,6 @@ module kh_rel_decide
                 d_hold = 1'b1;
                 d_deadline = i_s2_wait_deadline;
               end
-            end
-          end
-        end
-
-        EV_CANCEL: begin
-          if (i_s2_match && i_s2_dyn.state == ES_RESEND && i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
-            d_dyn.unsent = i_s2_dyn.unsent + 1'b1;
-            d_dyn.nack_held = 1'b0;
-            if (i_s2_ev.page_fault && i_s2_dyn.status != ST_ECC && !i_s2_dyn.ack_seen) begin
-              // A source page fault counts as an attempt without a copy, backed off as after a
-              // NACK FAULT. The newest copy that left keeps its answered bit.
-              if (stopped || i_s2_last_try) begin
-                d_exhausted = !stopped;
-                fin = 1'b1;
-                fin_status = ST_SRC_FAULT;
-              end else begin
-                d_dyn.state = ES_BACKOFF;
-                d_dyn.deadline = i_s2_backoff_deadline;
-                d_dyn.nacks = (i_s2_dyn.nacks == 4'hf) ? 4'hf : i_s2_dyn.nacks + 4'd1;
-                d_dyn.status = ST_SRC_FAULT;
-                d_dyn_we = 1'b1;
-                d_hold = 1'b1;
-                d_deadline = i_s2_backoff_deadline;
-              end
-            end else begin
-              fin = 1'b1;
-              fin_status = (i_s2_dyn.status == ST_ECC) ? ST_ECC :
-                  i_s2_dyn.ack_seen ? ST_OK : ST_TIMEOUT;
             end
           end
         end
@@ -387,9 +366,11 @@ module kh_rel_decide
       endcase
     end
 
-    // NACK OF THE LATEST COPY
-    if (nack_apply) begin
-      d_dyn.answered = 1'b1;
+    // NACK OF THE LATEST COPY OR SOURCE FAULT
+    // A source page fault counts as an attempt without a copy and backs off as a NACK FAULT
+    // does. The newest copy that left keeps its answered bit.
+    if (nack_apply || source_fault) begin
+      d_dyn.answered = d_dyn.answered || nack_apply;
       if (nack_result == ST_OK) begin
         fin = 1'b1;
       end else if (nack_result == ST_PROT) begin
