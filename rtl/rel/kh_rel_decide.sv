@@ -300,7 +300,7 @@ module kh_rel_decide
                        i_s2_ev.tag.attempt == i_s2_dyn.attempt) begin
             d_dyn.nack_held = 1'b0;
             if (i_s2_ev.kind == EV_CANCEL || i_s2_ev.expired) begin
-              // An expired departure never left, so it ends the resend as a cancel does
+              // An expired departure never left and ends the resend as a cancel does
               d_dyn.unsent = i_s2_dyn.unsent + 1'b1;
               if (i_s2_ev.kind == EV_CANCEL && i_s2_ev.page_fault && i_s2_dyn.status != ST_ECC &&
                   !i_s2_dyn.ack_seen) begin
