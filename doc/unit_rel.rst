@@ -158,14 +158,16 @@ Rules applied by the pipeline:
 - An ACK in RESEND is remembered. The packet finishes when the copy leaves or
   is cancelled. A cancel without an ACK fails the packet with TIMEOUT.
 - A cancel from ``kh_tx`` with ``page_fault`` set means that the resend's
-  source read page-faulted and its copy never left. Without an ACK seen, the
-  attempt counts as used and the entry goes to BACKOFF with the deadline and
-  NACK count of a NACK FAULT and status ``SRC_FAULT``. When attempt + 1
-  reaches ``RETRY_LIMIT``, or the message has stopped, the packet fails with
-  ``SRC_FAULT`` at once (``RETRY_EXHAUSTED`` at the limit), and the drain rule
-  applies as after a plain cancel. After an ACK seen it finishes with OK, and
-  a fenced entry finishes as for any cancel. The packetizer sends
-  ``page_fault`` clear, but the bit is taken from both ports.
+  source read page-faulted and its copy never left. Without an ACK seen, it
+  is decided in the same step as a NACK FAULT of the latest attempt, with
+  status ``SRC_FAULT``, and only ``answered`` is left alone. The attempt
+  counts as used and the entry goes to BACKOFF with the deadline and NACK
+  count of a NACK FAULT. When attempt + 1 reaches ``RETRY_LIMIT``, or the
+  message has stopped, the packet fails with ``SRC_FAULT`` at once
+  (``RETRY_EXHAUSTED`` at the limit), and the drain rule applies as after a
+  plain cancel. After an ACK seen it finishes with OK, and a fenced entry
+  finishes as for any cancel. The packetizer sends ``page_fault`` clear, but
+  the bit is taken from both ports.
 - A cancel issues only once no answer of its entry waits in the answer queue
   (see Answer queue and VC1 hold), so an ACK that reached the tracker first
   is always seen before it.
