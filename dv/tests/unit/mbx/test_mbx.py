@@ -59,3 +59,15 @@ def test_mbx_poison():
         parameters={"NUM_VI": 32, "NUM_DEDUP": 512},
         seed=11,
     )
+
+
+def test_mbx_corner():
+    run(
+        toplevel="kh_mbx",
+        sources=SOURCES,
+        module="tb_mbx_corner",
+        test_dir=HERE,
+        build_name="mbx2/mbx_small",
+        parameters={"NUM_VI": 32, "NUM_DEDUP": 512},
+        seed=11,
+    )
