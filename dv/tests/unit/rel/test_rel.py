@@ -65,3 +65,7 @@ def test_rel_ecc():
 
 def test_rel_race():
     run_module("tb_rel_race")
+
+
+def test_rel_corner():
+    run_module("tb_rel_corner")
