@@ -25,3 +25,16 @@ def test_pkt(num_vi, monkeypatch):
         parameters={"NUM_VI": num_vi},
         seed=2121,
     )
+
+
+def test_pkt_corner(monkeypatch):
+    monkeypatch.setenv("KH_NUM_VI", "32")
+    run(
+        toplevel="kh_pkt",
+        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("pkt.f"),
+        module="pkt_corner",
+        test_dir=HERE,
+        build_name="pktnet/pkt_32",
+        parameters={"NUM_VI": 32},
+        seed=2121,
+    )
