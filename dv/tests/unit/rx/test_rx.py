@@ -38,6 +38,7 @@ BUILDS = {"small": {"NUM_VI": 32, "NUM_RCHUNK": 16}, "large": {"NUM_VI": 256, "N
         ("small", "rx_read_cases", None),
         pytest.param("small", "rx_ctx_cases", None, marks=pytest.mark.injects_ecc("context_ecc", "read_table_ecc")),
         ("small", "rx_answer_cases", None),
+        ("small", "rx_corner", None),
         ("large", "rx_cases", "line_rate"),
         ("large", "rx_read_cases", "read_placement"),
     ],
