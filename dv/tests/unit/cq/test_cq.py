@@ -44,3 +44,17 @@ def test_cq(build, num_vi, testcase):
         testcase=testcase,
         plusargs=[f"+num_vi={num_vi}"],
     )
+
+
+@pytest.mark.injects_ecc
+def test_cq_corner():
+    run(
+        toplevel="kh_cq",
+        sources=SOURCES,
+        module="tb_cq_corner",
+        test_dir=HERE,
+        build_name="cq/small",
+        parameters={"NUM_VI": 32},
+        seed=23,
+        plusargs=["+num_vi=32"],
+    )
