@@ -2,7 +2,7 @@
 
 import cocotb
 
-from tb_cq import drain, enable, fill, flip, setup
+from tb_cq import drain, enable, fill, flip, one_shot, setup
 
 CODE_CTX, CODE_HEAD = 0x30, 0x31
 
@@ -64,3 +64,44 @@ async def ecc_register_meets_record(dut):
     for vi in (first, second):
         assert not model.rings[vi].enable
     await drain(bench, [first, second])
+
+
+@cocotb.test()
+async def ecc_scan_meets_error(dut):
+    """Two VIs go bad in one cycle, so one waits for the scan. A third VI's double-bit error found
+    in the cycle the scan reaches it is named first, and the waiting VI is named once after."""
+    bench = await setup(dut)
+    model = bench.model
+    first, second, third = 20, 26, 8
+    for vi in (first, second, third):
+        await enable(bench, vi, 3)
+        await fill(bench, vi, 3, 1)
+
+    def both():
+        flip(dut, "u_index_ram", first, [2, 7])()
+        flip(dut, "u_rsv_ram", second, [1, 4])()
+
+    bench.inject = both
+    record = bench.new_record(first)
+    bench.rec_current = record
+    bench.rsv_source = one_shot(second)
+    await bench.step()
+    when = bench.cycle
+    model.ecc_disable(first, when, record)
+    model.ecc_disable(second, when)
+
+    # The third error is read two cycles after its request, as the scan reaches the waiting VI
+    await bench.wait_for(lambda: int(dut.u_ctx.scan_r.value) == second - 2, bench.num_vi + 4, "scan position")
+    bench.inject = flip(dut, "u_head_ram", third, [2, 6])
+    bench.rb_queue.append(("read_bad", third))
+    await bench.step()
+    met = bench.cycle
+    await bench.run(2 * bench.num_vi + 8)
+
+    named = [r for r in bench.ecc_reports if r[0] == met + 2]
+    assert named and named[0][2:] == (1, CODE_HEAD, third, 1), named
+    later = [(r[2], r[4]) for r in bench.ecc_reports if r[0] > when + 2 and r[5] and r[4] != third]
+    assert later == [(0, second)], later
+    for vi in (first, second, third):
+        assert not model.rings[vi].enable
+    await drain(bench, [first, second, third])
