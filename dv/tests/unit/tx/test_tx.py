@@ -45,3 +45,7 @@ def test_tx_room():
 
 def test_tx_room_resend_order():
     run_small("tx_order_cases", seed=37)
+
+
+def test_tx_corner():
+    run_small("tx_corner", seed=41)
