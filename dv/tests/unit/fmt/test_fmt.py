@@ -3,9 +3,12 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from env.sim import RTL, filelist, run  # noqa: E402
+from fmt_known import KnownFailure, run_known  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 FMT = ["kh_fmt_tx_ring", "kh_fmt_tx_ans", "kh_fmt_tx", "kh_fmt_rx_vc", "kh_fmt_rx", "kh_fmt"]
@@ -27,3 +30,21 @@ def test_fmt_small():
         seed=2024,
     )
 
+
+
+@pytest.mark.xfail(
+    raises=KnownFailure,
+    strict=True,
+    reason="the three-bit backlog per RX counter loses counts once both VCs end eight more packets on one counter than it drains",
+)
+def test_fmt_corner():
+    run_known(
+        "counter 6: 23 != 32",
+        toplevel="tb_fmt",
+        sources=sources(),
+        module="fmt_corner",
+        test_dir=HERE,
+        build_name="fmt/small",
+        parameters={"NUM_VI": 32, "NUM_PATH": 4},
+        seed=2024,
+    )
