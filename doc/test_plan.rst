@@ -1399,9 +1399,131 @@ cannot outlive the code. Code that is only untested is never waived.
      - evaluated only at elaboration, for the CRC matrices
    * - ``kh_host_regs``: ``slot_mask``
      - evaluated only at elaboration, for ``SLOT_MASK``
+   * - ``kh_first_set``: the arm for a leaf at or past ``N``
+     - every instance has ``N`` a power of two in every build (``NUM_MSG``,
+       ``NUM_SERVED``, ``RESEND_SLOTS``)
+   * - ``kh_rel_decide``: the backoff count ``nacks`` held at 15
+     - there is one backoff per attempt below ``RETRY_LIMIT``, which is at
+       most 15, so the count never passes 14
+   * - ``kh_mbx_ctx``: a teardown or ECC disable of the VI in the read cycle
+       of its context write
+     - a context write reaches only a VI that is disabled and not being torn
+       down (access rule 6), and a teardown or disable names an enabled VI
 
 Code under ``ifdef SYNTHESIS`` is not seen by the testbench builds and needs
 no waiver.
+
+Unit cases for coverage holes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A coverage run left 26 lines and 34 branches unhit with no test and no
+waiver. We added the unit cases below for those that a stimulus allowed by
+the interface specification reaches, with expected values from the
+specification or the unit's reference model, and waived three above. Each
+case was run alone in a ``KH_COVERAGE=1`` unit build, and its lines and
+branches were hit there. The whole ``make coverage`` has not been run with
+them, so the figures below predate them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Test
+     - Drives
+     - Checks
+     - Reaches
+   * - ``test_mbx_corner``: ``quiet_zero_lifetime``
+     - ``LIFETIME`` written as 0 after reset, one message before the write
+       and one after
+     - the first dropped as quiet (``MBX_QUIET_DROP``), the second written
+       and ACKed once the dedup clear is done
+     - ``kh_mbx_quiet``, zero lifetime
+   * - ``test_rel_corner``: ``short_timer_horizon``
+     - ``TIMEOUT`` 96 and ``BACKOFF_BASE`` 64 with one packet tracked, which
+       is below the software minimum of ``2 * NUM_TRACK``. A lost copy, a
+       NACK FAULT, then a lost last copy at ``RETRY_LIMIT`` 3
+     - every resend between its deadline and 64 cycles after it, and the
+       channel ends ``TIMEOUT`` within ``DRAIN + 128`` of the last copy
+     - ``kh_rel``, wheel horizon under four slots
+   * - ``test_rel_corner``: ``track_ecc_resend_unsent``
+     - two bad bits in the static tracking word of two entries whose resend
+       has not left, found by a late ACK. One resend is cancelled and the
+       other's copy is dropped as expired
+     - one ``0x10`` report per entry, both channels end ``ECC``
+     - ``kh_rel_decide``, ``ECC`` kept at a cancel and at an expired copy
+   * - ``test_pkt_corner``: ``teardown_with_backlog``
+     - launches of two VIs waiting in the backlog for tags, then a teardown
+       of the second VI
+     - busy while the entries of its time wait, nothing sent for the VI, its
+       channels still ``ONGOING``, the other VI's launches sent
+     - ``kh_pkt_engine``, teardown backlog count
+   * - ``test_rx``: ``rx_corner`` ``read_teardown_ecc``
+     - a teardown with ``ecc`` set while two chunks of the VI have writes
+       outstanding
+     - both chunks end ``ECC``, a later READ_RESP gets NACK PROT, the other
+       VI's chunk ends OK
+     - ``kh_rx_rtab``, ECC close of an open chunk
+   * - ``test_rx``: ``rx_corner`` ``teardown_meets_closing``
+     - a teardown of a VI whose finished chunk waits behind another VI's done
+       record
+     - busy until the VI's record is taken, both chunks OK
+     - ``kh_rx_rtab``, fence of a closing chunk
+   * - ``test_cq_corner``: ``ecc_context_merge``
+     - a partial context write onto a context word with two bad bits, then
+       ``ENABLE``
+     - one uncorrectable report with ``0x30`` and the VI, then records of the
+       VI written as usual
+     - ``kh_cq_ctx``, context report of the register path
+   * - ``test_cq_corner``: ``ecc_register_meets_record``
+     - a ``CQ_HEAD`` read and a record intake of two VIs that find two bad
+       bits in one cycle
+     - the register path named with two errors, the record's VI disabled and
+       named once by the scan
+     - ``kh_cq_ctx``, record error not named
+   * - ``test_cq_corner``: ``ecc_scan_meets_error``
+     - a third VI's error in the cycle the scan reaches a VI that waits for it
+     - the third VI named first, the waiting VI named once after
+     - ``kh_cq_ctx``, scan held by an error
+   * - ``test_tx_corner``: ``teardown_before_done``
+     - the message done from ``kh_rel`` two cycles after the teardown pulse
+       of its VI
+     - no CQ record of the VI, the teardown ends, a later message of another
+       VI completes
+     - ``kh_tx_sched``, done of a torn-down entry
+   * - ``test_tx_corner``: ``teardown_with_cancels``
+     - resends of a stopped message, which become cancels, and a teardown
+       while cancels wait for ``kh_rel``
+     - one cancel per resend, no copy, the teardown ends
+     - ``kh_tx_out``, cancel count at teardown
+   * - ``test_tx_corner``: ``resend_faults_back_to_back``
+     - 24 one-line WRITE resends whose source page faults, with the payload
+       port ready 5% of cycles under a message of another VI
+     - one page-fault cancel per resend with its tag, no copy, the other
+       message whole
+     - ``kh_tx_src``, page-fault resend held by the reader
+   * - ``test_fmt_corner``: ``rx_both_vcs_bad_crc_burst``
+     - 16 one-flit packets with a bad CRC on each VC at full rate
+     - ``RX_CRC_ERR`` counts 32. It counts 23, so the case is a strict
+       expected failure
+     - ``kh_fmt_rx``, counter backlog full
+
+These holes are left:
+
+- Verilator 5.052 never counts a ``return`` taken inside an ``if`` or
+  ``case`` arm of a function, while it counts the function's last line on
+  every call. The lines and branches of ``fault_code`` (``kh_axi_m``),
+  ``opcode_on_vc``, ``len_in_range`` and ``expected_flits``
+  (``kh_fmt_rx_vc``), ``forward`` (``kh_mbx_ptr``), ``nack_status``
+  (``kh_rel_decide``), ``committed`` (``kh_rx_ctx``) and ``source_lines``
+  (``kh_tx_src``) therefore read as unhit although the tests reach them.
+  In a trial build with the three ``kh_fmt_rx_vc`` functions written with a
+  result variable, the existing ``kh_fmt`` tests hit every arm. They are not
+  waived, because they are reachable.
+- The saturation of the per-cycle ECC counts at 7 in ``kh_mbx_ecc`` and
+  ``kh_rel``, which needs eight corrected or uncorrectable reads in one
+  cycle.
+- The stall of the ``kh_rel_rescue`` scan on a second cut-off entry while
+  the first rescue waits for the issue stage.
 
 Figures
 ~~~~~~~
