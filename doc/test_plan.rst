@@ -1422,7 +1422,10 @@ the interface specification reaches, with expected values from the
 specification or the unit's reference model, and waived three above. Each
 case was run alone in a ``KH_COVERAGE=1`` unit build, and its lines and
 branches were hit there. The whole ``make coverage`` has not been run with
-them, so the figures below predate them.
+them, so the figures below predate them. Merged by hand with the counts of
+the last full run, whose RTL is the same, they leave 16 lines and 18 branches
+unhit (5,660 of 5,676 lines and 2,300 of 2,318 branches), all in the holes
+listed after the table.
 
 .. list-table::
    :header-rows: 1

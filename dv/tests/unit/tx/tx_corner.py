@@ -1,4 +1,4 @@
-"""kh_tx teardown cases around the message done from kh_rel."""
+"""kh_tx cases of a teardown meeting a late done or waiting cancels, and of page-fault resends behind a busy reader."""
 
 import cocotb
 
@@ -15,8 +15,8 @@ DONE_DELAY = 3  # two cycles after the pulse, which is driven in the next cycle
 @cocotb.test()
 async def teardown_before_done(dut):
     """A message has sent every packet and its final count when its VI is torn down, and kh_rel's
-    done comes two cycles after the pulse. No CQ record of the VI is written, the teardown ends, and a
-    message of another VI posted behind it completes normally."""
+    done comes two cycles after the pulse. No CQ record of the VI is written, the teardown ends,
+    and a message of another VI posted behind it completes normally."""
     bench = await setup(dut, seed=61)
     bench.auto_done = False
     victim = Ring(bench, 2)
@@ -26,7 +26,7 @@ async def teardown_before_done(dut):
     await bench.wait(lambda: bench.finals and sum(p.done for p in bench.packets) == pieces, 20000,
                      "final count")
 
-    # The done is driven from the second cycle after the pulse, before the entry is freed
+    # Done before the entry is freed
     final = bench.finals[0]
     bench.td_pending = 2
     bench.done_queue.append((bench.cycle + DONE_DELAY, m.MSG_DONE.pack(slot=final["slot"], gen=final["gen"], status=0)))
