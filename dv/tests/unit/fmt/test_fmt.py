@@ -8,7 +8,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from env.sim import RTL, filelist, run  # noqa: E402
-from fmt_known import KnownFailure, run_known  # noqa: E402
+from env.known import KnownFailure, run_known  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 FMT = ["kh_fmt_tx_ring", "kh_fmt_tx_ans", "kh_fmt_tx", "kh_fmt_rx_vc", "kh_fmt_rx", "kh_fmt"]

@@ -7,6 +7,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
+from env.known import KnownFailure, run_known  # noqa: E402
 from env.sim import RTL, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
@@ -70,4 +71,25 @@ def test_mbx_corner():
         build_name="mbx2/mbx_small",
         parameters={"NUM_VI": 32, "NUM_DEDUP": 512},
         seed=11,
+        testcase="quiet_zero_lifetime",
+    )
+
+
+@pytest.mark.xfail(
+    raises=KnownFailure,
+    strict=True,
+    reason="the per-cycle corrected count of kh_mbx saturates at 7, so nine corrected reads in one cycle count 7",
+)
+@pytest.mark.injects_ecc("ecc_corrected_pileup")
+def test_mbx_ecc_pileup():
+    run_known(
+        "7 counted for 9 corrected reads",
+        toplevel="kh_mbx",
+        sources=SOURCES,
+        module="tb_mbx_corner",
+        test_dir=HERE,
+        build_name="mbx2/mbx_small",
+        parameters={"NUM_VI": 32, "NUM_DEDUP": 512},
+        seed=11,
+        testcase="ecc_corrected_pileup",
     )
