@@ -1423,8 +1423,8 @@ specification or the unit's reference model, and waived three above. Each
 case was run alone in a ``KH_COVERAGE=1`` unit build, and its lines and
 branches were hit there. The whole ``make coverage`` has not been run with
 them, so the figures below predate them. Merged by hand with the counts of
-the last full run, whose RTL is the same, they leave 16 lines and 18 branches
-unhit (5,660 of 5,676 lines and 2,300 of 2,318 branches), all in the holes
+the last full run, whose RTL is the same, they leave 16 lines and 17 branches
+unhit (5,660 of 5,676 lines and 2,301 of 2,318 branches), all in the holes
 listed after the table.
 
 .. list-table::
@@ -1441,6 +1441,13 @@ listed after the table.
      - the first dropped as quiet (``MBX_QUIET_DROP``), the second written
        and ACKed once the dedup clear is done
      - ``kh_mbx_quiet``, zero lifetime
+   * - ``test_mbx_ecc_pileup``: ``ecc_corrected_pileup``
+     - one bad bit in every context and pointer word of a VI and in the four
+       ways of a message's set, and a register read of the VI's pointers
+       reported in the cycle of the message's decision
+     - nine corrected reads counted. It counts 7, so the case is a strict
+       expected failure
+     - ``kh_mbx_ecc``, count saturation
    * - ``test_rel_corner``: ``short_timer_horizon``
      - ``TIMEOUT`` 96 and ``BACKOFF_BASE`` 64 with one packet tracked, which
        is below the software minimum of ``2 * NUM_TRACK``. A lost copy, a
@@ -1522,9 +1529,10 @@ These holes are left:
   In a trial build with the three ``kh_fmt_rx_vc`` functions written with a
   result variable, the existing ``kh_fmt`` tests hit every arm. They are not
   waived, because they are reachable.
-- The saturation of the per-cycle ECC counts at 7 in ``kh_mbx_ecc`` and
-  ``kh_rel``, which needs eight corrected or uncorrectable reads in one
-  cycle.
+- The saturation of the per-cycle ECC counts at 7 in ``kh_rel``, which
+  needs eight corrected or uncorrectable reads in one cycle across the
+  tracking pipeline, the free list and the timer wheel. It is expected to
+  lose counts as ``kh_mbx_ecc`` does.
 - The stall of the ``kh_rel_rescue`` scan on a second cut-off entry while
   the first rescue waits for the issue stage.
 
