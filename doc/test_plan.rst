@@ -1423,8 +1423,8 @@ specification or the unit's reference model, and waived three above. Each
 case was run alone in a ``KH_COVERAGE=1`` unit build, and its lines and
 branches were hit there. The whole ``make coverage`` has not been run with
 them, so the figures below predate them. Merged by hand with the counts of
-the last full run, whose RTL is the same, they leave 16 lines and 17 branches
-unhit (5,660 of 5,676 lines and 2,301 of 2,318 branches), all in the holes
+the last full run, whose RTL is the same, they leave 16 lines and 16 branches
+unhit (5,660 of 5,676 lines and 2,302 of 2,318 branches), all in the holes
 listed after the table.
 
 .. list-table::
@@ -1461,6 +1461,13 @@ listed after the table.
        other's copy is dropped as expired
      - one ``0x10`` report per entry, both channels end ``ECC``
      - ``kh_rel_decide``, ``ECC`` kept at a cancel and at an expired copy
+   * - ``test_rel_corner``: ``next_ecc_rescue_blocked``
+     - two bad bits in the next pointer at the head of a timer list of eight
+       entries, and answers with a stale generation for the seven cut off
+       on every cycle of the rescue scan
+     - one ``0x13`` report, each packet resent once within its deadline plus
+       ``4096 + 4 * NUM_TRACK`` and the resend bound, then ACKed
+     - ``kh_rel_rescue``, scan held behind a waiting rescue
    * - ``test_pkt_corner``: ``teardown_with_backlog``
      - launches of two VIs waiting in the backlog for tags, then a teardown
        of the second VI
@@ -1533,8 +1540,6 @@ These holes are left:
   needs eight corrected or uncorrectable reads in one cycle across the
   tracking pipeline, the free list and the timer wheel. It is expected to
   lose counts as ``kh_mbx_ecc`` does.
-- The stall of the ``kh_rel_rescue`` scan on a second cut-off entry while
-  the first rescue waits for the issue stage.
 
 Figures
 ~~~~~~~

@@ -1,8 +1,11 @@
-"""kh_rel corner cases of the register settings."""
+"""kh_rel corner cases: a short timer horizon, a lost tracking word before a resend leaves, and a rescue held up."""
+
+import itertools
 
 import cocotb
 
-from rel_model import ECC_RAM_REL_TRACK, NACK_FAULT, ST_ECC, ST_TIMEOUT, TAG, unpack
+from rel_model import ECC_RAM_REL_NEXT, ECC_RAM_REL_TRACK, NACK_FAULT, ST_ECC, ST_TIMEOUT, TAG, unpack
+from tb_rel import FMT_DELAY, NUM_TRACK, RESEND_BOUND
 from tb_rel_cases import directed_env, done_between, lose_first_copy, send_copy, wait_departed
 from tb_rel_ecc import EccEnv, finish, flip_store, launch_pkts, uncorrected_reports
 
@@ -68,4 +71,41 @@ async def track_ecc_resend_unsent(dut):
     bad = sorted(uncorrected_reports(env))
     assert bad == sorted([(ECC_RAM_REL_TRACK, index, 0) for index, _ in entries]), f"ECC reports {env.reports}"
     assert sorted(code for _, code, _ in env.chan_done) == [ST_ECC, ST_ECC], env.chan_done
+    await finish(env)
+
+
+@cocotb.test()
+async def next_ecc_rescue_blocked(dut):
+    """Two bad bits in the next pointer of the first entry of a timer list of eight launched
+    together, so the seven behind it are cut off. From just before the rescue scan, answers with a stale
+    generation for those seven entries arrive on every cycle, so a held rescue waits behind an
+    answer of its own entry while the scan finds the next. Each packet is still resent once, no
+    later than its deadline plus one turn, 4 * NUM_TRACK scan cycles and RESEND_BOUND, then
+    ACKed."""
+    bound = 4096 + 4 * NUM_TRACK + RESEND_BOUND
+    env = EccEnv(dut, seed=59, slack=bound)
+    await env.start()
+    pkts = await launch_pkts(env, 1, [0, 1, 2, 3], mbx=0)
+    pkts += await launch_pkts(env, 2, [0, 1, 2, 3], mbx=0)
+    # Each list takes new entries at its head, so the last one launched is first
+    target = pkts[-1][0]
+    word = dut.u_wheel.g_next[0].u_next.u_ram.g_behav.mem_r[target]
+    word.value = int(word.value) ^ 0b100010
+    rescue = dut.u_rescue
+    cut = itertools.cycle(pkts[:-1])
+
+    acked = set()
+    while len(acked) < len(pkts):
+        if int(rescue.scan_r.value) or int(rescue.turns_r.value) == 1:
+            index, gen = next(cut)
+            env.answer(FMT_DELAY, index, (gen + 1) & 0xFFFF, 0)
+        for index, gen, attempt in env.departed:
+            if attempt == 1 and (index, gen) not in acked:
+                acked.add((index, gen))
+                env.answer(4, index, gen, 1)
+        await env.step()
+        assert env.cycle < 12_000, f"resends missing, ECC reports {env.reports}"
+    await env.run(100)
+    assert uncorrected_reports(env) == [(ECC_RAM_REL_NEXT, target, 0)], f"ECC reports {env.reports}"
+    assert env.model.max_late > 2048, "no entry was cut off, so nothing was rescued"
     await finish(env)
