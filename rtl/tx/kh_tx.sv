@@ -183,9 +183,9 @@ module kh_tx
   logic                       plan_valid;
   logic                       plan_ready;
   kh_tx_plan_t                plan;
-  logic                       resend_plan_valid;
-  logic                       resend_plan_ready;
-  kh_tx_plan_t                resend_plan;
+  logic         [ NUM_VC-1:0] resend_plan_valid;
+  logic         [ NUM_VC-1:0] resend_plan_ready;
+  kh_tx_plan_t  [ NUM_VC-1:0] resend_plan;
   logic         [NUM_ENT-1:0] stop;
   logic                       event_valid;
   kh_tx_event_t               event_rec;

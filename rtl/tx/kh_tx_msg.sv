@@ -59,9 +59,9 @@ module kh_tx_msg
     output logic                       o_plan_valid,
     input  logic                       i_plan_ready,
     output kh_tx_plan_t                o_plan,
-    output logic                       o_resend_plan_valid,
-    input  logic                       i_resend_plan_ready,
-    output kh_tx_plan_t                o_resend_plan,
+    output logic         [ NUM_VC-1:0] o_resend_plan_valid,
+    input  logic         [ NUM_VC-1:0] i_resend_plan_ready,
+    output kh_tx_plan_t  [ NUM_VC-1:0] o_resend_plan,
     output logic         [NUM_ENT-1:0] o_stop,
     input  logic                       i_event_valid,
     input  kh_tx_event_t               i_event,
@@ -310,28 +310,28 @@ module kh_tx_msg
   end
 
   // DEADLINES
-  logic                     sched_done_valid;
-  logic                     sched_done_ready;
-  kh_msg_done_t             sched_done;
-  logic                     dead_corrected;
-  logic                     dead_bad;
-  logic         [ENT_W-1:0] dead_bad_ent;
+  logic                      sched_done_valid;
+  logic                      sched_done_ready;
+  kh_msg_done_t              sched_done;
+  logic                      dead_corrected;
+  logic                      dead_bad;
+  logic         [ ENT_W-1:0] dead_bad_ent;
 
   // SCHEDULER
-  logic                     s0_valid;
-  kh_tx_item_t              s0_item;
-  logic                     credit_ok;
-  logic                     resend_credit_ok;
-  logic                     free_en;
-  logic         [ENT_W-1:0] free_ent;
-  logic         [ENT_W-1:0] work_ent;
-  logic                     work_take;
-  logic         [NUM_W-1:0] work_number;
-  logic         [ENT_W-1:0] house_ent;
-  logic                     final_load;
-  logic         [NUM_W-1:0] house_launched;
-  logic         [ENT_W-1:0] resend_ent;
-  logic                     resend_take;
+  logic                      s0_valid;
+  kh_tx_item_t               s0_item;
+  logic                      credit_ok;
+  logic         [NUM_VC-1:0] resend_credit_ok;
+  logic                      free_en;
+  logic         [ ENT_W-1:0] free_ent;
+  logic         [ ENT_W-1:0] work_ent;
+  logic                      work_take;
+  logic         [ NUM_W-1:0] work_number;
+  logic         [ ENT_W-1:0] house_ent;
+  logic                      final_load;
+  logic         [ NUM_W-1:0] house_launched;
+  logic         [ ENT_W-1:0] resend_ent;
+  logic                      resend_take;
 
   kh_tx_sched #(
       .NUM_MSG   (NUM_MSG),

@@ -5,11 +5,12 @@ package kh_tx_pkg;
   localparam int unsigned PKT_SHIFT = 10;  // 1 KiB packets at the destination
   localparam int unsigned CHUNK_SHIFT = 16;  // 64 KiB read chunks at the local VA
   localparam int unsigned NUM_W = 24;  // packet or chunk number
-  localparam int unsigned LB_DEPTH = 512;  // landing buffer beats
-  localparam int unsigned LB_W = 9;
-  localparam int unsigned RESEND_SLOTS = 16;  // resends between read issue and the last line read
+  localparam int unsigned VC_RESEND_SLOTS = 14;  // resends of one VC from read issue to last line read
+  localparam int unsigned RESEND_SLOTS = NUM_VC * VC_RESEND_SLOTS;
+  localparam int unsigned LB_NEW_LINES = 240;  // ring of new packets below the resend slots
   localparam int unsigned LB_RESEND_LINES = RESEND_SLOTS * MAX_PKT_FLITS;  // one packet a slot
-  localparam int unsigned LB_NEW_LINES = LB_DEPTH - LB_RESEND_LINES;  // lines below the resends
+  localparam int unsigned LB_DEPTH = LB_NEW_LINES + LB_RESEND_LINES;  // landing buffer beats
+  localparam int unsigned LB_W = $clog2(LB_DEPTH);
 
   // Entry kinds
   typedef enum logic [1:0] {
@@ -119,6 +120,11 @@ package kh_tx_pkg;
     logic [RTAG_GEN_W-1:0]   chunk_gen;
     logic [NUM_W-1:0]        number;
   } kh_tx_event_t;
+
+  // Resend lane of a resend or cancel. A READ_RESP resend goes on VC1, the others on VC0.
+  function automatic logic resend_vc(kh_owner_t owner);
+    return owner.kind == OWN_SERVED;
+  endfunction
 
   // Landing line at an offset from a packet's base. New packets wrap inside their ring, and a
   // resend slot never reaches the end of the buffer.

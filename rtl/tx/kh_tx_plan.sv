@@ -11,21 +11,21 @@ module kh_tx_plan
     input logic i_rst_n,
     input logic [NUM_VI-1:0] i_enable,
 
-    input  logic         i_item_valid,
-    input  kh_tx_item_t  i_item,
-    input  kh_tx_entry_t i_entry,             // table word of the item, one cycle after it
-    input  logic         i_entry_bad,         // uncorrectable, with i_entry
-    output logic         o_err_drop,
-    output logic         o_credit_ok,
-    output logic         o_resend_credit_ok,
-    output logic         o_busy,
+    input logic i_item_valid,
+    input kh_tx_item_t i_item,
+    input kh_tx_entry_t i_entry,  // table word of the item, one cycle after it
+    input logic i_entry_bad,  // uncorrectable, with i_entry
+    output logic o_err_drop,
+    output logic o_credit_ok,
+    output logic [NUM_VC-1:0] o_resend_credit_ok,
+    output logic o_busy,
 
-    output logic        o_plan_valid,
-    input  logic        i_plan_ready,
-    output kh_tx_plan_t o_plan,
-    output logic        o_resend_plan_valid,
-    input  logic        i_resend_plan_ready,
-    output kh_tx_plan_t o_resend_plan,
+    output logic                     o_plan_valid,
+    input  logic                     i_plan_ready,
+    output kh_tx_plan_t              o_plan,
+    output logic        [NUM_VC-1:0] o_resend_plan_valid,
+    input  logic        [NUM_VC-1:0] i_resend_plan_ready,
+    output kh_tx_plan_t [NUM_VC-1:0] o_resend_plan,
 
     output logic       o_rec_valid,
     input  logic       i_rec_ready,
@@ -50,15 +50,15 @@ module kh_tx_plan
 
   // CREDITS
   // Credits cover every item already in the three stages.
-  logic                              s1_valid_r;
-  logic                              s2_valid_r;
-  logic                              s3_valid_r;
-  logic [                       4:0] stages_busy;
-  logic [  $clog2(PLAN_DEPTH+1)-1:0] plan_count;
-  logic [   $clog2(REC_DEPTH+1)-1:0] rec_count;
-  logic [$clog2(RESEND_DEPTH+1)-1:0] resend_count;
-  logic [                       2:0] resends_busy;
-  logic                              rec_fifo_valid;
+  logic                                                        s1_valid_r;
+  logic                                                        s2_valid_r;
+  logic                                                        s3_valid_r;
+  logic [                     4:0]                             stages_busy;
+  logic [$clog2(PLAN_DEPTH+1)-1:0]                             plan_count;
+  logic [ $clog2(REC_DEPTH+1)-1:0]                             rec_count;
+  logic [              NUM_VC-1:0][$clog2(RESEND_DEPTH+1)-1:0] resend_count;
+  logic [              NUM_VC-1:0][                       2:0] resends_busy;
+  logic                                                        rec_fifo_valid;
 
   assign stages_busy = 5'(s1_valid_r) + 5'(s2_valid_r) + 5'(s3_valid_r);
   // Held low in reset, so no done or resend is taken then
@@ -91,15 +91,16 @@ module kh_tx_plan
 
   assign s1_read = s1_r.ekind == EK_READ;
 
-  // Resend credits count only the resends in the stages
-  assign resends_busy = 3'(s1_valid_r && is_resend(
-      s1_r.kind
-  )) + 3'(s2_valid_r && is_resend(
-      s2_r.kind
-  )) + 3'(s3_valid_r && is_resend(
-      s3_r.kind
-  ));
-  assign o_resend_credit_ok = i_rst_n && 32'(resend_count) + 32'(resends_busy) < RESEND_DEPTH;
+  // Resend credits count only the resends of their VC in the stages
+  always_comb begin
+    for (int v = 0; v < NUM_VC; v++) begin
+      resends_busy[v] =
+          3'(s1_valid_r && is_resend(s1_r.kind) && resend_vc(s1_r.resend.owner) == 1'(v)) +
+          3'(s2_valid_r && is_resend(s2_r.kind) && resend_vc(s2_r.resend.owner) == 1'(v)) +
+          3'(s3_valid_r && is_resend(s3_r.kind) && resend_vc(s3_r.resend.owner) == 1'(v));
+      o_resend_credit_ok[v] = i_rst_n && 32'(resend_count[v]) + 32'(resends_busy[v]) < RESEND_DEPTH;
+    end
+  end
 
   always_comb begin
     s1_low = s1_read ? i_entry.cut_va[15:0] : {6'd0, i_entry.cut_va[9:0]};
@@ -154,7 +155,7 @@ module kh_tx_plan
   kh_tx_plan_t s3_plan;
   kh_cq_rec_t s3_rec;
   logic s3_plan_push;
-  logic s3_resend_push;
+  logic [NUM_VC-1:0] s3_resend_push;
   logic s3_rec_push;
 
   always_comb begin
@@ -246,14 +247,18 @@ module kh_tx_plan
     // A READ_ERR whose reply and table words both failed cannot be addressed
     s3_plan_push = s3_valid_r && s3_r.kind != IT_CQ && !is_resend(s3_r.kind) &&
         !(s3_r.kind == IT_ERR && s3_bad_r);
-    s3_resend_push = s3_valid_r && is_resend(s3_r.kind);
+    for (int v = 0; v < NUM_VC; v++) begin
+      s3_resend_push[v] = s3_valid_r && is_resend(s3_r.kind) &&
+          resend_vc(s3_r.resend.owner) == 1'(v);
+    end
     s3_rec_push = s3_valid_r && s3_r.kind == IT_CQ;
   end
 
   // OUTPUT QUEUES
-  // Resends and cancels have a queue of their own, so they pass the new packets.
+  // Resends and cancels have a queue for each VC, so they pass the new packets and the resends
+  // of the other VC.
   logic plan_in_ready;
-  logic resend_in_ready;
+  logic [NUM_VC-1:0] resend_in_ready;
   logic rec_in_ready;
   kh_cq_rec_t rec_fifo;
   logic rec_pop;
@@ -273,20 +278,22 @@ module kh_tx_plan
       .o_count(plan_count)
   );
 
-  kh_fifo #(
-      .WIDTH($bits(kh_tx_plan_t)),
-      .DEPTH(RESEND_DEPTH)
-  ) u_resend_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(s3_resend_push),
-      .o_ready(resend_in_ready),
-      .i_data (s3_plan),
-      .o_valid(o_resend_plan_valid),
-      .i_ready(i_resend_plan_ready),
-      .o_data (o_resend_plan),
-      .o_count(resend_count)
-  );
+  for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
+    kh_fifo #(
+        .WIDTH($bits(kh_tx_plan_t)),
+        .DEPTH(RESEND_DEPTH)
+    ) u_resend_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(s3_resend_push[v]),
+        .o_ready(resend_in_ready[v]),
+        .i_data (s3_plan),
+        .o_valid(o_resend_plan_valid[v]),
+        .i_ready(i_resend_plan_ready[v]),
+        .o_data (o_resend_plan[v]),
+        .o_count(resend_count[v])
+    );
+  end
 
   kh_fifo #(
       .WIDTH($bits(kh_cq_rec_t)),
@@ -352,7 +359,8 @@ module kh_tx_plan
   a_plan_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_plan_push |-> plan_in_ready);
   a_resend_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_resend_push |-> resend_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s3_resend_push & ~resend_in_ready) == '0);
   a_rec_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_rec_push |-> rec_in_ready);
 

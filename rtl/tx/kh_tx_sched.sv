@@ -66,10 +66,10 @@ module kh_tx_sched
     input logic             i_table_bad,
     input logic [ENT_W-1:0] i_table_ent,
 
-    input  logic        i_credit_ok,
-    input  logic        i_resend_credit_ok,
-    output logic        o_item_valid,
-    output kh_tx_item_t o_item
+    input  logic                     i_credit_ok,
+    input  logic        [NUM_VC-1:0] i_resend_credit_ok,
+    output logic                     o_item_valid,
+    output kh_tx_item_t              o_item
 );
 
   localparam int RC_W = $clog2(NUM_RCHUNK);
@@ -77,39 +77,44 @@ module kh_tx_sched
 
   // RESEND INTAKE
   // Every resend is taken in the cycle kh_rel offers it and stamped with that cycle, which kh_net
-  // uses for the copy age bound. Its timer pops then never wait on the packet queues here.
+  // uses for the copy age bound. Its timer pops then never wait on the packet queues here. Each VC
+  // has a queue of its own, deep enough for every resend of kh_rel, so the resends of a VC whose
+  // landing slots are all held never stand in front of the other VC.
   typedef struct packed {
     kh_resend_t            resend;
     logic [REQ_TIME_W-1:0] time_stamp;
   } resend_entry_t;
 
-  logic                                       rs_valid;
-  logic                                       rs_pop;
-  resend_entry_t                              rs_entry;
-  resend_entry_t                              rs_in;
-  kh_resend_t                                 rs_head;
+  logic          [NUM_VC-1:0]                             rs_valid;
+  logic          [NUM_VC-1:0]                             rs_in_ready;
+  logic          [NUM_VC-1:0]                             rs_pop;
+  resend_entry_t [NUM_VC-1:0]                             rs_heads;
+  resend_entry_t                                          rs_entry;
+  resend_entry_t                                          rs_in;
+  kh_resend_t                                             rs_head;
   // verilator lint_off UNUSEDSIGNAL
-  logic          [$clog2(RESEND_DEPTH+1)-1:0] rs_count;  // room comes from o_ready
+  logic          [NUM_VC-1:0][$clog2(RESEND_DEPTH+1)-1:0] rs_count;  // room comes from o_ready
   // verilator lint_on UNUSEDSIGNAL
 
   assign rs_in = '{resend: i_resend, time_stamp: i_time[REQ_TIME_W-1:0]};
+  assign o_resend_ready = &rs_in_ready;
 
-  kh_fifo #(
-      .WIDTH($bits(resend_entry_t)),
-      .DEPTH(RESEND_DEPTH)
-  ) u_resend_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_resend_valid),
-      .o_ready(o_resend_ready),
-      .i_data (rs_in),
-      .o_valid(rs_valid),
-      .i_ready(rs_pop),
-      .o_data (rs_entry),
-      .o_count(rs_count)
-  );
-
-  assign rs_head = rs_entry.resend;
+  for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
+    kh_fifo #(
+        .WIDTH($bits(resend_entry_t)),
+        .DEPTH(RESEND_DEPTH)
+    ) u_resend_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_resend_valid && o_resend_ready && resend_vc(i_resend.owner) == 1'(v)),
+        .o_ready(rs_in_ready[v]),
+        .i_data (rs_in),
+        .o_valid(rs_valid[v]),
+        .i_ready(rs_pop[v]),
+        .o_data (rs_heads[v]),
+        .o_count(rs_count[v])
+    );
+  end
 
   // CHUNKS OPENED PER READ-TABLE INDEX
   logic [NUM_RCHUNK-1:0][     NUM_W-1:0] chunk_number_r;
@@ -200,14 +205,31 @@ module kh_tx_sched
 
   // STAGE 0
   // The item's entry is chosen first and its fields are read once at that entry. Resends go
-  // first, on credits of their own, so a resend never waits behind new packets.
-  logic        [ENT_W-1:0] item_ent;
-  logic        [      1:0] item_kind;
-  kh_tx_item_t             item;
+  // first, on credits of their own VC, so a resend never waits behind new packets or behind
+  // resends of the other VC. The VCs take turns when both can go.
+  logic        [ ENT_W-1:0] item_ent;
+  logic        [       1:0] item_kind;
+  kh_tx_item_t              item;
 
-  logic                    rs_go;
+  logic        [NUM_VC-1:0] rs_ready;
+  logic                     rs_go;
+  logic                     rs_vc;
+  logic                     rs_turn_r;
 
-  assign rs_go = rs_valid && i_resend_credit_ok;
+  assign rs_ready = rs_valid & i_resend_credit_ok;
+  assign rs_go = rs_ready != '0;
+  assign rs_vc = &rs_ready ? rs_turn_r : rs_ready[1];
+  assign rs_entry = rs_heads[rs_vc];
+  assign rs_head = rs_entry.resend;
+  assign rs_pop = rs_go ? NUM_VC'(1) << rs_vc : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_turn_r <= 1'b0;
+    end else if (rs_go) begin
+      rs_turn_r <= !rs_vc;
+    end
+  end
 
   always_comb begin
     if (rs_go) item_ent = rs_ent;
@@ -225,7 +247,6 @@ module kh_tx_sched
     item.gen = i_gen[item_ent];
     item.ekind = item_kind;
     o_msg_done_ready = 1'b0;
-    rs_pop = 1'b0;
     o_resend_take = 1'b0;
     house_accept = 1'b0;
     work_accept = 1'b0;
@@ -233,7 +254,6 @@ module kh_tx_sched
     o_free_ent = item_ent;
     o_final_load = 1'b0;
     if (rs_go) begin
-      rs_pop = 1'b1;
       o_resend_take = rs_alive;
       o_item_valid = 1'b1;
       item.kind = rs_alive ? IT_RESEND : IT_CANCEL;
@@ -327,7 +347,7 @@ module kh_tx_sched
       o_item_valid && o_item.kind == IT_ERR |-> 32'(o_item.entry) >= NUM_MSG);
   a_one_item_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {rs_pop, o_msg_done_ready, house_accept, work_accept}
+      {rs_go, o_msg_done_ready, house_accept, work_accept}
   ));
 
 endmodule

@@ -17,9 +17,9 @@ module kh_tx_src
     input  logic                       i_plan_valid,
     output logic                       o_plan_ready,
     input  kh_tx_plan_t                i_plan,
-    input  logic                       i_resend_plan_valid,
-    output logic                       o_resend_plan_ready,
-    input  kh_tx_plan_t                i_resend_plan,
+    input  logic         [ NUM_VC-1:0] i_resend_plan_valid,
+    output logic         [ NUM_VC-1:0] o_resend_plan_ready,
+    input  kh_tx_plan_t  [ NUM_VC-1:0] i_resend_plan,
     input  logic         [NUM_ENT-1:0] i_stop,
     output logic                       o_event_valid,
     output kh_tx_event_t               o_event,
@@ -60,8 +60,8 @@ module kh_tx_src
   localparam int QUEUE_DEPTH = 32;  // packets between read issue and launch
   localparam int Q_W = $clog2(QUEUE_DEPTH);
   // Resends and cancels pass the new packets. A resend holds its slot from its first burst until
-  // the rotator has read its lines, about one longest source read, so 16 slots keep 17-flit
-  // copies at line rate through a 200-cycle read.
+  // the rotator has read its lines, about one longest source read, so the 14 slots of a VC keep
+  // 17-flit copies of that VC at line rate through a 200-cycle read.
   localparam int RESEND_DEPTH = RESEND_SLOTS;
   localparam int RQ_W = $clog2(RESEND_DEPTH);
   localparam int NUM_SLOT = QUEUE_DEPTH + RESEND_DEPTH;  // resend slots follow the queue slots
@@ -96,7 +96,10 @@ module kh_tx_src
   logic        [       4:0] load_lines;
   logic        [       4:0] retry_lines;
   logic        [       4:0] plan_lines;
+  logic        [NUM_VC-1:0] resend_ok;  // plan waiting and a slot of its VC free
   logic                     resend_go;
+  logic                     resend_pick;  // VC of the resend plan taken
+  logic                     intake_turn_r;
   logic                     plan_go;
   logic                     plan_fits;
 
@@ -122,6 +125,8 @@ module kh_tx_src
 
   // Queue bookkeeping
   logic cur_resend;
+  logic cur_vc;
+  logic [RQ_W-1:0] cur_rs_slot;
   logic lane_ready;
   logic [SLOT_W-1:0] push_slot;
   logic slot_push;
@@ -150,8 +155,8 @@ module kh_tx_src
   logic [RESEND_DEPTH-1:0] rs_vc1_r;
   logic [RESEND_DEPTH-1:0][RESEND_DEPTH-1:0] rs_older_r;  // row taken before column
   logic [NUM_VC-1:0] rs_wants_room;  // picked slots that will claim room, by VC
-  logic rs_alloc_valid_r;
-  logic [RQ_W-1:0] rs_alloc_r;  // next slot to allocate
+  logic [NUM_VC-1:0] rs_alloc_valid_r;
+  logic [NUM_VC-1:0][RQ_W-1:0] rs_alloc_r;  // next slot of each VC to allocate
 
   // Burst issue
   // The region of new packets is a ring freed in allocation order, because the queue pops in
@@ -177,8 +182,10 @@ module kh_tx_src
   end
 
   assign cur_resend = is_resend(cur_r.kind);
-  assign lane_ready = cur_resend ? rs_alloc_valid_r : q_in_ready;
-  assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rs_alloc_r) : SLOT_W'(q_wr_ptr_r);
+  assign cur_vc = resend_vc(cur_r.desc.owner);
+  assign cur_rs_slot = rs_alloc_r[cur_vc];
+  assign lane_ready = cur_resend ? rs_alloc_valid_r[cur_vc] : q_in_ready;
+  assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(cur_rs_slot) : SLOT_W'(q_wr_ptr_r);
   assign burst_slot = cur_first_r ? push_slot : cur_slot_r;
   assign o_sr_valid = cur_valid_r && cur_remain_r != '0 && space_ok && (!cur_first_r || lane_ready);
   assign o_sr.addr = {cur_line_r, 6'd0};
@@ -207,26 +214,34 @@ module kh_tx_src
   assign plan_fits = used_r + retry_held_r + lb_count_t'(plan_lines) <= lb_count_t'(LB_NEW_LINES) &&
       32'(q_count) + 32'(retry_count) < QUEUE_DEPTH;
 
+  // A resend plan is taken only when a slot of its VC is free, so a resend of a VC whose slots
+  // are all held never stands in the intake in front of the other VC or of new packets.
   assign retry_due = retry_valid && $signed(i_time - retry_head.due) >= 0;
-  assign resend_go = !retry_due && i_resend_plan_valid;
-  assign plan_go = !retry_due && !i_resend_plan_valid && i_plan_valid && plan_fits;
+  assign resend_ok = i_resend_plan_valid & rs_alloc_valid_r;
+  assign resend_pick = &resend_ok ? intake_turn_r : resend_ok[1];
+  assign resend_go = !retry_due && resend_ok != '0;
+  assign plan_go = !retry_due && resend_ok == '0 && i_plan_valid && plan_fits;
   assign load = !cur_valid_r && (retry_due || resend_go || plan_go);
   assign retry_pop = load && retry_due;
-  assign o_resend_plan_ready = !cur_valid_r && resend_go;
+  assign o_resend_plan_ready = !cur_valid_r && resend_go ? NUM_VC'(1) << resend_pick : '0;
   assign o_plan_ready = !cur_valid_r && plan_go;
-  assign load_plan = retry_due ? retry_head.plan : resend_go ? i_resend_plan : i_plan;
+  assign load_plan = retry_due ? retry_head.plan : resend_go ? i_resend_plan[resend_pick] : i_plan;
   assign load_lines = retry_due ? retry_lines : resend_go ? source_lines(
-      i_resend_plan.kind,
-      i_resend_plan.desc.opcode,
-      i_resend_plan.src_va[5:0],
-      i_resend_plan.desc.len
+      i_resend_plan[resend_pick].kind,
+      i_resend_plan[resend_pick].desc.opcode,
+      i_resend_plan[resend_pick].src_va[5:0],
+      i_resend_plan[resend_pick].desc.len
   ) : plan_lines;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_valid_r <= 1'b0;
-      alloc_ptr_r <= '0;
+      cur_valid_r   <= 1'b0;
+      alloc_ptr_r   <= '0;
+      intake_turn_r <= 1'b0;
     end else begin
+      if (load && resend_go) begin
+        intake_turn_r <= !resend_pick;
+      end
       if (load) begin
         cur_valid_r <= 1'b1;
       end else if (empty_push || (burst_go && cur_remain_r == burst_beats)) begin
@@ -273,7 +288,9 @@ module kh_tx_src
       .o_lost_addr()
   );
 
-  // Plans of the resend slots, read a cycle before the staged resend launches
+  // Plans of the resend slots, read a cycle before the staged resend launches. Neither RAM is
+  // a power of two deep, so their enables are held low in reset, when the address flops are not
+  // yet known to be in range.
   kh_tx_plan_t            rs_plan;
   logic                   rs_load;
   logic        [RQ_W-1:0] rs_pick;
@@ -283,10 +300,10 @@ module kh_tx_src
       .WIDTH($bits(kh_tx_plan_t))
   ) u_resend_plans (
       .i_clk    (i_clk),
-      .i_wr_en  (rs_push),
-      .i_wr_addr(rs_alloc_r),
+      .i_wr_en  (rs_push && i_rst_n),
+      .i_wr_addr(cur_rs_slot),
       .i_wr_data(cur_r),
-      .i_rd_en  (rs_load),
+      .i_rd_en  (rs_load && i_rst_n),
       .i_rd_addr(rs_pick),
       .o_rd_data(rs_plan)
   );
@@ -333,7 +350,7 @@ module kh_tx_src
 
   always_ff @(posedge i_clk) begin
     if (slot_push) begin
-      q_base_r[push_slot]   <= cur_resend ? resend_base(rs_alloc_r) : alloc_ptr_r;
+      q_base_r[push_slot]   <= cur_resend ? resend_base(cur_rs_slot) : alloc_ptr_r;
       q_split_r[push_slot]  <= burst_beats;
       q_nsrc_r[push_slot]   <= cur_nsrc_r;
       q_expect_r[push_slot] <= empty_push ? 2'd0 : (cur_remain_r > burst_beats ? 2'd2 : 2'd1);
@@ -357,10 +374,10 @@ module kh_tx_src
       .WIDTH(DATA_W)
   ) u_landing (
       .i_clk    (i_clk),
-      .i_wr_en  (land_wr_r),
+      .i_wr_en  (land_wr_r && i_rst_n),
       .i_wr_addr(land_addr_r),
       .i_wr_data(land_data_r),
-      .i_rd_en  (lb_rd_en),
+      .i_rd_en  (lb_rd_en && i_rst_n),
       .i_rd_addr(lb_rd_addr),
       .o_rd_data(lb_rd_data)
   );
@@ -703,11 +720,11 @@ module kh_tx_src
   logic [RESEND_DEPTH-1:0] rs_launch_mask;
   logic [RESEND_DEPTH-1:0] rs_release_mask;
   logic [RESEND_DEPTH-1:0] rs_free_nxt;
-  logic                    rs_any_free;
-  logic [        RQ_W-1:0] rs_first_free;
+  logic [NUM_VC-1:0] rs_any_free;
+  logic [NUM_VC-1:0][$clog2(VC_RESEND_SLOTS)-1:0] rs_first_free;
 
   always_comb begin
-    rs_alloc_mask   = rs_push ? RESEND_DEPTH'(1) << rs_alloc_r : '0;
+    rs_alloc_mask   = rs_push ? RESEND_DEPTH'(1) << cur_rs_slot : '0;
     rs_launch_mask  = rs_pop ? RESEND_DEPTH'(1) << rs_slot_r : '0;
     rs_release_mask = rs_pop && !job_push ? rs_launch_mask : '0;
     for (int s = 0; s < RESEND_DEPTH; s++) begin
@@ -716,23 +733,26 @@ module kh_tx_src
     rs_free_nxt = rs_free_r & ~rs_alloc_mask | rs_release_mask;
   end
 
-  kh_first_set #(
-      .N(RESEND_DEPTH)
-  ) u_resend_alloc (
-      .i_req  (rs_free_nxt),
-      .o_valid(rs_any_free),
-      .o_index(rs_first_free)
-  );
+  // Slots 0 to 13 belong to VC0 and 14 to 27 to VC1
+  for (genvar v = 0; v < NUM_VC; v++) begin : g_alloc
+    kh_first_set #(
+        .N(VC_RESEND_SLOTS)
+    ) u_resend_alloc (
+        .i_req  (rs_free_nxt[v*VC_RESEND_SLOTS+:VC_RESEND_SLOTS]),
+        .o_valid(rs_any_free[v]),
+        .o_index(rs_first_free[v])
+    );
+  end
 
-  // The next slot is chosen a cycle ahead and held until taken, because it goes out on the
-  // memory tag of a first burst that may wait for the AR handshake.
+  // The next slot of a VC is chosen a cycle ahead and held until taken, because it goes out on
+  // the memory tag of a first burst that may wait for the AR handshake.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rs_free_r        <= '1;
       rs_pend_r        <= '0;
       rs_older_r       <= '0;
-      rs_alloc_valid_r <= 1'b1;
-      rs_alloc_r       <= '0;
+      rs_alloc_valid_r <= '1;
+      for (int v = 0; v < NUM_VC; v++) rs_alloc_r[v] <= RQ_W'(v * VC_RESEND_SLOTS);
     end else begin
       rs_free_r <= rs_free_nxt;
       rs_pend_r <= (rs_pend_r | rs_alloc_mask) & ~rs_launch_mask;
@@ -742,17 +762,19 @@ module kh_tx_src
           else if (rs_alloc_mask[s]) rs_older_r[o][s] <= 1'b1;
         end
       end
-      if (!rs_alloc_valid_r || rs_push) begin
-        rs_alloc_valid_r <= rs_any_free;
-        rs_alloc_r       <= rs_first_free;
+      for (int v = 0; v < NUM_VC; v++) begin
+        if (!rs_alloc_valid_r[v] || (rs_push && cur_vc == 1'(v))) begin
+          rs_alloc_valid_r[v] <= rs_any_free[v];
+          rs_alloc_r[v]       <= RQ_W'(v * VC_RESEND_SLOTS) + RQ_W'(rs_first_free[v]);
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rs_push) begin
-      rs_cancel_r[rs_alloc_r] <= cur_r.kind == IT_CANCEL;
-      rs_vc1_r[rs_alloc_r]    <= is_vc1(cur_r.desc.opcode);
+      rs_cancel_r[cur_rs_slot] <= cur_r.kind == IT_CANCEL;
+      rs_vc1_r[cur_rs_slot]    <= is_vc1(cur_r.desc.opcode);
     end
   end
 
@@ -814,10 +836,14 @@ module kh_tx_src
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> q_in_ready);
   a_resend_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rs_push |-> rs_alloc_valid_r && rs_free_r[rs_alloc_r] && !rs_pend_r[rs_alloc_r]);
+      rs_push |-> rs_alloc_valid_r[cur_vc] && rs_free_r[cur_rs_slot] && !rs_pend_r[cur_rs_slot]);
+  a_resend_slot_vc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rs_push |-> (32'(cur_rs_slot) >= VC_RESEND_SLOTS) == cur_vc);
   a_resend_alloc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rs_alloc_valid_r |-> rs_free_r[rs_alloc_r]);
+      (!rs_alloc_valid_r[0] || rs_free_r[rs_alloc_r[0]]) &&
+      (!rs_alloc_valid_r[1] || rs_free_r[rs_alloc_r[1]]));
   a_resend_lines_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rs_lines_shared && !rs_lines_outside);
   a_resend_release_held :
@@ -833,7 +859,7 @@ module kh_tx_src
       rs_valid_r |-> rs_pend_r[rs_slot_r] && q_landed_r[rs_slot] == q_expect_r[rs_slot]);
   a_resend_plan_ports :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rs_push && rs_load |-> rs_alloc_r != rs_pick);
+      rs_push && rs_load |-> cur_rs_slot != rs_pick);
   // A burst takes lines at the allocation pointer and a free takes them at the free pointer, so
   // together these mean that no allocation overlaps lines not yet read.
   a_alloc_free_lines :

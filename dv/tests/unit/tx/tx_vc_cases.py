@@ -151,3 +151,98 @@ async def resend_past_blocked_head(dut):
     bench.waiting_finals.extend(bench.finals)
     await bench.wait(lambda: len(bench.recs) == 1, 20000)
 
+
+
+
+def tag_key(tag):
+    return tag["index"], tag["gen"]
+
+
+async def offer_resends(bench, pkts, gap):
+    """Offer one resend of each packet, gap cycles apart, and return the cycle each was taken."""
+    taken = {}
+    for pkt in pkts:
+        tag = dict(pkt.tag)
+        tag["attempt"] = 1
+        bench.resend_queue.append(m.RESEND.pack(owner=pkt.desc["owner"], tag=m.TAG.pack(**tag), avoid_path=2))
+        await bench.wait(lambda: not bench.resend_queue, 100, "resend taken")
+        taken[tag_key(pkt.tag)] = bench.cycle
+        start = bench.cycle
+        await bench.wait(lambda: bench.cycle >= start + gap, gap + 1)
+    return taken
+
+
+async def resends_past_held_vc(dut, held, seed):
+    """Eighteen resends of the held VC land and wait for room while six resends of the other VC fall
+    due one by one. Each of the six leaves within the resend bound, and the held ones leave with
+    their payload once room returns."""
+    bench = RoomBench(dut, seed=seed, latency=200)
+    await bench.start()
+    bench.sr_limit = 28
+    bench.auto_done = False
+    writes = Ring(bench, 0)
+    Ring(bench, 5)
+    job = served_job(3, 18 * 1024)
+    bench.job_queue.append(m.JOB.pack(**job))
+    writes.post(1, 18 * 1024, 0x20_0030, 0x80_0000)
+    await bench.wait(lambda: len(bench.packets) == 37 and all(p.done for p in bench.packets), 20000)
+    by_vc = {0: [], 1: []}
+    for pkt in bench.packets:
+        by_vc[int(pkt.desc["opcode"] in VC1_OPS)].append(pkt)
+    free = 1 - held
+
+    # Resends of the held VC come first and take whatever the lane gives them
+    bench.vc_room = 1 << free
+    before = len(bench.packets)
+    await offer_resends(bench, by_vc[held][:18], 8)
+    start = bench.cycle
+    await bench.wait(lambda: bench.cycle > start + 300)
+    offered = await offer_resends(bench, by_vc[free][:6], 60)
+    await bench.wait(lambda: sum(p.desc["retransmit"] and p.done for p in bench.packets) == 6, 2000,
+                     f"six resends of VC{free}")
+    later = bench.packets[before:]
+    assert all(int(p.desc["opcode"] in VC1_OPS) == free for p in later), "a resend left without room"
+
+    # Bound: the request, 64 cycles, the longest source read that started after the request and
+    # ended before the copy left, and at most 64 flits of the same VC ahead of it
+    late = []
+    waits = []
+    for n, pkt in enumerate(later):
+        request = offered[tag_key(pkt.tag)]
+        reads = [end - begin for client, begin, end in bench.mem.spans
+                 if client == "sr" and end is not None and begin >= request and end < pkt.cycle]
+        others = sum(p.need + 1 for p in later[:n] if p.cycle >= request)
+        bound = request + 64 + max(reads, default=0) + min(64, others)
+        waits.append(pkt.cycle - request)
+        if pkt.cycle > bound:
+            late.append((pkt.owner["number"], pkt.cycle - bound))
+    dut._log.info("VC%d held: resends of VC%d left %s cycles after their offers", held, free, waits)
+    assert not late, f"resends of VC{free} past the bound while VC{held} has no room (packet, cycles): {late}"
+
+    # Room again: the held resends leave with their payload
+    bench.vc_room = 0b11
+    await bench.wait(lambda: sum(p.desc["retransmit"] and p.done for p in bench.packets) == 24, 5000,
+                     f"resends of VC{held}")
+    for pkt in bench.packets[before:]:
+        if pkt.desc["opcode"] == m.OP_WRITE:
+            src = 0x20_0030 + pkt.desc["va"] - 0x80_0000
+        else:
+            src = job["src_va"] + pkt.desc["va"] - job["dst_va"]
+        check_packet(bench, pkt, pkt.owner["number"], pkt.desc["va"], pkt.desc["len"], src)
+    bench.auto_done = True
+    bench.waiting_finals.extend(bench.finals)
+    await bench.wait(lambda: len(bench.recs) == 1, 20000)
+    check_write_packets(bench, writes.posted)
+    assert not bench.cancels
+
+
+@cocotb.test()
+async def vc1_resends_past_held_vc0(dut):
+    """No VC0 room while its resends hold the lane: READ_RESP resends keep the resend bound."""
+    await resends_past_held_vc(dut, held=0, seed=45)
+
+
+@cocotb.test()
+async def vc0_resends_past_held_vc1(dut):
+    """No VC1 room while its resends hold the lane: WRITE resends keep the resend bound."""
+    await resends_past_held_vc(dut, held=1, seed=46)
