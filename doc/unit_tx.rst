@@ -103,7 +103,7 @@ Flow
   ``i_msg_done``, housekeeping (final counts, immediate records, frees after
   a teardown), then a new packet of the next entry in round robin. Three
   stages read the table and compute the geometry into the plan queue.
-  Resends and cancels go into a resend plan queue of their own, with credits
+  Resends and cancels go into a resend plan queue for each VC, with credits
   of their own.
 - ``kh_tx_src`` splits each payload into at most two bursts that neither pass
   16 beats nor cross 4 KiB, taking landing lines per burst (see Landing
@@ -119,11 +119,12 @@ Flow
 Landing buffer
 --------------
 
-The landing buffer is one ``kh_ram_1r1w`` of 512 lines of 64 bytes. New
-packets and their retries land in a ring of lines 0 to 239. Lines 240 to 511
-hold the 16 resend slots, 17 lines each, so slot n owns lines
+The landing buffer is one ``kh_ram_1r1w`` of 716 lines of 64 bytes. New
+packets and their retries land in a ring of lines 0 to 239. Lines 240 to 715
+hold the 28 resend slots, 17 lines each, so slot n owns lines
 ``240 + 17 * n`` to ``256 + 17 * n``, which is one packet at any source
-offset.
+offset. The buffer is not a power of two deep, so its write and read enables
+are held low in reset.
 
 - A burst of a new packet takes its lines at the allocation pointer of the
   ring. It waits while the ring has fewer free lines than the burst.
@@ -149,7 +150,7 @@ allocated while it is held.
 
 The 240 lines of the ring are what new packets need in flight for the
 goodput target at 200-cycle read latency. Copies at line rate through a
-200-cycle read keep 14 of the 16 slots held (see Resend lane).
+200-cycle read keep the 14 slots of their VC held (see Resend lane).
 
 We first tried halves of 256 lines, which wrap with no compare.
 ``resend_burst_bound`` then kept 90 cycles of slack against 133. Its source
@@ -236,26 +237,33 @@ Resend lane
 -----------
 
 Resends and cancels take a lane of their own, so a resend never waits behind
-the new packets that are queued for the port:
+the new packets that are queued for the port. The lane is split by VC from
+the ``kh_rel`` offer to the landing slots, so a resend never waits for the
+resends or slots of the other VC either. READ_RESP resends (owner kind
+``OWN_SERVED``) use the VC1 side and every other resend or cancel the VC0
+side (``resend_vc`` in ``kh_tx_pkg``).
 
-- ``kh_tx_sched`` takes every resend from ``kh_rel`` into a 24-entry queue in
-  the cycle it is offered, because ``kh_rel`` has at most 24 resends out. The
+- ``kh_tx_sched`` takes every resend from ``kh_rel`` into the 24-entry queue
+  of its VC in the cycle it is offered. Each queue holds 24 because
+  ``kh_rel`` has at most 24 resends out, all of which can be of one VC. The
   entry keeps the low 25 bits of ``TIME`` of that cycle, which go out as
-  ``req_time`` in the descriptor for the copy age bound in ``kh_net``. Stage
-  0 picks a resend ahead of every other item when the resend plan queue has
-  credit.
-- ``kh_tx_plan`` pushes resends and cancels into a 4-entry resend plan queue.
-  Only resends in the stages count against its credits.
-- The intake of ``kh_tx_src`` loads a due fault retry first, then a resend,
-  then a new packet. A new packet is loaded only when its lines are free in
-  the region of new packets and the 32-entry queue has a slot, so it never
-  holds the intake while it waits for space. A due retry always has both
-  (see Landing buffer).
-- A resend or cancel takes one of 16 resend slots with its first burst, or
-  at once when it reads nothing. Its plan is written to a 16-word
-  ``kh_ram_1r1w`` at the slot number. The slots follow the 32 queue slots in
-  the landing bookkeeping, and the slot number on the memory tag is 6 bits
-  wide.
+  ``req_time`` in the descriptor for the copy age bound in ``kh_net``.
+- Stage 0 picks a resend ahead of every other item when the resend plan queue
+  of its VC has credit. When the heads of both VCs can go, the VCs take turns.
+- ``kh_tx_plan`` pushes resends and cancels into the 4-entry resend plan queue
+  of their VC. Only resends of that VC in the stages count against its
+  credits.
+- The intake of ``kh_tx_src`` loads a due fault retry first, then a resend
+  plan whose VC has a free slot (the VCs take turns when both have one), then
+  a new packet. A new packet is loaded only when its lines are free in the
+  region of new packets and the 32-entry queue has a slot, so it never holds
+  the intake while it waits for space. A due retry always has both (see
+  Landing buffer).
+- A resend or cancel takes one of the 14 slots of its VC with its first
+  burst, or at once when it reads nothing. Slots 0 to 13 belong to VC0 and
+  14 to 27 to VC1. Its plan is written to a 28-word ``kh_ram_1r1w`` at the
+  slot number. The slots follow the 32 queue slots in the landing
+  bookkeeping, and the slot number on the memory tag is 6 bits wide.
 - Resend slots launch out of order. Each cycle the oldest slot that has
   landed and whose VC has room is staged, and its plan is read for the next
   cycle. At the launch stage the staged resend or cancel goes ahead of the
@@ -263,13 +271,13 @@ the new packets that are queued for the port:
 
 A slot is free, pending or held:
 
-- Free slots form a mask. The next slot to allocate is the lowest free one,
-  chosen a cycle ahead and kept until it is taken, because it goes out on the
-  memory tag of a first burst that can wait for its AR handshake.
+- Free slots form a mask. The next slot of each VC is the lowest free one of
+  that VC, chosen a cycle ahead and kept until it is taken, because it goes
+  out on the memory tag of a first burst that can wait for its AR handshake.
 - A pending slot waits for its bursts to land. It can be staged once every
   burst has landed, at once when it reads nothing, and always when it is a
   cancel or its read faulted, because those push no descriptor.
-- Age comes from a 16 x 16 matrix in which a row is set for every slot
+- Age comes from a 28 x 28 matrix in which a row is set for every slot
   taken after it. Among the slots that can be staged, the one with no older
   slot among them is picked, and ``kh_first_set`` encodes it.
 - A staged resend that loses the room of its VC leaves the stage in the same
@@ -285,16 +293,20 @@ A slot is free, pending or held:
 
 A resend that reads nothing, such as a READ_REQ, therefore passes resends
 whose source reads are still out, and a resend of one VC passes a resend of
-the other VC that has no room. The 32-entry queue of new packets stays in
-order.
+the other VC that has no room. Resends of one VC keep their due order up to
+the slots. The 32-entry queue of new packets stays in order.
 
-Note that a landed resend of a VC without room keeps its slot. When all 16
-slots are held that way, resends of the other VC wait at the intake. In the
-top-level ``test_landing_credits_held`` three READ_RESP resends are still
-late, and the source read of the first started only when the VC0 credit hold
-of its node ended, which fits this case. It is not traced further. A cap on
-the slots of one VC would not be enough alone, because the intake takes
-resends in order.
+A VC whose room stays away keeps its landed resends in its own slots, and
+its later resends wait in its own plan and scheduler queues. Before the
+split, 16 slots and every queue were shared. Landed resends of the VC
+without room could then hold all 16 slots, and the resend at the intake
+waited for a slot with the resends of the other VC behind it, so the
+top-level ``test_landing_credits_held`` and ``test_landing_ack_blackout``
+still had late resends of the VC with room. On that RTL
+``vc1_resends_past_held_vc0`` and ``vc0_resends_past_held_vc1`` sent no
+resend of the VC with room within 2,000 cycles. Now each of their six
+resends leaves 224 to 226 cycles after its offer, which is its 200-cycle
+source read and the lane.
 
 The source reads of resends are issued back to back as the intake takes them,
 like those of new packets, and they overlap up to the reads that
@@ -314,8 +326,9 @@ beat:
      - from its first burst until the rotator has read its last line, 200
        cycles of read, about 7 of landing, staging and launch, and 17 of
        rotator reads
-     - 224 / 17, so 14
-     - 16
+     - 224 / 17, so 14 for each VC, because either VC can have the port
+       alone while the other waits for room
+     - 14 for each VC
    * - resend cap in ``kh_rel``
      - from the timer pop to its departure event: about 15 cycles in
        ``kh_rel`` and the scheduler, the read and launch (206), at most 64
@@ -325,14 +338,29 @@ beat:
      - 24
    * - ``kh_tx_sched`` resend queue
      - from the offer to the stage 0 pick
-     - every resend at once, so the cap
-     - 24
+     - every resend at once, so the cap, for each VC
+     - 24 for each VC
 
-The resend plan queue is not a limit. The intake takes a resend plan at least
-every third cycle while a resend slot is free (one load and at most two
-bursts), and the four credits pass a plan through the three stages in five
-cycles. A deeper plan queue would only move the wait out of the
-``kh_tx_sched`` queue.
+The resend plan queue of a VC is not a limit. The intake takes a resend
+plan at least every third cycle while a slot of its VC is free (one load and
+at most two bursts), and the four credits pass a plan through the three
+stages in five cycles. A deeper plan queue would only move the wait out of
+the ``kh_tx_sched`` queue.
+
+The split costs about 6,000 flops and 13 KiB of landing buffer against one
+lane of 16 slots:
+
+- the second 24-entry scheduler queue, 3,048 flops (127 bits an entry),
+- the second 4-entry plan queue, about 1,940 flops,
+- 12 more slots in ``kh_tx_src`` with their landing bookkeeping and the
+  larger age matrix, about 1,060 flops, and 204 landing lines.
+
+The new picks are small. Stage 0 and the intake each choose between two
+queue heads with a turn flop, which adds a 2:1 mux after the credit compare
+of stage 0 and an AND of two registered valids in the intake. The launch
+pick is the same single-cycle age pick over 28 slots instead of 16, one
+28-input AND per slot, from the registered room flags of ``kh_fmt`` to the
+staging flop. No path from the room flags was added.
 
 New packets can take most of the 28 reads that ``kh_axi_m`` leaves to bulk
 clients. A resend burst then waits for the bursts of a new packet already in
@@ -390,17 +418,11 @@ rate.
 A packet that has launched therefore waits behind packets of the other VC
 only while they pass through the streams, at most the two queued
 descriptors and the packet being sent, about 51 cycles for three 1 KiB
-packets. The two queues of ``kh_tx_src`` still keep the packets of both VCs
-in one order each:
-
-- A new packet at the head of the packet queue waits there for the room of
-  its VC and holds the new packets of the other VC behind it.
-- A resend at the head of the resend queue waits for the room of its VC and
-  holds the resends of the other VC behind it. With B responses held at the
-  peer, VC1 room comes back one READ_RESP at a time. In the top-level
-  ``test_b_hold_reads_both_ways`` a WRITE resend then leaves 41 cycles past
-  its bound while VC0 is idle and 135 flits of READ_RESP resends leave
-  ahead of it.
+packets. A new packet at the head of the packet queue of ``kh_tx_src``
+still waits there for the room of its VC and holds the new packets of the
+other VC behind it. Resends are kept apart by VC from the ``kh_rel`` offer to
+launch (see Resend lane), so a resend waits only for the room and the
+resends of its own VC.
 
 Message completion
 ------------------
@@ -628,11 +650,10 @@ Deviations and open points
 - Every valid and ready output is low in reset. ``o_msg_stop_ready``,
   ``o_resend_ready`` and ``o_msg_done_ready`` are gated with ``i_rst_n`` for
   this, like the ``kh_fifo`` input ready.
-- The packet queue and the resend queue of ``kh_tx_src`` each hold the
-  packets of both VCs in one order, so a packet without room in its VC
-  holds the packets of the other VC behind it in the same queue (see Output
-  to kh_fmt). One resend queue per VC is needed for the resend bound of the
-  Reliability section under a VC1 stall.
+- The packet queue of ``kh_tx_src`` holds the new packets of both VCs in
+  one order, so a new packet without room in its VC holds the new packets
+  of the other VC behind it (see Output to kh_fmt). Resends do not share
+  this order.
 - Plans already in the scheduler stages or the plan queue still issue their
   source reads after a stop or a teardown. They are dropped at the queue head
   once they land, and ``o_td_busy`` covers them.
@@ -696,6 +717,9 @@ not the whole unit. It meets 2,500 ps at the slow corner with 634.1 ps of
 setup slack, from ``i_time`` through the retry due check to
 ``o_resend_plan_ready``, and has 70,965 cells, 10,539 flops and 54 macros (32
 of them for the 512-line landing buffer, 22 for the two packet queues).
+
+The resend lane with a side for each VC (28 slots, a 716-line landing buffer and a
+second scheduler and plan queue) has not been synthesized.
 
 In whole-chip synthesis before the split, ABC was still mapping the single
 table module after more than half an hour. ``kh_tx_count`` still takes most of
@@ -829,6 +853,14 @@ cycles, and the first WRITE resend after 225.
      - eight WRITE resends and then a READ_REQ resend offered at 200-cycle
        read latency: the READ_REQ resend leaves first and within 120 cycles
        of the offer, and the WRITE payloads and both records are correct
+   * - ``vc1_resends_past_held_vc0``
+     - no VC0 room while 18 WRITE resends land at 200-cycle read latency,
+       then six READ_RESP resends offered 60 cycles apart: each leaves
+       within its offer plus 64 cycles, its longest source read and at most
+       64 flits ahead of it, and every payload is correct once VC0 has room
+   * - ``vc0_resends_past_held_vc1``
+     - the same with VC1 held, 18 READ_RESP resends waiting and six WRITE
+       resends checked
    * - ``ecc_context_word``
      - one bit: four corrected reads, records and packets unchanged. Two
        bits: one report with ``disable_vi``, no fetch, then an ECC teardown
@@ -859,4 +891,6 @@ With the two regions, ``resend_burst_bound`` keeps 99 cycles of slack on its
 closest copy, against 133 when resends could take any free line, because
 resends whose lines the rotator still reads now count against their own 272
 lines. ``resend_page_fault`` keeps 82 cycles on its closest copy or cancel.
-With out-of-order resend slots they keep 98 and 81 cycles.
+With out-of-order resend slots they keep 98 and 81 cycles. With 14 slots for
+each VC they keep 47 and 30 cycles, because their 20 WRITE resends now share
+14 slots instead of 16 while their source reads take up to 396 cycles.
