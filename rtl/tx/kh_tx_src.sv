@@ -153,7 +153,8 @@ module kh_tx_src
   logic [RESEND_DEPTH-1:0] rs_pend_r;  // plan waiting for launch
   logic [RESEND_DEPTH-1:0] rs_cancel_r;
   logic [RESEND_DEPTH-1:0] rs_vc1_r;
-  logic [RESEND_DEPTH-1:0][RESEND_DEPTH-1:0] rs_older_r;  // row taken before column
+  // Row taken before column, among the slots of one VC
+  logic [NUM_VC-1:0][VC_RESEND_SLOTS-1:0][VC_RESEND_SLOTS-1:0] rs_older_r;
   logic [NUM_VC-1:0] rs_wants_room;  // picked slots that will claim room, by VC
   logic [NUM_VC-1:0] rs_alloc_valid_r;
   logic [NUM_VC-1:0][RQ_W-1:0] rs_alloc_r;  // next slot of each VC to allocate
@@ -665,13 +666,19 @@ module kh_tx_src
   );
 
   // RESEND SLOTS
-  // Among the landed resend slots whose VC has room, the oldest is staged and its plan read.
-  // A staged resend that loses its room leaves the stage, so it never holds back a younger
-  // resend of the other VC.
-  logic [RESEND_DEPTH-1:0] rs_eligible;
-  logic [RESEND_DEPTH-1:0] rs_oldest;
-  logic                    rs_pick_valid;
-  logic                    rs_keep;
+  // Among the landed resend slots of each VC whose room is there, the oldest is a candidate, and
+  // the VCs take turns when both have one. The staged candidate's plan is read. A staged resend
+  // that loses its room leaves the stage, so it never holds back a resend of the other VC.
+  localparam int VC_SLOT_W = $clog2(VC_RESEND_SLOTS);
+
+  logic [RESEND_DEPTH-1:0]                rs_eligible;
+  logic [RESEND_DEPTH-1:0]                rs_oldest;
+  logic [      NUM_VC-1:0]                rs_vc_valid;
+  logic [      NUM_VC-1:0][VC_SLOT_W-1:0] rs_vc_pick;
+  logic                                   rs_pick_vc;
+  logic                                   rs_pick_valid;
+  logic                                   rs_keep;
+  logic                                   launch_turn_r;
 
   always_comb begin
     for (int s = 0; s < RESEND_DEPTH; s++) begin
@@ -685,32 +692,44 @@ module kh_tx_src
         rs_wants_room[rs_vc1_r[s]] = 1'b1;
       end
     end
-    for (int s = 0; s < RESEND_DEPTH; s++) begin
-      rs_oldest[s] = rs_eligible[s];
-      for (int o = 0; o < RESEND_DEPTH; o++) begin
-        if (rs_eligible[o] && rs_older_r[o][s]) rs_oldest[s] = 1'b0;
+    for (int v = 0; v < NUM_VC; v++) begin
+      for (int s = 0; s < VC_RESEND_SLOTS; s++) begin
+        rs_oldest[v*VC_RESEND_SLOTS+s] = rs_eligible[v*VC_RESEND_SLOTS+s];
+        for (int o = 0; o < VC_RESEND_SLOTS; o++) begin
+          if (rs_eligible[v*VC_RESEND_SLOTS+o] && rs_older_r[v][o][s]) begin
+            rs_oldest[v*VC_RESEND_SLOTS+s] = 1'b0;
+          end
+        end
       end
     end
   end
 
-  kh_first_set #(
-      .N(RESEND_DEPTH)
-  ) u_resend_pick (
-      .i_req  (rs_oldest),
-      .o_valid(rs_pick_valid),
-      .o_index(rs_pick)
-  );
+  for (genvar v = 0; v < NUM_VC; v++) begin : g_pick
+    kh_first_set #(
+        .N(VC_RESEND_SLOTS)
+    ) u_resend_pick (
+        .i_req  (rs_oldest[v*VC_RESEND_SLOTS+:VC_RESEND_SLOTS]),
+        .o_valid(rs_vc_valid[v]),
+        .o_index(rs_vc_pick[v])
+    );
+  end
 
+  assign rs_pick_vc = &rs_vc_valid ? launch_turn_r : rs_vc_valid[1];
+  assign rs_pick_valid = rs_vc_valid != '0;
+  assign rs_pick = rs_pick_vc ? RQ_W'(VC_RESEND_SLOTS) + RQ_W'(rs_vc_pick[1]) : RQ_W'(rs_vc_pick[0]);
   assign rs_keep = rs_valid_r && !rs_pop && rs_room;
   assign rs_load = !rs_keep && rs_pick_valid;
 
+  // The turn passes to the other VC at each resend launch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rs_valid_r <= 1'b0;
-      rs_slot_r  <= '0;
+      rs_valid_r    <= 1'b0;
+      rs_slot_r     <= '0;
+      launch_turn_r <= 1'b0;
     end else begin
       rs_valid_r <= rs_keep || rs_pick_valid;
       if (rs_load) rs_slot_r <= rs_pick;
+      if (rs_pop) launch_turn_r <= 32'(rs_slot_r) < VC_RESEND_SLOTS;
     end
   end
 
@@ -756,10 +775,12 @@ module kh_tx_src
     end else begin
       rs_free_r <= rs_free_nxt;
       rs_pend_r <= (rs_pend_r | rs_alloc_mask) & ~rs_launch_mask;
-      for (int o = 0; o < RESEND_DEPTH; o++) begin
-        for (int s = 0; s < RESEND_DEPTH; s++) begin
-          if (rs_alloc_mask[o]) rs_older_r[o][s] <= 1'b0;
-          else if (rs_alloc_mask[s]) rs_older_r[o][s] <= 1'b1;
+      for (int v = 0; v < NUM_VC; v++) begin
+        for (int o = 0; o < VC_RESEND_SLOTS; o++) begin
+          for (int s = 0; s < VC_RESEND_SLOTS; s++) begin
+            if (rs_alloc_mask[v*VC_RESEND_SLOTS+o]) rs_older_r[v][o][s] <= 1'b0;
+            else if (rs_alloc_mask[v*VC_RESEND_SLOTS+s]) rs_older_r[v][o][s] <= 1'b1;
+          end
         end
       end
       for (int v = 0; v < NUM_VC; v++) begin
@@ -853,7 +874,11 @@ module kh_tx_src
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_valid && free_resend |-> rs_release_mask != '0);
   a_resend_pick_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rs_oldest));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rs_oldest[VC_RESEND_SLOTS-1:0]
+  ) && $onehot0(
+      rs_oldest[RESEND_DEPTH-1:VC_RESEND_SLOTS]
+  ));
   a_resend_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rs_valid_r |-> rs_pend_r[rs_slot_r] && q_landed_r[rs_slot] == q_expect_r[rs_slot]);
