@@ -264,10 +264,11 @@ side (``resend_vc`` in ``kh_tx_pkg``).
   14 to 27 to VC1. Its plan is written to a 28-word ``kh_ram_1r1w`` at the
   slot number. The slots follow the 32 queue slots in the landing
   bookkeeping, and the slot number on the memory tag is 6 bits wide.
-- Resend slots launch out of order. Each cycle the oldest slot that has
-  landed and whose VC has room is staged, and its plan is read for the next
-  cycle. At the launch stage the staged resend or cancel goes ahead of the
-  queue head.
+- Resend slots launch out of order. Each cycle the oldest landed slot of
+  each VC whose room is there is a candidate. When both VCs have one, the
+  VC whose resend did not launch last goes first. The staged candidate's plan
+  is read for the next cycle, and at the launch stage the staged resend or
+  cancel goes ahead of the queue head.
 
 A slot is free, pending or held:
 
@@ -277,9 +278,10 @@ A slot is free, pending or held:
 - A pending slot waits for its bursts to land. It can be staged once every
   burst has landed, at once when it reads nothing, and always when it is a
   cancel or its read faulted, because those push no descriptor.
-- Age comes from a 28 x 28 matrix in which a row is set for every slot
-  taken after it. Among the slots that can be staged, the one with no older
-  slot among them is picked, and ``kh_first_set`` encodes it.
+- Age comes from a 14 x 14 matrix for each VC, in which a row is set for
+  every slot of the VC taken after it. Among the slots of a VC that can be
+  staged, the one with no older slot among them is the candidate, and a
+  ``kh_first_set`` for each VC encodes it.
 - A staged resend that loses the room of its VC leaves the stage in the same
   cycle, so a younger slot of the other VC can be staged at once.
 - The queue head does not launch on a VC for which a slot that needs room is
@@ -307,6 +309,11 @@ still had late resends of the VC with room. On that RTL
 resend of the VC with room within 2,000 cycles. Now each of their six
 resends leaves 224 to 226 cycles after its offer, which is its 200-cycle
 source read and the lane.
+
+The VCs take turns at launch because one age order over all slots let the
+VC whose room returned send every landed resend first. A READ_RESP resend
+that landed as VC0 room came back then waited 236 cycles behind 14 older
+WRITE resends, 7 cycles past its bound.
 
 The source reads of resends are issued back to back as the intake takes them,
 like those of new packets, and they overlap up to the reads that
@@ -347,20 +354,23 @@ at most two bursts), and the four credits pass a plan through the three
 stages in five cycles. A deeper plan queue would only move the wait out of
 the ``kh_tx_sched`` queue.
 
-The split costs about 6,000 flops and 13 KiB of landing buffer against one
+The split costs about 5,700 flops and 13 KiB of landing buffer against one
 lane of 16 slots:
 
 - the second 24-entry scheduler queue, 3,048 flops (127 bits an entry),
 - the second 4-entry plan queue, about 1,940 flops,
-- 12 more slots in ``kh_tx_src`` with their landing bookkeeping and the
-  larger age matrix, about 1,060 flops, and 204 landing lines.
+- 12 more slots in ``kh_tx_src`` with their landing bookkeeping and two
+  14 x 14 age matrices in place of one 16 x 16, about 670 flops, and 204
+  landing lines.
 
 The new picks are small. Stage 0 and the intake each choose between two
 queue heads with a turn flop, which adds a 2:1 mux after the credit compare
-of stage 0 and an AND of two registered valids in the intake. The launch
-pick is the same single-cycle age pick over 28 slots instead of 16, one
-28-input AND per slot, from the registered room flags of ``kh_fmt`` to the
-staging flop. No path from the room flags was added.
+of stage 0 and an AND of two registered valids in the intake. At launch the
+age picks of the two VCs run side by side over 14 slots each, one 14-input
+AND per slot, and a 2:1 mux on the two encoded candidates picks by the turn
+flop. From the registered room flags of ``kh_fmt`` to the staging flop this
+is about the depth of the 16-slot pick it replaces, and no path from the
+room flags was added.
 
 New packets can take most of the 28 reads that ``kh_axi_m`` leaves to bulk
 clients. A resend burst then waits for the bursts of a new packet already in
