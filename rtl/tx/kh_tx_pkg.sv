@@ -122,8 +122,8 @@ package kh_tx_pkg;
   } kh_tx_event_t;
 
   // Resend lane of a resend or cancel. A READ_RESP resend goes on VC1, the others on VC0.
-  function automatic logic resend_vc(kh_owner_t owner);
-    return owner.kind == OWN_SERVED;
+  function automatic logic resend_vc(kh_owner_kind_e kind);
+    return kind == OWN_SERVED;
   endfunction
 
   // Landing line at an offset from a packet's base. New packets wrap inside their ring, and a

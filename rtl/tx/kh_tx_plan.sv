@@ -95,9 +95,9 @@ module kh_tx_plan
   always_comb begin
     for (int v = 0; v < NUM_VC; v++) begin
       resends_busy[v] =
-          3'(s1_valid_r && is_resend(s1_r.kind) && resend_vc(s1_r.resend.owner) == 1'(v)) +
-          3'(s2_valid_r && is_resend(s2_r.kind) && resend_vc(s2_r.resend.owner) == 1'(v)) +
-          3'(s3_valid_r && is_resend(s3_r.kind) && resend_vc(s3_r.resend.owner) == 1'(v));
+          3'(s1_valid_r && is_resend(s1_r.kind) && resend_vc(s1_r.resend.owner.kind) == 1'(v)) +
+          3'(s2_valid_r && is_resend(s2_r.kind) && resend_vc(s2_r.resend.owner.kind) == 1'(v)) +
+          3'(s3_valid_r && is_resend(s3_r.kind) && resend_vc(s3_r.resend.owner.kind) == 1'(v));
       o_resend_credit_ok[v] = i_rst_n && 32'(resend_count[v]) + 32'(resends_busy[v]) < RESEND_DEPTH;
     end
   end
@@ -249,7 +249,7 @@ module kh_tx_plan
         !(s3_r.kind == IT_ERR && s3_bad_r);
     for (int v = 0; v < NUM_VC; v++) begin
       s3_resend_push[v] = s3_valid_r && is_resend(s3_r.kind) &&
-          resend_vc(s3_r.resend.owner) == 1'(v);
+          resend_vc(s3_r.resend.owner.kind) == 1'(v);
     end
     s3_rec_push = s3_valid_r && s3_r.kind == IT_CQ;
   end

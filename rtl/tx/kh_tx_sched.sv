@@ -106,7 +106,7 @@ module kh_tx_sched
     ) u_resend_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_resend_valid && o_resend_ready && resend_vc(i_resend.owner) == 1'(v)),
+        .i_valid(i_resend_valid && o_resend_ready && resend_vc(i_resend.owner.kind) == 1'(v)),
         .o_ready(rs_in_ready[v]),
         .i_data (rs_in),
         .o_valid(rs_valid[v]),

@@ -183,7 +183,7 @@ module kh_tx_src
   end
 
   assign cur_resend = is_resend(cur_r.kind);
-  assign cur_vc = resend_vc(cur_r.desc.owner);
+  assign cur_vc = resend_vc(cur_r.desc.owner.kind);
   assign cur_rs_slot = rs_alloc_r[cur_vc];
   assign lane_ready = cur_resend ? rs_alloc_valid_r[cur_vc] : q_in_ready;
   assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(cur_rs_slot) : SLOT_W'(q_wr_ptr_r);
