@@ -19,8 +19,8 @@ TESTS = [
         marks=pytest.mark.xfail(
             raises=KnownFailure,
             strict=True,
-            reason="with B responses held, READ_RESP resends without VC1 room can hold every kh_tx resend slot "
-            "and a WRITE resend waits at the intake",
+            reason="with B responses held, a READ_RESP resend leaves 15 cycles past the bound behind earlier-due "
+            "READ_RESP copies and VC1 credit waits, not traced",
         ),
     ),
 ]

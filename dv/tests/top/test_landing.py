@@ -17,13 +17,11 @@ def late(reason):
 
 TESTS = [
     "test_landing_tags_busy",
-    pytest.param(
-        "test_landing_credits_held",
-        marks=late("landed resends of the VC without credits can hold every resend slot, so READ_RESP resends wait at the intake"),
-    ),
+    "test_landing_credits_held",
     pytest.param(
         "test_landing_ack_blackout",
-        marks=late("landed resends of the VC without credits can hold every resend slot, so WRITE resends wait at the intake"),
+        marks=late("READ_RESP resends that land around the end of a VC1 credit hold leave up to 218 cycles past the bound "
+                   "while WRITE data takes the port, not traced"),
     ),
     "test_landing_ack_loss",
     "test_landing_mixed_path_lost",
