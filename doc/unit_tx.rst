@@ -8,7 +8,7 @@ Design
 descriptors, keeps one table entry per active message or served read job,
 cuts each one into packets, reads the source into a landing buffer, rotates the
 bytes to destination alignment and streams descriptor and payload beats with
-no bubble between packets. It has twelve modules:
+no bubble between packets. It has fourteen modules:
 
 .. list-table::
    :header-rows: 1
@@ -39,8 +39,14 @@ no bubble between packets. It has twelve modules:
      - scheduler stages 1 to 3 (packet geometry), plan and CQ record build,
        plan, record and log queues
    * - ``kh_tx_src``
-     - source read bursts, landing buffer, packet queue, resend slots and
-       their age order, launch decision, fault retry
+     - source read bursts, landing buffer, packet queue, landing space of
+       new packets, fault retry queue
+   * - ``kh_tx_resend``
+     - resend slots of both VCs, their allocation, age order and launch
+       pick, resend plan RAM
+   * - ``kh_tx_launch``
+     - launch decision between the staged resend and the queue head, room
+       and tag checks, rotator job, cancel, retry and launch events
    * - ``kh_tx_rotate``
      - landing buffer reads of launched packets, rotator, payload beat queue
    * - ``kh_tx_out``

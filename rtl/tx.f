@@ -9,5 +9,7 @@ tx/kh_tx_dead.sv
 tx/kh_tx_msg.sv
 tx/kh_tx_rotate.sv
 tx/kh_tx_out.sv
+tx/kh_tx_resend.sv
+tx/kh_tx_launch.sv
 tx/kh_tx_src.sv
 tx/kh_tx.sv

@@ -142,6 +142,19 @@ package kh_tx_pkg;
     return LB_W'(LB_NEW_LINES + MAX_PKT_FLITS * slot);
   endfunction
 
+  // Landing state of a packet at the launch stage
+  typedef struct packed {
+    logic [LB_W-1:0] base;
+    logic [4:0]      nsrc;   // source lines in the landing buffer
+    logic [1:0]      fault;  // first fault of its source reads
+  } kh_tx_landed_t;
+
+  // New packet waiting in the retry queue for its next source read
+  typedef struct packed {
+    kh_tx_plan_t       plan;
+    logic [TIME_W-1:0] due;
+  } kh_tx_retry_t;
+
   // Landed packet handed from the launch stage to the rotator
   typedef struct packed {
     logic            skip;

@@ -1,4 +1,4 @@
-// Source reads, landing buffer and launch decisions.
+// Source reads, landing buffer and packet queue of the transmit path.
 module kh_tx_src
   import kh_pkg::*;
   import kh_tx_pkg::*;
@@ -67,41 +67,35 @@ module kh_tx_src
   localparam int NUM_SLOT = QUEUE_DEPTH + RESEND_DEPTH;  // resend slots follow the queue slots
   localparam int SLOT_W = $clog2(NUM_SLOT);
   localparam int RETRY_DEPTH = 4;
-  localparam int ENT_W = $clog2(NUM_ENT);
 
   typedef logic [LB_W:0] lb_count_t;
 
-  typedef struct packed {
-    kh_tx_plan_t       plan;
-    logic [TIME_W-1:0] due;
-  } retry_t;
-
   // INTAKE
-  logic                     retry_valid;
-  retry_t                   retry_head;
-  logic                     retry_due;
-  logic                     retry_pop;
-  logic        [       2:0] retry_count;
-  logic                     cur_valid_r;
-  kh_tx_plan_t              cur_r;
-  logic                     cur_first_r;
-  logic        [  VA_W-7:0] cur_line_r;
-  logic        [       4:0] cur_remain_r;
-  logic        [       4:0] cur_nsrc_r;
-  logic        [SLOT_W-1:0] cur_slot_r;
-  logic                     cur_burst_r;
+  logic                      retry_valid;
+  kh_tx_retry_t              retry_head;
+  logic                      retry_due;
+  logic                      retry_pop;
+  logic         [       2:0] retry_count;
+  logic                      cur_valid_r;
+  kh_tx_plan_t               cur_r;
+  logic                      cur_first_r;
+  logic         [  VA_W-7:0] cur_line_r;
+  logic         [       4:0] cur_remain_r;
+  logic         [       4:0] cur_nsrc_r;
+  logic         [SLOT_W-1:0] cur_slot_r;
+  logic                      cur_burst_r;
 
-  logic                     load;
-  kh_tx_plan_t              load_plan;
-  logic        [       4:0] load_lines;
-  logic        [       4:0] retry_lines;
-  logic        [       4:0] plan_lines;
-  logic        [NUM_VC-1:0] resend_ok;  // plan waiting and a slot of its VC free
-  logic                     resend_go;
-  logic                     resend_pick;  // VC of the resend plan taken
-  logic                     intake_turn_r;
-  logic                     plan_go;
-  logic                     plan_fits;
+  logic                      load;
+  kh_tx_plan_t               load_plan;
+  logic         [       4:0] load_lines;
+  logic         [       4:0] retry_lines;
+  logic         [       4:0] plan_lines;
+  logic         [NUM_VC-1:0] resend_ok;  // plan waiting and a slot of its VC free
+  logic                      resend_go;
+  logic                      resend_pick;  // VC of the resend plan taken
+  logic                      intake_turn_r;
+  logic                      plan_go;
+  logic                      plan_fits;
 
   function automatic logic is_vc1(kh_opcode_e opcode);
     return opcode == OP_READ_RESP || opcode == OP_READ_ERR;
@@ -149,15 +143,10 @@ module kh_tx_src
   logic [NUM_SLOT-1:0][1:0][4:0] q_beat_r;
 
   // Resend slots
-  logic [RESEND_DEPTH-1:0] rs_free_r;  // slot and its lines not held
-  logic [RESEND_DEPTH-1:0] rs_pend_r;  // plan waiting for launch
-  logic [RESEND_DEPTH-1:0] rs_cancel_r;
-  logic [RESEND_DEPTH-1:0] rs_vc1_r;
-  // Row taken before column, among the slots of one VC
-  logic [NUM_VC-1:0][VC_RESEND_SLOTS-1:0][VC_RESEND_SLOTS-1:0] rs_older_r;
-  logic [NUM_VC-1:0] rs_wants_room;  // picked slots that will claim room, by VC
-  logic [NUM_VC-1:0] rs_alloc_valid_r;
-  logic [NUM_VC-1:0][RQ_W-1:0] rs_alloc_r;  // next slot of each VC to allocate
+  logic [NUM_VC-1:0] rs_alloc_valid;
+  logic [NUM_VC-1:0][RQ_W-1:0] rs_alloc_slot;  // next slot of each VC
+  logic [RESEND_DEPTH-1:0] rs_free;  // slot and its lines not held
+  logic [NUM_VC-1:0] rs_wants_room;  // candidates that will claim room, by VC
 
   // Burst issue
   // The region of new packets is a ring freed in allocation order, because the queue pops in
@@ -184,8 +173,8 @@ module kh_tx_src
 
   assign cur_resend = is_resend(cur_r.kind);
   assign cur_vc = resend_vc(cur_r.desc.owner.kind);
-  assign cur_rs_slot = rs_alloc_r[cur_vc];
-  assign lane_ready = cur_resend ? rs_alloc_valid_r[cur_vc] : q_in_ready;
+  assign cur_rs_slot = rs_alloc_slot[cur_vc];
+  assign lane_ready = cur_resend ? rs_alloc_valid[cur_vc] : q_in_ready;
   assign push_slot = cur_resend ? SLOT_W'(QUEUE_DEPTH) + SLOT_W'(cur_rs_slot) : SLOT_W'(q_wr_ptr_r);
   assign burst_slot = cur_first_r ? push_slot : cur_slot_r;
   assign o_sr_valid = cur_valid_r && cur_remain_r != '0 && space_ok && (!cur_first_r || lane_ready);
@@ -218,7 +207,7 @@ module kh_tx_src
   // A resend plan is taken only when a slot of its VC is free, so a resend of a VC whose slots
   // are all held never stands in the intake in front of the other VC or of new packets.
   assign retry_due = retry_valid && $signed(i_time - retry_head.due) >= 0;
-  assign resend_ok = i_resend_plan_valid & rs_alloc_valid_r;
+  assign resend_ok = i_resend_plan_valid & rs_alloc_valid;
   assign resend_pick = &resend_ok ? intake_turn_r : resend_ok[1];
   assign resend_go = !retry_due && resend_ok != '0;
   assign plan_go = !retry_due && resend_ok == '0 && i_plan_valid && plan_fits;
@@ -287,26 +276,6 @@ module kh_tx_src
       .o_corrected(),
       .o_lost     (),
       .o_lost_addr()
-  );
-
-  // Plans of the resend slots, read a cycle before the staged resend launches. Neither RAM is
-  // a power of two deep, so their enables are held low in reset, when the address flops are not
-  // yet known to be in range.
-  kh_tx_plan_t            rs_plan;
-  logic                   rs_load;
-  logic        [RQ_W-1:0] rs_pick;
-
-  kh_ram_1r1w #(
-      .DEPTH(RESEND_DEPTH),
-      .WIDTH($bits(kh_tx_plan_t))
-  ) u_resend_plans (
-      .i_clk    (i_clk),
-      .i_wr_en  (rs_push && i_rst_n),
-      .i_wr_addr(cur_rs_slot),
-      .i_wr_data(cur_r),
-      .i_rd_en  (rs_load && i_rst_n),
-      .i_rd_addr(rs_pick),
-      .o_rd_data(rs_plan)
   );
 
   // LANDING
@@ -383,225 +352,126 @@ module kh_tx_src
       .o_rd_data(lb_rd_data)
   );
 
+  // RESEND SLOTS
+  logic        [RESEND_DEPTH-1:0] rs_landed;
+  logic        [RESEND_DEPTH-1:0] rs_faulted;
+  logic                           rs_valid;
+  logic        [        RQ_W-1:0] rs_slot_index;
+  kh_tx_plan_t                    rs_plan;
+  logic                           rs_room;
+  logic                           job_push;
+  logic                           free_valid;
+  logic        [        LB_W-1:0] free_base;
+
+  always_comb begin
+    for (int s = 0; s < RESEND_DEPTH; s++) begin
+      rs_landed[s]  = q_landed_r[QUEUE_DEPTH+s] == q_expect_r[QUEUE_DEPTH+s];
+      rs_faulted[s] = q_fault_r[QUEUE_DEPTH+s] != MFLT_NONE;
+    end
+  end
+
+  kh_tx_resend u_resend (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_alloc_valid (rs_alloc_valid),
+      .o_alloc_slot  (rs_alloc_slot),
+      .i_push        (rs_push),
+      .i_push_vc     (cur_vc),
+      .i_push_room_vc(is_vc1(cur_r.desc.opcode)),
+      .i_push_cancel (cur_r.kind == IT_CANCEL),
+      .i_push_plan   (cur_r),
+      .i_landed      (rs_landed),
+      .i_faulted     (rs_faulted),
+      .i_vc_room     (i_vc_room),
+      .o_staged_valid(rs_valid),
+      .o_staged_slot (rs_slot_index),
+      .o_staged_plan (rs_plan),
+      .o_staged_room (rs_room),
+      .o_wants_room  (rs_wants_room),
+      .i_launch      (rs_pop),
+      .i_launch_lines(job_push),
+      .i_free_valid  (free_valid),
+      .i_free_base   (free_base),
+      .o_free        (rs_free)
+  );
+
   // LAUNCH DECISION
-  // The staged resend or cancel goes ahead of the queue head, unless only the queue head has
-  // room in its kh_fmt ring.
-  logic                         rs_valid_r;
-  logic            [  RQ_W-1:0] rs_slot_r;
-  logic            [SLOT_W-1:0] hs;
   logic            [SLOT_W-1:0] rs_slot;
   logic                         main_ready;
-  logic                         pick_resend;
-  logic                         rs_vc1;
-  logic                         rs_room;
-  logic                         main_room;
-  logic                         h_room;
-  logic                         h_pop;
-  kh_tx_plan_t                  h_plan;
-  logic                         h_ready;
-  logic                         h_stop;
-  logic                         h_payload;
-  logic                         h_fault;
-  logic                         h_page_fault;
-  logic                         h_retry;
-  logic                         page_cancel;
-  logic                         h_read_req;
+  kh_tx_landed_t                main_landed;
+  kh_tx_landed_t                rs_landed_state;
   logic                         desc_room;
   logic                         reader_room;
   logic                         cancel_room;
   logic                         retry_room;
-
   logic                         desc_push;
   kh_tx_desc_t                  desc_in;
-  logic                         job_push;
   kh_tx_read_job_t              job_in;
   logic                         cancel_push;
+  kh_cancel_t                   cancel_in;
   logic                         retry_push;
-  retry_t                       retry_in;
-  logic                         event_push;
-  kh_tx_event_t                 event_in;
+  kh_tx_retry_t                 retry_in;
 
-  assign rs_slot = SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rs_slot_r);
+  assign rs_slot = SLOT_W'(QUEUE_DEPTH) + SLOT_W'(rs_slot_index);
   assign main_ready = q_valid && q_landed_r[q_rd_ptr_r] == q_expect_r[q_rd_ptr_r];
-  assign rs_vc1 = rs_vc1_r[rs_slot_r];
-  assign rs_room = rs_cancel_r[rs_slot_r] || q_fault_r[rs_slot] != MFLT_NONE || i_vc_room[rs_vc1];
-  // The queue head leaves the room of its VC to a resend picked this cycle. Otherwise it would
-  // claim that room while the resend is staged, and could do so each time the room returns.
-  assign main_room = i_vc_room[is_vc1(
-      q_head.desc.opcode
-  )] && !rs_wants_room[is_vc1(
-      q_head.desc.opcode
-  )];
-  assign pick_resend = rs_valid_r && (rs_room || !main_ready || !main_room);
-  assign hs = pick_resend ? rs_slot : SLOT_W'(q_rd_ptr_r);
-  assign h_plan = pick_resend ? rs_plan : q_head;
-  assign h_ready = rs_valid_r || main_ready;
-  assign q_pop = h_pop && !pick_resend;
-  assign rs_pop = h_pop && pick_resend;
-  assign h_stop = i_stop[ENT_W'(h_plan.entry)];
-  assign h_payload = q_nsrc_r[hs] != '0;
-  assign h_fault = q_fault_r[hs] != MFLT_NONE;
-  assign h_page_fault = q_fault_r[hs] == MFLT_PAGE;
-  assign h_retry = h_page_fault && h_plan.kind == IT_NEW && h_plan.attempts < i_cfg.retry_limit;
-  assign h_read_req = h_plan.desc.opcode == OP_READ_REQ;
-  assign h_room = pick_resend ? i_vc_room[is_vc1(h_plan.desc.opcode)] : main_room;
+  assign main_landed = '{
+          base: q_base_r[q_rd_ptr_r],
+          nsrc: q_nsrc_r[q_rd_ptr_r],
+          fault: q_fault_r[q_rd_ptr_r]
+      };
+  assign rs_landed_state = '{
+          base: q_base_r[rs_slot],
+          nsrc: q_nsrc_r[rs_slot],
+          fault: q_fault_r[rs_slot]
+      };
 
-  // Retry delay, capped at 2^30 cycles
-  logic [ 3:0] backoff_shift;
-  logic [54:0] backoff;
-
-  always_comb begin
-    backoff_shift = h_plan.attempts - 1'b1;
-    if (backoff_shift > i_cfg.backoff_max) backoff_shift = i_cfg.backoff_max;
-    backoff = 55'(i_cfg.backoff_base) << backoff_shift;
-    if (backoff > 55'(1 << 30)) backoff = 55'(1 << 30);
-  end
-
-  // Rotator job
-  logic [5:0] h_dst_low;
-  logic [5:0] h_src_low;
-
-  always_comb begin
-    h_dst_low = h_plan.desc.va[5:0];
-    h_src_low = h_plan.src_va[5:0];
-    job_in.skip = !desc_push;
-    job_in.base = q_base_r[hs];
-    job_in.nsrc = q_nsrc_r[hs];
-    job_in.nout = payload_flits(h_dst_low, h_plan.desc.len);
-    job_in.prime = h_src_low >= h_dst_low;
-    job_in.rot = h_src_low - h_dst_low;
-    job_in.lo = h_dst_low;
-    job_in.hi = 6'(h_dst_low + 6'(h_plan.desc.len) - 1'b1);
-  end
-
-  always_comb begin
-    h_pop = 1'b0;
-    desc_push = 1'b0;
-    job_push = 1'b0;
-    cancel_push = 1'b0;
-    page_cancel = 1'b0;
-    retry_push = 1'b0;
-    event_push = 1'b0;
-    o_tag_ready = 1'b0;
-    o_chunk_ready = 1'b0;
-    o_open_valid = 1'b0;
-    desc_in = h_plan.desc;
-    retry_in.plan = h_plan;
-    retry_in.plan.attempts = h_plan.attempts + 1'b1;
-    retry_in.due = i_time + TIME_W'(backoff);
-    event_in = '0;
-    event_in.entry = h_plan.entry;
-    event_in.number = h_plan.number;
-    event_in.kind = h_plan.kind == IT_NEW ? EV_DROP : EV_RESENT;
-    if (h_ready) begin
-      case (h_plan.kind)
-        IT_CANCEL: begin
-          if (cancel_room) begin
-            h_pop = 1'b1;
-            cancel_push = 1'b1;
-          end
-        end
-        IT_ERR: begin
-          if (desc_room && h_room) begin
-            h_pop = 1'b1;
-            desc_push = 1'b1;
-          end
-        end
-        default: begin
-          if (h_fault && h_retry) begin
-            if (retry_room && reader_room) begin
-              h_pop = 1'b1;
-              retry_push = 1'b1;
-              job_push = 1'b1;
-            end
-          end else if (h_page_fault && h_plan.kind == IT_RESEND && !h_stop) begin
-            // kh_rel backs off and resends, so the message sees no fault
-            if (reader_room && cancel_room) begin
-              h_pop = 1'b1;
-              job_push = h_payload;
-              cancel_push = 1'b1;
-              page_cancel = 1'b1;
-              event_push = 1'b1;
-            end
-          end else if (h_fault || h_stop) begin
-            if (reader_room && (h_plan.kind == IT_NEW || cancel_room)) begin
-              h_pop = 1'b1;
-              job_push = h_payload;
-              cancel_push = h_plan.kind != IT_NEW;
-              event_push = 1'b1;
-              event_in.fault = h_fault;
-            end
-          end else if (h_plan.kind == IT_RESEND) begin
-            if (desc_room && h_room && reader_room) begin
-              h_pop = 1'b1;
-              desc_push = 1'b1;
-              job_push = h_payload;
-              event_push = 1'b1;
-            end
-          end else if (h_read_req) begin
-            o_open_valid = desc_room && h_room && i_tag_valid && i_chunk_valid;
-            if (o_open_valid && i_open_ready) begin
-              h_pop = 1'b1;
-              desc_push = 1'b1;
-              o_tag_ready = 1'b1;
-              o_chunk_ready = 1'b1;
-              event_push = 1'b1;
-              event_in.kind = EV_LAUNCH;
-              event_in.chunk = 1'b1;
-              event_in.chunk_index = i_chunk.index;
-              event_in.chunk_gen = i_chunk.gen;
-            end
-          end else begin
-            if (desc_room && h_room && reader_room && i_tag_valid) begin
-              h_pop = 1'b1;
-              desc_push = 1'b1;
-              job_push = 1'b1;
-              o_tag_ready = 1'b1;
-              event_push = 1'b1;
-              event_in.kind = EV_LAUNCH;
-            end
-          end
-        end
-      endcase
-    end
-    if (h_plan.kind == IT_NEW) begin
-      desc_in.tag = '{attempt: '0, gen: i_tag.gen, index: i_tag.index};
-      desc_in.retransmit = 1'b0;
-      desc_in.avoid_valid = 1'b0;
-    end
-    if (h_plan.kind == IT_NEW && h_read_req) begin
-      desc_in.read_tag = {i_chunk.gen, i_chunk.index};
-      desc_in.owner.number = 24'(i_chunk.index);
-    end
-  end
-
-  assign o_open.index = i_chunk.index;
-  assign o_open.gen = i_chunk.gen;
-  assign o_open.va = h_plan.desc.aux_va;
-  assign o_open.len = h_plan.desc.len;
-  assign o_open.vi = h_plan.desc.src_vi;
-  assign o_open.asid = h_plan.asid;
-  assign o_open.msg_slot = h_plan.entry;
-  assign o_open.msg_gen = h_plan.desc.msg_gen;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_event_valid <= 1'b0;
-    end else begin
-      o_event_valid <= event_push;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_event <= event_in;
-  end
+  kh_tx_launch #(
+      .NUM_ENT(NUM_ENT)
+  ) u_launch (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (i_cfg),
+      .i_time             (i_time),
+      .i_stop             (i_stop),
+      .i_vc_room          (i_vc_room),
+      .i_main_valid       (main_ready),
+      .i_main_plan        (q_head),
+      .i_main_landed      (main_landed),
+      .o_main_pop         (q_pop),
+      .i_resend_valid     (rs_valid),
+      .i_resend_room      (rs_room),
+      .i_resend_wants_room(rs_wants_room),
+      .i_resend_plan      (rs_plan),
+      .i_resend_landed    (rs_landed_state),
+      .o_resend_pop       (rs_pop),
+      .i_desc_room        (desc_room),
+      .i_reader_room      (reader_room),
+      .i_cancel_room      (cancel_room),
+      .i_retry_room       (retry_room),
+      .i_tag_valid        (i_tag_valid),
+      .o_tag_ready        (o_tag_ready),
+      .i_tag              (i_tag),
+      .i_chunk_valid      (i_chunk_valid),
+      .o_chunk_ready      (o_chunk_ready),
+      .i_chunk            (i_chunk),
+      .o_open_valid       (o_open_valid),
+      .i_open_ready       (i_open_ready),
+      .o_open             (o_open),
+      .o_desc_push        (desc_push),
+      .o_desc             (desc_in),
+      .o_job_push         (job_push),
+      .o_job              (job_in),
+      .o_cancel_push      (cancel_push),
+      .o_cancel           (cancel_in),
+      .o_retry_push       (retry_push),
+      .o_retry            (retry_in),
+      .o_event_valid      (o_event_valid),
+      .o_event            (o_event)
+  );
 
   // OUTPUT AND SIDE QUEUES
-  kh_cancel_t cancel_in;
-  logic       last_pop;
+  logic last_pop;
 
-  assign cancel_in.page_fault = page_cancel;
-  assign cancel_in.tag = h_plan.desc.tag;
   assign last_pop = o_data_valid && i_data_ready && o_data.last;
 
   kh_tx_out u_out (
@@ -629,7 +499,7 @@ module kh_tx_src
   );
 
   kh_fifo #(
-      .WIDTH($bits(retry_t)),
+      .WIDTH($bits(kh_tx_retry_t)),
       .DEPTH(RETRY_DEPTH)
   ) u_retry_fifo (
       .i_clk  (i_clk),
@@ -644,9 +514,7 @@ module kh_tx_src
   );
 
   // READER AND ROTATOR
-  logic            free_valid;
-  logic [     4:0] free_lines;
-  logic [LB_W-1:0] free_base;
+  logic [4:0] free_lines;
 
   kh_tx_rotate u_rotate (
       .i_clk       (i_clk),
@@ -665,140 +533,6 @@ module kh_tx_src
       .o_data      (o_data)
   );
 
-  // RESEND SLOTS
-  // Among the landed resend slots of each VC whose room is there, the oldest is a candidate, and
-  // the VCs take turns when both have one. The staged candidate's plan is read. A staged resend
-  // that loses its room leaves the stage, so it never holds back a resend of the other VC.
-  localparam int VC_SLOT_W = $clog2(VC_RESEND_SLOTS);
-
-  logic [RESEND_DEPTH-1:0]                rs_eligible;
-  logic [RESEND_DEPTH-1:0]                rs_oldest;
-  logic [      NUM_VC-1:0]                rs_vc_valid;
-  logic [      NUM_VC-1:0][VC_SLOT_W-1:0] rs_vc_pick;
-  logic                                   rs_pick_vc;
-  logic                                   rs_pick_valid;
-  logic                                   rs_keep;
-  logic                                   launch_turn_r;
-
-  always_comb begin
-    for (int s = 0; s < RESEND_DEPTH; s++) begin
-      rs_eligible[s] = rs_pend_r[s] && q_landed_r[QUEUE_DEPTH+s] == q_expect_r[QUEUE_DEPTH+s] &&
-          !(rs_valid_r && rs_slot_r == RQ_W'(s)) &&
-          (rs_cancel_r[s] || q_fault_r[QUEUE_DEPTH+s] != MFLT_NONE || i_vc_room[rs_vc1_r[s]]);
-    end
-    rs_wants_room = '0;
-    for (int s = 0; s < RESEND_DEPTH; s++) begin
-      if (rs_eligible[s] && !rs_cancel_r[s] && q_fault_r[QUEUE_DEPTH+s] == MFLT_NONE) begin
-        rs_wants_room[rs_vc1_r[s]] = 1'b1;
-      end
-    end
-    for (int v = 0; v < NUM_VC; v++) begin
-      for (int s = 0; s < VC_RESEND_SLOTS; s++) begin
-        rs_oldest[v*VC_RESEND_SLOTS+s] = rs_eligible[v*VC_RESEND_SLOTS+s];
-        for (int o = 0; o < VC_RESEND_SLOTS; o++) begin
-          if (rs_eligible[v*VC_RESEND_SLOTS+o] && rs_older_r[v][o][s]) begin
-            rs_oldest[v*VC_RESEND_SLOTS+s] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  for (genvar v = 0; v < NUM_VC; v++) begin : g_pick
-    kh_first_set #(
-        .N(VC_RESEND_SLOTS)
-    ) u_resend_pick (
-        .i_req  (rs_oldest[v*VC_RESEND_SLOTS+:VC_RESEND_SLOTS]),
-        .o_valid(rs_vc_valid[v]),
-        .o_index(rs_vc_pick[v])
-    );
-  end
-
-  assign rs_pick_vc = &rs_vc_valid ? launch_turn_r : rs_vc_valid[1];
-  assign rs_pick_valid = rs_vc_valid != '0;
-  assign rs_pick = rs_pick_vc ? RQ_W'(VC_RESEND_SLOTS) + RQ_W'(rs_vc_pick[1]) : RQ_W'(rs_vc_pick[0]);
-  assign rs_keep = rs_valid_r && !rs_pop && rs_room;
-  assign rs_load = !rs_keep && rs_pick_valid;
-
-  // The turn passes to the other VC at each resend launch
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rs_valid_r    <= 1'b0;
-      rs_slot_r     <= '0;
-      launch_turn_r <= 1'b0;
-    end else begin
-      rs_valid_r <= rs_keep || rs_pick_valid;
-      if (rs_load) rs_slot_r <= rs_pick;
-      if (rs_pop) launch_turn_r <= 32'(rs_slot_r) < VC_RESEND_SLOTS;
-    end
-  end
-
-  // Slot allocation and release
-  // A slot is released when the rotator has read its lines, or at launch when it has none.
-  logic [RESEND_DEPTH-1:0] rs_alloc_mask;
-  logic [RESEND_DEPTH-1:0] rs_launch_mask;
-  logic [RESEND_DEPTH-1:0] rs_release_mask;
-  logic [RESEND_DEPTH-1:0] rs_free_nxt;
-  logic [NUM_VC-1:0] rs_any_free;
-  logic [NUM_VC-1:0][$clog2(VC_RESEND_SLOTS)-1:0] rs_first_free;
-
-  always_comb begin
-    rs_alloc_mask   = rs_push ? RESEND_DEPTH'(1) << cur_rs_slot : '0;
-    rs_launch_mask  = rs_pop ? RESEND_DEPTH'(1) << rs_slot_r : '0;
-    rs_release_mask = rs_pop && !job_push ? rs_launch_mask : '0;
-    for (int s = 0; s < RESEND_DEPTH; s++) begin
-      if (free_valid && free_base == resend_base(RQ_W'(s))) rs_release_mask[s] = 1'b1;
-    end
-    rs_free_nxt = rs_free_r & ~rs_alloc_mask | rs_release_mask;
-  end
-
-  // Slots 0 to 13 belong to VC0 and 14 to 27 to VC1
-  for (genvar v = 0; v < NUM_VC; v++) begin : g_alloc
-    kh_first_set #(
-        .N(VC_RESEND_SLOTS)
-    ) u_resend_alloc (
-        .i_req  (rs_free_nxt[v*VC_RESEND_SLOTS+:VC_RESEND_SLOTS]),
-        .o_valid(rs_any_free[v]),
-        .o_index(rs_first_free[v])
-    );
-  end
-
-  // The next slot of a VC is chosen a cycle ahead and held until taken, because it goes out on
-  // the memory tag of a first burst that may wait for the AR handshake.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rs_free_r        <= '1;
-      rs_pend_r        <= '0;
-      rs_older_r       <= '0;
-      rs_alloc_valid_r <= '1;
-      for (int v = 0; v < NUM_VC; v++) rs_alloc_r[v] <= RQ_W'(v * VC_RESEND_SLOTS);
-    end else begin
-      rs_free_r <= rs_free_nxt;
-      rs_pend_r <= (rs_pend_r | rs_alloc_mask) & ~rs_launch_mask;
-      for (int v = 0; v < NUM_VC; v++) begin
-        for (int o = 0; o < VC_RESEND_SLOTS; o++) begin
-          for (int s = 0; s < VC_RESEND_SLOTS; s++) begin
-            if (rs_alloc_mask[v*VC_RESEND_SLOTS+o]) rs_older_r[v][o][s] <= 1'b0;
-            else if (rs_alloc_mask[v*VC_RESEND_SLOTS+s]) rs_older_r[v][o][s] <= 1'b1;
-          end
-        end
-      end
-      for (int v = 0; v < NUM_VC; v++) begin
-        if (!rs_alloc_valid_r[v] || (rs_push && cur_vc == 1'(v))) begin
-          rs_alloc_valid_r[v] <= rs_any_free[v];
-          rs_alloc_r[v]       <= RQ_W'(v * VC_RESEND_SLOTS) + RQ_W'(rs_first_free[v]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rs_push) begin
-      rs_cancel_r[cur_rs_slot] <= cur_r.kind == IT_CANCEL;
-      rs_vc1_r[cur_rs_slot]    <= is_vc1(cur_r.desc.opcode);
-    end
-  end
-
   // LANDING SPACE
   assign free_resend = free_base >= LB_W'(LB_NEW_LINES);
 
@@ -811,7 +545,7 @@ module kh_tx_src
       if (free_valid && !free_resend) free_ptr_r <= lb_line(free_base, 6'(free_lines));
       used_r <= used_r + (burst_go && !cur_resend ? lb_count_t'(burst_beats) : '0) -
           (free_valid && !free_resend ? lb_count_t'(free_lines) : '0);
-      retry_held_r <= retry_held_r + (retry_push ? lb_count_t'(q_nsrc_r[hs]) : '0) -
+      retry_held_r <= retry_held_r + (retry_push ? lb_count_t'(job_in.nsrc) : '0) -
           (retry_pop ? lb_count_t'(retry_lines) : '0);
     end
   end
@@ -832,14 +566,14 @@ module kh_tx_src
     rs_lines_shared  = 1'b0;
     rs_lines_outside = 1'b0;
     for (int a = 0; a < RESEND_DEPTH; a++) begin
-      if (!rs_free_r[a]) begin
+      if (!rs_free[a]) begin
         if (q_base_r[QUEUE_DEPTH+a] < LB_W'(LB_NEW_LINES) ||
             lb_count_t'(q_base_r[QUEUE_DEPTH+a]) + lb_count_t'(q_nsrc_r[QUEUE_DEPTH+a]) >
             lb_count_t'(LB_DEPTH)) begin
           rs_lines_outside = 1'b1;
         end
         for (int b = a + 1; b < RESEND_DEPTH; b++) begin
-          if (!rs_free_r[b] && q_nsrc_r[QUEUE_DEPTH+a] != '0 && q_nsrc_r[QUEUE_DEPTH+b] != '0 &&
+          if (!rs_free[b] && q_nsrc_r[QUEUE_DEPTH+a] != '0 && q_nsrc_r[QUEUE_DEPTH+b] != '0 &&
               lb_count_t'(q_base_r[QUEUE_DEPTH+a]) <
               lb_count_t'(q_base_r[QUEUE_DEPTH+b]) + lb_count_t'(q_nsrc_r[QUEUE_DEPTH+b]) &&
               lb_count_t'(q_base_r[QUEUE_DEPTH+b]) <
@@ -855,36 +589,8 @@ module kh_tx_src
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> q_in_ready);
-  a_resend_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rs_push |-> rs_alloc_valid_r[cur_vc] && rs_free_r[cur_rs_slot] && !rs_pend_r[cur_rs_slot]);
-  a_resend_slot_vc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rs_push |-> (32'(cur_rs_slot) >= VC_RESEND_SLOTS) == cur_vc);
-  a_resend_alloc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!rs_alloc_valid_r[0] || rs_free_r[rs_alloc_r[0]]) &&
-      (!rs_alloc_valid_r[1] || rs_free_r[rs_alloc_r[1]]));
   a_resend_lines_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rs_lines_shared && !rs_lines_outside);
-  a_resend_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rs_release_mask & (rs_free_r | rs_pend_r & ~rs_launch_mask)) == '0);
-  a_resend_free_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_valid && free_resend |-> rs_release_mask != '0);
-  a_resend_pick_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      rs_oldest[VC_RESEND_SLOTS-1:0]
-  ) && $onehot0(
-      rs_oldest[RESEND_DEPTH-1:VC_RESEND_SLOTS]
-  ));
-  a_resend_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rs_valid_r |-> rs_pend_r[rs_slot_r] && q_landed_r[rs_slot] == q_expect_r[rs_slot]);
-  a_resend_plan_ports :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rs_push && rs_load |-> cur_rs_slot != rs_pick);
   // A burst takes lines at the allocation pointer and a free takes them at the free pointer, so
   // together these mean that no allocation overlaps lines not yet read.
   a_alloc_free_lines :
@@ -902,8 +608,6 @@ module kh_tx_src
   a_land_in_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sr_r_valid |-> land_offset < lb_count_t'(q_nsrc_r[land_slot]));
-  a_retry_new_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_push |-> h_plan.kind == IT_NEW);
   a_retry_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       retry_pop |-> 32'(q_count) < QUEUE_DEPTH && retry_held_r >= lb_count_t'(retry_lines));
@@ -917,7 +621,5 @@ module kh_tx_src
   ));
   a_claim_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_valid |-> i_vc_room[o_claim_vc]);
-  a_open_needs_offers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open_valid |-> i_chunk_valid && i_tag_valid);
 
 endmodule
