@@ -374,9 +374,10 @@ queue heads with a turn flop, which adds a 2:1 mux after the credit compare
 of stage 0 and an AND of two registered valids in the intake. At launch the
 age picks of the two VCs run side by side over 14 slots each, one 14-input
 AND per slot, and a 2:1 mux on the two encoded candidates picks by the turn
-flop. From the registered room flags of ``kh_fmt`` to the staging flop this
-is about the depth of the 16-slot pick it replaces, and no path from the
-room flags was added.
+flop (the VC1 candidate gets a 4-bit add of 14 on the way). From the
+registered room flags of ``kh_fmt`` to the staging flop this is about the
+depth of the 16-slot pick it replaces plus that add and mux, and no other
+path from the room flags was added. None of it has been timed.
 
 New packets can take most of the 28 reads that ``kh_axi_m`` leaves to bulk
 clients. A resend burst then waits for the bursts of a new packet already in
