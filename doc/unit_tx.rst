@@ -435,7 +435,16 @@ rate.
 A packet that has launched therefore waits behind packets of the other VC
 only while they pass through the streams, at most the two queued
 descriptors and the packet being sent, about 51 cycles for three 1 KiB
-packets. A new packet at the head of the packet queue of ``kh_tx_src``
+packets. Neither this wait nor the flit alternation of the two VCs in
+``kh_net`` is among the waits of the resend bound. In the top-level
+``test_landing_ack_blackout`` six READ_RESP resends leave 22 to 218 cycles
+past the bound. We traced the first one. It landed about 250 cycles before
+VC1 room returned and was launched in the cycle after the room returned.
+While WRITE data shared the port, VC1 room came back about once in 35
+cycles, one READ_RESP at a time, and a READ_RESP resend launched just before
+it waited 16 cycles in the stream behind the payload of a WRITE resend.
+
+A new packet at the head of the packet queue of ``kh_tx_src``
 still waits there for the room of its VC and holds the new packets of the
 other VC behind it. Resends are kept apart by VC from the ``kh_rel`` offer to
 launch (see Resend lane), so a resend waits only for the room and the

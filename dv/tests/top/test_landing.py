@@ -20,8 +20,9 @@ TESTS = [
     "test_landing_credits_held",
     pytest.param(
         "test_landing_ack_blackout",
-        marks=late("READ_RESP resends that land around the end of a VC1 credit hold leave up to 218 cycles past the bound "
-                   "while WRITE data takes the port, not traced"),
+        marks=late("READ_RESP resends launch as soon as VC1 ring room returns, but it returns about once in 35 cycles "
+                   "while kh_net alternates VC0 and VC1 data flits, and each copy can wait behind VC0 payload in the one "
+                   "stream to kh_fmt, so some leave up to 218 cycles past the bound"),
     ),
     "test_landing_ack_loss",
     "test_landing_mixed_path_lost",
