@@ -5,11 +5,12 @@ package kh_tx_pkg;
   localparam int unsigned PKT_SHIFT = 10;  // 1 KiB packets at the destination
   localparam int unsigned CHUNK_SHIFT = 16;  // 64 KiB read chunks at the local VA
   localparam int unsigned NUM_W = 24;  // packet or chunk number
-  localparam int unsigned LB_DEPTH = 512;  // landing buffer beats
-  localparam int unsigned LB_W = 9;
-  localparam int unsigned RESEND_SLOTS = 16;  // resends between read issue and the last line read
+  localparam int unsigned VC_RESEND_SLOTS = 14;  // resends of one VC from read issue to last line read
+  localparam int unsigned RESEND_SLOTS = NUM_VC * VC_RESEND_SLOTS;
+  localparam int unsigned LB_NEW_LINES = 240;  // ring of new packets below the resend slots
   localparam int unsigned LB_RESEND_LINES = RESEND_SLOTS * MAX_PKT_FLITS;  // one packet a slot
-  localparam int unsigned LB_NEW_LINES = LB_DEPTH - LB_RESEND_LINES;  // lines below the resends
+  localparam int unsigned LB_DEPTH = LB_NEW_LINES + LB_RESEND_LINES;  // landing buffer beats
+  localparam int unsigned LB_W = $clog2(LB_DEPTH);
 
   // Entry kinds
   typedef enum logic [1:0] {
@@ -120,6 +121,11 @@ package kh_tx_pkg;
     logic [NUM_W-1:0]        number;
   } kh_tx_event_t;
 
+  // Resend lane of a resend or cancel. A READ_RESP resend goes on VC1, the others on VC0.
+  function automatic logic resend_vc(kh_owner_kind_e kind);
+    return kind == OWN_SERVED;
+  endfunction
+
   // Landing line at an offset from a packet's base. New packets wrap inside their ring, and a
   // resend slot never reaches the end of the buffer.
   function automatic logic [LB_W-1:0] lb_line(logic [LB_W-1:0] base, logic [5:0] offset);
@@ -135,6 +141,19 @@ package kh_tx_pkg;
   function automatic logic [LB_W-1:0] resend_base(logic [$clog2(RESEND_SLOTS)-1:0] slot);
     return LB_W'(LB_NEW_LINES + MAX_PKT_FLITS * slot);
   endfunction
+
+  // Landing state of a packet at the launch stage
+  typedef struct packed {
+    logic [LB_W-1:0] base;
+    logic [4:0]      nsrc;   // source lines in the landing buffer
+    logic [1:0]      fault;  // first fault of its source reads
+  } kh_tx_landed_t;
+
+  // New packet waiting in the retry queue for its next source read
+  typedef struct packed {
+    kh_tx_plan_t       plan;
+    logic [TIME_W-1:0] due;
+  } kh_tx_retry_t;
 
   // Landed packet handed from the launch stage to the rotator
   typedef struct packed {

@@ -17,13 +17,12 @@ def late(reason):
 
 TESTS = [
     "test_landing_tags_busy",
-    pytest.param(
-        "test_landing_credits_held",
-        marks=late("landed resends of the VC without credits can hold every resend slot, so READ_RESP resends wait at the intake"),
-    ),
+    "test_landing_credits_held",
     pytest.param(
         "test_landing_ack_blackout",
-        marks=late("landed resends of the VC without credits can hold every resend slot, so WRITE resends wait at the intake"),
+        marks=late("READ_RESP resends launch as soon as VC1 ring room returns, but it returns about once in 35 cycles "
+                   "while kh_net alternates VC0 and VC1 data flits, and each copy can wait behind VC0 payload in the one "
+                   "stream to kh_fmt, so some leave up to 218 cycles past the bound"),
     ),
     "test_landing_ack_loss",
     "test_landing_mixed_path_lost",
