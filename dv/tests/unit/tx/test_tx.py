@@ -63,11 +63,11 @@ def held_late(reason):
 HOLD_CASES = [
     pytest.param(
         "hold_vc0_resend_vc1",
-        marks=held_late("READ_RESP resends due in a VC0 hold are read only once VC0 room returns"),
+        marks=held_late("READ_RESP resends due in a VC0 hold are read only once VC0 room returns, or then leave behind older WRITE copies"),
     ),
     pytest.param(
         "hold_vc1_resend_vc0",
-        marks=held_late("WRITE resends due in a VC1 hold are read only once VC1 room returns"),
+        marks=held_late("WRITE resends due in a VC1 hold are read only once VC1 room returns, or then leave behind older READ_RESP copies"),
     ),
     "burst_20_writes",
     pytest.param(

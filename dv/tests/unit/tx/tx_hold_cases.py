@@ -169,7 +169,7 @@ class HoldBench(RoomBench):
         assert read is not None, f"no source read found for the resend of tag {resend.tag}"
         room = self.room_off(resend.vc, resend.due, pkt.end)
         ahead = sum(flits(r.copy) for r in self.resends if r is not resend and r.copy is not None
-                    and r.vc == resend.vc and r.due < resend.due + NEAR and r.copy.cycle < pkt.cycle)
+                    and r.vc == resend.vc and r.due < resend.due + NEAR and resend.due <= r.copy.cycle < pkt.cycle)
         staged = sum(flits(p) for p in self.packets if not p.desc["retransmit"] and vc_of(p) == resend.vc
                      and resend.due <= p.cycle < pkt.cycle)
         return resend.due + LAG + read + flits(pkt) + room + ahead + min(STAGED, staged)
@@ -329,11 +329,16 @@ async def hold_case(dut, seed, held):
     await finish(bench, writes.posted + queued.posted)
     check_write_packets(bench, writes.posted + queued.posted)
     for one in [job] + news:
-        sent = sorted((p for p in bench.packets if p.desc["opcode"] == m.OP_READ_RESP and not p.desc["retransmit"]
-                       and p.desc["read_tag"] == one["read_tag"]), key=lambda p: p.owner["number"])
         pieces = m.split(one["dst_va"], one["len"], 1024)
-        assert len(sent) == len(pieces), f"{len(sent)} READ_RESPs for {len(pieces)} pieces"
-        for number, (pkt, (offset, size)) in enumerate(zip(sent, pieces)):
+
+        def sent():
+            return sorted((p for p in bench.packets if p.desc["opcode"] == m.OP_READ_RESP and p.done
+                           and not p.desc["retransmit"] and p.desc["read_tag"] == one["read_tag"]),
+                          key=lambda p: p.owner["number"])
+
+        await bench.wait(lambda: len(sent()) >= len(pieces), 5000, "READ_RESPs of the job")
+        assert len(sent()) == len(pieces), f"{len(sent())} READ_RESPs for {len(pieces)} pieces"
+        for number, (pkt, (offset, size)) in enumerate(zip(sent(), pieces)):
             check_packet(bench, pkt, number, one["dst_va"] + offset, size, one["src_va"] + offset)
 
 
