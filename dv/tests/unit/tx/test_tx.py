@@ -78,6 +78,10 @@ HOLD_CASES = [
         "hold_vc1_cancels",
         marks=held_late("WRITE resends due in a VC1 hold are read one at a time and then wait behind older READ_RESP copies"),
     ),
+    pytest.param(
+        "hold_vc0_read_req",
+        marks=held_late("READ_RESP resends due in a VC0 hold while READ_REQ resends wait for room are read only once VC0 room returns"),
+    ),
 ]
 
 

@@ -54,8 +54,8 @@ class HoldBench(RoomBench):
         self.holds.append((vc, first, first + cycles))
 
     def plan(self, pkt, due, src, cancel=None):
-        """A resend of pkt due in cycle due. src is its source address, cancel the page_fault bit
-        of the cancel it must get, or None for a copy."""
+        """A resend of pkt due in cycle due. src is its source address (None when it reads nothing),
+        cancel the page_fault bit of the cancel it must get, or None for a copy."""
         tag = dict(pkt.tag)
         tag["attempt"] += 1
         resend = SimpleNamespace(pkt=pkt, due=due, src=src, cancel=cancel, tag=tag, offered=None, copy=None,
@@ -120,6 +120,8 @@ class HoldBench(RoomBench):
 
     # BOUND
     def lines_of(self, resend):
+        if resend.src is None:
+            return set()
         first = resend.src & ~63
         return set(range(first, resend.src + resend.pkt.desc["len"], 64))
 
@@ -216,6 +218,10 @@ def check_copies(bench):
         assert copy is not None and resend.cancelled is None, f"tag {resend.tag}: cancelled instead of sent"
         assert copy.tag == resend.tag and copy.desc["avoid_valid"] and copy.desc["avoid_path"] == 2, copy.desc
         assert copy.desc["opcode"] == pkt.desc["opcode"] and copy.owner == pkt.owner, copy.desc
+        if resend.src is None:
+            same = ("va", "aux_va", "len", "read_tag", "dst_node", "dst_vi", "src_vi", "pdid")
+            assert all(copy.desc[name] == pkt.desc[name] for name in same), f"{copy.desc} against {pkt.desc}"
+            continue
         check_packet(bench, copy, pkt.owner["number"], pkt.desc["va"], pkt.desc["len"], resend.src)
 
 
@@ -482,3 +488,38 @@ async def hold_vc1_cancels(dut):
     check_other(bench, 0)
     await finish(bench, writes.posted)
     check_write_packets(bench, writes.posted)
+
+
+@cocotb.test()
+async def hold_vc0_read_req(dut):
+    """No VC0 room while 16 READ_REQ resends fall due, which read nothing and wait only for room,
+    and ten READ_RESP resends keep their bound."""
+    bench = HoldBench(dut, seed=66)
+    await bench.start()
+    reads = Ring(bench, 1)
+    Ring(bench, 5)
+    reads.post(2, 16 * 65536, 0x100_0000, 0x4000_0000)
+    job = served_job(0, 10 * 1024)
+    bench.job_queue.append(m.JOB.pack(**job))
+    total = 16 + len(m.split(job["dst_va"], job["len"], 1024))
+    await bench.wait(lambda: len(bench.packets) == total and all(p.done for p in bench.packets), 20000,
+                     "first copies")
+    requests = sorted(first_copies(bench, m.OP_READ_REQ), key=lambda p: p.desc["aux_va"])
+    assert len(requests) == 16
+
+    start = bench.cycle + 10
+    bench.hold(0, start, HOLD)
+    for number, pkt in enumerate(requests):
+        bench.plan(pkt, start + 20 + 35 * number, None)
+    for number, pkt in enumerate(first_copies(bench, m.OP_READ_RESP)[:10]):
+        bench.plan(pkt, start + 100 + 138 * number, job_source(job, pkt))
+    await bench.wait(bench.resolved, 4 * HOLD, "every resend sent")
+    await bench.wait(lambda: all(p.done for p in bench.packets), 2000, "last payload")
+
+    check_handshakes(bench)
+    check_copies(bench)
+    check_due_order(bench, 0)
+    check_due_order(bench, 1)
+    check_held(bench, 0)
+    check_other(bench, 1)
+    await finish(bench, reads.posted)
