@@ -88,13 +88,15 @@ HOLD_CASES = [
 @pytest.mark.parametrize("case", HOLD_CASES)
 def test_tx_hold(case):
     # The cases of one module share a results file, so they run one at a time
+    results = BUILD / "nettx" / "tx_small" / "tx_hold_cases_results.xml"
     (BUILD / "nettx").mkdir(parents=True, exist_ok=True)
     with open(BUILD / "nettx" / ".tx_hold.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        results.unlink(missing_ok=True)
         try:
             run_small("tx_hold_cases", seed=61, testcase=case)
         except (AssertionError, SystemExit):
             # The runner exits on a failed test, and the results file tells which failure it was
-            if HOLD_LATE in failure_text(BUILD / "nettx" / "tx_small" / "tx_hold_cases_results.xml"):
+            if HOLD_LATE in failure_text(results):
                 raise KnownFailure(f"tx_hold_cases: {case} failed with: {HOLD_LATE}") from None
             raise
