@@ -13,7 +13,7 @@ HERE = Path(__file__).resolve().parent
 SMALL = {"NUM_VI": 32, "NUM_MSG": 32, "NUM_SERVED": 16, "NUM_RCHUNK": 16}
 
 
-def run_small(module, seed):
+def run_small(module, seed, testcase=None):
     """One cocotb module on the small kh_tx build, shared by every case file."""
     run(
         toplevel="kh_tx",
@@ -23,6 +23,7 @@ def run_small(module, seed):
         build_name="nettx/tx_small",
         parameters=SMALL,
         seed=seed,
+        testcase=testcase,
     )
 
 
@@ -49,3 +50,7 @@ def test_tx_room_resend_order():
 
 def test_tx_corner():
     run_small("tx_corner", seed=41)
+
+
+def test_tx_hold():
+    run_small("tx_hold_cases", seed=61)
