@@ -219,7 +219,9 @@ reset and starts a packet only when it holds credits for every flit of it. The
 link partner may send up to 64 flits per VC beyond the credits returned, and
 the NIC returns a credit for each flit as it leaves the NIC's ingress buffer.
 Flits of the two VCs may interleave at flit level in both directions. Within
-one VC the flits of a packet are contiguous.
+one VC the flits of a packet are contiguous. On the TX side an ACK or NACK
+goes first, unless VC1 is inside a data packet, and otherwise data flits of
+VC0 and VC1 alternate while both VCs have one ready with credits.
 
 The fabric may drop, reorder or corrupt a packet but never delivers one
 twice, and the drain rule under Reliability is safe only under that.
@@ -1094,7 +1096,9 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   VC1, for at most 64 flits of its VC that were staged for the fabric port
   before it, and for the copies of other resends of its VC that fell due
   before it or less than 32 cycles after it, one cycle for each of their
-  flits.
+  flits. Because data flits of the two VCs alternate at the port (Fabric
+  port), the copy can also wait for one data flit of the other VC beside each
+  flit of its own VC that it waits for or sends, its own flits included.
 - A WRITE or READ_RESP resend whose source read returns a page fault is not
   sent. It counts as an attempt without a copy, and the packet is sent again
   after the backoff of a NACK FAULT, so a faulting source read never holds
