@@ -111,10 +111,13 @@ module kh_axi_m
   endfunction
 
   function automatic kh_mem_fault_e fault_code(input logic [1:0] user, input logic [1:0] resp);
+    kh_mem_fault_e fault;
     if (user != 2'b00) begin
-      return kh_mem_fault_e'(user);
+      fault = kh_mem_fault_e'(user);
+    end else begin
+      fault = ((resp & RESP_ERR_BIT) != 2'b00) ? MFLT_OTHER : MFLT_NONE;
     end
-    return ((resp & RESP_ERR_BIT) != 2'b00) ? MFLT_OTHER : MFLT_NONE;
+    return fault;
   endfunction
 
   // FIXED SIGNALLING

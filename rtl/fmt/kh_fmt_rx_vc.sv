@@ -54,34 +54,42 @@ module kh_fmt_rx_vc
   } info_t;
 
   function automatic logic opcode_on_vc(kh_opcode_e opcode);
+    logic allowed;
     if (VC == 0) begin
-      return opcode inside {OP_WRITE, OP_MBX, OP_READ_REQ};
+      allowed = opcode inside {OP_WRITE, OP_MBX, OP_READ_REQ};
+    end else begin
+      allowed = opcode inside {OP_READ_RESP, OP_READ_ERR, OP_ACK, OP_NACK};
     end
-    return opcode inside {OP_READ_RESP, OP_READ_ERR, OP_ACK, OP_NACK};
+    return allowed;
   endfunction
 
   function automatic logic len_in_range(kh_opcode_e opcode, logic [LEN_W-1:0] len,
                                         logic [5:0] va_low);
     logic [LEN_W:0] span;
+    logic in_range;
     span = (LEN_W + 1)'(len) + (LEN_W + 1)'(va_low);
     case (opcode)
       OP_WRITE, OP_READ_RESP:
-      return len != '0 && len <= LEN_W'(PKT_BYTES) && span <= (LEN_W + 1)'(PKT_BYTES);
-      OP_MBX: return len != '0 && len <= LEN_W'(MBX_BYTES);
-      OP_READ_REQ: return len != '0 && len <= LEN_W'(1 << (LONG_W - 1));
-      default: return len == '0;
+      in_range = len != '0 && len <= LEN_W'(PKT_BYTES) && span <= (LEN_W + 1)'(PKT_BYTES);
+      OP_MBX: in_range = len != '0 && len <= LEN_W'(MBX_BYTES);
+      OP_READ_REQ: in_range = len != '0 && len <= LEN_W'(1 << (LONG_W - 1));
+      default: in_range = len == '0;
     endcase
+    return in_range;
   endfunction
 
   // Only meaningful when the length is in range, so the sum stays narrow
   function automatic logic [FLIT_CNT_W-1:0] expected_flits(kh_opcode_e opcode, logic [10:0] len,
                                                            logic [5:0] va_low);
     logic [11:0] span;
+    logic [FLIT_CNT_W-1:0] flits;
     span = 12'(len) + 12'((opcode == OP_MBX) ? 6'd0 : va_low) + 12'(BEAT_BYTES - 1);
     if (opcode inside {OP_WRITE, OP_MBX, OP_READ_RESP}) begin
-      return FLIT_CNT_W'(span >> 6) + FLIT_CNT_W'(1);
+      flits = FLIT_CNT_W'(span >> 6) + FLIT_CNT_W'(1);
+    end else begin
+      flits = FLIT_CNT_W'(1);
     end
-    return FLIT_CNT_W'(1);
+    return flits;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -91,10 +91,13 @@ module kh_mbx_ptr
   function automatic logic [PTR_W-1:0] forward(input kh_mbx_ptr_evt_t last,
                                                input logic [VI_W-1:0] vi, input logic written,
                                                input logic [PTR_W-1:0] ram);
+    logic [PTR_W-1:0] value;
     if (last.valid && last.vi == vi) begin
-      return last.value;
+      value = last.value;
+    end else begin
+      value = written ? ram : '0;
     end
-    return written ? ram : '0;
+    return value;
   endfunction
 
   // RAMS

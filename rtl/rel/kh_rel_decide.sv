@@ -55,12 +55,14 @@ module kh_rel_decide
 );
 
   function automatic kh_status_e nack_status(input kh_nack_e code);
+    kh_status_e status;
     case (code)
-      NACK_FAULT: return ST_FAULT;
-      NACK_FULL: return ST_FULL;
-      NACK_BUSY: return ST_BUSY;
-      default: return ST_PROT;
+      NACK_FAULT: status = ST_FAULT;
+      NACK_FULL: status = ST_FULL;
+      NACK_BUSY: status = ST_BUSY;
+      default: status = ST_PROT;
     endcase
+    return status;
   endfunction
 
   // STAGE 2: DECIDE

@@ -152,10 +152,13 @@ module kh_rx_ctx
   function automatic word_t committed(input logic [VI_IDX_W-1:0] vi, input logic last_valid,
                                       input logic [VI_IDX_W-1:0] last_vi, input word_t last_word,
                                       input logic written, input word_t ram_word);
+    word_t word;
     if (last_valid && last_vi == vi) begin
-      return last_word;
+      word = last_word;
+    end else begin
+      word = written ? ram_word : '0;
     end
-    return written ? ram_word : '0;
+    return word;
   endfunction
 
   logic  merge_from_ram;
