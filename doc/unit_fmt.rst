@@ -242,8 +242,17 @@ Counters and log
 ~~~~~~~~~~~~~~~~
 
 Both VCs can end a packet in the same cycle. A second event on the same
-counter is held in a three-bit backlog per counter and pulsed in a later
-cycle, so no count is lost unless eight events pile up. The log FIFO holds
+counter is held in a backlog per counter and pulsed in a later cycle, one
+per cycle. The backlog grows by one only in a cycle where both VCs end a
+packet on that counter, and every such packet takes at least one flit. The
+link delivers one flit per cycle, so the backlog can outgrow what has been
+drained only by the flits already inside the NIC when it started to grow.
+These are at most 64 per VC in the ingress buffers (the link partner's
+credit limit) plus one open packet per VC, whose end is counted without a
+flit of its own when a new head breaks it. The bound is therefore
+``2 * (64 + 1)`` = 130 events, and the backlog is 8 bits wide.
+``a_backlog_bound`` checks the bound, so no count is ever lost. A counter
+can thus lag its events by up to 130 cycles. The log FIFO holds
 four records. When it is full, or when both VCs drop a packet in the same
 cycle, a record is dropped and ``o_log_lost`` pulses once for that cycle.
 
@@ -257,7 +266,7 @@ cycle after reset.
 Verification
 ------------
 
-``dv/tests/unit/fmt`` runs seven cocotb tests on the small build
+``dv/tests/unit/fmt`` runs eight cocotb tests on the small build
 (``NUM_VI`` 32, ``NUM_PATH`` 4) through ``tb_fmt.sv``, which flattens the RX
 arrays and models the path choice of ``kh_net`` (round-robin, skipping the
 avoided path). Its ``kh_tx`` source claims room for each packet when
@@ -300,6 +309,10 @@ CRC.
        WRITEs from ``kh_tx`` is taken within 38 cycles (20 measured), and a
        ``kh_tx`` WRITE is taken after at most two of 40 back-to-back
        ``kh_pkt`` packets. Without the turn the test failed on the MBX wait.
+   * - ``rx_both_vcs_bad_crc_burst``
+     - 16 one-flit packets with a bad CRC on each VC back to back, so both
+       VCs end a packet on ``RX_CRC_ERR`` in each of 16 cycles. The counter
+       totals 32.
 
 The large build (``NUM_VI`` 256, ``NUM_PATH`` 16) passes lint, and the
 first five tests passed on it in one run outside the suite. It is left out of the

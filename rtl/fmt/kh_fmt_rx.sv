@@ -46,7 +46,8 @@ module kh_fmt_rx
 );
 
   localparam int NUM_RX_CTR = 7;
-  localparam int PEND_W = 3;
+  localparam int PEND_MAX = NUM_VC * (RX_CREDITS + 1);  // backlog bound
+  localparam int PEND_W = $clog2(PEND_MAX + 1);
   localparam kh_counter_e FIRST_CTR = CTR_RX_PACKETS;
 
   // PIPELINES
@@ -124,15 +125,30 @@ module kh_fmt_rx
 
   // COUNTERS
   // Both VCs can end a packet in one cycle, so a second event on the same
-  // counter waits in a small backlog and is pulsed in a later cycle.
-  logic [PEND_W-1:0] pend_r[NUM_RX_CTR];
+  // counter waits in a backlog and is pulsed in a later cycle. The backlog
+  // grows only while both VCs take more flits than the link delivers, so it
+  // stays within the 64 uncredited flits per VC plus one open packet per VC.
+  logic [PEND_W-1:0] pend_r  [NUM_RX_CTR];
+  logic [  PEND_W:0] pend_nxt[NUM_RX_CTR];
+  logic [NUM_VC-1:0] ctr_hit [NUM_RX_CTR];
+
+  always_comb begin
+    for (int index = 0; index < NUM_RX_CTR; index++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        ctr_hit[index][vc] = count_valid[vc] && count[vc] == kh_counter_e'(int'(FIRST_CTR) + index);
+      end
+      pend_nxt[index] = (PEND_W + 1)'(pend_r[index]) + (PEND_W + 1)'(ctr_hit[index][0])
+          + (PEND_W + 1)'(ctr_hit[index][1]);
+      if (pend_nxt[index] != '0) begin
+        pend_nxt[index] = pend_nxt[index] - 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     o_ctr = '0;
     for (int index = 0; index < NUM_RX_CTR; index++) begin
-      o_ctr[int'(FIRST_CTR)+index] = (count_valid[0] && count[0] == kh_counter_e'(int'(FIRST_CTR) + index))
-          || (count_valid[1] && count[1] == kh_counter_e'(int'(FIRST_CTR) + index))
-          || (i_rst_n && pend_r[index] != '0);
+      o_ctr[int'(FIRST_CTR)+index] = (|ctr_hit[index]) || (i_rst_n && pend_r[index] != '0);
     end
   end
 
@@ -143,14 +159,7 @@ module kh_fmt_rx
       end
     end else begin
       for (int index = 0; index < NUM_RX_CTR; index++) begin
-        logic [PEND_W:0] events;
-        events = (PEND_W + 1)'(pend_r[index])
-            + (PEND_W + 1)'(count_valid[0] && count[0] == kh_counter_e'(int'(FIRST_CTR) + index))
-            + (PEND_W + 1)'(count_valid[1] && count[1] == kh_counter_e'(int'(FIRST_CTR) + index));
-        if (events != '0) begin
-          events = events - 1'b1;
-        end
-        pend_r[index] <= (events > (PEND_W + 1)'((1 << PEND_W) - 1)) ? '1 : PEND_W'(events);
+        pend_r[index] <= PEND_W'(pend_nxt[index]);
       end
     end
   end
@@ -189,5 +198,10 @@ module kh_fmt_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ans_valid[0]);
   a_vc1_one_consumer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_valid[1] |-> !fwd_dest[1]);
+
+  for (genvar index = 0; index < NUM_RX_CTR; index++) begin : g_pend
+    a_backlog_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pend_nxt[index]) <= PEND_MAX);
+  end
 
 endmodule

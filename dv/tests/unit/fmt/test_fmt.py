@@ -3,12 +3,9 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from env.sim import RTL, filelist, run  # noqa: E402
-from env.known import KnownFailure, run_known  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 FMT = ["kh_fmt_tx_ring", "kh_fmt_tx_ans", "kh_fmt_tx", "kh_fmt_rx_vc", "kh_fmt_rx", "kh_fmt"]
@@ -31,15 +28,8 @@ def test_fmt_small():
     )
 
 
-
-@pytest.mark.xfail(
-    raises=KnownFailure,
-    strict=True,
-    reason="the three-bit backlog per RX counter loses counts once both VCs end eight more packets on one counter than it drains",
-)
 def test_fmt_corner():
-    run_known(
-        "counter 6: 23 != 32",
+    run(
         toplevel="tb_fmt",
         sources=sources(),
         module="fmt_corner",
