@@ -218,7 +218,7 @@ Reports
 ~~~~~~~
 
 ``o_ecc`` is registered. It counts the corrected and uncorrectable reads of
-each cycle whose data is used, saturating at 7:
+each cycle whose data is used:
 
 - context and pointer words of a decided packet with a good CRC, outside the
   quiet period and hold bound, whose VI was enabled (a word of a disabled VI
@@ -229,6 +229,24 @@ each cycle whose data is used, saturating at 7:
 
 The sweep reads the ways in idle cycles but reports nothing, because it would
 count one bad bit again on every pass. It never clears a way it cannot read.
+
+Up to ten corrected reads can fall in one cycle (three words and four ways
+of a decision, two register-path words and a merge read), and the field
+holds 7. We carry the rest into the following cycles rather than widen the
+report that every unit shares. The carry is bounded as follows:
+
+- a cycle without a decision brings at most three reads, so the carry drains
+  by at least four,
+- a cycle with a decision adds at most three to it,
+- good verdicts come at least two cycles apart (a mailbox packet is two
+  flits) and at most four packets wait in the buffer, so decisions can run
+  back to back for at most nine cycles.
+
+The carry therefore stays within ``3 * (2 * 4 + 1)`` = 27, which
+``a_carry_bound`` checks, and every read is reported within five cycles of
+its own report cycle. Uncorrectable
+reads need no carry. A decision with a bad word uses none of its ways, so at
+most six fall in one cycle (``a_uncorrected_fits``).
 
 One uncorrectable read per cycle is named, in this order: register path,
 packet words, dedup way, context merge.
@@ -467,6 +485,10 @@ the behavioural array behind a ``kh_ram_ecc_1r1w``, and the tests check
      - a pending message whose way goes bad is delivered into the poisoned
        set, and the later clear of the poison leaves its way alone: the slot
        is written once and the message ACKed once
+   * - ``ecc_corrected_pileup``
+     - a decision that corrects its three words and four ways in the cycle
+       a register read corrects both pointer words of its VI: all nine
+       corrected reads counted, the message ACKed
    * - ``proto_*``
      - the protocol model counterexamples below
 
@@ -525,5 +547,3 @@ Known limits
   buffered. The synthesis notes give the figures.
 - A context merge read that cannot be read and a full-strobe write report the
   error although the old line is not used.
-- The ``ECC_CORRECTED`` count saturates at 7 per cycle, which only ten reads
-  in one cycle could reach.

@@ -29,8 +29,13 @@ module kh_mbx_ecc
     output kh_ecc_rpt_t                  o_ecc
 );
 
-  localparam int unsigned SUM_W = 4;
   localparam int unsigned CNT_MAX = (1 << ECC_CNT_W) - 1;
+  localparam int unsigned DECISION_READS = 3 + DEDUP_WAYS;  // three words and the ways
+  localparam int unsigned OTHER_READS = 3;  // two register-path words, one merge read
+  localparam int unsigned PEAK_READS = DECISION_READS + OTHER_READS;
+  localparam int unsigned CARRY_MAX = (PEAK_READS - CNT_MAX) * (2 * MBX_NUM_SLOT + 1);
+  localparam int unsigned CARRY_W = $clog2(CARRY_MAX + 1);
+  localparam int unsigned SUM_W = $clog2(CARRY_MAX + PEAK_READS + 1);
 
   function automatic logic [SUM_W-1:0] count(input logic [DEDUP_WAYS-1:0] bits);
     logic [SUM_W-1:0] total;
@@ -41,11 +46,11 @@ module kh_mbx_ecc
     return total;
   endfunction
 
-  function automatic logic [ECC_CNT_W-1:0] saturate(input logic [SUM_W-1:0] total);
-    return 32'(total) > CNT_MAX ? ECC_CNT_W'(CNT_MAX) : ECC_CNT_W'(total);
-  endfunction
-
   logic        [     SUM_W-1:0] corrected;
+  logic        [     SUM_W-1:0] corrected_total;
+  logic        [ ECC_CNT_W-1:0] corrected_sent;
+  logic        [     SUM_W-1:0] carry_nxt;
+  logic        [   CARRY_W-1:0] carry_r;
   logic        [     SUM_W-1:0] uncorrectable;
   logic        [           2:0] words_corrected;
   logic        [           2:0] words_bad;
@@ -59,7 +64,7 @@ module kh_mbx_ecc
   assign ways_corrected = i_dec_ways_used ? i_dec_ways_corrected : '0;
   assign ways_bad = i_dec_ways_used ? i_dec_ways_uncorrectable : '0;
 
-  // Counts saturate at the field width, which only ten reads in one cycle could reach
+  // READ COUNTS
   assign corrected = count(
       {1'b0, words_corrected}
   ) + count(
@@ -73,6 +78,15 @@ module kh_mbx_ecc
       ways_bad
   ) + SUM_W'(i_rb_uncorrectable) + SUM_W'(i_merge_uncorrectable);
 
+  // Up to ten corrected reads can fall in one cycle, so what the field cannot
+  // take is carried into the following cycles. A decision brings at most
+  // seven and good verdicts come at least two cycles apart, with at most
+  // MBX_NUM_SLOT packets waiting, which keeps the carry within CARRY_MAX.
+  assign corrected_total = corrected + SUM_W'(carry_r);
+  assign corrected_sent = (32'(corrected_total) > CNT_MAX) ? ECC_CNT_W'(CNT_MAX)
+      : ECC_CNT_W'(corrected_total);
+  assign carry_nxt = corrected_total - SUM_W'(corrected_sent);
+
   always_comb begin
     bad_way = '0;
     for (int way = DEDUP_WAYS - 1; way >= 0; way--) begin
@@ -85,8 +99,8 @@ module kh_mbx_ecc
   // A request to disable a VI names the VI, ahead of any other error of the cycle
   always_comb begin
     report = '0;
-    report.corrected = saturate(corrected);
-    report.uncorrected = saturate(uncorrectable);
+    report.corrected = corrected_sent;
+    report.uncorrected = ECC_CNT_W'(uncorrectable);
     if (i_rb_uncorrectable) begin
       report.ram = ECC_RAM_MBX_PTR;
       report.index = ECC_INDEX_W'(i_rb_vi);
@@ -106,9 +120,11 @@ module kh_mbx_ecc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ecc <= '0;
+      o_ecc   <= '0;
+      carry_r <= '0;
     end else begin
-      o_ecc <= report;
+      o_ecc   <= report;
+      carry_r <= CARRY_W'(carry_nxt);
     end
   end
 
@@ -116,5 +132,12 @@ module kh_mbx_ecc
   a_one_disable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_rb_uncorrectable && i_dec_words_used && i_dec_words_uncorrectable != '0));
+
+  a_carry_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(carry_nxt) <= CARRY_MAX);
+
+  // A decision with a bad word reports no way, so at most six fall in one cycle
+  a_uncorrected_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(uncorrectable) <= CNT_MAX);
 
 endmodule

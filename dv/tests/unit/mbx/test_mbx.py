@@ -78,12 +78,13 @@ def test_mbx_corner():
 @pytest.mark.xfail(
     raises=KnownFailure,
     strict=True,
-    reason="the per-cycle corrected count of kh_mbx saturates at 7, so nine corrected reads in one cycle count 7",
+    reason="kh_mbx reports seven of the nine corrected reads in the decision cycle and carries two into the next, "
+    "while the test expects all nine in one report",
 )
 @pytest.mark.injects_ecc("ecc_corrected_pileup")
 def test_mbx_ecc_pileup():
     run_known(
-        "7 counted for 9 corrected reads",
+        "decision and register read not in one cycle: [(5, 7), (6, 2)]",
         toplevel="kh_mbx",
         sources=SOURCES,
         module="tb_mbx_corner",
