@@ -964,8 +964,7 @@ ECC report
 ~~~~~~~~~~
 
 ``o_ecc`` is registered and merges the pipeline reads (reported from stage 3),
-the count RAMs, the free list and the wheel. Corrected and uncorrectable
-counts saturate at 7. One uncorrectable read is named with its RAM code and
+the count RAMs, the free list and the wheel. One uncorrectable read is named with its RAM code and
 index (zero when there is none), in this order: a count error first, because
 it asks for a teardown, then the pipeline (tracking, departure, path,
 message), the free list and the wheel. A read whose word is replaced by a
@@ -973,6 +972,19 @@ forward or whose event does not use it reports nothing. Only a count error
 sets ``disable_vi``. When two uncorrectable count reads of different VIs fall
 in one cycle, both are counted and the launch read's VI is named, so the
 other VI is not torn down.
+
+The count field holds 7, and up to nine corrected reads reach ``kh_rel`` in
+one cycle (7 from ``kh_rel_pipe``, one free list word and one next pointer).
+What does not fit is carried into the following cycles. The carry drains
+by at least one in every cycle with fewer than seven new reads, and it can
+only grow while nearly every word read has a single-bit error, so we bound
+it at 15 with ``a_ecc_carry_bound`` rather than derive a rate. Uncorrectable
+counts still saturate at 7, because a carried count would be logged in a
+later cycle with that cycle's RAM code.
+
+Note that ``kh_rel_pipe`` sums its count reads (up to four) and its stage 3
+reads (up to seven) and saturates that sum at 7 before ``kh_rel`` sees it, so
+corrected reads beyond seven in the pipeline are still lost there.
 
 Counters and log
 ----------------

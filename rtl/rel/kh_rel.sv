@@ -466,19 +466,43 @@ module kh_rel
   end
 
   // ECC REPORT
-  // Counts saturate. The pipeline names its error first, since a count error asks for a
-  // teardown, then the free list, then the timer wheel.
-  logic [4:0] sum_corrected;
-  logic [4:0] sum_uncorrected;
+  // The pipeline names its error first, since a count error asks for a teardown, then the
+  // free list, then the timer wheel. Corrected reads beyond the field are carried into the
+  // following cycles. The carry grows only while every cycle brings more than seven, which
+  // needs a single-bit error in nearly every word read, and an assertion bounds it.
+  localparam int unsigned ECC_FIELD_MAX = (1 << ECC_CNT_W) - 1;
+  localparam int unsigned ECC_CARRY_MAX = 15;
+  localparam int unsigned ECC_CARRY_W = $clog2(ECC_CARRY_MAX + 1);
+  localparam int unsigned ECC_SUM_W = $clog2(ECC_CARRY_MAX + ECC_FIELD_MAX + 3);
 
-  assign sum_corrected   = 5'(ecc_corrected) + 5'(free_ecc_corrected) + 5'(wheel_ecc_corrected);
+  logic [  ECC_SUM_W-1:0] sum_corrected;
+  logic [  ECC_CNT_W-1:0] sent_corrected;
+  logic [  ECC_SUM_W-1:0] carry_nxt;
+  logic [ECC_CARRY_W-1:0] carry_r;
+  logic [            4:0] sum_uncorrected;
+
+  assign sum_corrected = ECC_SUM_W'(ecc_corrected) + ECC_SUM_W'(free_ecc_corrected)
+      + ECC_SUM_W'(wheel_ecc_corrected) + ECC_SUM_W'(carry_r);
+  assign sent_corrected = (32'(sum_corrected) > ECC_FIELD_MAX) ? ECC_CNT_W'(ECC_FIELD_MAX)
+      : ECC_CNT_W'(sum_corrected);
+  assign carry_nxt = sum_corrected - ECC_SUM_W'(sent_corrected);
   assign sum_uncorrected = 5'(ecc_uncorrected) + 5'(free_ecc_lost) + 5'(wheel_ecc_lost);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      carry_r <= '0;
+    end else begin
+      carry_r <= ECC_CARRY_W'(carry_nxt);
+    end
+  end
+
+  // Uncorrectable counts still saturate, because a carried count would be logged with the
+  // RAM code of a later cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       o_ecc <= '0;
     end else begin
-      o_ecc.corrected   <= (sum_corrected > 5'd7) ? 3'd7 : sum_corrected[2:0];
+      o_ecc.corrected   <= sent_corrected;
       o_ecc.uncorrected <= (sum_uncorrected > 5'd7) ? 3'd7 : sum_uncorrected[2:0];
       o_ecc.disable_vi  <= ecc_valid && ecc_disable;
       if (ecc_valid) begin
@@ -498,6 +522,8 @@ module kh_rel
   end
 
   // ASSERTIONS
+  a_ecc_carry_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(carry_nxt) <= ECC_CARRY_MAX);
   a_pkt_resend_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pkt_resend_push |-> pkt_resend_in_ready);
   a_tx_resend_room :
