@@ -573,6 +573,11 @@ A read of the line at ``0x10A000`` returns ``LOG_POP`` and ``LOG_TAG`` of one
 record together and removes it. A read of an empty log returns valid 0. The
 log holds 32 records.
 
+Every event is counted. Events of one counter that meet in a cycle can be
+added over the following cycles, so a counter read can miss events of the
+last 130 cycles for counters 5 to 11 (``RX_PACKETS`` to
+``RX_BAD_FRAMING``) and of the last five cycles for ``ECC_CORRECTED``.
+
 Access rules
 ~~~~~~~~~~~~
 
