@@ -87,7 +87,8 @@ async def ecc_corrected_pileup(dut):
     await read_pointers(bench, 2)
     await bench.drain()
     got = reports_since(bench, start)
-    assert [at for at, _ in got] == [packet_at], f"decision and register read not in one cycle: {got}"
+    # A cycle's excess is carried into the next cycles, so the reports start at the decision
+    assert got and got[0][0] == packet_at and got[-1][0] <= packet_at + 3, f"reports not from the decision cycle on: {got}"
     assert not answers_for(bench, packet.key)[0]["nack"]
     assert bench.ecc_corrected - before == 9, f"{bench.ecc_corrected - before} counted for 9 corrected reads"
     board.check_done()

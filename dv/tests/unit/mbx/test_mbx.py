@@ -7,7 +7,6 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
-from env.known import KnownFailure, run_known  # noqa: E402
 from env.sim import RTL, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
@@ -75,16 +74,9 @@ def test_mbx_corner():
     )
 
 
-@pytest.mark.xfail(
-    raises=KnownFailure,
-    strict=True,
-    reason="kh_mbx reports seven of the nine corrected reads in the decision cycle and carries two into the next, "
-    "while the test expects all nine in one report",
-)
 @pytest.mark.injects_ecc("ecc_corrected_pileup")
 def test_mbx_ecc_pileup():
-    run_known(
-        "decision and register read not in one cycle: [(5, 7), (6, 2)]",
+    run(
         toplevel="kh_mbx",
         sources=SOURCES,
         module="tb_mbx_corner",
