@@ -65,10 +65,6 @@ module kh_fmt_tx
   localparam int NUM_RING = 2;
 
   // HELPERS
-  function automatic logic is_vc1(kh_opcode_e opcode);
-    return opcode == OP_READ_RESP || opcode == OP_READ_ERR;
-  endfunction
-
   function automatic logic has_payload(kh_opcode_e opcode);
     return opcode == OP_WRITE || opcode == OP_MBX || opcode == OP_READ_RESP;
   endfunction
@@ -99,7 +95,7 @@ module kh_fmt_tx
 
   assign pkt_busy = asm_busy_r[0] && asm_src_r == 1'(SRC_PKT);
   assign tx_busy = (asm_busy_r[0] && asm_src_r == 1'(SRC_TX)) || asm_busy_r[1];
-  assign tx_ring = is_vc1(i_tx_desc.opcode);
+  assign tx_ring = opcode_vc(i_tx_desc.opcode);
   assign pkt_eligible = i_pkt_desc_valid && !asm_busy_r[0] && ring_room[0] && !tx_turn_r;
   assign tx_eligible = i_tx_desc_valid && !tx_busy && !asm_busy_r[tx_ring];
 

@@ -79,6 +79,11 @@ package kh_pkg;
     OP_NACK      = 8'd7
   } kh_opcode_e;
 
+  // Read data and answers travel on VC1, requests on VC0
+  function automatic logic opcode_vc(kh_opcode_e opcode);
+    return opcode inside {OP_READ_RESP, OP_READ_ERR, OP_ACK, OP_NACK};
+  endfunction
+
   typedef enum logic [7:0] {
     NACK_NONE  = 8'd0,
     NACK_PROT  = 8'd1,
@@ -135,24 +140,24 @@ package kh_pkg;
   // Declared from byte 63 down to byte 0, so byte N of the flit sits in
   // bits [8N+7:8N] of the 512-bit word.
   typedef struct packed {
-    logic [31:0]        crc;        // bytes 60..63
-    logic [127:0]       reserved;   // bytes 44..59
-    logic [31:0]        read_tag;   // bytes 40..43
-    logic [INC_W-1:0]   peer_inc;   // bytes 38..39
-    logic [INC_W-1:0]   inc;        // bytes 36..37
-    logic [LEN_W-1:0]   len;        // bytes 32..35
-    logic [63:0]        aux_va;     // bytes 24..31
-    logic [63:0]        va;         // bytes 16..23
-    kh_tag_t            tag;        // bytes 12..15
-    logic [7:0]         flags;      // byte 11
-    logic [7:0]         path;       // byte 10
-    logic [PDID_W-1:0]  pdid;       // bytes 8..9
-    logic [VI_W-1:0]    src_vi;     // byte 7
-    logic [VI_W-1:0]    dst_vi;     // byte 6
-    logic [NODE_W-1:0]  src_node;   // bytes 4..5
-    logic [NODE_W-1:0]  dst_node;   // bytes 2..3
-    kh_nack_e           nack;       // byte 1
-    kh_opcode_e         opcode;     // byte 0
+    logic [31:0]       crc;       // bytes 60..63
+    logic [127:0]      reserved;  // bytes 44..59
+    logic [31:0]       read_tag;  // bytes 40..43
+    logic [INC_W-1:0]  peer_inc;  // bytes 38..39
+    logic [INC_W-1:0]  inc;       // bytes 36..37
+    logic [LEN_W-1:0]  len;       // bytes 32..35
+    logic [63:0]       aux_va;    // bytes 24..31
+    logic [63:0]       va;        // bytes 16..23
+    kh_tag_t           tag;       // bytes 12..15
+    logic [7:0]        flags;     // byte 11
+    logic [7:0]        path;      // byte 10
+    logic [PDID_W-1:0] pdid;      // bytes 8..9
+    logic [VI_W-1:0]   src_vi;    // byte 7
+    logic [VI_W-1:0]   dst_vi;    // byte 6
+    logic [NODE_W-1:0] src_node;  // bytes 4..5
+    logic [NODE_W-1:0] dst_node;  // bytes 2..3
+    kh_nack_e          nack;      // byte 1
+    kh_opcode_e        opcode;    // byte 0
   } kh_head_t;
 
   // Read tag {chunk generation, chunk index}
@@ -220,47 +225,47 @@ package kh_pkg;
   // COUNTERS
   // Each counter has exactly one unit that drives its increment.
   typedef enum logic [5:0] {
-    CTR_HOST_SLVERR      = 6'd0,   // kh_host_if
-    CTR_PKT_LAUNCH       = 6'd1,   // kh_pkt
-    CTR_PKT_BAD_CMD      = 6'd2,   // kh_pkt
-    CTR_TX_PACKETS       = 6'd3,   // kh_net
-    CTR_TX_FLITS         = 6'd4,   // kh_net
-    CTR_RX_PACKETS       = 6'd5,   // kh_fmt
-    CTR_RX_CRC_ERR       = 6'd6,   // kh_fmt
-    CTR_RX_BAD_OPCODE    = 6'd7,   // kh_fmt
-    CTR_RX_BAD_LEN       = 6'd8,   // kh_fmt
-    CTR_RX_BAD_NODE      = 6'd9,   // kh_fmt
-    CTR_RX_BAD_VI        = 6'd10,  // kh_fmt
-    CTR_RX_BAD_FRAMING   = 6'd11,  // kh_fmt
-    CTR_ACK_RX           = 6'd12,  // kh_rel
-    CTR_NACK_RX          = 6'd13,  // kh_rel
-    CTR_STALE_ANSWER     = 6'd14,  // kh_rel
-    CTR_RETRANSMIT       = 6'd15,  // kh_rel
-    CTR_TIMEOUT          = 6'd16,  // kh_rel
-    CTR_RETRY_EXHAUSTED  = 6'd17,  // kh_rel
-    CTR_MBX_EXPIRED      = 6'd18,  // kh_net
-    CTR_WRITE_RX         = 6'd19,  // kh_rx
-    CTR_NACK_PROT_TX     = 6'd20,  // kh_rx
-    CTR_NACK_FAULT_TX    = 6'd21,  // kh_rx
-    CTR_MBX_RX           = 6'd22,  // kh_mbx
-    CTR_MBX_DELIVERED    = 6'd23,  // kh_mbx
-    CTR_MBX_DUP          = 6'd24,  // kh_mbx
-    CTR_MBX_NACK_PROT    = 6'd25,  // kh_mbx
-    CTR_MBX_NACK_FULL    = 6'd26,  // kh_mbx
-    CTR_MBX_NACK_BUSY    = 6'd27,  // kh_mbx
-    CTR_MBX_NACK_FAULT   = 6'd28,  // kh_mbx
-    CTR_MBX_QUIET_DROP   = 6'd29,  // kh_mbx
-    CTR_MBX_HOLD_DROP    = 6'd30,  // kh_mbx
-    CTR_RX_HOLD_DROP     = 6'd31,  // kh_rx
-    CTR_PATH_FAILED      = 6'd32,  // kh_net
-    CTR_RESP_NO_ACK_SLOT = 6'd33,  // kh_rx
-    CTR_READ_STALE       = 6'd34,  // kh_rx
-    CTR_RDMA_DONE        = 6'd35,  // kh_cq
-    CTR_ECC_CORRECTED    = 6'd36,  // kh_err
-    CTR_ECC_UNCORRECTED  = 6'd37,  // kh_err
-    CTR_STALE_INCARNATION = 6'd38, // kh_rel
-    CTR_SERVED_BUSY      = 6'd39,  // kh_rx
-    CTR_ANSWER_DROPPED   = 6'd40   // kh_rel
+    CTR_HOST_SLVERR       = 6'd0,   // kh_host_if
+    CTR_PKT_LAUNCH        = 6'd1,   // kh_pkt
+    CTR_PKT_BAD_CMD       = 6'd2,   // kh_pkt
+    CTR_TX_PACKETS        = 6'd3,   // kh_net
+    CTR_TX_FLITS          = 6'd4,   // kh_net
+    CTR_RX_PACKETS        = 6'd5,   // kh_fmt
+    CTR_RX_CRC_ERR        = 6'd6,   // kh_fmt
+    CTR_RX_BAD_OPCODE     = 6'd7,   // kh_fmt
+    CTR_RX_BAD_LEN        = 6'd8,   // kh_fmt
+    CTR_RX_BAD_NODE       = 6'd9,   // kh_fmt
+    CTR_RX_BAD_VI         = 6'd10,  // kh_fmt
+    CTR_RX_BAD_FRAMING    = 6'd11,  // kh_fmt
+    CTR_ACK_RX            = 6'd12,  // kh_rel
+    CTR_NACK_RX           = 6'd13,  // kh_rel
+    CTR_STALE_ANSWER      = 6'd14,  // kh_rel
+    CTR_RETRANSMIT        = 6'd15,  // kh_rel
+    CTR_TIMEOUT           = 6'd16,  // kh_rel
+    CTR_RETRY_EXHAUSTED   = 6'd17,  // kh_rel
+    CTR_MBX_EXPIRED       = 6'd18,  // kh_net
+    CTR_WRITE_RX          = 6'd19,  // kh_rx
+    CTR_NACK_PROT_TX      = 6'd20,  // kh_rx
+    CTR_NACK_FAULT_TX     = 6'd21,  // kh_rx
+    CTR_MBX_RX            = 6'd22,  // kh_mbx
+    CTR_MBX_DELIVERED     = 6'd23,  // kh_mbx
+    CTR_MBX_DUP           = 6'd24,  // kh_mbx
+    CTR_MBX_NACK_PROT     = 6'd25,  // kh_mbx
+    CTR_MBX_NACK_FULL     = 6'd26,  // kh_mbx
+    CTR_MBX_NACK_BUSY     = 6'd27,  // kh_mbx
+    CTR_MBX_NACK_FAULT    = 6'd28,  // kh_mbx
+    CTR_MBX_QUIET_DROP    = 6'd29,  // kh_mbx
+    CTR_MBX_HOLD_DROP     = 6'd30,  // kh_mbx
+    CTR_RX_HOLD_DROP      = 6'd31,  // kh_rx
+    CTR_PATH_FAILED       = 6'd32,  // kh_net
+    CTR_RESP_NO_ACK_SLOT  = 6'd33,  // kh_rx
+    CTR_READ_STALE        = 6'd34,  // kh_rx
+    CTR_RDMA_DONE         = 6'd35,  // kh_cq
+    CTR_ECC_CORRECTED     = 6'd36,  // kh_err
+    CTR_ECC_UNCORRECTED   = 6'd37,  // kh_err
+    CTR_STALE_INCARNATION = 6'd38,  // kh_rel
+    CTR_SERVED_BUSY       = 6'd39,  // kh_rx
+    CTR_ANSWER_DROPPED    = 6'd40   // kh_rel
   } kh_counter_e;
 
   localparam int unsigned NUM_COUNTERS = 41;
@@ -270,14 +275,14 @@ package kh_pkg;
 
   // ERROR LOG
   typedef enum logic [7:0] {
-    LOG_HOST_SLVERR   = 8'd1,
-    LOG_RX_DROP       = 8'd2,
-    LOG_NACK_SENT     = 8'd3,
-    LOG_PKT_FAILED    = 8'd4,
-    LOG_MBX_FAULT     = 8'd5,
-    LOG_ECC_UNCORR    = 8'd6,
-    LOG_PATH_FAILED   = 8'd7,
-    LOG_MSG_FAILED    = 8'd8
+    LOG_HOST_SLVERR = 8'd1,
+    LOG_RX_DROP     = 8'd2,
+    LOG_NACK_SENT   = 8'd3,
+    LOG_PKT_FAILED  = 8'd4,
+    LOG_MBX_FAULT   = 8'd5,
+    LOG_ECC_UNCORR  = 8'd6,
+    LOG_PATH_FAILED = 8'd7,
+    LOG_MSG_FAILED  = 8'd8
   } kh_log_type_e;
 
   typedef struct packed {
@@ -312,7 +317,7 @@ package kh_pkg;
     kh_rb_region_e     region;
     logic [VI_W-1:0]   vi;
     logic [CHAN_W-1:0] chan;
-    logic [5:0]        line;   // line within a privileged 4 KiB block
+    logic [5:0]        line;    // line within a privileged 4 KiB block
     logic [DATA_W-1:0] wdata;
     logic [STRB_W-1:0] wstrb;
   } kh_rb_req_t;
@@ -341,22 +346,22 @@ package kh_pkg;
 
   // GLOBAL CONFIGURATION (held by kh_host_if, broadcast as flops)
   typedef struct packed {
-    logic [DEADLINE_W-1:0] op_deadline;  // on top, so the older fields keep their bits
-    logic [NODE_W-1:0] node_id;
-    logic [INC_W-1:0]  incarnation;
-    logic [23:0]       timeout;
-    logic [23:0]       backoff_base;
-    logic [3:0]        backoff_max;
-    logic [3:0]        retry_limit;
-    logic [TIME_W-1:0] lifetime;
-    logic [23:0]       fabric_lat;
-    logic [23:0]       rx_hold;
-    logic [TIME_W-1:0] read_timeout;
-    logic [7:0]        path_fail_cnt;
-    logic [23:0]       path_holddown;
-    logic [15:0]       path_enable;
-    logic [23:0]       drain;
-    logic              lifetime_written;  // G_LIFETIME written since reset
+    logic [DEADLINE_W-1:0] op_deadline;       // on top, so the older fields keep their bits
+    logic [NODE_W-1:0]     node_id;
+    logic [INC_W-1:0]      incarnation;
+    logic [23:0]           timeout;
+    logic [23:0]           backoff_base;
+    logic [3:0]            backoff_max;
+    logic [3:0]            retry_limit;
+    logic [TIME_W-1:0]     lifetime;
+    logic [23:0]           fabric_lat;
+    logic [23:0]           rx_hold;
+    logic [TIME_W-1:0]     read_timeout;
+    logic [7:0]            path_fail_cnt;
+    logic [23:0]           path_holddown;
+    logic [15:0]           path_enable;
+    logic [23:0]           drain;
+    logic                  lifetime_written;  // G_LIFETIME written since reset
   } kh_cfg_t;
 
   // TEARDOWN
@@ -431,25 +436,25 @@ package kh_pkg;
   // Payload beats follow on the source's data channel, already placed at
   // destination alignment.
   typedef struct packed {
-    kh_status_e        err_code;     // READ_ERR status, in the head's nack byte
-    kh_opcode_e        opcode;
-    logic [NODE_W-1:0] dst_node;
-    logic [VI_W-1:0]   dst_vi;
-    logic [VI_W-1:0]   src_vi;
-    logic [PDID_W-1:0] pdid;
-    kh_tag_t           tag;
-    logic [VA_W-1:0]   va;
-    logic [VA_W-1:0]   aux_va;
-    logic [LEN_W-1:0]  len;
-    logic [31:0]       read_tag;
-    logic [INC_W-1:0]  peer_inc;
-    kh_owner_t         owner;
-    logic [15:0]       msg_gen;      // message generation, checked at allocation
-    logic              retransmit;   // attempt > 0, entry already allocated
-    logic              avoid_valid;
-    logic [PATH_W-1:0] avoid_path;   // path of the failed attempt
-    logic [TIME_W-1:0] first_time;   // first departure, for the mailbox retry stop
-    logic [REQ_TIME_W-1:0] req_time; // resend: cycle its launcher took the request
+    kh_status_e            err_code;     // READ_ERR status, in the head's nack byte
+    kh_opcode_e            opcode;
+    logic [NODE_W-1:0]     dst_node;
+    logic [VI_W-1:0]       dst_vi;
+    logic [VI_W-1:0]       src_vi;
+    logic [PDID_W-1:0]     pdid;
+    kh_tag_t               tag;
+    logic [VA_W-1:0]       va;
+    logic [VA_W-1:0]       aux_va;
+    logic [LEN_W-1:0]      len;
+    logic [31:0]           read_tag;
+    logic [INC_W-1:0]      peer_inc;
+    kh_owner_t             owner;
+    logic [15:0]           msg_gen;      // message generation, checked at allocation
+    logic                  retransmit;   // attempt > 0, entry already allocated
+    logic                  avoid_valid;
+    logic [PATH_W-1:0]     avoid_path;   // path of the failed attempt
+    logic [TIME_W-1:0]     first_time;   // first departure, for the mailbox retry stop
+    logic [REQ_TIME_W-1:0] req_time;     // resend: cycle its launcher took the request
   } kh_tx_desc_t;
 
   typedef struct packed {
@@ -473,7 +478,7 @@ package kh_pkg;
   // An entry is written here before its head flit can leave kh_net.
   typedef struct packed {
     kh_tag_t           tag;
-    logic              first;        // blind-write allocation
+    logic              first;       // blind-write allocation
     logic [PATH_W-1:0] path;
     kh_owner_t         owner;
     logic [15:0]       msg_gen;
@@ -501,7 +506,7 @@ package kh_pkg;
   // RESEND REQUEST (kh_rel to kh_pkt or kh_tx)
   typedef struct packed {
     kh_owner_t         owner;
-    kh_tag_t           tag;          // attempt already advanced
+    kh_tag_t           tag;         // attempt already advanced
     logic [PATH_W-1:0] avoid_path;
     logic [TIME_W-1:0] first_time;
   } kh_resend_t;
@@ -523,7 +528,7 @@ package kh_pkg;
   // DEPARTURE REPORT (kh_net to kh_rel)
   typedef struct packed {
     kh_tag_t           tag;
-    logic              expired;  // mailbox copy dropped at its retry stop
+    logic              expired;     // mailbox copy dropped at its retry stop
     logic [TIME_W-1:0] time_stamp;
   } kh_depart_t;
 
@@ -573,11 +578,11 @@ package kh_pkg;
 
   // Memory clients, control class first
   typedef enum logic [2:0] {
-    MC_DESC  = 3'd0,  // kh_tx descriptor fetch (read, control)
-    MC_MBX   = 3'd1,  // kh_mbx slot write (write, control)
-    MC_CQ    = 3'd2,  // kh_cq record write (write, control)
-    MC_SRC   = 3'd3,  // kh_tx source read (read, bulk)
-    MC_RXW   = 3'd4   // kh_rx receive write (write, bulk)
+    MC_DESC = 3'd0,  // kh_tx descriptor fetch (read, control)
+    MC_MBX  = 3'd1,  // kh_mbx slot write (write, control)
+    MC_CQ   = 3'd2,  // kh_cq record write (write, control)
+    MC_SRC  = 3'd3,  // kh_tx source read (read, bulk)
+    MC_RXW  = 3'd4   // kh_rx receive write (write, bulk)
   } kh_mem_client_e;
 
   // TX STREAM SIDEBAND (kh_fmt to kh_net, valid with the head flit)
@@ -618,14 +623,14 @@ package kh_pkg;
 
   // RDMA: SERVED READ JOB (kh_rx at the owner to kh_tx)
   typedef struct packed {
-    logic [VA_W-1:0]   src_va;      // owner's source VA
-    logic [VA_W-1:0]   dst_va;      // initiator's destination VA
+    logic [VA_W-1:0]   src_va;     // owner's source VA
+    logic [VA_W-1:0]   dst_va;     // initiator's destination VA
     logic [LEN_W-1:0]  len;
-    logic [NODE_W-1:0] peer_node;   // initiator
+    logic [NODE_W-1:0] peer_node;  // initiator
     logic [VI_W-1:0]   peer_vi;
-    logic [VI_W-1:0]   vi;          // owner VI named in the READ_REQ
+    logic [VI_W-1:0]   vi;         // owner VI named in the READ_REQ
     logic [PDID_W-1:0] pdid;
-    logic [INC_W-1:0]  peer_inc;    // initiator's incarnation, echoed in READ_RESP
+    logic [INC_W-1:0]  peer_inc;   // initiator's incarnation, echoed in READ_RESP
     logic [31:0]       read_tag;
     logic [PATH_W-1:0] path;
   } kh_served_job_t;
@@ -639,8 +644,8 @@ package kh_pkg;
   typedef struct packed {
     logic [RTAG_INDEX_W-1:0] index;
     logic [RTAG_GEN_W-1:0]   gen;
-    logic [VA_W-1:0]         va;      // local destination VA of the chunk
-    logic [LEN_W-1:0]        len;     // at most 64 KiB, within one 64 KiB block
+    logic [VA_W-1:0]         va;        // local destination VA of the chunk
+    logic [LEN_W-1:0]        len;       // at most 64 KiB, within one 64 KiB block
     logic [VI_W-1:0]         vi;
     logic [ASID_W-1:0]       asid;
     logic [7:0]              msg_slot;

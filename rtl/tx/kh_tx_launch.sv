@@ -56,10 +56,6 @@ module kh_tx_launch
 
   localparam int ENT_W = $clog2(NUM_ENT);
 
-  function automatic logic is_vc1(kh_opcode_e opcode);
-    return opcode == OP_READ_RESP || opcode == OP_READ_ERR;
-  endfunction
-
   // HEAD CHOICE
   // The staged resend or cancel goes ahead of the queue head, unless only the queue head has
   // room in its kh_fmt ring.
@@ -90,9 +86,9 @@ module kh_tx_launch
 
   // The queue head leaves the room of its VC to a resend picked this cycle. Otherwise it would
   // claim that room while the resend is staged, and could do so each time the room returns.
-  assign main_room = i_vc_room[is_vc1(
+  assign main_room = i_vc_room[opcode_vc(
       i_main_plan.desc.opcode
-  )] && !i_resend_wants_room[is_vc1(
+  )] && !i_resend_wants_room[opcode_vc(
       i_main_plan.desc.opcode
   )];
   assign pick_resend = i_resend_valid && (i_resend_room || !i_main_valid || !main_room);
@@ -107,7 +103,7 @@ module kh_tx_launch
   assign h_page_fault = h_landed.fault == MFLT_PAGE;
   assign h_retry = h_page_fault && h_plan.kind == IT_NEW && h_plan.attempts < i_cfg.retry_limit;
   assign h_read_req = h_plan.desc.opcode == OP_READ_REQ;
-  assign h_room = pick_resend ? i_vc_room[is_vc1(h_plan.desc.opcode)] : main_room;
+  assign h_room = pick_resend ? i_vc_room[opcode_vc(h_plan.desc.opcode)] : main_room;
 
   // Retry delay, capped at 2^30 cycles
   logic [ 3:0] backoff_shift;

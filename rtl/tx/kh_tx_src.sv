@@ -97,10 +97,6 @@ module kh_tx_src
   logic                      plan_go;
   logic                      plan_fits;
 
-  function automatic logic is_vc1(kh_opcode_e opcode);
-    return opcode == OP_READ_RESP || opcode == OP_READ_ERR;
-  endfunction
-
   function automatic logic is_resend(kh_tx_item_e kind);
     return kind == IT_RESEND || kind == IT_CANCEL;
   endfunction
@@ -377,7 +373,7 @@ module kh_tx_src
       .o_alloc_slot  (rs_alloc_slot),
       .i_push        (rs_push),
       .i_push_vc     (cur_vc),
-      .i_push_room_vc(is_vc1(cur_r.desc.opcode)),
+      .i_push_room_vc(opcode_vc(cur_r.desc.opcode)),
       .i_push_cancel (cur_r.kind == IT_CANCEL),
       .i_push_plan   (cur_r),
       .i_landed      (rs_landed),
