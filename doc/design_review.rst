@@ -596,9 +596,10 @@ Release review
 --------------
 
 The landed design was reviewed again before the release. Rows T come from
-the resend path, F from kh_rel's teardown fence and lost tracking words, and
+the resend path, F from kh_rel's teardown fence and lost tracking words,
 E from the operation deadline, whose rows include the findings of an
-independent reading of its notes.
+independent reading of its notes, and C from tests written to reach the
+lines that coverage left unhit.
 
 .. list-table::
    :header-rows: 1
@@ -867,14 +868,19 @@ independent reading of its notes.
      - kh_fmt ``tx_vc0_sources_share``, ``test_recovery_sustained``
    * - T13
      - One VC held without credits for 600 to 1,500 cycles while resends of
-       both VCs fall due. Landed resends of the held VC keep their slots,
-       and the in-order intake then holds the other VC's resends, up to 339
-       cycles past the bound (suspected from the tests, not traced).
-     - medium
-     - None in this release. Per-VC slot limits with an intake that is not
-       in order are needed.
-     - top-level ``test_landing_credits_held``, ``test_landing_ack_blackout``
-       and ``test_b_hold_reads_both_ways``, strict expected failures
+       both VCs fall due. Landed resends of the held VC kept all 16 shared
+       slots, and the next resend waited at the intake for a slot, with
+       every resend of either VC behind it in the in-order queues of
+       ``kh_tx_sched`` and ``kh_tx_plan``. No resend of the VC with room
+       left within 2,000 cycles in the unit bench, and up to 877 cycles
+       past the bound in the held-VC cases.
+     - high
+     - Each VC has its own 24-entry resend queue in ``kh_tx_sched``, its own
+       plan queue and 14 resend slots with their landing lines (a 200-cycle
+       read at line rate needs 14), and a resend is taken only when a slot
+       of its VC is free. The landing buffer grows from 512 to 716 lines.
+     - kh_tx ``vc1_resends_past_held_vc0``, ``vc0_resends_past_held_vc1``,
+       ``tx_hold_cases``, top-level ``test_landing_credits_held``
    * - T14
      - A new packet without room in its VC at the head of the main queue
        holds the new packets of the other VC behind it.
@@ -888,6 +894,37 @@ independent reading of its notes.
      - low
      - The register loads only a beat that is taken.
      - ``make netlist_reset`` (checks ``o_m_wlast`` now), kh_axi_m unit tests
+   * - T16
+     - VC0 room returns after a hold while a READ_RESP resend of VC1 has just
+       landed. With one age order over all slots, the 14 older WRITE copies
+       left first and the READ_RESP waited 236 cycles.
+     - medium
+     - The oldest landed slot of each VC is a candidate, and the VCs take
+       turns at launch, as they do at ``kh_tx_sched`` stage 0 and at the
+       intake.
+     - kh_tx ``hold_vc0_resend_vc1``, ``hold_vc0_cancels``
+   * - T17
+     - Both VCs sending data while VC1 credits come back slowly. The port
+       alternates data flits of the two VCs, and the resend bound counted no
+       port time for the other VC, so no design that follows the port's
+       arbitration could meet it (READ_RESP resends up to 218 cycles past it
+       in ``test_landing_ack_blackout``).
+     - medium
+     - The specification states the port's VC arbitration, and the bound
+       lets a copy wait for one data flit of the other VC beside each flit
+       of its own VC that it waits for or sends. The fabric model checks
+       the restated bound.
+     - top-level ``test_landing_ack_blackout``,
+       ``test_b_hold_reads_both_ways``
+   * - T18
+     - ``kh_rel`` caps resends out at 24 for both VCs together. With one VC
+       held and more than 24 of its packets due, its resends fill the cap
+       and resends of the other VC are not offered until the hold ends.
+     - medium
+     - None in this release. A VC bit per entry beside the free and linked
+       bits and a cap per VC are needed, with a popped entry of a capped VC
+       relinked instead of holding the wheel.
+     - none (found by reading, no test reaches it)
    * - E1
      - Two bits in a tracking word and two in its owner copy. ``kh_rel`` no
        longer knows the owner, and the packetizer channel stays ONGOING
@@ -1022,3 +1059,23 @@ independent reading of its notes.
        end check requires overflows plus type 6 records to equal
        ``ECC_UNCORRECTED``.
      - ``test_ecc_double_copies``, no longer an expected failure
+   * - C1
+     - Both VCs end packets on one RX counter for nine or more cycles. The
+       second event of a cycle waited in a three-bit backlog, so counts were
+       lost once eight waited.
+     - medium
+     - The backlog holds 130, the most that can pile up (64 flits per VC
+       beyond credits and one open packet per VC), and an assertion checks
+       it.
+     - kh_fmt ``rx_both_vcs_bad_crc_burst``
+   * - C2
+     - Nine corrected reads in one ``kh_mbx`` cycle (a decision's three
+       words and four ways and a register read's two pointer words). The
+       cycle's count saturated at 7. ``kh_rel`` summed its reads the same
+       way.
+     - low
+     - The excess is carried into the next cycles in ``kh_mbx`` (at most
+       27, asserted) and ``kh_rel`` (at most 15, asserted only). The
+       specification says how far a counter read can lag. ``kh_rel_pipe``
+       still saturates its own sum at 7 before ``kh_rel`` adds it.
+     - kh_mbx ``ecc_corrected_pileup``
