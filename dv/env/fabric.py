@@ -717,12 +717,14 @@ class Resend:
     others: int  # other packets due in the same 32 cycles
     source_read: int
     own_flits: int  # store and forward after the source read
-    wait: int  # cycles the specification lets credits, answers and staged flits add
+    wait: int  # cycles the specification lets credits, answers, staged flits and the other VC add
     previous: object = None  # the copy before
     verdict: str = "ok"  # ok, early, late, undecided
     read: tuple = None  # (AR, last R) of the longest source read counted
     usage: dict = None  # port cycles from the due time to the departure, by use
     reason: str = ""  # why an undecided copy could not be judged
+    alternate: int = 0  # other-VC data cycles counted in wait
+    alternate_limit: int = 0  # own-VC flit cycles allowed, plus the copy's own flits
 
     @property
     def late_by(self):
@@ -735,10 +737,13 @@ class ResendCheck:
     A copy must leave no earlier than its due time. On an idle port it leaves
     no later than the due time plus the request slack, 18 cycles for each
     other packet due in the same 32 cycles, and for a WRITE or READ_RESP one
-    source read and one cycle for each of its own flits. Beyond that it may wait only for credits, for answers sent on
-    VC1 and for at most 64 flits of its own VC staged ahead of it, so a copy
-    later than the sum fails. Flits of other resent copies of its VC that fell
-    due before it, or less than 32 cycles after it, also count in full. A copy
+    source read and one cycle for each of its own flits. Beyond that it may
+    wait only for credits, for answers sent on VC1 and for at most 64 flits of
+    its own VC staged ahead of it, so a copy later than the sum fails. Flits of
+    other resent copies of its VC that fell due before it, or less than 32
+    cycles after it, also count in full. Because the port alternates the data
+    flits of the two VCs, one other-VC data flit may also sit beside each
+    own-VC flit allowed so far and each flit of the copy itself. A copy
     whose attempt skips one that never left the port is undecided, because the
     port does not show when that copy was dropped, unless each skipped attempt
     is a resend whose source read page-faulted (source_fault). That copy falls
@@ -875,10 +880,10 @@ class ResendCheck:
         )
         bound = due_high + REQUEST_SLACK + PER_DUE * others + source + own + extra
         self.due_of[copy.seq] = due_low
-        wait, usage = self._port_wait(port, copy, due_low, depart, due_high + DUE_WINDOW - 1)
-        record = Resend(
-            port, copy.head, depart, kind, due_low, bound, others, source, own, wait, last, read=read, usage=usage
-        )
+        wait, usage, alternate, limit = self._port_wait(port, copy, due_low, depart, due_high + DUE_WINDOW - 1)
+        record = Resend(port, copy.head, depart, kind, due_low, bound, others, source, own, wait, last)
+        record.read, record.usage = read, usage
+        record.alternate, record.alternate_limit = alternate, limit
         self.seen.append(record)
 
         if skipped > 0:
@@ -891,7 +896,11 @@ class ResendCheck:
             self._fail(record, f"left {due_low - depart} cycles before its due time {due_low}")
         elif depart > bound + wait:
             record.verdict = "late"
-            where = "on an idle port" if wait == 0 else f"beyond the {wait} cycles of credits, answers and staged flits"
+            where = (
+                "on an idle port"
+                if wait == 0
+                else f"beyond the {wait} cycles of credits, answers, staged flits and other-VC data"
+            )
             self._fail(record, f"{LATE_TEXT} by {depart - bound - wait} cycles {where}")
 
     def _others_due(self, port, key, first, last):
@@ -934,7 +943,9 @@ class ResendCheck:
         credits on the copy's VC than the next packet to start there needs, or
         sent a flit of another resent copy of its VC due no later than
         ahead_due, and at most 64 of the other cycles that carried a flit of
-        its VC.
+        its VC. Other-VC data cycles outside those are added up to the number
+        of own-VC flit cycles allowed plus the flits of the copy. Returns the
+        wait, the port usage, and the other-VC cycles added with their limit.
         """
         state = self.fabric.ports[port]
         low = bisect.bisect_left(state.flit_cycles, first)
@@ -980,7 +991,14 @@ class ResendCheck:
                     short.add(c)
 
         staged = same - short - answers - ahead
-        wait = len(answers | short | ahead) + min(STAGED_FLITS, len(staged))
+        allowed_same = len(ahead) + min(STAGED_FLITS, len(staged))
+
+        # Other-VC data beside own-VC flits
+        # A credit-short cycle is allowed already, so other-VC data sent in it adds nothing more.
+        limit = allowed_same + packet_flit_count(copy.head)
+        alternate = min(len(other - short - answers), limit)
+
+        wait = len(answers | short) + allowed_same + alternate
         usage = {
             "answers": len(answers),
             "short of credits": len(short),
@@ -990,7 +1008,7 @@ class ResendCheck:
             "resent copies due ahead": len(ahead),
             "packets started on its VC": len(heads) - 1,
         }
-        return wait, usage
+        return wait, usage, alternate, limit
 
     @staticmethod
     def _inside(state, vc, cycle, packets):
@@ -1010,7 +1028,8 @@ class ResendCheck:
             f"left at {record.depart}, {record.depart - record.bound} cycles after its idle bound {record.bound}"
             f" = due {record.due} ({record.kind}) + {REQUEST_SLACK} + {PER_DUE} x {record.others} others due"
             f" + source read {record.source_read}{read} + own flits {record.own_flits}, allowed {record.wait} more"
-            f" for credits, answers and staged flits; port cycles from due to departure: {usage};"
+            f" for credits, answers, staged flits and other-VC data ({record.alternate} other-VC data cycles"
+            f" of at most {record.alternate_limit}); port cycles from due to departure: {usage};"
             f" last copy left at {record.previous.head_cycle}"
         )
 
