@@ -19,8 +19,9 @@ TESTS = [
         marks=pytest.mark.xfail(
             raises=KnownFailure,
             strict=True,
-            reason="with B responses held, a READ_RESP resend leaves 15 cycles past the bound behind earlier-due "
-            "READ_RESP copies and VC1 credit waits, not traced",
+            reason="with B responses held, a READ_RESP resend leaves 11 cycles past the bound with 33 VC0 data cycles "
+            "of its 255 allowed. The port idled 347 cycles on 14 VC1 credits, short of the 17 a copy needs, but the "
+            "next VC1 packet to start was a one-flit ACK held by the B hold, so the check does not count them",
         ),
     ),
 ]

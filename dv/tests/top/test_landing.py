@@ -20,9 +20,10 @@ TESTS = [
     "test_landing_credits_held",
     pytest.param(
         "test_landing_ack_blackout",
-        marks=late("READ_RESP resends launch as soon as VC1 ring room returns, but it returns about once in 35 cycles "
-                   "while kh_net alternates VC0 and VC1 data flits, and each copy can wait behind VC0 payload in the one "
-                   "stream to kh_fmt, so some leave up to 218 cycles past the bound"),
+        marks=late("two READ_RESP resends of 392 leave 64 and 186 cycles past the bound with their other-VC allowance "
+                   "used up (81 and 32 cycles, against 308 and 601 VC0 data flits on the port). Much of that time VC1 "
+                   "held fewer than the 17 credits a copy needs, but a one-flit ACK was the next VC1 packet to start, "
+                   "so the check counts those cycles as VC0 data rather than credit waits"),
     ),
     "test_landing_ack_loss",
     "test_landing_mixed_path_lost",
