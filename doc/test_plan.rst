@@ -82,8 +82,10 @@ the ECC table for the entries involved.
 Beyond this bound the specification lets a resend wait only for credits,
 for answers on VC1, for at most 64 flits of its VC staged ahead of it and for
 the flits of other resends of its VC that fell due before it or less than 32
-cycles after it, and never behind new packets. From the due time to the
-departure we therefore add:
+cycles after it, and never behind new packets. Because the port alternates
+the data flits of the two VCs, the copy can also wait for one data flit of
+the other VC beside each flit of its own VC that it waits for or sends. From
+the due time to the departure we therefore add:
 
 - every cycle in which the port sent an ACK or NACK,
 - every cycle in which the copy's VC held fewer credits than the next packet
@@ -91,11 +93,16 @@ departure we therefore add:
 - every cycle in which the port sent a flit of another resent copy of the
   copy's VC whose earliest due time, as the check judged that copy, is at
   most 31 cycles after the copy's latest due time,
-- at most 64 other cycles in which the port sent a flit of the copy's VC.
+- at most 64 other cycles in which the port sent a flit of the copy's VC,
+- other cycles in which the port sent a data flit of the other VC (READ_RESP
+  and READ_ERR for a VC0 copy, VC0 packets for a READ_RESP), at most as many
+  as the two items above add plus one for each flit of the copy.
 
-Flits of the other VC that are not answers (READ_RESP and READ_ERR for a VC0
-copy, VC0 packets for a READ_RESP) add nothing. A copy that leaves later than
-the bound plus these cycles fails. A copy whose attempt is more than one
+A cycle is counted once. Other-VC data sent while the copy's VC was short of
+credits is already covered by the credit item, so it neither adds to the
+wait nor uses up the other-VC allowance. A copy that leaves later than the
+bound plus these cycles fails, and the message gives the other-VC data
+cycles counted and their limit beside the port usage. A copy whose attempt is more than one
 above the copy before it follows a copy dropped inside the sender for its
 age, and the port does not show when that happened. Such a copy is counted
 as undecided and logged, and does not fail the test. The end checks of a
@@ -151,6 +158,39 @@ single output stream of ``kh_tx``. On the tree with both changes and
 ``test_recovery_sustained`` with 159, none late, so neither is an expected
 failure any more. The late resend of ``test_recovery_sustained`` came at
 1,536 only. ``test_both_vcs_out_of_credit`` also passes there.
+
+With the other-VC allowance of the restated bound we ran the landing,
+backpressure, recovery and credit tests, 17 in all. Fifteen pass, among them
+every recovery test and ``test_both_vcs_out_of_credit``. Two stay strict
+expected failures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Late copies
+   * - ``test_landing_ack_blackout``
+     - two READ_RESP resends of node 0 out of 392. One is due at 25,333,
+       reads its source from 25,726 to 25,979 and leaves at 26,015, 64
+       cycles late with its other-VC allowance of 81 used up against 308
+       VC0 data flits. The other is due at 29,786, reads from 29,976 to
+       30,225 and leaves at 30,451, 186 cycles late with an allowance of 32
+       against 601 VC0 data flits
+   * - ``test_b_hold_reads_both_ways``
+     - its first late copy, a READ_RESP resend of node 0 due at 4,691. It
+       reads from 4,695 to 4,925 and leaves at 5,394, 11 cycles late, with
+       33 VC0 data cycles of the 255 allowed
+
+Each of these copies waits for VC1 credits. A READ_RESP needs 17, and VC1
+held fewer for long stretches (14 from 4,891 to 5,237 in the backpressure
+test, under 17 from 30,106 to 30,448 before the second blackout copy). The
+credit item judges a cycle by the next packet to start on the VC, which was
+a one-flit ACK there, so those cycles do not count as credit waits. In a
+diagnostic run that judged them by the next data packet instead, both tests
+passed the check, the blackout test with none of 392 resends late and the
+backpressure test with 107 resends (94 decided) and none late. The check
+keeps the stricter rule until that change is reviewed.
 
 The resends of every test that sends any, from the run after the resend
 lane change (the earlier check, which called a copy on a busy port undecided
@@ -799,8 +839,10 @@ reads of resends ahead of it (tags and mixed tests), and landed resends
 waited behind packets staged in order for the port whose VC had no credits
 (credits and blackout tests). With launch by room and the out-of-order
 resend lane, the tags, ACK loss and mixed tests pass. The credits and
-blackout tests remain strict expected failures, with READ_RESP resends up to
-339 and 208 cycles late. In the credits test the late resend's source read
+blackout tests then remained strict expected failures, with READ_RESP
+resends up to 339 and 208 cycles late. The credits test passes with per-VC
+resend slots, and the blackout test keeps two late copies under the restated
+bound (Resend bound above). In the credits test the late resend's source read
 started 424 cycles after its due time, just after the VC0 hold ended, which
 fits landed VC0 resends holding every resend slot while the in-order intake
 keeps the READ_RESP resend out. The count
