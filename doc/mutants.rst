@@ -90,6 +90,10 @@ Rows that left the table
    * - 28
      - its line in ``kh_tx_msg.sv`` was rewritten when the scheduler was split
      - 37
+   * - 11
+     - its line in ``kh_fmt_rx_vc.sv`` was rewritten when the length check
+       took a result variable
+     - 38
 
 Rows 7, 8, 22, 29 and 30 kept their text when their lines moved into
 ``kh_pkt_engine.sv``, ``kh_rx_intake.sv`` and ``kh_tx_plan.sv``, and their file

@@ -88,8 +88,10 @@ the other VC beside each flit of its own VC that it waits for or sends. From
 the due time to the departure we therefore add:
 
 - every cycle in which the port sent an ACK or NACK,
-- every cycle in which the copy's VC held fewer credits than the next packet
-  to start on it needs, outside a packet already started there,
+- every cycle in which the copy's VC held fewer credits than the next data
+  packet to start on it needs, outside a packet already started there (a
+  one-flit ACK or NACK can start with a credit that a waiting data packet
+  cannot use, and answers are counted by the item above),
 - every cycle in which the port sent a flit of another resent copy of the
   copy's VC whose earliest due time, as the check judged that copy, is at
   most 31 cycles after the copy's latest due time,
@@ -147,50 +149,28 @@ ahead of a resend whose source read has returned. The goodput checks of the
 two recovery tests run before the resend check, so their targets stay
 checked.
 
-The resend lane change in ``kh_tx`` and the restated bound (the flits of
-resends due ahead, above) are meant to clear the rows of ``test_recovery``
-and ``test_both_vcs_out_of_credit``. The suite now keeps
-``test_recovery_sustained`` as a strict expected failure for one WRITE
-resend that leaves an idle port 5 cycles past its bound, and
-``test_b_hold_reads_both_ways`` for a resend held behind READ_RESPs in the
-single output stream of ``kh_tx``. On the tree with both changes and
-``DRAIN`` 3,072, ``test_recovery`` passes the check with 67 resends and
-``test_recovery_sustained`` with 159, none late, so neither is an expected
-failure any more. The late resend of ``test_recovery_sustained`` came at
-1,536 only. ``test_both_vcs_out_of_credit`` also passes there.
+The resend lane change in ``kh_tx`` and the first restatement of the bound
+(the flits of resends due ahead) cleared the rows of ``test_recovery``,
+``test_recovery_sustained`` and ``test_both_vcs_out_of_credit`` at
+``DRAIN`` 3,072. The lane with a side for each VC cleared
+``test_landing_credits_held``. With the other-VC allowance two tests still
+failed, ``test_landing_ack_blackout`` (two READ_RESP resends of 392, 64 and
+186 cycles late) and ``test_b_hold_reads_both_ways`` (a READ_RESP resend 11
+cycles late). Each copy waited for VC1 credits. A READ_RESP needs 17, and
+VC1 held fewer for long stretches (14 from cycle 4,891 to 5,237 in the
+backpressure test), but the credit item then judged a cycle by the next
+packet of any kind, a one-flit ACK there, so those cycles did not count.
+Judged by the next data packet, as the specification's rule that a packet
+starts only with credits for all its flits requires, both tests pass, the
+blackout test with none of 392 resends late and the backpressure test with
+107 resends (94 decided) and none late. No test of the suite is an expected
+failure now.
 
-With the other-VC allowance of the restated bound we ran the landing,
-backpressure, recovery and credit tests, 17 in all. Fifteen pass, among them
-every recovery test and ``test_both_vcs_out_of_credit``. Two stay strict
-expected failures:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Late copies
-   * - ``test_landing_ack_blackout``
-     - two READ_RESP resends of node 0 out of 392. One is due at 25,333,
-       reads its source from 25,726 to 25,979 and leaves at 26,015, 64
-       cycles late with its other-VC allowance of 81 used up against 308
-       VC0 data flits. The other is due at 29,786, reads from 29,976 to
-       30,225 and leaves at 30,451, 186 cycles late with an allowance of 32
-       against 601 VC0 data flits
-   * - ``test_b_hold_reads_both_ways``
-     - its first late copy, a READ_RESP resend of node 0 due at 4,691. It
-       reads from 4,695 to 4,925 and leaves at 5,394, 11 cycles late, with
-       33 VC0 data cycles of the 255 allowed
-
-Each of these copies waits for VC1 credits. A READ_RESP needs 17, and VC1
-held fewer for long stretches (14 from 4,891 to 5,237 in the backpressure
-test, under 17 from 30,106 to 30,448 before the second blackout copy). The
-credit item judges a cycle by the next packet to start on the VC, which was
-a one-flit ACK there, so those cycles do not count as credit waits. In a
-diagnostic run that judged them by the next data packet instead, both tests
-passed the check, the blackout test with none of 392 resends late and the
-backpressure test with 107 resends (94 decided) and none late. The check
-keeps the stricter rule until that change is reviewed.
+In the blackout test the source read of one READ_RESP resend started 393
+cycles after its due time while six new READ_RESPs left. The copy still met
+the bound, because VC1 was short of credits for most of that time, but the
+check does not bound when a source read starts, and we have not traced why
+the read waited.
 
 The resends of every test that sends any, from the run after the resend
 lane change (the earlier check, which called a copy on a busy port undecided
@@ -1441,9 +1421,6 @@ cannot outlive the code. Code that is only untested is never waived.
      - evaluated only at elaboration, for the CRC matrices
    * - ``kh_host_regs``: ``slot_mask``
      - evaluated only at elaboration, for ``SLOT_MASK``
-   * - ``kh_first_set``: the arm for a leaf at or past ``N``
-     - every instance has ``N`` a power of two in every build (``NUM_MSG``,
-       ``NUM_SERVED``, ``RESEND_SLOTS``)
    * - ``kh_rel_decide``: the backoff count ``nacks`` held at 15
      - there is one backoff per attempt below ``RETRY_LIMIT``, which is at
        most 15, so the count never passes 14

@@ -744,8 +744,14 @@ setup slack, from ``i_time`` through the retry due check to
 ``o_resend_plan_ready``, and has 70,965 cells, 10,539 flops and 54 macros (32
 of them for the 512-line landing buffer, 22 for the two packet queues).
 
-The resend lane with a side for each VC (28 slots, a 716-line landing buffer and a
-second scheduler and plan queue) has not been synthesized.
+With a side of the resend lane for each VC (28 slots and a 716-line landing
+buffer), ``kh_tx_src`` alone at the large build sizes meets 2,500 ps with
+128.7 ps of setup slack. The worst path runs from the room input
+``i_vc_room[1]`` through the launch pick into the slot allocation register of
+``kh_tx_resend``. It has 74,671 cells, 10,528 flops and 70 macros (48
+fakeregfile 128x64 and 22 of 32x46). ``kh_tx_sched`` with its two resend
+queues, synthesized alone the same way, has 531.8 ps of slack (77,037 cells,
+9,504 flops).
 
 In whole-chip synthesis before the split, ABC was still mapping the single
 table module after more than half an hour. ``kh_tx_count`` still takes most of

@@ -940,7 +940,7 @@ class ResendCheck:
         """Cycles from first to depart that the Reliability section lets delay copy.
 
         These are the cycles in which the port sent an answer, or held fewer
-        credits on the copy's VC than the next packet to start there needs, or
+        credits on the copy's VC than the next data packet to start there needs, or
         sent a flit of another resent copy of its VC due no later than
         ahead_due, and at most 64 of the other cycles that carried a flit of
         its VC. Other-VC data cycles outside those are added up to the number
@@ -952,7 +952,7 @@ class ResendCheck:
         high = bisect.bisect_left(state.flit_cycles, depart)
         packets = self.fabric.by_seq
         answers, same, other, ahead = set(), set(), set(), set()
-        heads = []  # (head cycle, flits) of the packets that started on the copy's VC
+        heads = []  # (head cycle, flits) of the data packets that started on the copy's VC
         resent = 0
         for n in range(low, high):
             cycle = state.flit_cycles[n]
@@ -968,13 +968,15 @@ class ResendCheck:
                     ahead.add(cycle)
             else:
                 other.add(cycle)
-            if packet.vc == copy.vc and packet.head_cycle == cycle:
+            if packet.vc == copy.vc and packet.head_cycle == cycle and cycle not in answers:
                 heads.append((cycle, packet_flit_count(packet.head)))
             if packet.opcode in TRACKED and packet.head["tag_attempt"]:
                 resent += 1
         heads.append((depart, packet_flit_count(copy.head)))
 
-        # Credit waits, each cycle judged by the next packet to start on the VC
+        # Credit waits, each cycle judged by the next data packet to start on the VC. A one-flit
+        # answer can start with a credit that a waiting data packet cannot use, and answers count
+        # apart.
         short = set()
         log = state.credit_log[copy.vc]
         start = max(0, bisect.bisect_right(log, (first, 1 << 30)) - 1)
