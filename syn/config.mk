@@ -77,4 +77,8 @@ export IO_PLACER_V = M5 M7
 
 # REPORTS
 # Setup and hold per corner after the final report, read by check_pnr.py
+# Hold is repaired with margin at CTS and global routing, because detailed
+# routing's parasitics can take a few picoseconds off the fast corner
+# (kh_rel_issue ended at -2.2 ps there without it).
+export HOLD_SLACK_MARGIN ?= 20
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/scripts/pnr_corners.tcl
