@@ -883,6 +883,44 @@ Five units failed at first and were fixed in the RTL:
   through the issue select and an index net of 65 loads into the stage-1
   live lookup.
 
+The resend lane with a side for each VC (28 resend slots, a 716-line
+landing buffer and a second resend queue in the scheduler) came after the
+whole-chip runs. We synthesized its two changed modules alone at the large
+build, with the same configuration and port delays, on the tree that has
+it:
+
+.. list-table:: Resend lane modules alone, large build
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Macros
+     - Area (um2)
+     - Setup WNS (ps)
+     - Worst path
+   * - kh_tx_src
+     - 74,671
+     - 10,528
+     - 70
+     - 25,613
+     - +128.7
+     - room input ``i_vc_room[1]`` through the launch pick into the slot
+       allocation register of ``kh_tx_resend``
+   * - kh_tx_sched
+     - 77,037
+     - 9,504
+     - 0
+     - 9,396
+     - +531.8
+     - final-count input into the item output
+
+Hold at the fast corner is +2.0 ps (kh_tx_src) and +23.6 ps (kh_tx_sched)
+with ideal clocks. Inside ``kh_nic`` the room input comes from kh_fmt's ring
+room and, for VC0, kh_pkt's descriptor valid through the VC0 turn. The unit
+run stands for that part of the path only with the 500 ps input delay of
+the constraints, and no whole-chip run was made on this tree.
+
 Layout
 ------
 
