@@ -239,12 +239,15 @@ module kh_rel
   logic                   ctr_retransmit;
   logic                   ctr_timeout;
   logic                   ctr_exhausted;
-  logic            [ 2:0] ecc_corrected;
-  logic            [ 2:0] ecc_uncorrected;
+  logic            [ 3:0] ecc_corrected;
+  logic            [ 3:0] ecc_uncorrected;
   logic                   ecc_valid;
   logic            [ 7:0] ecc_ram;
   logic            [15:0] ecc_index;
   logic                   ecc_disable;
+  logic                   ecc_second_valid;
+  logic            [ 7:0] ecc_second_ram;
+  logic            [15:0] ecc_second_index;
 
   kh_rel_pipe #(
       .NUM_VI    (NUM_VI),
@@ -322,7 +325,10 @@ module kh_rel
       .o_ecc_valid          (ecc_valid),
       .o_ecc_ram            (ecc_ram),
       .o_ecc_index          (ecc_index),
-      .o_ecc_disable        (ecc_disable)
+      .o_ecc_disable        (ecc_disable),
+      .o_ecc_second_valid   (ecc_second_valid),
+      .o_ecc_second_ram     (ecc_second_ram),
+      .o_ecc_second_index   (ecc_second_index)
   );
 
   // OUTPUT QUEUES
@@ -467,26 +473,25 @@ module kh_rel
 
   // ECC REPORT
   // The pipeline names its error first, since a count error asks for a teardown, then the
-  // free list, then the timer wheel. Corrected reads beyond the field are carried into the
-  // following cycles. The carry grows only while every cycle brings more than seven, which
-  // needs a single-bit error in nearly every word read, and an assertion bounds it.
+  // free list, then the timer wheel. Reads beyond the 3-bit fields are carried into the
+  // following cycles.
   localparam int unsigned ECC_FIELD_MAX = (1 << ECC_CNT_W) - 1;
+  localparam int unsigned PIPE_READS = 11;  // four count words and seven stage words
+  localparam int unsigned ECC_READS = PIPE_READS + 2;  // with the free list and the wheel
   localparam int unsigned ECC_CARRY_MAX = 15;
   localparam int unsigned ECC_CARRY_W = $clog2(ECC_CARRY_MAX + 1);
-  localparam int unsigned ECC_SUM_W = $clog2(ECC_CARRY_MAX + ECC_FIELD_MAX + 3);
+  localparam int unsigned ECC_SUM_W = $clog2(ECC_CARRY_MAX + ECC_READS + 1);
 
   logic [  ECC_SUM_W-1:0] sum_corrected;
   logic [  ECC_CNT_W-1:0] sent_corrected;
   logic [  ECC_SUM_W-1:0] carry_nxt;
   logic [ECC_CARRY_W-1:0] carry_r;
-  logic [            4:0] sum_uncorrected;
 
   assign sum_corrected = ECC_SUM_W'(ecc_corrected) + ECC_SUM_W'(free_ecc_corrected)
       + ECC_SUM_W'(wheel_ecc_corrected) + ECC_SUM_W'(carry_r);
   assign sent_corrected = (32'(sum_corrected) > ECC_FIELD_MAX) ? ECC_CNT_W'(ECC_FIELD_MAX)
       : ECC_CNT_W'(sum_corrected);
   assign carry_nxt = sum_corrected - ECC_SUM_W'(sent_corrected);
-  assign sum_uncorrected = 5'(ecc_uncorrected) + 5'(free_ecc_lost) + 5'(wheel_ecc_lost);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -496,24 +501,98 @@ module kh_rel
     end
   end
 
-  // Uncorrectable counts still saturate, because a carried count would be logged with the
-  // RAM code of a later cycle.
+  // Uncorrectable reads of this cycle
+  localparam int unsigned LOST_SUM_W = $clog2(ECC_FIELD_MAX + ECC_READS + 1);
+
+  logic [LOST_SUM_W-1:0] new_uncorrected;
+  logic                  new_named;
+  logic [           7:0] new_ram;
+  logic [          15:0] new_index;
+  logic                  new_second_valid;
+  logic [           7:0] new_second_ram;
+  logic [          15:0] new_second_index;
+
+  assign new_uncorrected = LOST_SUM_W'(ecc_uncorrected) + LOST_SUM_W'(free_ecc_lost)
+      + LOST_SUM_W'(wheel_ecc_lost);
+  assign new_named = ecc_valid || free_ecc_lost || wheel_ecc_lost;
+
+  always_comb begin
+    if (ecc_valid) begin
+      new_ram   = ecc_ram;
+      new_index = ecc_index;
+    end else if (free_ecc_lost) begin
+      new_ram   = ECC_RAM_REL_FREE;
+      new_index = free_ecc_addr;
+    end else begin
+      new_ram   = ECC_RAM_REL_NEXT;
+      new_index = wheel_ecc_index;
+    end
+  end
+
+  always_comb begin
+    new_second_valid = 1'b1;
+    if (ecc_second_valid) begin
+      new_second_ram   = ecc_second_ram;
+      new_second_index = ecc_second_index;
+    end else if (ecc_valid && free_ecc_lost) begin
+      new_second_ram   = ECC_RAM_REL_FREE;
+      new_second_index = free_ecc_addr;
+    end else if ((ecc_valid || free_ecc_lost) && wheel_ecc_lost) begin
+      new_second_ram   = ECC_RAM_REL_NEXT;
+      new_second_index = wheel_ecc_index;
+    end else begin
+      new_second_valid = 1'b0;
+      new_second_ram   = '0;
+      new_second_index = '0;
+    end
+  end
+
+  // Uncorrectable carry
+  // kh_err logs the named error of every report with a count, so a carried count must bring
+  // the name of an error that no report has named yet, or the log would hold a duplicate.
+  // The carry therefore keeps one such name. A cycle whose count passes seven always has a
+  // second name, because no single source reports more than seven.
+  logic [LOST_SUM_W-1:0] sum_uncorrected;
+  logic [ ECC_CNT_W-1:0] sent_uncorrected;
+  logic [LOST_SUM_W-1:0] lost_carry_nxt;
+  logic [ ECC_CNT_W-1:0] lost_carry_r;
+  logic [           7:0] lost_carry_ram_r;
+  logic [          15:0] lost_carry_index_r;
+
+  assign sum_uncorrected = new_uncorrected + LOST_SUM_W'(lost_carry_r);
+  assign sent_uncorrected = (32'(sum_uncorrected) > ECC_FIELD_MAX) ? ECC_CNT_W'(ECC_FIELD_MAX)
+      : ECC_CNT_W'(sum_uncorrected);
+  assign lost_carry_nxt = sum_uncorrected - LOST_SUM_W'(sent_uncorrected);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_carry_r <= '0;
+    end else begin
+      lost_carry_r <= ECC_CNT_W'(lost_carry_nxt);
+    end
+  end
+
+  // A carried name is replaced only when it was sent in this cycle
+  always_ff @(posedge i_clk) begin
+    if (lost_carry_r == '0 || !new_named) begin
+      lost_carry_ram_r   <= new_second_ram;
+      lost_carry_index_r <= new_second_index;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ecc <= '0;
     end else begin
       o_ecc.corrected   <= sent_corrected;
-      o_ecc.uncorrected <= (sum_uncorrected > 5'd7) ? 3'd7 : sum_uncorrected[2:0];
+      o_ecc.uncorrected <= sent_uncorrected;
       o_ecc.disable_vi  <= ecc_valid && ecc_disable;
-      if (ecc_valid) begin
-        o_ecc.ram   <= ecc_ram;
-        o_ecc.index <= ecc_index;
-      end else if (free_ecc_lost) begin
-        o_ecc.ram   <= ECC_RAM_REL_FREE;
-        o_ecc.index <= free_ecc_addr;
-      end else if (wheel_ecc_lost) begin
-        o_ecc.ram   <= ECC_RAM_REL_NEXT;
-        o_ecc.index <= wheel_ecc_index;
+      if (new_named) begin
+        o_ecc.ram   <= new_ram;
+        o_ecc.index <= new_index;
+      end else if (lost_carry_r != '0) begin
+        o_ecc.ram   <= lost_carry_ram_r;
+        o_ecc.index <= lost_carry_index_r;
       end else begin
         o_ecc.ram   <= '0;
         o_ecc.index <= '0;
@@ -522,8 +601,18 @@ module kh_rel
   end
 
   // ASSERTIONS
+  a_ecc_pipe_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(ecc_corrected) + 32'(ecc_uncorrected) <= PIPE_READS);
   a_ecc_carry_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(carry_nxt) <= ECC_CARRY_MAX);
+  a_ecc_lost_carry_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(lost_carry_nxt) <= ECC_FIELD_MAX);
+  a_ecc_lost_carry_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lost_carry_nxt != '0 |-> (lost_carry_r != '0 && new_named) || new_second_valid);
+  a_ecc_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_named == (new_uncorrected != '0));
   a_pkt_resend_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pkt_resend_push |-> pkt_resend_in_ready);
   a_tx_resend_room :

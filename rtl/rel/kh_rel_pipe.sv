@@ -86,12 +86,15 @@ module kh_rel_pipe
     output logic            o_ctr_exhausted,
 
     // ECC
-    output logic [ 2:0] o_ecc_corrected,
-    output logic [ 2:0] o_ecc_uncorrected,
+    output logic [ 3:0] o_ecc_corrected,
+    output logic [ 3:0] o_ecc_uncorrected,
     output logic        o_ecc_valid,
     output logic [ 7:0] o_ecc_ram,
     output logic [15:0] o_ecc_index,
-    output logic        o_ecc_disable
+    output logic        o_ecc_disable,
+    output logic        o_ecc_second_valid,  // a stage read lost in a cycle with a count error
+    output logic [ 7:0] o_ecc_second_ram,
+    output logic [15:0] o_ecc_second_index
 );
 
   // Message records: kh_tx messages first, then served jobs at NUM_MSG + job
@@ -581,18 +584,20 @@ module kh_rel_pipe
   );
 
   // ECC REPORT
-  // Counts saturate. A count error is named first, because it asks for a teardown.
-  logic [3:0] sum_corrected;
-  logic [3:0] sum_uncorrected;
+  // A count error is named first, because it asks for a teardown. The stage error of the
+  // same cycle goes out as the second name, so that kh_rel can log it if its count has to be
+  // carried.
+  localparam int unsigned COUNT_READS = 4;  // launch, free and the two teardown copies
 
-  assign sum_corrected = {1'b0, count_corrected} + {1'b0, pipe_corrected};
-  assign sum_uncorrected = {1'b0, count_uncorrected} + {1'b0, pipe_uncorrected};
-  assign o_ecc_corrected = sum_corrected[3] ? 3'd7 : sum_corrected[2:0];
-  assign o_ecc_uncorrected = sum_uncorrected[3] ? 3'd7 : sum_uncorrected[2:0];
+  assign o_ecc_corrected = 4'(count_corrected) + 4'(pipe_corrected);
+  assign o_ecc_uncorrected = 4'(count_uncorrected) + 4'(pipe_uncorrected);
   assign o_ecc_valid = count_ecc_valid || pipe_ecc_valid;
   assign o_ecc_ram = count_ecc_valid ? ECC_RAM_REL_VI : pipe_ecc_ram;
   assign o_ecc_index = count_ecc_valid ? 16'(count_ecc_vi) : pipe_ecc_index;
   assign o_ecc_disable = count_ecc_valid && count_ecc_disable;
+  assign o_ecc_second_valid = count_ecc_valid && pipe_ecc_valid;
+  assign o_ecc_second_ram = pipe_ecc_ram;
+  assign o_ecc_second_index = pipe_ecc_index;
 
   // ASSERTIONS
   // The stage 1 lookups of an entry event equal what the flops held at issue
@@ -602,6 +607,16 @@ module kh_rel_pipe
   assign issue_live  = rd_idx_ok && live_r[rd_idx];
   assign issue_flags = {fresh_r[rd_idx], departed_r[rd_idx]};
 
+  a_count_corrected_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_corrected) <= COUNT_READS);
+  a_count_uncorrected_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_uncorrected) <= COUNT_READS);
+  a_stage_error_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe_ecc_valid == (pipe_uncorrected != '0));
+  a_count_error_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_ecc_valid == (count_uncorrected != '0));
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !live_r[alloc_idx]);
   a_alloc_first_attempt :
