@@ -70,3 +70,8 @@ def test_rel_race():
 @pytest.mark.injects_ecc("track_ecc_resend_unsent", "next_ecc_rescue_blocked")
 def test_rel_corner():
     run_module("tb_rel_corner")
+
+
+@pytest.mark.injects_ecc("ecc_burst_corrected")
+def test_rel_ecc_burst():
+    run_module("tb_rel_ecc_burst")
