@@ -973,18 +973,36 @@ sets ``disable_vi``. When two uncorrectable count reads of different VIs fall
 in one cycle, both are counted and the launch read's VI is named, so the
 other VI is not torn down.
 
-The count field holds 7, and up to nine corrected reads reach ``kh_rel`` in
-one cycle (7 from ``kh_rel_pipe``, one free list word and one next pointer).
-What does not fit is carried into the following cycles. The carry drains
-by at least one in every cycle with fewer than seven new reads, and it can
-only grow while nearly every word read has a single-bit error, so we bound
-it at 15 with ``a_ecc_carry_bound`` rather than derive a rate. Uncorrectable
-counts still saturate at 7, because a carried count would be logged in a
-later cycle with that cycle's RAM code.
+The count fields hold 7, and by term count up to 13 reads of either kind
+reach ``kh_rel`` in one cycle: four count words and seven stage words from
+``kh_rel_pipe`` (``a_ecc_pipe_reads``), one free list word and one next
+pointer. ``kh_rel_pipe`` hands over its sum unsaturated, and ``kh_rel``
+carries what does not fit into the following cycles.
 
-Note that ``kh_rel_pipe`` sums its count reads (up to four) and its stage 3
-reads (up to seven) and saturates that sum at 7 before ``kh_rel`` sees it, so
-corrected reads beyond seven in the pipeline are still lost there.
+- Corrected reads carry as a plain count. The carry drains by at least one in
+  every cycle with fewer than seven new reads, and it can only grow while
+  nearly every word read has a single-bit error. We have not derived a rate
+  bound for that, so ``a_ecc_carry_bound`` holds it at 15 as an assumption.
+- Uncorrectable reads carry with a name. ``kh_err`` logs the named read of
+  every report whose count is not zero, so a count sent alone in a later
+  cycle must name a read that no report has named yet, or the log would
+  hold a duplicate. A cycle that passes 7 always has a second source with an
+  error, because no single source reports more than 7, and its RAM code and
+  index are kept with the carry (``a_ecc_lost_carry_named``). Within
+  ``kh_rel_pipe`` that second name is the stage error of a cycle with a count
+  error. A later report with errors of its own names one of them and keeps
+  the carried name. The carry must stay within 7 so that one named report
+  drains it, and ``a_ecc_lost_carry_bound`` checks that. One cycle leaves at
+  most 6. Over a run of k cycles the carry stays within 7 as long as the run
+  brings at most ``7 * (k + 1)`` uncorrectable reads, which we assume and have
+  not derived.
+
+Every record names a distinct read, and records plus ``LOG_OVERFLOW`` still
+equal ``ECC_UNCORRECTED``. Note two departures from the specification's ECC
+and counter paragraphs. A cycle with more than seven uncorrectable reads can
+get two records, one with its own report and one with the carry, where the
+specification keeps one. The carry also makes ``ECC_UNCORRECTED`` lag by a
+cycle or more, which the specification allows only for ``ECC_CORRECTED``.
 
 Counters and log
 ----------------
