@@ -72,6 +72,6 @@ def test_rel_corner():
     run_module("tb_rel_corner")
 
 
-@pytest.mark.injects_ecc("ecc_burst_corrected")
+@pytest.mark.injects_ecc("ecc_burst_corrected", "ecc_burst_uncorrected")
 def test_rel_ecc_burst():
     run_module("tb_rel_ecc_burst")
