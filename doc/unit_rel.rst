@@ -1004,6 +1004,11 @@ get two records, one with its own report and one with the carry, where the
 specification keeps one. The carry also makes ``ECC_UNCORRECTED`` lag by a
 cycle or more, which the specification allows only for ``ECC_CORRECTED``.
 
+The module ``tb_rel_ecc_burst`` lines up eight reads with errors in one
+cycle (the reads of one ACK, both teardown copies and a launch read) and
+checks that all eight are counted, once with single-bit and once with
+double-bit errors.
+
 Counters and log
 ----------------
 
