@@ -578,7 +578,8 @@ log holds 32 records.
 Every event is counted. Events of one counter that meet in a cycle can be
 added over the following cycles, so a counter read can miss events of the
 last 130 cycles for counters 5 to 11 (``RX_PACKETS`` to
-``RX_BAD_FRAMING``) and of the last five cycles for ``ECC_CORRECTED``.
+``RX_BAD_FRAMING``) and of the last five cycles for ``ECC_CORRECTED`` and
+``ECC_UNCORRECTED``.
 
 Access rules
 ~~~~~~~~~~~~
@@ -1371,7 +1372,10 @@ RAM code (bits 23:16) and the word index (bits 15:0). Only reads whose data
 is used are counted, so a word that has not been written since reset never
 reports an error. When one unit finds several uncorrectable errors in a
 cycle, or a second one before its first has entered the log, one record is
-kept and the others are counted in ``LOG_OVERFLOW``. The two words of a
+kept and the others are counted in ``LOG_OVERFLOW``. More than seven in one
+cycle are reported over that cycle and the next ones, and each report keeps
+a record of an error that no earlier report named, so records and
+``LOG_OVERFLOW`` still add up to ``ECC_UNCORRECTED``. The two words of a
 protected pair (a tracking word and its owner copy, a message record and its
 generation copy) may be found in one cycle or in two, so when both fail, the
 pair counts two errors, at least one record and the rest in
