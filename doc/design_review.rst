@@ -1076,6 +1076,17 @@ lines that coverage left unhit.
      - low
      - The excess is carried into the next cycles in ``kh_mbx`` (at most
        27, asserted) and ``kh_rel`` (at most 15, asserted only). The
-       specification says how far a counter read can lag. ``kh_rel_pipe``
-       still saturates its own sum at 7 before ``kh_rel`` adds it.
+       specification says how far a counter read can lag.
      - kh_mbx ``ecc_corrected_pileup``
+   * - C3
+     - An ACK's stage reads, both teardown copies and a launch read of
+       ``kh_rel`` fail in one cycle, eight errors or more. ``kh_rel_pipe``
+       saturated its sum at 7, and ``kh_rel`` saturated its uncorrectable
+       count at 7, so both ECC counters lost reads.
+     - medium
+     - The pipeline passes its counts unsaturated, and ``kh_rel`` carries
+       both counts. The uncorrectable carry keeps the RAM and index of an
+       error that no report has named yet, so no word is logged twice. The
+       carry limits (15 and 7) are asserted, not derived, because errors in
+       nearly every word could keep more than seven a cycle coming.
+     - kh_rel ``ecc_burst_corrected``, ``ecc_burst_uncorrected``
