@@ -1283,7 +1283,7 @@ reports.
      - ``test_context_ecc``
    * - ``test_pkt`` (both builds)
      - ``ecc_single_bit``, ``ecc_double_bit``, ``ecc_cmd_single_bit``,
-       ``ecc_cmd_double_bit``
+       ``ecc_cmd_double_bit``, ``deadline_time_word_ecc``
    * - ``test_tx_doorbells``
      - ``ecc_context_word``, ``ecc_pointer_word``, ``ecc_message_table``,
        ``ecc_job_table``
@@ -1296,6 +1296,16 @@ reports.
        ``ecc_double_bit_register_path``, ``ecc_double_bit_dedup_way``
    * - ``test_cq`` small build
      - ``ecc_single_and_double``, ``ecc_two_vis_at_once``
+   * - ``test_cq_corner``
+     - all
+   * - ``test_mbx_ecc_pileup``
+     - ``ecc_corrected_pileup``
+   * - ``test_rel_corner``
+     - ``track_ecc_resend_unsent``, ``next_ecc_rescue_blocked``
+   * - ``test_rel_ecc_burst``
+     - ``ecc_burst_corrected``, ``ecc_burst_uncorrected``
+   * - ``test_tx_deadline``
+     - ``deadline_word_ecc``
 
 A counter that a mid-test reset clears is covered by the bound checker,
 which sees every report, and not by the counter read at the end.
