@@ -289,6 +289,24 @@ async def finish(bench, messages):
     check_records(bench, messages)
 
 
+async def settle_cancels(bench, start, held, messages):
+    """End of a case with cancels of the held VC: none of them may wait for its room."""
+    await bench.wait(bench.resolved, 4 * HOLD, "every resend sent or cancelled")
+    await bench.wait(lambda: all(p.done for p in bench.packets), 2000, "last payload")
+    bench.mem.faults.clear()
+
+    check_handshakes(bench)
+    check_copies(bench)
+    held_back = [r for r in bench.resends if r.cancelled and r.cancelled[0] >= start + HOLD]
+    assert not held_back, f"{len(held_back)} cancels of the held VC waited for its room"
+    check_cancels(bench)
+    check_due_order(bench, held)
+    check_held(bench, held)
+    check_other(bench, 1 - held)
+    await finish(bench, messages)
+    check_write_packets(bench, messages)
+
+
 async def hold_case(dut, seed, held):
     """Room of VC held off for HOLD cycles while 20 resends of that VC and 10 of the other fall due."""
     bench = HoldBench(dut, seed)
@@ -430,20 +448,7 @@ async def hold_vc0_cancels(dut):
         bench.plan(pkt, start + 60 + 150 * number, write_source(stopped, pkt), cancel=0)
     for number, pkt in enumerate(first_copies(bench, m.OP_READ_RESP)):
         bench.plan(pkt, start + 100 + 120 * number, job_source(job, pkt))
-    await bench.wait(bench.resolved, 4 * HOLD, "every resend sent or cancelled")
-    await bench.wait(lambda: all(p.done for p in bench.packets), 2000, "last payload")
-    bench.mem.faults.clear()
-
-    check_handshakes(bench)
-    check_copies(bench)
-    held_back = [r for r in bench.resends if r.cancelled and r.cancelled[0] >= start + HOLD]
-    assert not held_back, f"{len(held_back)} cancels of the held VC waited for its room"
-    check_cancels(bench)
-    check_due_order(bench, 0)
-    check_held(bench, 0)
-    check_other(bench, 1)
-    await finish(bench, writes.posted + stopped.posted)
-    check_write_packets(bench, writes.posted + stopped.posted)
+    await settle_cancels(bench, start, 0, writes.posted + stopped.posted)
 
 
 @cocotb.test()
@@ -474,20 +479,7 @@ async def hold_vc1_cancels(dut):
         bench.plan(pkt, start + 20 + 35 * number, job_source(job, pkt), cancel=1 if number in faulting else None)
     for number, pkt in enumerate(first_copies(bench, m.OP_WRITE)):
         bench.plan(pkt, start + 100 + 138 * number, write_source(writes, pkt))
-    await bench.wait(bench.resolved, 4 * HOLD, "every resend sent or cancelled")
-    await bench.wait(lambda: all(p.done for p in bench.packets), 2000, "last payload")
-    bench.mem.faults.clear()
-
-    check_handshakes(bench)
-    check_copies(bench)
-    held_back = [r for r in bench.resends if r.cancelled and r.cancelled[0] >= start + HOLD]
-    assert not held_back, f"{len(held_back)} cancels of the held VC waited for its room"
-    check_cancels(bench)
-    check_due_order(bench, 1)
-    check_held(bench, 1)
-    check_other(bench, 0)
-    await finish(bench, writes.posted)
-    check_write_packets(bench, writes.posted)
+    await settle_cancels(bench, start, 1, writes.posted)
 
 
 @cocotb.test()
