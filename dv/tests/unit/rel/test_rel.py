@@ -70,3 +70,7 @@ def test_rel_race():
 @pytest.mark.injects_ecc("track_ecc_resend_unsent", "next_ecc_rescue_blocked")
 def test_rel_corner():
     run_module("tb_rel_corner")
+
+
+def test_rel_cap():
+    run_module("tb_rel_cap")

@@ -1,0 +1,91 @@
+"""Directed case of kh_rel: resends of one VC held without credits while the other VC falls due."""
+
+import cocotb
+
+from rel_model import OWN_PKT, OWN_SERVED, ST_OK, TAG, unpack
+from tb_rel import NUM_MSG
+from tb_rel_cases import directed_env, send_copy, take_tags
+
+HELD = 30  # VC0 packets whose copies are held, more than the 24 resends one VC can have out
+SERVED = 4
+WINDOW = 64  # a resend is requested within 64 cycles of its deadline
+PER_PACKET = 18  # and up to 18 cycles later for each packet due in the same 32 cycles
+
+
+def vc1_late(env, served):
+    """Served resends requested outside their window, or missing, as (index, deadline, time)."""
+    timeout = env.cfg["timeout"]
+    due = {index: env.depart_time[(index, gen, 0)][0] + timeout for index, gen in served}
+    held_due = [env.depart_time[key][0] + timeout for key in env.depart_time if key[2] == 0]
+    late = []
+    for index, deadline in due.items():
+        others = sum(1 for other in held_due if abs(other - deadline) < 32) - 1
+        limit = deadline + WINDOW + PER_PACKET * others
+        got = env.resent_at.get(index)
+        if got is None or got > limit:
+            late.append((index, deadline, got))
+    return late
+
+
+@cocotb.test()
+async def resend_cap_per_vc(dut):
+    """Thirty packetizer packets (VC0) time out while the testbench withholds every departure of
+    their resends, as a VC0 without credits would. Four served READ_RESP packets (VC1) launched
+    400 cycles later then time out, and each of their resends must be requested within its
+    window. The VC0 copies then leave, every copy is ACKed, and every packet ends OK."""
+    env = directed_env(dut, 81)
+    env.slack = None
+    env.resent_at = {}
+    await env.start()
+    timeout = env.cfg["timeout"]
+
+    def record(item):
+        _, (index, _, attempt), _, _ = item
+        if attempt == 1:
+            env.resent_at.setdefault(index, env.now())
+
+    env.resend_hook = record
+
+    # VC0 packets, copies held
+    held = await take_tags(env, HELD, "pkt")
+    for number, (index, gen) in enumerate(held):
+        env.launch(index, gen, OWN_PKT, number // 4, number % 4)
+    await env.run(400)
+
+    # VC1 packets
+    served = await take_tags(env, SERVED, "tx")
+    for job, (index, gen) in enumerate(served):
+        env.launch(index, gen, OWN_SERVED, 1, 1, 0, (NUM_MSG + job, 1))
+    await env.run(20)
+    last_due = max(env.depart_time[(index, gen, 0)][0] for index, gen in served) + timeout
+    await env.run(last_due + WINDOW + PER_PACKET * (SERVED + HELD) - env.cycle)
+
+    late = vc1_late(env, served)
+    vc0_out = sum(1 for item in env.resends if item[1][0] in dict(held))
+    delays = [env.resent_at.get(index, -1) - env.depart_time[(index, gen, 0)][0] - timeout
+              for index, gen in served]
+    dut._log.info("VC1 resend delays %s with %d VC0 resends out", delays, vc0_out)
+    assert not late, f"VC1 resends late or missing (index, deadline, requested): {late}, " \
+        f"with {vc0_out} VC0 resends out"
+
+    # Hold ends
+    sent = set()
+    acked = set()
+    keys = set(held + served)
+    while len(env.chan_done) < HELD or len(acked) < len(keys):
+        for item in env.resends:
+            key = item[1]
+            if key not in sent:
+                sent.add(key)
+                send_copy(env, item, 5)
+        for key in list(sent):
+            if key in env.depart_time and key[:2] not in acked:
+                acked.add(key[:2])
+                env.answer(10, *key)
+        assert env.cycle < 20_000, f"packets left unfinished: {len(env.chan_done)} channels done"
+        await env.step()
+    codes = {code for _, code, _ in env.chan_done}
+    assert codes == {ST_OK}, env.chan_done
+    assert all(unpack(TAG, item[2]["tag"])["attempt"] == 1 for item in env.resends)
+    await env.run(100)
+    env.check_counters()
