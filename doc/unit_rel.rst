@@ -1485,6 +1485,11 @@ tests check that at least the expected reads were counted as corrected.
        deadline plus 18 for each other packet due within 32 cycles of it.
        The VC0 copies then leave, every copy is ACKed and every channel ends
        OK
+   * - ``resend_cap_answer_stream``
+     - the same hold with 60 VC0 packets, while stale answers arrive on every
+       cycle that the VC1 hold allows from 100 cycles before the VC1
+       deadlines to the end of their window. A strict expected failure (see
+       Known issues)
 
 In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
@@ -1495,7 +1500,9 @@ and 1 tests, ``line_rate`` once per seed) on one build, and all pass. The
 runner starts every run from random initial values, and the ECC tests that
 flip no bits run with the quiet ECC check. With two workers the run took
 about five minutes. After the per-VC cap was added, the run with
-``tb_rel_cap`` as a sixth module passed in 128 seconds with two workers.
+``tb_rel_cap`` and ``tb_rel_cap_load`` added took 89 seconds with two
+workers. Every test passed apart from ``resend_cap_answer_stream``, which
+failed as expected.
 
 We checked the directed tests against broken copies of the RTL. On the RTL
 before the fenced entry was freed by the drain rule, ``teardown_drain`` sees
@@ -1653,10 +1660,13 @@ Known issues
   more than two deferred entries put the wheel behind time, and resends of
   the other VC are then late by the backlog. A held VC with hundreds of due
   entries (the large build) can do this without an answer stream.
-  These figures are counted from the issue rules, not measured.
-  ``resend_cap_per_vc`` defers six entries with no answers flowing, and no
-  test covers the load case. Parking deferred entries on a list per VC,
-  popped only when the VC has room, would remove these pops.
+  These figures are counted from the issue rules. ``resend_cap_per_vc``
+  defers six entries with no answers flowing and passes.
+  ``resend_cap_answer_stream`` defers 36 under an answer stream, and none of
+  its four VC1 resends is requested within its window, so it stays a strict
+  expected failure. Parking deferred entries on a list per VC, popped only
+  when the VC has room, would remove these pops, but the rescue scan would
+  then have to skip parked entries.
 - A deferred entry can be passed by a later-due entry of its VC that is
   popped in the cycle a cap place frees, so resends of one VC are ordered by
   wheel slot, not by deadline.

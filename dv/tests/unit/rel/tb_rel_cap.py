@@ -89,3 +89,4 @@ async def resend_cap_per_vc(dut):
     assert all(unpack(TAG, item[2]["tag"])["attempt"] == 1 for item in env.resends)
     await env.run(100)
     env.check_counters()
+

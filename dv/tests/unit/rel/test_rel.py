@@ -1,13 +1,14 @@
 """Unit tests of kh_rel on the small build."""
 
 import sys
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
-from env.sim import RTL, filelist, run  # noqa: E402
+from env.sim import BUILD, RTL, filelist, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("rel.f")
@@ -38,7 +39,18 @@ REL_ECC_INJECTING = (
 SMALL = {"NUM_VI": 32, "NUM_TRACK": 128, "NUM_MSG": 32, "NUM_SERVED": 16}
 
 
-def run_module(module):
+class KnownFailure(AssertionError):
+    """A test failed with exactly the message of a design failure already reported."""
+
+
+def failure_text(path):
+    messages = []
+    for failure in ET.parse(path).getroot().iter("failure"):
+        messages.append((failure.get("message") or "") + (failure.text or ""))
+    return "\n".join(messages)
+
+
+def run_module(module, testcase=None):
     run(
         toplevel="kh_rel",
         sources=SOURCES,
@@ -47,6 +59,7 @@ def run_module(module):
         build_name="relrx/rel",
         parameters=SMALL,
         seed=2024,
+        testcase=testcase,
     )
 
 
@@ -74,3 +87,16 @@ def test_rel_corner():
 
 def test_rel_cap():
     run_module("tb_rel_cap")
+
+
+@pytest.mark.xfail(strict=True, raises=KnownFailure,
+                   reason="capped VC0 pops are relinked every wheel slot, and under an answer "
+                          "stream they hold the wheel behind time, so VC1 resends are late")
+def test_rel_cap_answer_stream():
+    try:
+        run_module("tb_rel_cap_load")
+    except (AssertionError, SystemExit) as error:
+        known = "VC1 resends late under an answer stream"
+        if known in failure_text(BUILD / "relrx" / "rel" / "tb_rel_cap_load_results.xml"):
+            raise KnownFailure(f"resend_cap_answer_stream failed with: {known}") from error
+        raise
