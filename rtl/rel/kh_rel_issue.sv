@@ -553,7 +553,10 @@ module kh_rel_issue
     // The resend leaving now is not counted yet, and the stage 2 decision lands a cycle later
     assign o_resend_capped[vc] = resend_out_r[vc] >= RESEND_CNT_W'(RESEND_LIMIT) ||
         (resend_out_r[vc] == RESEND_CNT_W'(RESEND_LIMIT - 1) && resend_add[vc]);
+  end
 
+  // ASSERTIONS
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_cap_check
     a_resend_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         resend_out_r[vc] <= RESEND_CNT_W'(RESEND_LIMIT));
@@ -564,7 +567,6 @@ module kh_rel_issue
     cover property (@(posedge i_clk) disable iff (!i_rst_n) o_resend_capped[vc]);
   end
 
-  // ASSERTIONS
   a_resend_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resend_valid |-> |out_set);
   a_resend_back_found :
