@@ -1664,7 +1664,9 @@ Known issues
   defers six entries with no answers flowing and passes.
   ``resend_cap_answer_stream`` defers 36 under an answer stream, and none of
   its four VC1 resends is requested within its window, so it stays a strict
-  expected failure. Parking deferred entries on a list per VC, popped only
+  expected failure. In a run of that test with the answers kept going until
+  the four came, they were requested 326 to 373 cycles after their
+  deadlines. Parking deferred entries on a list per VC, popped only
   when the VC has room, would remove these pops, but the rescue scan would
   then have to skip parked entries.
 - A deferred entry can be passed by a later-due entry of its VC that is
