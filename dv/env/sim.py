@@ -5,6 +5,7 @@ import fcntl
 import hashlib
 import os
 import re
+import xml.etree.ElementTree as ET
 import zlib
 from pathlib import Path
 
@@ -113,6 +114,18 @@ CHECKERS = sorted((ROOT / "dv" / "bind").glob("*.sv"))
 def with_checkers(sources):
     """Return the sources with the bound checkers appended."""
     return [str(s) for s in sources] + [str(c) for c in CHECKERS]
+
+
+class KnownFailure(AssertionError):
+    """A test failed with exactly the message of a design failure already reported."""
+
+
+def failure_text(path):
+    """Failure messages and texts of a cocotb results file."""
+    messages = []
+    for failure in ET.parse(path).getroot().iter("failure"):
+        messages.append((failure.get("message") or "") + (failure.text or ""))
+    return "\n".join(messages)
 
 
 class BuildError(RuntimeError):

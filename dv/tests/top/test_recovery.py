@@ -1,7 +1,6 @@
 import fcntl
 import os
 import sys
-import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
@@ -9,15 +8,22 @@ from cocotb_tools.runner import get_results, get_runner
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from env.sim import BUILD, BUILD_ARGS, ROOT, RTL, coverage_plusargs, filelist, run_plusargs, with_checkers  # noqa: E402
+from env.sim import (  # noqa: E402
+    BUILD,
+    BUILD_ARGS,
+    ROOT,
+    RTL,
+    KnownFailure,
+    coverage_plusargs,
+    failure_text,
+    filelist,
+    run_plusargs,
+    with_checkers,
+)
 
 HERE = Path(__file__).resolve().parent
 BUILD_DIR = BUILD / "recov" / "top"
 TOPLEVEL = "kh_tb_top"
-
-class KnownFailure(AssertionError):
-    """A test failed with exactly the message of a design failure already reported."""
-
 
 TESTS = [
     "test_recovery",
@@ -51,13 +57,6 @@ def build():
         )
         stamp.write_text(run_id)
     return runner
-
-
-def failure_text(path):
-    messages = []
-    for failure in ET.parse(path).getroot().iter("failure"):
-        messages.append((failure.get("message") or "") + (failure.text or ""))
-    return "\n".join(messages)
 
 
 def run_case(module, testcase, seed, known=None):

@@ -1,14 +1,13 @@
 """Unit tests of kh_rel on the small build."""
 
 import sys
-import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
-from env.sim import BUILD, RTL, filelist, run  # noqa: E402
+from env.sim import BUILD, RTL, KnownFailure, failure_text, filelist, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("rel.f")
@@ -37,17 +36,6 @@ REL_ECC_INJECTING = (
     "next_ecc_full_load",
 )
 SMALL = {"NUM_VI": 32, "NUM_TRACK": 128, "NUM_MSG": 32, "NUM_SERVED": 16}
-
-
-class KnownFailure(AssertionError):
-    """A test failed with exactly the message of a design failure already reported."""
-
-
-def failure_text(path):
-    messages = []
-    for failure in ET.parse(path).getroot().iter("failure"):
-        messages.append((failure.get("message") or "") + (failure.text or ""))
-    return "\n".join(messages)
 
 
 def run_module(module, testcase=None):
