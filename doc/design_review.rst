@@ -917,14 +917,26 @@ lines that coverage left unhit.
      - top-level ``test_landing_ack_blackout``,
        ``test_b_hold_reads_both_ways``
    * - T18
-     - ``kh_rel`` caps resends out at 24 for both VCs together. With one VC
-       held and more than 24 of its packets due, its resends fill the cap
-       and resends of the other VC are not offered until the hold ends.
+     - 30 VC0 packets time out while VC0 has no credits and their copies
+       are held. They fill ``kh_rel``'s resend cap of 24, which both VCs
+       shared, and four READ_RESP packets due 400 cycles later were not
+       offered until the VC0 hold ended.
+     - high
+     - A cap of 24 per VC, matching the resend queues of ``kh_tx``,
+       checked in stage 2 from the owner kind of the tracking word. A due
+       pop of a capped VC is relinked one wheel slot later, so the wheel
+       goes on. The departure queue and the table of entries with a resend
+       out hold 48.
+     - kh_rel ``resend_cap_per_vc`` (fails on the RTL before the fix)
+   * - T19
+     - The case of T18 while an answer arrives on every cycle. Each capped
+       due entry takes a pop slot in every wheel slot, the pops get about
+       two slots in 32, and with 36 VC0 entries deferred the wheel falls
+       behind, so the VC1 resends come 326 to 373 cycles late.
      - medium
-     - None in this release. A VC bit per entry beside the free and linked
-       bits and a cap per VC are needed, with a popped entry of a capped VC
-       relinked instead of holding the wheel.
-     - none (found by reading, no test reaches it)
+     - None in this release. A parked list per VC, popped only when the VC
+       has room below its cap, would take capped entries off the wheel.
+     - kh_rel ``resend_cap_answer_stream``, a strict expected failure
    * - E1
      - Two bits in a tracking word and two in its owner copy. ``kh_rel`` no
        longer knows the owner, and the packetizer channel stays ONGOING
