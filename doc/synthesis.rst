@@ -1069,6 +1069,24 @@ repair. Peak memory is the largest of any flow step (detailed routing).
      - 0
      - 48 min
      - 6.1 GB
+   * - kh_rel_wheel
+     - 18,712
+     - 2,490
+     - +245.9 / 0
+     - +1,084.6 / 0
+     - +29.3 / +39.5
+     - 0
+     - 2 h 23 min
+     - 6.5 GB
+   * - kh_tx_db
+     - 26,651
+     - 3,685
+     - +217.9 / 0
+     - +1,265.0 / 0
+     - +30.5 / +27.0
+     - 0
+     - 1 h 59 min
+     - 8.3 GB
 
 kh_mbx_wr, kh_mbx_ptr and kh_rx_vc1 were laid out from the tree at the
 start of the release review, while the machine also ran two syntheses and
@@ -1083,6 +1101,19 @@ Clock tree synthesis found no setup or hold violation in either unit. kh_err
 alone takes its own defaults for the number of log and teardown sources (8
 and 10, against 9 and 6 inside ``kh_nic``), because the top sets them as
 local parameters.
+
+kh_rel_wheel and kh_tx_db were laid out from the tree at the start of the
+last changes of this release, which leave both modules as they are, so their
+results stand for the final RTL. Three runs shared the machine with a
+whole-chip synthesis and up to four simulation jobs. kh_rel_issue ran from
+the same tree in the same batch. It routed with no violation (13,538 cells,
+1,841 um2) and met setup at both corners (+198.9 and +908.6 ps) and hold at
+the slow corner (+14.8 ps), but ended at -2.2 ps of hold at the fast corner
+(TNS -5.9 ps), in 85 minutes at 4.7 GB. That is its first attempt. Hold is
+now repaired with 20 ps of margin (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), because the parasitics of detailed routing took the last
+picoseconds off the fast corner. The per-VC resend cap changed kh_rel_issue
+after that run.
 
 The cell counts of the units at the layout set decide which go whole. They
 come from the Yosys statistics of the flow's synthesis of ``kh_nic`` at that
