@@ -93,7 +93,10 @@ One descriptor is accepted per cycle, because ``kh_net`` answers one path
 request and ``kh_rel`` takes one launch event per cycle. ``kh_pkt`` and
 ``kh_tx`` are picked round-robin among the sources whose target stream can
 start a packet (see Staging room below). The path request, the head build and the launch event all
-happen in the accept cycle. The head goes straight into the stream's CRC
+happen in the accept cycle. The path ID goes into the head and through the
+CRC engine in that cycle, and it depends on the descriptor only through
+``o_path_avoid``, which ``kh_net`` uses last to pick between two paths it
+has already found. The head goes straight into the stream's CRC
 engine and into its staging FIFO, and the payload beats follow on the
 source's data channel, one per cycle. A descriptor is taken only while its
 source has no beats outstanding and its stream is not assembling another

@@ -98,7 +98,8 @@ large build with the block's configuration after this change. It meets 2,500 ps 
 the path choice from ``i_path_avoid`` to ``o_path_id``. Every path into the
 arbiter state (credits, busy and drop flags, departure report, output
 register) has at least 952 ps, and the worst of them starts at ``i_time`` for
-the mailbox stop.
+the mailbox stop. The path choice was reworked later, as described under
+Paths.
 
 Paths
 -----
@@ -106,7 +107,9 @@ Paths
 ``o_path_id`` is combinational. Paths that are enabled and not failed are
 used round-robin from a pointer that moves past the chosen path on
 ``i_path_req``. The avoided path is skipped when another usable path exists,
-and every enabled path is used when all of them have failed.
+and every enabled path is used when all of them have failed. A path in PROBE
+is taken before the round robin, lowest ID first, while some enabled path is
+not failed.
 
 .. list-table::
    :header-rows: 1
@@ -131,6 +134,48 @@ A report is judged on the state before the cycle it arrives in, so a timeout
 that arrives in the cycle the probe is chosen does not fail the probe. Each
 failure pulses ``PATH_FAILED`` and logs a ``LOG_PATH_FAILED`` record with the
 path in the tag field.
+
+The avoided path is the late input. It comes from the descriptor queue of
+``kh_tx`` through the descriptor pick of ``kh_fmt``, and ``o_path_id`` goes
+back into the head of the packet and the CRC engine of its ring in the same
+cycle. The searches therefore run on the pointer, the path states and
+``PATH_ENABLE`` alone. The round robin finds the first two usable paths from
+the pointer, and the probe search the two lowest enabled paths in PROBE. The
+avoided path only selects the second of a pair when it equals the first,
+which gives exactly the choice of a search that leaves it out. With the
+whole search behind ``i_path_avoid`` the large build failed setup by 48.2 ps
+on this loop, with about 1,080 ps of it in ``kh_net``.
+
+We synthesized ``kh_net`` alone at the large build before and after the
+change, with 500 ps of input and output delay on every port. The logic from
+``i_path_avoid`` to ``o_path_id`` went from 964.6 ps to 489.4 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack before (ps)
+     - Slack after (ps)
+   * - ``i_path_avoid``, ``i_path_avoid_valid`` to ``o_path_id``
+     - 535.4
+     - 1,010.6
+   * - ``i_cfg`` to ``o_path_id``
+     - 618.5
+     - 564.3
+   * - path state flops to ``o_path_id``
+     - 972.7
+     - 923.8
+   * - ``i_path_avoid`` to ``pointer_r``
+     - 915.1
+     - 1,332.2
+   * - whole unit
+     - 535.4
+     - 564.3
+
+After the change the unit has 39,476 cells and 7,564 flops, and its worst
+path starts at ``i_cfg``. In the block ``i_cfg`` comes from the register
+flops of ``kh_host_if``, so it arrives early. The whole block has not been
+synthesized again since the change.
 
 RX
 --

@@ -345,17 +345,27 @@ module kh_net
 
   // ---------------------------------------------------------------------------
   // PATH CHOICE
-  path_state_e                  path_state_r     [NUM_PATH];
-  logic        [FAIL_CNT_W-1:0] fail_cnt_r       [NUM_PATH];
-  logic        [    HOLD_W-1:0] hold_r           [NUM_PATH];
+  // The round robin runs on the registered pointer and path state only and finds the first two
+  // usable paths. The avoided path of a resend comes late, through the descriptor pick of
+  // kh_fmt, so it only selects between the two, and likewise between the two lowest probes.
+  path_state_e                  path_state_r  [NUM_PATH];
+  logic        [FAIL_CNT_W-1:0] fail_cnt_r    [NUM_PATH];
+  logic        [    HOLD_W-1:0] hold_r        [NUM_PATH];
   logic        [PATH_IDX_W-1:0] pointer_r;
   logic        [  NUM_PATH-1:0] enabled;
   logic        [  NUM_PATH-1:0] failed;
   logic        [  NUM_PATH-1:0] probe;
   logic        [  NUM_PATH-1:0] usable;
-  logic        [  NUM_PATH-1:0] avoid_bit;
-  logic        [  NUM_PATH-1:0] candidates;
-  logic        [  NUM_PATH-1:0] probe_candidates;
+  logic        [  NUM_PATH-1:0] probe_enabled;
+  logic        [PATH_IDX_W-1:0] rr_first;
+  logic        [PATH_IDX_W-1:0] rr_second;
+  logic        [PATH_IDX_W-1:0] probe_first;
+  logic        [PATH_IDX_W-1:0] probe_second;
+  logic                         probe_any;
+  logic                         probe_two;
+  logic                         avoid_ok;
+  logic                         avoid_rr;
+  logic                         avoid_probe;
   logic        [PATH_IDX_W-1:0] rr_pick;
   logic        [PATH_IDX_W-1:0] probe_pick;
   logic                         take_probe;
@@ -373,42 +383,64 @@ module kh_net
     end
   end
 
-  assign avoid_bit = i_path_avoid_valid && 32'(i_path_avoid) < NUM_PATH ?
-      NUM_PATH'(1) << i_path_avoid : '0;
-
   // Every enabled path is used when all of them have failed
   assign usable = (enabled & ~failed) != '0 ? enabled & ~failed : enabled;
-  assign candidates = (usable & ~avoid_bit) != '0 ? usable & ~avoid_bit : usable;
-  assign probe_candidates = probe & enabled & ~avoid_bit;
+  assign probe_enabled = probe & enabled;
 
   // Round robin from the pointer
   always_comb begin
-    logic found;
-    found   = 1'b0;
-    rr_pick = '0;
+    logic first_found;
+    logic second_found;
+    first_found  = 1'b0;
+    second_found = 1'b0;
+    rr_first     = '0;
+    rr_second    = '0;
     for (int step = 0; step < NUM_PATH; step++) begin
       int path;
       path = int'(pointer_r) + step;
       if (path >= int'(NUM_PATH)) begin
         path = path - int'(NUM_PATH);
       end
-      if (!found && candidates[path]) begin
-        found   = 1'b1;
-        rr_pick = PATH_IDX_W'(path);
+      if (usable[path]) begin
+        if (!first_found) begin
+          first_found = 1'b1;
+          rr_first    = PATH_IDX_W'(path);
+        end else if (!second_found) begin
+          second_found = 1'b1;
+          rr_second    = PATH_IDX_W'(path);
+        end
       end
+    end
+    if (!second_found) begin
+      rr_second = rr_first;
     end
   end
 
   always_comb begin
-    probe_pick = '0;
-    for (int path = NUM_PATH - 1; path >= 0; path--) begin
-      if (probe_candidates[path]) begin
-        probe_pick = PATH_IDX_W'(path);
+    probe_any    = 1'b0;
+    probe_two    = 1'b0;
+    probe_first  = '0;
+    probe_second = '0;
+    for (int path = 0; path < NUM_PATH; path++) begin
+      if (probe_enabled[path]) begin
+        if (!probe_any) begin
+          probe_any   = 1'b1;
+          probe_first = PATH_IDX_W'(path);
+        end else if (!probe_two) begin
+          probe_two    = 1'b1;
+          probe_second = PATH_IDX_W'(path);
+        end
       end
     end
   end
 
-  assign take_probe = probe_candidates != '0 && (usable & ~failed) != '0;
+  // Late choice
+  assign avoid_ok = i_path_avoid_valid && 32'(i_path_avoid) < NUM_PATH;
+  assign avoid_rr = avoid_ok && PATH_IDX_W'(i_path_avoid) == rr_first;
+  assign avoid_probe = avoid_ok && PATH_IDX_W'(i_path_avoid) == probe_first;
+  assign rr_pick = avoid_rr ? rr_second : rr_first;
+  assign probe_pick = avoid_probe ? probe_second : probe_first;
+  assign take_probe = probe_any && (!avoid_probe || probe_two) && (usable & ~failed) != '0;
   assign path_pick = take_probe ? probe_pick : rr_pick;
   assign o_path_id = PATH_W'(path_pick);
 
