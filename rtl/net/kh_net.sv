@@ -704,5 +704,9 @@ module kh_net
   a_path_usable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_path_req && enabled != '0 |-> enabled[path_pick]);
+  a_path_avoided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_path_req && avoid_ok && (usable & ~(NUM_PATH'(1) << i_path_avoid)) != '0 |->
+      PATH_W'(path_pick) != i_path_avoid);
 
 endmodule
