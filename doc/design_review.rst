@@ -598,8 +598,8 @@ Release review
 The landed design was reviewed again before the release. Rows T come from
 the resend path, F from kh_rel's teardown fence and lost tracking words,
 E from the operation deadline, whose rows include the findings of an
-independent reading of its notes, and C from tests written to reach the
-lines that coverage left unhit.
+independent reading of its notes, C from tests written to reach the
+lines that coverage left unhit, and S from synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -937,6 +937,20 @@ lines that coverage left unhit.
      - None in this release. A parked list per VC, popped only when the VC
        has room below its cap, would take capped entries off the wheel.
      - kh_rel ``resend_cap_answer_stream``, a strict expected failure
+   * - S1
+     - Large build at 2,500 ps. A ``kh_tx`` descriptor is granted in
+       ``kh_fmt``, its avoided path goes through the 16-path round robin of
+       ``kh_net``, and the path ID enters a transmit ring's CRC in the same
+       cycle. Setup failed by 48.2 ps on 17 CRC data-term flops.
+     - high
+     - ``kh_net`` finds the first two usable paths and the two lowest probe
+       paths from registered state and ``PATH_ENABLE``, and the avoided
+       path only selects between them. The choice is the same, with no
+       added cycle or flop. ``kh_net`` alone at the large build: 964.6 ps of
+       logic from the avoid input to ``o_path_id`` before, 489.4 ps after.
+     - ``make synth`` (before the fix), kh_net ``path_spray_and_health``,
+       ``a_path_avoided``, ``test_packetizer`` (TX latency 12),
+       ``test_recovery``. The whole block was not synthesized again
    * - E1
      - Two bits in a tracking word and two in its owner copy. ``kh_rel`` no
        longer knows the owner, and the packetizer channel stays ONGOING

@@ -149,6 +149,49 @@ by hand.
 Results
 -------
 
+Large build before the per-VC resend lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` was run on the tree with the landing regions, the page-fault
+cancel, the launch by ring room and the out-of-order resend slots, before
+the resend lane got a side for each VC and before the kh_net fix below.
+Yosys and ABC took about 2 hours on a machine shared with three layouts and
+the unit tests, and the timing and netlist checks 12 minutes more. The
+netlist check passed (165,769 flops, no latch, no constant-driven or
+self-held flop).
+
+.. list-table:: Large build (``make synth``), tree before the per-VC resend lane
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 1,256,015
+   * - flops
+     - 165,769
+   * - area
+     - 283,652 um2
+   * - macros
+     - 461
+   * - setup WNS / TNS, slow corner
+     - -48.2 ps / -372.6 ps, 17 failing endpoints (as mapped -196.1 ps)
+   * - hold WNS, slow / fast corner, ideal clocks
+     - 47.8 / -2.0 ps
+
+Every failing endpoint is a CRC data-term flop of a kh_fmt transmit ring, at
+the end of one path. It starts at the read pointer of kh_tx_src's
+descriptor FIFO, passes kh_fmt's ring grant (about 500 ps with the buffer
+tree of the grant index), the avoided path of a resend into kh_net's 16-path
+round robin (about 1,080 ps), and returns as the path ID into the head flit
+and the CRC terms. The same path had +112.0 ps on the previous release's
+tree. kh_net now finds the first two usable paths from registered state, so
+the late avoided path only selects between them. Alone at the large build,
+kh_net's logic from the avoid input to ``o_path_id`` went from 964.6 to
+489.4 ps, and its worst port path is now from ``i_cfg`` (+564.3 ps). Adding
+the kh_fmt segments measured alone (510.7 ps into kh_net and 1,412.4 ps of
+slack from ``i_path_id`` to the CRC flops) we expect about +450 ps on the
+path, but the whole block was not synthesized again.
+
 Large build with the stage-1 lookup fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
