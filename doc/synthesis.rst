@@ -187,10 +187,9 @@ and the CRC terms. The same path had +112.0 ps on the previous release's
 tree. kh_net now finds the first two usable paths from registered state, so
 the late avoided path only selects between them. Alone at the large build,
 kh_net's logic from the avoid input to ``o_path_id`` went from 964.6 to
-489.4 ps, and its worst port path is now from ``i_cfg`` (+564.3 ps). Adding
-the kh_fmt segments measured alone (510.7 ps into kh_net and 1,412.4 ps of
-slack from ``i_path_id`` to the CRC flops) we expect about +450 ps on the
-path, but the whole block was not synthesized again.
+489.4 ps, and its worst port path is now from ``i_cfg`` (+564.3 ps). Taking
+the 475 ps saved off the failing path gives about +400 ps, an estimate only,
+because the whole block was not synthesized again.
 
 Large build with the stage-1 lookup fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -41,8 +41,9 @@ one 400 MHz clock on ASAP7.
 - Mailbox delivery with a 4-way dedup table, ordered tail publication and
   slot-fault rollback, so a message is enqueued once or reported failed.
 - Reliability in hardware: tags with generation and attempt, selective
-  retransmission from a work-conserving resend lane ahead of new packets
-  that launches resends out of order by age and VC room, exponential backoff
+  retransmission from a work-conserving resend lane with a side for each VC,
+  ahead of new packets, that launches resends out of order by age and VC
+  room, exponential backoff
   on NACK and on a resend's source page fault, retry limit, a drain wait after the last copy
   without an answer, an age bound on every copy at the port, multipath spray
   with path failure and probes, and incarnation checks across resets.
@@ -174,59 +175,53 @@ units and the large submodules were not laid out.
 
 ## Known issues
 
-This release is not 1.0: timing is not closed on the final tree, most units
-have not been through layout, the netlist simulations have not run on the
-final tree, and resends can still leave past the specification's bound while
-one VC is held without credits.
+This release is not 1.0: the large build fails setup by 48.2 ps on one
+path, most units have not been through layout, and the netlist simulations
+have not run on the final tree.
 
-- Timing at 400 MHz is shown only on trees before the final one. Both
-  builds meet setup before placement: the small build (+188.4 ps) on the
-  tree at the start of the previous release's review, and the large build
-  (+112.0 ps, `make synth`) on the previous release's final tree, where the
-  kh_rel path that failed by 18.5 ps now has +120.3 ps. This release's
-  changes in kh_tx, kh_fmt and kh_rel were not synthesized. Hold is negative
-  at the fast corner before clock tree synthesis (-2.0 ps, into a macro's
-  write data).
-- `make pnr` has finished only for kh_axi_m, kh_err, kh_net, kh_mbx_wr,
-  kh_mbx_ptr and kh_rx_vc1, each from a tree before this release's last
-  changes (the synthesis notes say which). A layout of kh_host_if on the
-  tree at the start of this release reached detailed routing after three
-  hours on the shared machine (41,797 cells, no global routing overflow),
-  and its router process then ended without a report, at 6,624 violations
-  in its first repair pass.
+- Timing: `make synth` of the large build on the tree before this release's
+  per-VC resend lane fails setup by 48.2 ps (17 endpoints, TNS -372.6 ps) on
+  one path from a kh_tx_src register through kh_fmt's transmit side, kh_net
+  and back into the CRC data term of a kh_fmt transmit ring. The same path
+  had +112.0 ps on the previous release's tree. KH_FIX_PATH
+  The small build was last synthesized on the tree at the start of the
+  previous release's review (+188.4 ps). The per-VC resend lane was timed
+  only with kh_tx_src and kh_tx_sched alone (+128.7 and +531.8 ps). Hold is
+  negative at the fast corner before clock tree synthesis (-2.0 ps, into a
+  macro's write data).
+- `make pnr` has passed for kh_axi_m, kh_err, kh_net, kh_mbx_wr, kh_mbx_ptr,
+  kh_rx_vc1, kh_rel_wheel and kh_tx_db, each from a tree before this
+  release's last changes (the synthesis notes say which). kh_rel_issue
+  routed with no violation but ended at -2.2 ps of hold at the fast corner
+  (first attempt). Hold is now repaired with 20 ps of margin. KH_PNR_MORE
+  A layout of kh_host_if reached detailed routing and its router process
+  ended without a report (first attempt). The other units and large
+  submodules were not laid out.
   The layout set cannot go below 16 VIs, because kh_tx picks VIs and message
   slots in groups of 16. At that set the whole block is still about 850,000
   cells, so five units are laid out as their submodules.
 - The netlist simulations have not run on a netlist of the final tree (the
   layout synthesis takes about 70 minutes and the two-NIC Icarus run 15 GB).
-  On a fresh layout netlist of the tree at the start of this release, the
-  two-NIC test of `make netlist_test` passed in Icarus from X. The earlier
-  unknown `o_m_awvalid` did not come back, and its cause is not known. The
-  reset bench found `o_m_wlast` unknown on an idle W channel, from kh_axi_m's
-  W register loading a beat picked by an unwritten order entry. The RTL now
-  loads only taken beats, and `make netlist_reset` passed with kh_axi_m's
-  netlist from the fixed RTL in place of the old one.
+  On a layout netlist of the tree at the start of the previous release, the
+  two-NIC test of `make netlist_test` passed in Icarus from X, and
+  `make netlist_reset` passed with kh_axi_m's netlist from its fixed RTL.
+- Resends of one VC under an answer stream while the other VC's resends fill
+  its cap: kh_rel relinks a capped due entry one wheel slot later, and with
+  an answer on every cycle the wheel falls behind, so resends of the other
+  VC come 326 to 373 cycles late in the unit bench (`test_rel_cap_answer_stream`,
+  a strict expected failure). A parked list per VC is the planned fix.
+- In `test_landing_ack_blackout` the source read of one READ_RESP resend
+  started 393 cycles after its due time while six new READ_RESPs left. The
+  copy met the bound because VC1 was short of credits, but the check does
+  not bound when a source read starts, and the wait is not traced.
+- A new packet without room at the head of kh_tx's main queue holds new
+  packets of the other VC behind it. The specification bounds only resends.
 - A completion from kh_rel carries no launch bits, so with an `OP_DEADLINE`
   that breaks its software rule a late completion can end the next launch of
   the same channel.
-- Resends late while one VC is held without credits: `test_landing_credits_held`,
-  `test_landing_ack_blackout` and `test_b_hold_reads_both_ways` are strict
-  expected failures on the fabric model's resend bound (READ_RESP resends up
-  to 339, 208 and 15 cycles late). kh_tx now launches only with room in
-  the kh_fmt ring of the packet's VC and launches resends out of order, but
-  landed resends of the held VC keep their slots and the in-order intake
-  then holds the other VC's resends (suspected, not traced). Every byte,
-  record and status is right in these tests. `test_b_hold_reads_both_ways`
-  also keeps `DRAIN` at 1,536, below the software rule, because its
-  3,000-cycle B hold is what it checks (see the test plan).
-- A new packet without room at the head of kh_tx's main queue holds new
-  packets of the other VC behind it. The specification bounds only resends.
-- `kh_tx_src.sv` has about 660 lines of logic since the resend slots went in,
-  above the 600 at which a module is split.
-- Not synthesized yet: the room path from kh_fmt's packetizer descriptor
-  valid into kh_tx's launch decision, kh_rel's compare of a cancel against
-  the 32 queued answer indices on its issue path, and the resend slot pick
-  of kh_tx_src.
+- kh_rel's two ECC carry limits (15 corrected, 7 uncorrectable) are
+  asserted, not derived: errors in nearly every word read could keep more
+  than seven a cycle coming.
 - A served read job whose table word and reply word both fail sends no
   READ_ERR, and the initiator's READ ends at its read timeout. The
   specification gives the reason: without those words a READ_ERR could reach
@@ -240,8 +235,10 @@ one VC is held without credits.
 - Verilator 5.052 gives every word of an array the same random start value,
   and only the first cocotb test of a simulation starts from random state,
   so a fault that needs two unwritten words to differ is not found.
-- Coverage leaves 26 lines and 34 branches unhit, with no test or waiver
-  yet.
+- KH_COVERAGE_LEFT
+- Three coverage tests reach their branch only with today's timing
+  (`teardown_before_done`, `ecc_scan_meets_error`, `ecc_corrected_pileup`),
+  and the first two do not check that they still reach it.
 - Several top modules pass 600 lines with their port lists and instance
   wiring (`kh_rx.sv`, `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`).
 - A corrected ECC error is not written back, so a word with a stuck bit is
