@@ -23,7 +23,7 @@ packetizer channels and RDMA messages. It is split into these modules:
        teardown, around the modules below
    * - ``kh_rel_issue``
      - answer and departure queues, VC1 hold, source priority, entry hazard
-       key, resend caps and the entries of outstanding resends
+       key, resend cap and the entries of outstanding resends
    * - ``kh_rel_stages``
      - the RAMs and stages 1 to 3, wired from the three modules below
    * - ``kh_rel_store``
@@ -298,7 +298,8 @@ cycles a source is boosted:
 
 - A timer pop of a live entry goes first once boosted, and the boost holds
   until the pop issues. While it holds, departures and cancels also go ahead
-  of answers. Each of them returns a resend, so the resend caps bound them.
+  of answers, because the pop may be waiting for the resend cap and only they
+  release it. The cap bounds them to 8.
 - With no pop waiting, a boost lets the highest other waiting source issue
   ahead of answers once.
 - A rescue pop is boosted as soon as it is offered. A lost pointer cuts off
@@ -315,13 +316,13 @@ use a slot.
 
 Under any load, a timer pop issues at most 18 cycles after it is offered (15
 refused cycles and up to three while an event of its own entry is in the
-stages), once both resend queues have room. Under a stream
+stages), once the resend queues and the resend cap allow it. Under a stream
 of answers at one per cycle the pops get one slot in 16, which is two per
 wheel slot. The wheel keeps up with time while no more than that falls due.
 Beyond it the wheel falls behind until the stream eases, and the deadlines
 that it passes meanwhile are late by the backlog. Answers keep 15 slots in 16
-apart from those passed by departures and cancels while a pop is boosted,
-and by rescues.
+apart from those passed by departures and cancels while a pop waits for the
+cap, and by rescues.
 
 We chose 15 because a smaller value costs the answer rate. In ``line_rate``
 (one allocation and one ACK every cycle) the lazy wheel finds a reallocated
@@ -378,7 +379,7 @@ come. The indices of the queued answers are therefore kept in flops beside
 the RAM (32 slots of an index and a valid bit, with their own pointers), and a
 cancel whose entry matches one of them is not a candidate until that answer
 has issued. The wait is bounded by the answers ahead of it, so the cancel
-ports and the resend caps still drain. Departures are not held this way, since
+ports and the resend cap still drain. Departures are not held this way, since
 an answer may pass a departure report as the interface specification allows.
 ``cancel_behind_answer`` shows the case: with the
 flops, the ACK queued behind 12 stale answers is seen first and the packet
@@ -424,57 +425,19 @@ issues only when both resend queues have room for everything already in the
 pipeline, and message notices without room are owed (see Messages). The log
 queue holds 4 records and drops with ``o_log_lost`` when full.
 
-Resend cap
-~~~~~~~~~~
-
-Resends requested and not yet departed or cancelled are counted per VC, and
-each VC may have 24 out (``RESEND_LIMIT`` in ``kh_rel_pkg``). READ_RESP
-resends (owner kind ``OWN_SERVED``) count on VC1 and every other resend on
-VC0. A VC held without credits therefore fills only its own cap, and resends
-of the other VC keep being requested.
-
-We sized the cap by resends of 1 KiB WRITE and READ_RESP packets at line rate,
-one 17-flit copy every 17 cycles. Such a resend holds its place from the pop
-to the issue of its departure for about 305 cycles: some 15 in the pipeline,
-the output queue and the ``kh_tx`` scheduler, 206 for its source read (200
-cycles at the longest) and launch, up to 64 flits staged ahead of it in
-``kh_net``, its own 17 flits and the departure queue. That is 18 resends out,
-and the rest leaves room for mailbox resends in the same window. ``kh_tx``
-takes every resend in the cycle it is offered into the 24-entry queue of its
-VC, so the cap of each VC matches its queue. Everything sized by the number
-of resends out holds both caps:
-
-- the departure queue holds 48 departures,
-- the table of entries with a resend out (see Tracking words) has 48 slots,
-  and each slot keeps the VC of its resend.
-
-The cap is checked in stage 2, because the VC is known only from the owner
-kind in the static word, which stage 1 reads. ``kh_rel_issue`` keeps the two
-counts and gives stage 2 a capped flag per VC. A flag is set when the count
-plus the resend leaving stage 3 in that cycle reaches 24, since that resend
-is counted one cycle later. A returned resend is counted off one cycle after
-its departure or cancel issues, from a register that holds the VC of the
-matched table slot, so the slot compare stays off the counters. The late
-count can only defer a resend by one cycle. An assertion checks each count
-against 24.
-
-A timer pop that would request a resend for a capped VC relinks its entry
-instead, with a deadline one wheel slot ahead. The dynamic word is not
-written, so the entry stays due in WAIT or BACKOFF, and no timeout path report
-or retransmission counter is posted until the resend is requested. The wheel
-never waits behind such an entry, because it pops and relinks like any entry
-whose deadline has not come, and entries of the other VC in the same list are
-popped after it. A pop that ends the packet (retry stop, last attempt, fenced
-entry) does not need a resend and is not deferred.
-
-Nothing of the cap is on the pop path at issue. A pop candidate waits only
-for room in both resend queues, so the count compare has left the issue
-select. In stage 2 the check adds a 2-to-1 select of the capped flags by the
-owner kind and one more term in the resend and hold logic. The flags are a
-5-bit compare with a constant and an AND with the stage 3 resend, all from
-flops. ``kh_rel`` has not been synthesized with the per-VC cap. With one cap
-of 24 for both VCs, ``kh_rel_issue`` alone at the small build sizes met
-2,500 ps at the slow corner with 509.7 ps of setup slack (26,865 cells).
+Resends requested and not yet departed or cancelled are limited to 24, which
+also sizes the departure queue. The cap is set by resends of 1 KiB WRITE and
+READ_RESP packets at line rate, one 17-flit copy every 17 cycles. Such a
+resend holds its place from the pop to the issue of its departure for about
+305 cycles: some 15 in the pipeline, the output queue and the ``kh_tx``
+scheduler, 206 for its source read (200 cycles at the longest) and launch, up
+to 64 flits staged ahead of it in ``kh_net``, its own 17 flits and the
+departure queue. That is 18 resends out, and the rest leaves room for mailbox
+resends in the same window. ``kh_tx`` takes every resend in the cycle it is
+offered into a queue of 24. With the cap at 24, ``kh_rel_issue`` alone at the
+small build sizes meets 2,500 ps at the slow corner with 509.7 ps of setup
+slack (26,865 cells). It has not been synthesized at the large build sizes
+with this cap.
 
 Timer wheel
 -----------
@@ -820,9 +783,9 @@ less than about 2^24 cycles inside the launchers. Fault retries in ``kh_tx``
 take about 2.6e5 cycles in all at the reset values, but a large
 ``BACKOFF_BASE`` can take them past that. The tracker therefore also keeps the
 entries of its outstanding resends, those requested and not yet departed or
-cancelled, in ``kh_rel_issue``. The two resend caps limit them to 48, so
-this costs 48 slots of an index, a VC bit and a valid bit (576 flops in the
-large build) instead of a flop per entry. A slot is filled when a resend leaves the pipeline and
+cancelled, in ``kh_rel_issue``. The resend cap limits them to 24, so this
+costs 24 slots of an index and a valid bit (264 flops in the large build)
+instead of a flop per entry. A slot is filled when a resend leaves the pipeline and
 cleared when a departure or cancel of that entry issues. A pop that would end
 an ``ECC`` drain while its entry has a slot writes a deadline one wheel slot
 ahead instead, and the departure of the copy then moves the end as above.
@@ -993,7 +956,7 @@ scan still ends within ``4 * NUM_TRACK`` cycles under any load, and its last
 rescue issues at most five cycles after it was found. A cut-off entry is
 popped at most one turn (``NUM_SLOT * 32`` = 4,096 cycles while the wheel
 keeps up with time) plus ``4 * NUM_TRACK`` cycles after the cut, once the
-resend queues allow it and its VC is below the resend cap. For these entries the retry bound
+resend queues and the resend cap allow it. For these entries the retry bound
 grows by that much (4,608 cycles in the small build and 8,192 in the large
 one).
 
@@ -1124,7 +1087,7 @@ or the chunk close may have stopped the message.
        code, duplicate ACKs, late ACKs after a retransmission, wrong
        generation and incarnation, NACKs of older attempts, cancels and
        mailbox expiry. ``RETRY_LIMIT`` is 3, so that some packets fail at the
-       limit (with the VC0 resend cap at 24 the default of 4 no longer runs out
+       limit (with the resend cap at 24 the default of 4 no longer runs out
        on this mix)
    * - ``random_mix_limit_two``
      - the same mix on seed 12 with ``RETRY_LIMIT`` 2
@@ -1500,19 +1463,6 @@ tests check that at least the expected reads were counted as corrected.
      - the same error under the load of ``timer_full_load``. Every packet is
        resent within its deadline plus 4,096 + ``4 * NUM_TRACK`` + 64
        cycles and ends OK within that plus ``DRAIN``
-   * - ``resend_cap_per_vc``
-     - 30 packetizer packets (VC0) time out and the testbench withholds
-       every departure of their resends, as a VC0 without credits would. Four
-       served READ_RESP packets (VC1) launched 400 cycles later then time
-       out. Each VC1 resend must be requested within 64 cycles of its
-       deadline plus 18 for each other packet due within 32 cycles of it.
-       The VC0 copies then leave, every copy is ACKed and every channel ends
-       OK
-   * - ``resend_cap_answer_stream``
-     - the same hold with 60 VC0 packets, while stale answers arrive on every
-       cycle that the VC1 hold allows from 100 cycles before the VC1
-       deadlines to the end of their window. A strict expected failure (see
-       Known issues)
 
 In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
@@ -1522,10 +1472,7 @@ answer when it reaches stage 1.
 and 1 tests, ``line_rate`` once per seed) on one build, and all pass. The
 runner starts every run from random initial values, and the ECC tests that
 flip no bits run with the quiet ECC check. With two workers the run took
-about five minutes. After the per-VC cap was added, the run with
-``tb_rel_cap`` and ``tb_rel_cap_load`` added took 89 seconds with two
-workers. Every test passed apart from ``resend_cap_answer_stream``, which
-failed as expected.
+about five minutes.
 
 We checked the directed tests against broken copies of the RTL. On the RTL
 before the fenced entry was freed by the drain rule, ``teardown_drain`` sees
@@ -1536,9 +1483,6 @@ done with ``ECC`` for a generation that no message had. On the RTL before the he
 ``older_seen`` and the clearing of old departures,
 ``drain_nack_before_departure`` and ``mbx_full_every_copy`` end TIMEOUT, and
 ``drain_time_wrap`` sees no completion within 2,000 cycles of the ACK.
-On the RTL with one cap of 24 for both VCs, ``resend_cap_per_vc`` sees 24
-VC0 resends out and none of the four VC1 resends requested. With the per-VC
-cap they are requested 19 to 29 cycles after their deadlines.
 Without the entries of outstanding resends, both channels of
 ``drain_ecc_resend_late`` complete before the held resend leaves.
 ``line_rate`` used to give channels their packets in a fixed rotation, one
@@ -1676,25 +1620,6 @@ Known issues
   answers, so a final count or an owed notice can still wait behind chunk
   completions offered on every cycle. ``kh_rx`` offers one per read chunk,
   far below that rate.
-- A due entry of a capped VC is popped and relinked once per wheel slot
-  until its VC has room, and every such pop takes an issue slot. While the
-  pipeline is otherwise idle the wheel keeps up with about 30 of them per
-  slot. Under a stream of answers the pops get two slots per wheel slot, so
-  more than two deferred entries put the wheel behind time, and resends of
-  the other VC are then late by the backlog. A held VC with hundreds of due
-  entries (the large build) can do this without an answer stream.
-  These figures are counted from the issue rules. ``resend_cap_per_vc``
-  defers six entries with no answers flowing and passes.
-  ``resend_cap_answer_stream`` defers 36 under an answer stream, and none of
-  its four VC1 resends is requested within its window, so it stays a strict
-  expected failure. In a run of that test with the answers kept going until
-  the four came, they were requested 326 to 373 cycles after their
-  deadlines. Parking deferred entries on a list per VC, popped only
-  when the VC has room, would remove these pops, but the rescue scan would
-  then have to skip parked entries.
-- A deferred entry can be passed by a later-due entry of its VC that is
-  popped in the cycle a cap place frees, so resends of one VC are ordered by
-  wheel slot, not by deadline.
 - A stream of answers at one per cycle leaves the wheel one issue slot in 16.
   When more than two pops per wheel slot fall due during such a stream (the
   lazy wheel visits every live entry once per ``min(TIMEOUT, BACKOFF_BASE)``),

@@ -12,7 +12,6 @@ module kh_rel_decide
     input kh_rel_event_t i_s2_ev,  // message fields are consumed in stage 1
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_s2_resend_out,  // a resend of the entry has not left or been cancelled
-    input logic [NUM_VC-1:0] i_s2_resend_capped,  // VCs with no room under the resend cap
     input logic i_s2_entry,
     input logic i_s2_has_msg,
     input logic i_s2_match,
@@ -99,9 +98,6 @@ module kh_rel_decide
   logic                       d_dead;
   logic                       d_rec_used;
   logic                       d_older_drop;  // an older departure DRAIN old is forgotten
-  logic                       capped;  // the entry's VC has every resend out
-
-  assign capped = i_s2_resend_capped[owner_vc(i_s2_sta.owner.kind)];
 
   always_comb begin
     logic fin;
@@ -252,11 +248,6 @@ module kh_rel_decide
               if (!i_s2_wait_expired && !(fenced && i_s2_sent)) begin
                 d_hold = 1'b1;
                 d_deadline = i_s2_wait_deadline;
-              end else if (capped && !stopped && !i_s2_last_try) begin
-                // The resend is due but its VC is at the cap. Relink the entry a slot later so
-                // that the wheel goes on to the other VC, and leave its word as it is.
-                d_hold = 1'b1;
-                d_deadline = i_s2_retry_deadline;
               end else begin
                 d_timeout = 1'b1;
                 d_rpt_valid = 1'b1;
@@ -276,9 +267,6 @@ module kh_rel_decide
               end else if (stopped) begin
                 fin = 1'b1;
                 fin_status = i_s2_dyn.status;
-              end else if (capped) begin
-                d_hold = 1'b1;
-                d_deadline = i_s2_retry_deadline;
               end else begin
                 d_resend = 1'b1;
               end

@@ -52,8 +52,6 @@ module kh_rel_issue
     input logic i_abort_room,  // the chunk abort queue can take four more
     input logic i_resend_valid,  // a resend leaves the pipeline
     input logic [IDX_W-1:0] i_resend_idx,
-    input logic i_resend_vc,
-    output logic [NUM_VC-1:0] o_resend_capped,  // stage 2 defers due resends of these VCs
 
     // Issued event
     output logic                      o_rd_entry,
@@ -79,12 +77,12 @@ module kh_rel_issue
   // stages, one taken while the registered hold is on its way, and one taken in the cycle the
   // hold is computed. A flit that kh_fmt left waiting is taken instead of one of these.
   localparam int ANS_PAST_NET = 4;
-  // The resend cap bounds the departures, so they always fit the queue however long answers
-  // keep the pipeline busy. A WRITE resend holds its place for about 300 cycles at line rate
-  // (200-cycle source read, 64 staged flits and its own 17), so 24 per VC keep 17-flit copies
-  // leaving back to back.
-  localparam int OUT_SLOTS = NUM_VC * RESEND_LIMIT;
-  localparam int DEP_DEPTH = OUT_SLOTS;
+  // Resends requested and not yet departed or cancelled are capped, so their departures
+  // always fit the queue however long answers keep the pipeline busy. A WRITE resend holds its
+  // place for about 300 cycles at line rate (200-cycle source read, 64 staged flits and its own
+  // 17), so 24 keep 17-flit copies leaving back to back.
+  localparam int RESEND_LIMIT = 24;
+  localparam int DEP_DEPTH = RESEND_LIMIT;
   localparam int RESEND_CNT_W = $clog2(RESEND_LIMIT + 1);
   // Refused cycles before a boost. Under a stream of answers the pops get one slot in 16,
   // enough for two pops per wheel slot, while answers keep 15 of 16.
@@ -129,7 +127,7 @@ module kh_rel_issue
   logic dep_take;
   kh_depart_t dep_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(DEP_DEPTH+1)-1:0] dep_count;  // bounded by the resend caps
+  logic [$clog2(DEP_DEPTH+1)-1:0] dep_count;  // bounded by the resend cap
   /* verilator lint_on UNUSEDSIGNAL */
 
   kh_fifo_ram #(
@@ -267,15 +265,16 @@ module kh_rel_issue
   endfunction
 
   // CANDIDATES
-  logic          [NUM_SRC-1:0] cand_valid;
-  logic          [NUM_SRC-1:0] cand_entry;
-  logic          [  IDX_W-1:0] cand_idx    [NUM_SRC];
-  logic          [NUM_SRC-1:0] cand_idx_ok;
-  logic          [  REC_W-1:0] cand_rec    [NUM_SRC];
-  logic          [NUM_SRC-1:0] cand_rec_ok;
-  kh_rel_event_t               cand_ev     [NUM_SRC];
-  logic                        sel_found;
-  src_e                        sel;
+  logic          [RESEND_CNT_W-1:0] resend_out_r;
+  logic          [     NUM_SRC-1:0] cand_valid;
+  logic          [     NUM_SRC-1:0] cand_entry;
+  logic          [       IDX_W-1:0] cand_idx     [NUM_SRC];
+  logic          [     NUM_SRC-1:0] cand_idx_ok;
+  logic          [       REC_W-1:0] cand_rec     [NUM_SRC];
+  logic          [     NUM_SRC-1:0] cand_rec_ok;
+  kh_rel_event_t                    cand_ev      [NUM_SRC];
+  logic                             sel_found;
+  src_e                             sel;
 
   always_comb begin
     for (int src = 0; src < NUM_SRC; src++) begin
@@ -350,11 +349,11 @@ module kh_rel_issue
     cand_rec[SRC_NOTE] = i_note_rec;
     cand_rec_ok[SRC_NOTE] = 1'b1;
 
-    // A popped entry that is already free leaves its list here, with no slot used. The resend
-    // cap is checked in stage 2, where the owner kind is read.
+    // A popped entry that is already free leaves its list here, with no slot used
     cand_ev[SRC_POP].kind = EV_POP;
     cand_ev[SRC_POP].tag.index = TAG_INDEX_W'(i_pop_index);
-    cand_valid[SRC_POP] = i_pop_valid && i_pop_live && i_resend_room;
+    cand_valid[SRC_POP] = i_pop_valid && i_pop_live && i_resend_room &&
+        resend_out_r <= RESEND_CNT_W'(RESEND_LIMIT - NUM_STAGE - 1);
     cand_entry[SRC_POP] = 1'b1;
     cand_idx[SRC_POP] = i_pop_index;
   end
@@ -383,8 +382,8 @@ module kh_rel_issue
   end
 
   // A boost puts the pop first. While the pop waits, only departures and cancels also go ahead
-  // of answers, because the resend caps bound them. With no pop waiting, the boost lets one
-  // other source ahead of answers.
+  // of answers, because they release the resend cap and the cap bounds them. With no pop
+  // waiting, the boost lets one other source ahead of answers.
   assign pop_first = boost && cand_clear[SRC_POP];
   assign ans_last = boost && (pop_wait ? |cand_clear[SRC_TCAN:SRC_DEP] :
       |cand_clear[SRC_NOTE:SRC_DEP]);
@@ -478,24 +477,34 @@ module kh_rel_issue
   assign o_s1_idx = key_idx_r[0];
   assign o_s1_rec = key_rec_r[0];
 
-  // ENTRIES WITH A RESEND OUT
-  // A lost dynamic word forgets a resend that has not left, so an ECC drain asks here before it
-  // ends. The caps keep this to OUT_SLOTS slots instead of a flop per entry, and each slot keeps
-  // the VC of its resend for the count it returns to.
-  logic                 resend_back;
-  logic [OUT_SLOTS-1:0] out_valid_r;
-  logic [    IDX_W-1:0] out_idx_r   [OUT_SLOTS];
-  logic [OUT_SLOTS-1:0] out_vc_r;
-  logic [OUT_SLOTS-1:0] out_clear;
-  logic [OUT_SLOTS-1:0] out_set;
-  logic [OUT_SLOTS-1:0] out_hit;
+  // OUTSTANDING RESENDS
+  logic resend_back;
 
   assign resend_back = dep_take || o_pkt_cancel_ready || o_tx_cancel_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resend_out_r <= '0;
+    end else if (i_resend_valid && !resend_back) begin
+      resend_out_r <= resend_out_r + 1'b1;
+    end else if (!i_resend_valid && resend_back && resend_out_r != '0) begin
+      resend_out_r <= resend_out_r - 1'b1;
+    end
+  end
+
+  // ENTRIES WITH A RESEND OUT
+  // A lost dynamic word forgets a resend that has not left, so an ECC drain asks here before it
+  // ends. The cap keeps this to RESEND_LIMIT slots instead of a flop per entry.
+  logic [RESEND_LIMIT-1:0] out_valid_r;
+  logic [       IDX_W-1:0] out_idx_r   [RESEND_LIMIT];
+  logic [RESEND_LIMIT-1:0] out_clear;
+  logic [RESEND_LIMIT-1:0] out_set;
+  logic [RESEND_LIMIT-1:0] out_hit;
 
   always_comb begin
     logic found;
     found = 1'b0;
-    for (int slot = 0; slot < OUT_SLOTS; slot++) begin
+    for (int slot = 0; slot < RESEND_LIMIT; slot++) begin
       out_clear[slot] = resend_back && o_idx_ok && out_valid_r[slot] && out_idx_r[slot] == o_idx;
       out_set[slot]   = i_resend_valid && !out_valid_r[slot] && !found;
       found |= !out_valid_r[slot];
@@ -514,59 +523,14 @@ module kh_rel_issue
   end
 
   always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < OUT_SLOTS; slot++) begin
+    for (int slot = 0; slot < RESEND_LIMIT; slot++) begin
       if (out_set[slot]) begin
         out_idx_r[slot] <= i_resend_idx;
-        out_vc_r[slot]  <= i_resend_vc;
       end
     end
-  end
-
-  // OUTSTANDING RESENDS PER VC
-  // A returned resend is counted off one cycle late, from a register, to keep the slot compare
-  // off the counters. The late count only defers a resend by a cycle.
-  logic [NUM_VC-1:0]                   back_r;
-  logic [NUM_VC-1:0]                   resend_add;
-  logic [NUM_VC-1:0][RESEND_CNT_W-1:0] resend_out_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      back_r <= '0;
-    end else begin
-      back_r <= {|(out_clear & out_vc_r), |(out_clear & ~out_vc_r)};
-    end
-  end
-
-  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_cap
-    assign resend_add[vc] = i_resend_valid && i_resend_vc == 1'(vc);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        resend_out_r[vc] <= '0;
-      end else if (resend_add[vc] && !back_r[vc]) begin
-        resend_out_r[vc] <= resend_out_r[vc] + 1'b1;
-      end else if (!resend_add[vc] && back_r[vc]) begin
-        resend_out_r[vc] <= resend_out_r[vc] - 1'b1;
-      end
-    end
-
-    // The resend leaving now is not counted yet, and the stage 2 decision lands a cycle later
-    assign o_resend_capped[vc] = resend_out_r[vc] >= RESEND_CNT_W'(RESEND_LIMIT) ||
-        (resend_out_r[vc] == RESEND_CNT_W'(RESEND_LIMIT - 1) && resend_add[vc]);
   end
 
   // ASSERTIONS
-  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_cap_check
-    a_resend_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        resend_out_r[vc] <= RESEND_CNT_W'(RESEND_LIMIT));
-    a_resend_back_counted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        back_r[vc] && !resend_add[vc] |-> resend_out_r[vc] != '0);
-    c_resend_capped :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) o_resend_capped[vc]);
-  end
-
   a_resend_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resend_valid |-> |out_set);
   a_resend_back_found :
@@ -605,6 +569,12 @@ module kh_rel_issue
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_vc1_hold);
   a_depart_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_queue |-> dep_in_ready);
+  a_resend_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resend_out_r <= RESEND_CNT_W'(RESEND_LIMIT));
+  a_resend_back_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resend_back && !i_resend_valid |-> resend_out_r != '0);
   a_note_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_note_take |-> i_msg_room);
   a_issue_one_hot :

@@ -141,7 +141,6 @@ module kh_rel_pipe
   logic [IDX_W-1:0] s1_idx;
   logic [REC_W-1:0] s1_rec_idx;
   logic s2_resend_out;
-  logic [NUM_VC-1:0] resend_capped;
 
   kh_rel_issue #(
       .NUM_TRACK(NUM_TRACK),
@@ -187,8 +186,6 @@ module kh_rel_pipe
       .i_abort_room      (i_abort_room),
       .i_resend_valid    (o_resend_valid),
       .i_resend_idx      (tag_idx(o_resend.tag)),
-      .i_resend_vc       (owner_vc(o_resend.owner.kind)),
-      .o_resend_capped   (resend_capped),
       .o_rd_entry        (rd_entry),
       .o_rd_msg          (rd_msg),
       .o_idx             (rd_idx),
@@ -388,7 +385,6 @@ module kh_rel_pipe
       .i_s1_rec_valid     (s1_rec_valid),
       .i_s1_poison_wait   (s1_poison_wait),
       .i_s2_resend_out    (s2_resend_out),
-      .i_s2_resend_capped (resend_capped),
       .o_s2_valid         (s2_valid),
       .o_s2_entry         (s2_entry),
       .o_s2_ownerless     (s2_ownerless),

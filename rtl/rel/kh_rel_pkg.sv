@@ -8,16 +8,6 @@ package kh_rel_pkg;
   localparam int unsigned GRAN_W = 5;  // 32 cycles per slot
   localparam int unsigned WAIT_CAP_W = 30;  // longest wait is 2^30 cycles
 
-  // RESEND CAP
-  // Resends requested and not yet departed or cancelled, per VC. Each matches a 24-entry
-  // resend queue of its VC in kh_tx.
-  localparam int unsigned RESEND_LIMIT = 24;
-
-  // READ_RESP copies go on VC1, every other tracked packet on VC0
-  function automatic logic owner_vc(kh_owner_kind_e kind);
-    return kind == OWN_SERVED;
-  endfunction
-
   // ECC RAM CODES
   localparam logic [7:0] ECC_RAM_REL_PATH = 8'h16;  // path of the latest copy
 

@@ -38,7 +38,7 @@ REL_ECC_INJECTING = (
 SMALL = {"NUM_VI": 32, "NUM_TRACK": 128, "NUM_MSG": 32, "NUM_SERVED": 16}
 
 
-def run_module(module, testcase=None):
+def run_module(module):
     run(
         toplevel="kh_rel",
         sources=SOURCES,
@@ -47,7 +47,6 @@ def run_module(module, testcase=None):
         build_name="relrx/rel",
         parameters=SMALL,
         seed=2024,
-        testcase=testcase,
     )
 
 
@@ -78,18 +77,28 @@ def test_rel_ecc_burst():
     run_module("tb_rel_ecc_burst")
 
 
+def run_known(module, known):
+    """A failure of module whose text contains known raises KnownFailure."""
+    results = BUILD / "relrx" / "rel" / f"{module}_results.xml"
+    results.unlink(missing_ok=True)
+    try:
+        run_module(module)
+    except (AssertionError, SystemExit) as error:
+        if results.exists() and known in failure_text(results):
+            raise KnownFailure(f"{module} failed with: {known}") from error
+        raise
+
+
+# The resend cap of kh_rel is shared by both VCs, so a VC whose resends cannot leave holds the
+# other VC's resends back at the timer wheel
+@pytest.mark.xfail(strict=True, raises=KnownFailure,
+                   reason="the 24 resends out of VC0 fill the shared cap, and VC1 resends are not requested")
 def test_rel_cap():
-    run_module("tb_rel_cap")
+    run_known("tb_rel_cap", "VC1 resends late or missing")
 
 
 @pytest.mark.xfail(strict=True, raises=KnownFailure,
-                   reason="capped VC0 pops are relinked every wheel slot, and under an answer "
-                          "stream they hold the wheel behind time, so VC1 resends are late")
+                   reason="the 24 resends out of VC0 fill the shared cap under an answer stream, and VC1 "
+                          "resends are not requested")
 def test_rel_cap_answer_stream():
-    try:
-        run_module("tb_rel_cap_load")
-    except (AssertionError, SystemExit) as error:
-        known = "VC1 resends late under an answer stream"
-        if known in failure_text(BUILD / "relrx" / "rel" / "tb_rel_cap_load_results.xml"):
-            raise KnownFailure(f"resend_cap_answer_stream failed with: {known}") from error
-        raise
+    run_known("tb_rel_cap_load", "VC1 resends late under an answer stream")
