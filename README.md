@@ -175,15 +175,18 @@ units and the large submodules were not laid out.
 
 ## Known issues
 
-This release is not 1.0: the large build fails setup by 48.2 ps on one
-path, most units have not been through layout, and the netlist simulations
-have not run on the final tree.
+This release is not 1.0: the large build was last timed before a fix and
+failed setup by 48.2 ps on one path, most units have not been through
+layout, the netlist simulations have not run on the final tree, and a VC
+held without credits can still hold back the other VC's resends in kh_rel.
 
 - Timing: `make synth` of the large build on the tree before this release's
   per-VC resend lane fails setup by 48.2 ps (17 endpoints, TNS -372.6 ps) on
   one path from a kh_tx_src register through kh_fmt's transmit side, kh_net
   and back into the CRC data term of a kh_fmt transmit ring. The same path
-  had +112.0 ps on the previous release's tree. KH_FIX_PATH
+  had +112.0 ps on the previous release's tree. kh_net now picks paths from
+  registered state, which takes about 475 ps off the path (kh_net alone at
+  the large build), but the whole block was not synthesized again.
   The small build was last synthesized on the tree at the start of the
   previous release's review (+188.4 ps). The per-VC resend lane was timed
   only with kh_tx_src and kh_tx_sched alone (+128.7 and +531.8 ps). Hold is
@@ -205,11 +208,12 @@ have not run on the final tree.
   On a layout netlist of the tree at the start of the previous release, the
   two-NIC test of `make netlist_test` passed in Icarus from X, and
   `make netlist_reset` passed with kh_axi_m's netlist from its fixed RTL.
-- Resends of one VC under an answer stream while the other VC's resends fill
-  its cap: kh_rel relinks a capped due entry one wheel slot later, and with
-  an answer on every cycle the wheel falls behind, so resends of the other
-  VC come 326 to 373 cycles late in the unit bench (`test_rel_cap_answer_stream`,
-  a strict expected failure). A parked list per VC is the planned fix.
+- kh_rel's cap of 24 resends out is shared by both VCs. With one VC held and
+  more than 24 of its packets due, resends of the other VC are not offered
+  until the hold ends (`test_rel_cap` and `test_rel_cap_answer_stream`,
+  strict expected failures). A cap per VC with a relinked capped pop passed
+  them but let later-due resends of the capped VC leave first, so it was
+  taken out. A parked list per VC in due order is needed.
 - In `test_landing_ack_blackout` the source read of one READ_RESP resend
   started 393 cycles after its due time while six new READ_RESPs left. The
   copy met the bound because VC1 was short of credits, but the check does
