@@ -1374,12 +1374,14 @@ some units, which is why several figures sit a little above a multiple of
 Not run
 -------
 
-- The large build again after the two fixes above, so its chip-level timing
-  in this release is not shown closed.
+- ``make synth`` of either build on the final tree, with the per-VC resend
+  lane and the kh_net path fix. The large build was last run on the tree
+  before them (above), the small build on the tree at the start of the
+  previous release's review.
 - ``make pnr`` on every unit. Only the units in the layout results table
-  have finished. The others were queued behind them in the order of
-  ``PNR_UNITS``.
-- ``make synth SYN_BUILD=layout`` with its timing and netlist checks. Only
-  its synthesis step was run, to produce the netlist for the simulations.
-- ``make synth SYN_BUILD=layout`` on the final tree with the kh_axi_m fix,
-  and ``make netlist_test`` on a netlist that contains the fix.
+  have passed. kh_rel_issue (first attempt failed fast-corner hold by
+  2.2 ps) and kh_rx_wr were still in detailed routing on the final tree when
+  they were stopped, and kh_pkt_engine was stopped early in detailed routing
+  to leave memory for a test run, so none of the three has a result.
+- ``make synth SYN_BUILD=layout`` and the netlist simulations on the final
+  tree.

@@ -129,37 +129,30 @@ first copy (see the test plan, Recovery time by cause).
 | Check | Result |
 |---|---|
 | `make lint` | clean on both builds |
-| `make test` | 152 passed, 1 failed, 3 strict expected failures (`test_b_hold_reads_both_ways`, `test_landing_credits_held`, `test_landing_ack_blackout`, listed below) |
+| `make test` | 166 passed, 2 strict expected failures (`test_rel_cap`, `test_rel_cap_answer_stream`, listed below) |
 | `make elab` | clean on both builds |
-| `make coverage` | 99.5% of lines (5,656 of 5,682), 98.5% of branches (2,289 of 2,325), every bound cover point and every test-level cover point hit |
+| `make coverage` | 99.97% of lines (5,764 of 5,766), 99.9% of branches (2,342 of 2,344), every bound cover point and every test-level cover point hit |
 | `make formal` | 16 of 16 proofs pass, each unbounded (depths and engines in the formal notes) |
-| `make mutants` | 29 of 30 killed and row 1 proved equivalent by eqy under `make formal`, no waiver |
+| `make mutants` | 29 of 30 killed and row 1 proved equivalent by eqy under `make formal`, no waiver (row 11 left the table when its line was rewritten, and row 38 replaced it) |
 
-`.ci/run` ran on a clean clone of the merged tree with an empty HOME, on 8
-cores shared with a synthesis and a layout, and its test step took 39
-minutes. The one failure was `test_ecc_double_rel`, a testbench fault: it
-flipped a fixed word of kh_rel's free list, which with this release's
-timing was rewritten by a free before any read, so no error was counted. The
-bench now flips the word two past the list's read pointer, and the kh_rel
-ECC tests then passed when run alone. Because `.ci/run` stops at the first
-failing step, coverage comes from that run's counts reported by hand, and
-lint, elab and mutants (on the same RTL) and formal (on the final RTL) were
-run as separate targets. `make model` was not run in this release, and
-`make flops` was not run again.
+`.ci/run` ran on a clean clone of the final tree with an empty HOME, on 8
+cores shared with two layouts, and its test step took 31 minutes.
+`make model` was not run in this release, and `make flops` was not run
+again.
 
 Synthesis (`make synth`, before placement, after `repair_design`, slow corner
 for setup, hold with ideal clocks):
 
-| Figure | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build |
-|---|---|---|---|
-| RTL | tree at the start of the previous release's review | the same with the new RAM threshold | previous release's final tree |
-| cells | 1,030,757 | 868,794 | 1,255,222 |
-| flops | 164,412 | 133,534 | 166,064 |
-| area | 167,842 um2 | 147,811 um2 | 283,599 um2 |
-| macros | 123 | 149 | 461 |
-| setup WNS / TNS | +233.6 ps / 0 | +188.4 ps / 0 | +112.0 ps / 0 |
-| hold WNS, slow / fast corner | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
-| netlist check | passed | passed | passed |
+| Figure | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build | Large build |
+|---|---|---|---|---|
+| RTL | tree at the start of the previous release's review | the same with the new RAM threshold | previous release's final tree | this release before the per-VC resend lane and the kh_net fix |
+| cells | 1,030,757 | 868,794 | 1,255,222 | 1,256,015 |
+| flops | 164,412 | 133,534 | 166,064 | 165,769 |
+| area | 167,842 um2 | 147,811 um2 | 283,599 um2 | 283,652 um2 |
+| macros | 123 | 149 | 461 | 461 |
+| setup WNS / TNS | +233.6 ps / 0 | +188.4 ps / 0 | +112.0 ps / 0 | -48.2 ps / -372.6 ps |
+| hold WNS, slow / fast corner | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
+| netlist check | passed | passed | passed | passed |
 
 The synthesis notes give flops per unit, the 20 largest flop groups and the
 paths. Arrays between 2,048 and 4,096 bits now sit on fakeregfile tiles
@@ -169,9 +162,11 @@ paths. Arrays between 2,048 and 4,096 bits now sit on fakeregfile tiles
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
 paths, WC and BC corners at 400 MHz): kh_axi_m (18,240 cells), kh_err
 (27,069 cells), kh_net (43,082 cells), kh_mbx_wr (15,203 cells), kh_mbx_ptr
-(16,224 cells) and kh_rx_vc1 (17,967 cells) are routed with no DRC violation
-and no negative setup or hold slack. The other
-units and the large submodules were not laid out.
+(16,224 cells), kh_rx_vc1 (17,967 cells), kh_rel_wheel (18,712 cells) and
+kh_tx_db (26,651 cells) are routed with no DRC violation and no negative
+setup or hold slack. kh_rel_issue routed cleanly but failed fast-corner
+hold by 2.2 ps on its first attempt. The other units and large submodules
+were not laid out.
 
 ## Known issues
 
@@ -196,7 +191,9 @@ held without credits can still hold back the other VC's resends in kh_rel.
   kh_rx_vc1, kh_rel_wheel and kh_tx_db, each from a tree before this
   release's last changes (the synthesis notes say which). kh_rel_issue
   routed with no violation but ended at -2.2 ps of hold at the fast corner
-  (first attempt). Hold is now repaired with 20 ps of margin. KH_PNR_MORE
+  (first attempt). Hold is now repaired with 20 ps of margin. Its second
+  attempt, on the final RTL with the margin, and a first attempt of
+  kh_rx_wr were stopped in detailed routing without a result.
   A layout of kh_host_if reached detailed routing and its router process
   ended without a report (first attempt). The other units and large
   submodules were not laid out.
@@ -239,7 +236,10 @@ held without credits can still hold back the other VC's resends in kh_rel.
 - Verilator 5.052 gives every word of an array the same random start value,
   and only the first cocotb test of a simulation starts from random state,
   so a fault that needs two unwritten words to differ is not found.
-- KH_COVERAGE_LEFT
+- Coverage leaves two lines and two branches unhit. The arms of
+  `source_lines` in kh_tx_src are reached, but Verilator does not count a
+  `return` inside an `if`. The VC turn of kh_tx_sched's stage 0, where
+  resends of both VCs can go in one cycle, is not reached by any test.
 - Three coverage tests reach their branch only with today's timing
   (`teardown_before_done`, `ecc_scan_meets_error`, `ecc_corrected_pileup`),
   and the first two do not check that they still reach it.
