@@ -163,8 +163,11 @@ packet of any kind, a one-flit ACK there, so those cycles did not count.
 Judged by the next data packet, as the specification's rule that a packet
 starts only with credits for all its flits requires, both tests pass, the
 blackout test with none of 392 resends late and the backpressure test with
-107 resends (94 decided) and none late. No test of the suite is an expected
-failure now.
+107 resends (94 decided) and none late. No top-level test is an expected
+failure now. The two kh_rel unit cases of the resend cap that both VCs
+share (``test_rel_cap`` and ``test_rel_cap_answer_stream``) are strict
+expected failures, because resends of a VC held without credits fill the cap
+and the other VC's resends are not requested.
 
 In the blackout test the source read of one READ_RESP resend started 393
 cycles after its due time while six new READ_RESPs left. The copy still met
@@ -1549,35 +1552,25 @@ listed after the table.
      - ``kh_tx_src``, page-fault resend held by the reader
    * - ``test_fmt_corner``: ``rx_both_vcs_bad_crc_burst``
      - 16 one-flit packets with a bad CRC on each VC at full rate
-     - ``RX_CRC_ERR`` counts 32. It counts 23, so the case is a strict
-       expected failure
+     - ``RX_CRC_ERR`` counts 32. It counted 23 before the backlog was
+       sized for the credit limit
      - ``kh_fmt_rx``, counter backlog full
 
-These holes are left:
+The seven functions with an early return were then written with a result
+variable, and the ``kh_mbx`` and ``kh_rel`` ECC counts now carry a cycle's
+excess instead of saturating (their tests pass). These holes are left:
 
-- Verilator 5.052 never counts a ``return`` taken inside an ``if`` or
-  ``case`` arm of a function, while it counts the function's last line on
-  every call. The lines and branches of ``fault_code`` (``kh_axi_m``),
-  ``opcode_on_vc``, ``len_in_range`` and ``expected_flits``
-  (``kh_fmt_rx_vc``), ``forward`` (``kh_mbx_ptr``), ``nack_status``
-  (``kh_rel_decide``), ``committed`` (``kh_rx_ctx``) and ``source_lines``
-  (``kh_tx_src``) therefore read as unhit although the tests reach them.
-  In a trial build with the three ``kh_fmt_rx_vc`` functions written with a
-  result variable, the existing ``kh_fmt`` tests hit every arm. They are not
-  waived, because they are reachable.
-- The saturation of the per-cycle ECC counts at 7 in ``kh_rel``, which
-  needs eight corrected or uncorrectable reads in one cycle across the
-  tracking pipeline, the free list and the timer wheel. It is expected to
-  lose counts as ``kh_mbx_ecc`` does.
+- ``source_lines`` in ``kh_tx_src``, whose ``return`` inside an ``if`` is
+  reached but not counted by Verilator 5.052.
+- The VC turn at stage 0 of ``kh_tx_sched``, taken when resends of both VCs
+  can go in one cycle. No test reaches it.
 
 Figures
 ~~~~~~~
 
-These are the figures that ``make coverage`` reported in one ``.ci/run``
-(``make test`` with ``KH_COVERAGE=1``: 138 tests passed, 5 expected
-failures), with the waivers above. That run came before the test-level bins
-of the Cover points under Tests, which have not yet been through a full
-coverage run.
+These are the figures that ``make coverage`` reported in ``.ci/run`` on the
+final tree (``make test`` with ``KH_COVERAGE=1``: 166 tests passed, 2 strict
+expected failures), with the waivers above. Every cover point below was hit.
 
 .. list-table::
    :header-rows: 1
@@ -1586,47 +1579,47 @@ coverage run.
      - Lines
      - Branches
    * - ``axi_m``
-     - 150 of 151 (99.3%)
-     - 85 of 86 (98.8%)
+     - 154 of 154 (100.0%)
+     - 86 of 86 (100.0%)
    * - ``common``
-     - 265 of 265 (100.0%)
-     - 128 of 129 (99.2%)
+     - 299 of 299 (100.0%)
+     - 143 of 143 (100.0%)
    * - ``cq``
-     - 377 of 380 (99.2%)
-     - 148 of 151 (98.0%)
+     - 380 of 380 (100.0%)
+     - 151 of 151 (100.0%)
    * - ``err``
-     - 177 of 178 (99.4%)
-     - 54 of 57 (94.7%)
+     - 178 of 178 (100.0%)
+     - 57 of 57 (100.0%)
    * - ``fmt``
-     - 301 of 308 (97.7%)
-     - 101 of 108 (93.5%)
+     - 328 of 328 (100.0%)
+     - 112 of 112 (100.0%)
    * - ``host_if``
-     - 376 of 376 (100.0%)
+     - 380 of 380 (100.0%)
      - 122 of 122 (100.0%)
    * - ``mbx``
-     - 638 of 644 (99.1%)
-     - 264 of 269 (98.1%)
+     - 646 of 646 (100.0%)
+     - 268 of 268 (100.0%)
    * - ``net``
-     - 191 of 191 (100.0%)
-     - 79 of 79 (100.0%)
+     - 207 of 207 (100.0%)
+     - 87 of 87 (100.0%)
    * - ``pkg``
-     - 4 of 4 (100.0%)
+     - 6 of 6 (100.0%)
      - none
    * - ``pkt``
-     - 321 of 322 (99.7%)
-     - 137 of 138 (99.3%)
+     - 328 of 328 (100.0%)
+     - 139 of 139 (100.0%)
    * - ``rel``
-     - 1,139 of 1,152 (98.9%)
-     - 410 of 432 (94.9%)
+     - 1,238 of 1,238 (100.0%)
+     - 450 of 450 (100.0%)
    * - ``rx``
-     - 599 of 606 (98.8%)
-     - 262 of 269 (97.4%)
+     - 609 of 609 (100.0%)
+     - 269 of 269 (100.0%)
    * - ``tx``
-     - 854 of 857 (99.6%)
-     - 374 of 383 (97.7%)
+     - 1,011 of 1,013 (99.8%)
+     - 458 of 460 (99.6%)
    * - whole RTL
-     - 5,392 of 5,434 (99.2%)
-     - 2,164 of 2,223 (97.3%)
+     - 5,764 of 5,766 (99.97%)
+     - 2,342 of 2,344 (99.9%)
 
 Cover points
 ~~~~~~~~~~~~
