@@ -299,7 +299,7 @@ cycles a source is boosted:
 - A timer pop of a live entry goes first once boosted, and the boost holds
   until the pop issues. While it holds, departures and cancels also go ahead
   of answers, because the pop may be waiting for the resend cap and only they
-  release it. The cap bounds them to 8.
+  release it. The cap bounds them to 24.
 - With no pop waiting, a boost lets the highest other waiting source issue
   ahead of answers once.
 - A rescue pop is boosted as soon as it is offered. A lost pointer cuts off
@@ -323,6 +323,15 @@ Beyond it the wheel falls behind until the stream eases, and the deadlines
 that it passes meanwhile are late by the backlog. Answers keep 15 slots in 16
 apart from those passed by departures and cancels while a pop waits for the
 cap, and by rescues.
+
+Note that the cap of 24 is shared by both VCs. While one VC is held without
+credits and more than 24 of its packets fall due, its resends fill the cap,
+the wheel waits at the next live pop, and resends of the other VC are not
+requested until the hold ends (``test_rel_cap``, a strict expected failure).
+A cap per VC with a capped pop relinked one wheel slot later was tried and
+taken out, because it let later-due resends of the capped VC leave first. A
+parked list per VC, kept in due order and popped when its VC is below the
+cap, is the fix we expect to make.
 
 We chose 15 because a smaller value costs the answer rate. In ``line_rate``
 (one allocation and one ACK every cycle) the lazy wheel finds a reallocated
