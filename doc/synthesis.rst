@@ -1129,6 +1129,15 @@ repair. Peak memory is the largest of any flow step (detailed routing).
      - 0
      - 1 h 59 min
      - 8.3 GB
+   * - kh_rel_issue
+     - 24,288
+     - 3,323
+     - +94.8 / 0
+     - +856.7 / 0
+     - +17.5 / +6.5
+     - 0
+     - 2 h 7 min
+     - 7.7 GB
 
 kh_mbx_wr, kh_mbx_ptr and kh_rx_vc1 were laid out from the tree at the
 start of the release review, while the machine also ran two syntheses and
@@ -1154,8 +1163,10 @@ the slow corner (+14.8 ps), but ended at -2.2 ps of hold at the fast corner
 (TNS -5.9 ps), in 85 minutes at 4.7 GB. That is its first attempt. Hold is
 now repaired with 20 ps of margin (``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``), because the parasitics of detailed routing took the last
-picoseconds off the fast corner. The per-VC resend cap changed kh_rel_issue
-after that run.
+picoseconds off the fast corner. The second attempt, on the final RTL with
+that margin, passed (the row in the table). Its cell count grew from 13,538
+to 24,288 and its area from 1,841 to 3,323 um2, mostly hold buffers, which
+is the cost of the margin.
 
 The cell counts of the units at the layout set decide which go whole. They
 come from the Yosys statistics of the flow's synthesis of ``kh_nic`` at that
@@ -1379,9 +1390,8 @@ Not run
   before them (above), the small build on the tree at the start of the
   previous release's review.
 - ``make pnr`` on every unit. Only the units in the layout results table
-  have passed. kh_rel_issue (first attempt failed fast-corner hold by
-  2.2 ps) and kh_rx_wr were still in detailed routing on the final tree when
-  they were stopped, and kh_pkt_engine was stopped early in detailed routing
-  to leave memory for a test run, so none of the three has a result.
+  have passed. kh_rx_wr was still in detailed routing on the final tree when
+  it was stopped, and kh_pkt_engine was stopped early in detailed routing to
+  leave memory for a test run, so neither has a result.
 - ``make synth SYN_BUILD=layout`` and the netlist simulations on the final
   tree.

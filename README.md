@@ -162,11 +162,10 @@ paths. Arrays between 2,048 and 4,096 bits now sit on fakeregfile tiles
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
 paths, WC and BC corners at 400 MHz): kh_axi_m (18,240 cells), kh_err
 (27,069 cells), kh_net (43,082 cells), kh_mbx_wr (15,203 cells), kh_mbx_ptr
-(16,224 cells), kh_rx_vc1 (17,967 cells), kh_rel_wheel (18,712 cells) and
-kh_tx_db (26,651 cells) are routed with no DRC violation and no negative
-setup or hold slack. kh_rel_issue routed cleanly but failed fast-corner
-hold by 2.2 ps on its first attempt. The other units and large submodules
-were not laid out.
+(16,224 cells), kh_rx_vc1 (17,967 cells), kh_rel_wheel (18,712 cells),
+kh_tx_db (26,651 cells) and kh_rel_issue (24,288 cells, second attempt) are
+routed with no DRC violation and no negative setup or hold slack. The other
+units and large submodules were not laid out.
 
 ## Known issues
 
@@ -188,12 +187,11 @@ held without credits can still hold back the other VC's resends in kh_rel.
   negative at the fast corner before clock tree synthesis (-2.0 ps, into a
   macro's write data).
 - `make pnr` has passed for kh_axi_m, kh_err, kh_net, kh_mbx_wr, kh_mbx_ptr,
-  kh_rx_vc1, kh_rel_wheel and kh_tx_db, each from a tree before this
-  release's last changes (the synthesis notes say which). kh_rel_issue
-  routed with no violation but ended at -2.2 ps of hold at the fast corner
-  (first attempt). Hold is now repaired with 20 ps of margin. Its second
-  attempt, on the final RTL with the margin, and a first attempt of
-  kh_rx_wr were stopped in detailed routing without a result.
+  kh_rx_vc1, kh_rel_wheel, kh_tx_db and kh_rel_issue (the synthesis notes
+  say from which tree). kh_rel_issue failed fast-corner hold by 2.2 ps on
+  its first attempt and passed on its second, with hold now repaired with
+  20 ps of margin. A first attempt of kh_rx_wr was stopped in detailed
+  routing without a result.
   A layout of kh_host_if reached detailed routing and its router process
   ended without a report (first attempt). The other units and large
   submodules were not laid out.
