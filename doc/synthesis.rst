@@ -1390,8 +1390,9 @@ Not run
   before them (above), the small build on the tree at the start of the
   previous release's review.
 - ``make pnr`` on every unit. Only the units in the layout results table
-  have passed. kh_rx_wr was still in detailed routing on the final tree when
-  it was stopped, and kh_pkt_engine was stopped early in detailed routing to
-  leave memory for a test run, so neither has a result.
+  have passed. On the first attempt of kh_rx_wr (final tree) the detailed
+  router was killed by the kernel at 11.1 GB while a test run shared the
+  machine, and kh_pkt_engine was stopped early in detailed routing to leave
+  memory for that run, so neither has a result.
 - ``make synth SYN_BUILD=layout`` and the netlist simulations on the final
   tree.

@@ -190,8 +190,9 @@ held without credits can still hold back the other VC's resends in kh_rel.
   kh_rx_vc1, kh_rel_wheel, kh_tx_db and kh_rel_issue (the synthesis notes
   say from which tree). kh_rel_issue failed fast-corner hold by 2.2 ps on
   its first attempt and passed on its second, with hold now repaired with
-  20 ps of margin. A first attempt of kh_rx_wr was stopped in detailed
-  routing without a result.
+  20 ps of margin. On the first attempt of kh_rx_wr the detailed router
+  was killed by the kernel at 11.1 GB while a test run shared the machine,
+  so it has no result.
   A layout of kh_host_if reached detailed routing and its router process
   ended without a report (first attempt). The other units and large
   submodules were not laid out.
