@@ -27,17 +27,12 @@ def vc1_late(env, served):
     return late
 
 
-@cocotb.test()
-async def resend_cap_per_vc(dut):
-    """Thirty packetizer packets (VC0) time out while the testbench withholds every departure of
-    their resends, as a VC0 without credits would. Four served READ_RESP packets (VC1) launched
-    400 cycles later then time out, and each of their resends must be requested within its
-    window. The VC0 copies then leave, every copy is ACKed, and every packet ends OK."""
-    env = directed_env(dut, 81)
+async def cap_env(dut, seed):
+    """A started directed bench that records the time of each first resend request."""
+    env = directed_env(dut, seed)
     env.slack = None
     env.resent_at = {}
     await env.start()
-    timeout = env.cfg["timeout"]
 
     def record(item):
         _, (index, _, attempt), _, _ = item
@@ -45,6 +40,17 @@ async def resend_cap_per_vc(dut):
             env.resent_at.setdefault(index, env.now())
 
     env.resend_hook = record
+    return env
+
+
+@cocotb.test()
+async def resend_cap_per_vc(dut):
+    """Thirty packetizer packets (VC0) time out while the testbench withholds every departure of
+    their resends, as a VC0 without credits would. Four served READ_RESP packets (VC1) launched
+    400 cycles later then time out, and each of their resends must be requested within its
+    window. The VC0 copies then leave, every copy is ACKed, and every packet ends OK."""
+    env = await cap_env(dut, 81)
+    timeout = env.cfg["timeout"]
 
     # VC0 packets, copies held
     held = await take_tags(env, HELD, "pkt")

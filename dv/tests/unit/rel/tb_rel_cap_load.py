@@ -6,8 +6,8 @@ import cocotb
 
 from rel_model import OWN_PKT, OWN_SERVED
 from tb_rel import FMT_DELAY, NUM_MSG
-from tb_rel_cap import HELD, PER_PACKET, SERVED, WINDOW, vc1_late
-from tb_rel_cases import directed_env, take_tags
+from tb_rel_cap import HELD, PER_PACKET, SERVED, WINDOW, cap_env, vc1_late
+from tb_rel_cases import take_tags
 
 
 @cocotb.test()
@@ -15,18 +15,8 @@ async def resend_cap_answer_stream(dut):
     """The hold of resend_cap_per_vc with 60 VC0 packets due, while stale answers arrive on
     every cycle that the VC1 hold allows, from 100 cycles before the four VC1 deadlines to the
     end of their window. Each VC1 resend must still be requested within its window."""
-    env = directed_env(dut, 82)
-    env.slack = None
-    env.resent_at = {}
-    await env.start()
+    env = await cap_env(dut, 82)
     timeout = env.cfg["timeout"]
-
-    def record(item):
-        _, (index, _, attempt), _, _ = item
-        if attempt == 1:
-            env.resent_at.setdefault(index, env.now())
-
-    env.resend_hook = record
     held = await take_tags(env, 2 * HELD, "pkt")
     for number, (index, gen) in enumerate(held):
         env.launch(index, gen, OWN_PKT, number // 4, number % 4)
