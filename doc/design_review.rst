@@ -1909,3 +1909,16 @@ lines that coverage left unhit, and S from synthesis.
        carry limits (15 and 7) are asserted, not derived, because errors in
        nearly every word could keep more than seven a cycle coming.
      - kh_rel ``ecc_burst_corrected``, ``ecc_burst_uncorrected``
+   * - G1
+     - Software that keeps the reset values of the global registers. ``W``
+       4,096, ``H`` 2,048 and ``D`` 8,192 broke ``D > 2 * (W + H + M)`` for
+       every M, since ``2 * (W + H)`` alone is 12,288, although the
+       ``OP_DEADLINE`` rule is worked out at the reset values for M up to
+       3,000 cycles.
+     - medium
+     - ``DRAIN`` resets to 20,480 and ``OP_DEADLINE`` to 33,554,432, so the
+       reset values keep every software rule of the Global registers section
+       together for M up to 3,000 cycles on both builds. The RTL, the
+       register table, the register header and the reference model agree.
+     - kh_host_if ``test_reset_values_keep_rules``, which fails on the RTL
+       before the fix

@@ -497,13 +497,13 @@ Times are in clock cycles.
    * - ``0x088``
      - ``DRAIN``
      - 23:0
-     - 8192
+     - 20480
      - quiet time D after the last unanswered copy of a tracked packet, and
        after reset (see Reliability)
    * - ``0x090``
      - ``OP_DEADLINE``
      - 30:0
-     - 16777216
+     - 33554432
      - operation deadline (see Operation deadline)
 
 ``L``, ``W``, ``H`` and ``D`` must be equal on every node. Software must keep
@@ -528,11 +528,12 @@ once and each leaves or is cancelled within ``D / 2 + M``. ``D + min(T, B)`` cov
 the drain and the wheel visit after the last copy, ``4096 + 4 * NUM_TRACK``
 a lost timer link, a further ``D`` the quiet time after reset, and
 ``READ_TIMEOUT + M`` the close of a read chunk whose data never comes. At
-the reset values the right side is ``13,561,856 + 1,025 * M`` in the large
-build and ``9,658,880 + 129 * M`` in the small build, below the reset value
-of ``OP_DEADLINE`` for M up to 3,000 cycles. Times against ``OP_DEADLINE``
-are compared modulo ``2^32`` in units of 256 cycles, which is why the
-register has 31 bits.
+the reset values the right side is ``19,927,040 + 1,025 * M`` in the large
+build and ``10,519,040 + 129 * M`` in the small build, below the reset value
+of ``OP_DEADLINE`` for M up to 3,000 cycles. The reset values also keep the
+rules on ``L``, ``D``, ``TIMEOUT`` and ``BACKOFF_BASE`` for M up to 3,000
+cycles. Times against ``OP_DEADLINE`` are compared modulo ``2^32`` in units
+of 256 cycles, which is why the register has 31 bits.
 
 Teardown, error log and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -115,8 +115,8 @@
 #define KH_READ_TIMEOUT_RESET     4194304u
 #define KH_PATH_FAIL_CNT_RESET    4u
 #define KH_PATH_HOLDDOWN_RESET    65536u
-#define KH_DRAIN_RESET            8192u
-#define KH_OP_DEADLINE_RESET      16777216u
+#define KH_DRAIN_RESET            20480u
+#define KH_OP_DEADLINE_RESET      33554432u
 
 /* STATUS and BUILD */
 #define KH_STATUS_MBX_QUIET       0x1u

@@ -685,7 +685,7 @@ TIMER_RESET = {
     "LIFETIME": 1048576,
     "FABRIC_LAT": 4096,
     "RX_HOLD": 2048,
-    "DRAIN": 8192,
+    "DRAIN": 20480,
 }
 REQUEST_SLACK = 64  # resend requested within this many cycles of its due time
 PER_DUE = 18  # and this much later for each other packet due in the same 32 cycles

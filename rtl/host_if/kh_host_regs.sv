@@ -299,8 +299,8 @@ module kh_host_regs
           path_fail_cnt: 8'd4,
           path_holddown: 24'd65536,
           path_enable: 16'((32'd1 << NUM_PATH) - 32'd1),
-          drain: 24'd8192,
-          op_deadline: 31'd16777216,
+          drain: 24'd20480,
+          op_deadline: 31'd33554432,
           lifetime_written: 1'b0
       };
     end else begin

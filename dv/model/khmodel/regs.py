@@ -51,8 +51,8 @@ GLOBALS = {
     "STATUS": (0x070, 2, 0, False),
     "BUILD": (0x078, 64, None, False),
     "TIME": (0x080, 32, 0, False),
-    "DRAIN": (0x088, 24, 8192, True),
-    "OP_DEADLINE": (0x090, 31, 16777216, True),
+    "DRAIN": (0x088, 24, 20480, True),
+    "OP_DEADLINE": (0x090, 31, 33554432, True),
 }
 GLOBAL_BY_OFFSET = {spec[0]: name for name, spec in GLOBALS.items()}
 GLOBAL_END = 0x098

@@ -36,7 +36,7 @@ LATE_ACK = (1100, 1400)  # past TIMEOUT, so the packet is sent again before its 
 BLACKOUT = 1300
 LOSS_BURST = 3000
 SHORT_ACK = (50, 500)
-OP_DEADLINE_RESET = 16777216
+OP_DEADLINE_RESET = 33554432
 
 
 def op_deadline_floor(settings, memory=MEMORY_BOUND):

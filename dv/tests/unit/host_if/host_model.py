@@ -22,8 +22,8 @@ GLOBALS = {
     "path_fail_cnt": (10, 8, 4),
     "path_holddown": (11, 24, 65536),
     "path_enable": (12, 16, None),
-    "drain": (17, 24, 8192),
-    "op_deadline": (18, 31, 16777216),
+    "drain": (17, 24, 20480),
+    "op_deadline": (18, 31, 33554432),
 }
 
 # kh_cfg_t from its most significant field down

@@ -2,6 +2,7 @@
 
 import random
 from collections import Counter, deque
+from fractions import Fraction
 
 import cocotb
 from cocotb.clock import Clock
@@ -518,6 +519,62 @@ async def test_global_registers(dut):
                                             0xFFFFFF00)]) == OKAY
     data, _ = (await env.read_sync(GLB + 64))[0]
     assert (data >> (64 * 7)) & ((1 << 64) - 1) == env.model.build
+
+
+# Software rules of the Global registers section, for the longest memory
+# time that the OP_DEADLINE paragraph names and both builds' NUM_TRACK
+RULE_MEMORY = 3000
+BUILD_NUM_TRACK = {"large": 1024, "small": 128}
+RULE_FIELDS = {  # offset, width
+    "TIMEOUT": (0x010, 24),
+    "BACKOFF_BASE": (0x018, 24),
+    "BACKOFF_MAX": (0x020, 4),
+    "RETRY_LIMIT": (0x028, 4),
+    "LIFETIME": (0x030, 32),
+    "FABRIC_LAT": (0x038, 24),
+    "RX_HOLD": (0x040, 24),
+    "READ_TIMEOUT": (0x048, 32),
+    "DRAIN": (0x088, 24),
+    "OP_DEADLINE": (0x090, 31),
+}
+
+
+def op_deadline_floor(reg, num_track, memory):
+    """Right side of the OP_DEADLINE inequality, kept exact."""
+    t, b, d = reg["TIMEOUT"], reg["BACKOFF_BASE"], Fraction(reg["DRAIN"])
+    r, x = reg["RETRY_LIMIT"], reg["BACKOFF_MAX"]
+    attempt = (t + d / 2 + (r + 1) * b * 2 ** x + 32 * num_track
+               + Fraction(num_track, 8) * (d / 2 + memory))
+    return reg["READ_TIMEOUT"] + memory + 2 * d + min(t, b) + 4096 + 4 * num_track + r * attempt
+
+
+@cocotb.test(timeout_time=WATCHDOG_CYCLES * CLOCK_NS, timeout_unit="ns")
+async def test_reset_values_keep_rules(dut):
+    """Global registers read after reset keep every software rule together."""
+    env = await setup(dut, 16)
+    lines = []
+    for line in range(3):
+        data, resp = (await env.read_sync(GLB + line * 64))[0]
+        assert resp == OKAY
+        lines.append(data)
+    window = sum(data << (512 * line) for line, data in enumerate(lines))
+    reg = {name: (window >> (8 * offset)) & ((1 << width) - 1)
+           for name, (offset, width) in RULE_FIELDS.items()}
+    lifetime, fabric, hold, drain = reg["LIFETIME"], reg["FABRIC_LAT"], reg["RX_HOLD"], reg["DRAIN"]
+
+    broken = []
+    if not lifetime > fabric + hold:
+        broken.append(f"L {lifetime} <= W + H {fabric + hold}")
+    if not drain > 2 * (fabric + hold + RULE_MEMORY):
+        broken.append(f"D {drain} <= 2 * (W + H + M) {2 * (fabric + hold + RULE_MEMORY)}")
+    for build, num_track in BUILD_NUM_TRACK.items():
+        for name in ("TIMEOUT", "BACKOFF_BASE"):
+            if reg[name] < 2 * num_track:
+                broken.append(f"{build}: {name} {reg[name]} < 2 * NUM_TRACK {2 * num_track}")
+        floor = op_deadline_floor(reg, num_track, RULE_MEMORY)
+        if not reg["OP_DEADLINE"] > floor:
+            broken.append(f"{build}: OP_DEADLINE {reg['OP_DEADLINE']} <= {float(floor):.0f}")
+    assert not broken, f"reset values {reg} break: " + ", ".join(broken)
 
 
 async def random_traffic(env, count, check=True):

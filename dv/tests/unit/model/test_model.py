@@ -165,7 +165,7 @@ def test_dst_va_alone_does_not_launch_and_reads():
     resp, beats = m.write(R.chan_addr(1, 0, R.CH_DST_VA), (0x1234).to_bytes(8, "little"))
     assert resp == 0 and beats[0].launch is None
     assert m.read_word(R.chan_addr(1, 0, R.CH_STATUS))[0] == 0
-    assert m.read_word(R.global_addr("DRAIN"), privileged=True)[0] == 8192
+    assert m.read_word(R.global_addr("DRAIN"), privileged=True)[0] == 20480
     assert m.read_word(R.global_addr("BUILD"), privileged=True)[0] == 32 | 128 << 16 | 4 << 32 | 512 << 40
 
 
