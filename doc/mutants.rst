@@ -23,11 +23,19 @@ Method
 - The table was committed before any run. A row leaves it only when its line
   is gone from the source, and later draws only add rows. A row runs in CI
   once its unit's own tests pass (column ``in_ci``).
-- ``make mutants`` runs every enabled row in parallel. A row is killed when
-  its test fails, including a failure on the testbench's cycle watchdog. A
-  row gets 20 minutes of wall-clock time, since up to eight rows share the
-  machine and a kh_rel row builds four testbenches. A wall-clock time-out or
-  a build error is never counted as a kill, and makes the run fail.
+- ``make mutants`` runs the enabled rows in parallel, one per core, or
+  ``JOBS`` at a time (``make mutants JOBS=3``). A row is killed when its test
+  fails, including a failure on the testbench's cycle watchdog. A row gets
+  20 minutes of wall-clock time, since up to eight rows share the machine
+  and a kh_rel row builds four testbenches. A wall-clock time-out, a build
+  error or a line that is gone is never counted as a kill, and makes the run
+  fail.
+- A row that survives its test makes the run fail unless it is listed in
+  ``dv/mutants/survivors.tsv``, either as proved equivalent, with the proof
+  file that ``make formal`` runs, or as waived, with its reason. At most two
+  rows may be waived. The run also fails when the list names a row that is
+  not in the table, or a listed row is killed, so the list and the
+  Survivors table below stay true.
 
 The table has 30 rows over the eleven units, 15 in control logic and 15 in
 data logic.
@@ -42,7 +50,7 @@ Survivors
 ---------
 
 One row survives its test. It is proved equivalent to the original by eqy, so
-no waiver is used.
+no waiver is used. The survivor list holds this row alone.
 
 .. list-table::
    :header-rows: 1

@@ -2,7 +2,8 @@
 """Draw and run one-line RTL mutants (deliberate test bugs).
 
 draw UNIT:C:D...  add C control and D data rows for units that have none yet
-run           apply each enabled row to a copy of rtl/ and run its test
+run           apply each enabled row to a copy of rtl/ and run its test; fail on any
+              row not killed, unless it is in the survivor list
 copy ID DIR   write a copy of rtl/ with row ID applied to DIR/rtl, for an equivalence proof
 """
 
@@ -19,11 +20,13 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+SURVIVORS = ROOT / "dv" / "mutants" / "survivors.tsv"
 BUILD = ROOT / "build" / "mutants"
 TOTAL = 30
 SEED = "khabarovsk-nic-mutants"
 TIME_LIMIT = 1200  # seconds a row may take, with eight rows sharing the machine
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "in_ci"]
+MAX_WAIVED = 2
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -110,6 +113,38 @@ def read_table():
     for row in csv.DictReader(lines, delimiter="\t"):
         rows.append(row)
     return rows
+
+
+def read_survivors(table):
+    """Accepted survivors by id, or a list of faults in the list itself."""
+    if not SURVIVORS.exists():
+        return None, [f"{SURVIVORS.relative_to(ROOT)} is missing"]
+    with SURVIVORS.open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    accepted = {}
+    faults = []
+    ids = {row["id"] for row in table}
+    for entry in csv.DictReader(lines, delimiter="\t"):
+        row_id = entry["id"]
+        verdict = entry["verdict"]
+        if row_id not in ids:
+            faults.append(f"row {row_id} of the survivor list is not in the mutant table")
+        if row_id in accepted:
+            faults.append(f"row {row_id} is listed twice")
+        if verdict == "equivalent":
+            proof = entry["proof"]
+            if not proof or not (ROOT / proof).is_file():
+                faults.append(f"row {row_id} is listed as equivalent without a proof file in the repository")
+        elif verdict == "waived":
+            if not entry["reason"].strip():
+                faults.append(f"row {row_id} is waived without a reason")
+        else:
+            faults.append(f"row {row_id} has verdict {verdict!r}, not equivalent or waived")
+        accepted[row_id] = entry
+    waived = [row_id for row_id, entry in accepted.items() if entry["verdict"] == "waived"]
+    if len(waived) > MAX_WAIVED:
+        faults.append(f"{len(waived)} rows are waived, more than {MAX_WAIVED}")
+    return accepted, faults
 
 
 def write_table(rows):
@@ -236,23 +271,49 @@ def run_one(row):
 
 
 def run(jobs, ids=None):
-    rows = [row for row in read_table() if row["in_ci"] == "yes" and (not ids or row["id"] in ids)]
+    table = read_table()
+    accepted, faults = read_survivors(table)
+    if faults:
+        for fault in faults:
+            print(f"survivor list: {fault}")
+        return 1
+    rows = [row for row in table if row["in_ci"] == "yes" and (not ids or row["id"] in ids)]
     if not rows:
         print("no mutant is enabled")
         return 1
     BUILD.mkdir(parents=True, exist_ok=True)
+    print(f"{len(rows)} rows, {jobs} at a time")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_one, rows))
-    bad = 0
+
+    unjudged = unlisted = stale = 0
     print(f"{'id':>3} {'unit':8} {'result':12} line")
     for row, outcome, note in results:
-        print(f"{row['id']:>3} {row['unit']:8} {outcome:12} {row['file']}:{row['line']} {note}")
+        entry = accepted.get(row["id"])
         if outcome in ("line-gone", "build-error", "timeout"):
-            bad += 1
+            unjudged += 1
+        elif outcome == "survived" and entry is None:
+            unlisted += 1
+            note = "not in the survivor list"
+        elif outcome == "survived" and entry["verdict"] == "equivalent":
+            note = f"proved equivalent by {entry['proof']}"
+        elif outcome == "survived":
+            note = f"waived: {entry['reason']}"
+        elif outcome == "killed" and entry is not None:
+            stale += 1
+            note = f"listed as {entry['verdict']}, so the survivor list is stale"
+        print(f"{row['id']:>3} {row['unit']:8} {outcome:12} {row['file']}:{row['line']} {note}")
+
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")
     survived = sum(1 for _, outcome, _ in results if outcome == "survived")
-    print(f"{killed} killed, {survived} survived, {bad} could not be judged, of {len(rows)}")
-    return 1 if bad else 0
+    print(
+        f"{killed} killed, {survived} survived ({survived - unlisted} of them listed), "
+        f"{unjudged} could not be judged, of {len(rows)}"
+    )
+    if unjudged or unlisted or stale:
+        print("make mutants fails: every row must be killed or be a listed survivor")
+        return 1
+    return 0
 
 
 def copy(row_id, out_dir):
@@ -278,7 +339,12 @@ def main():
     draw_parser.add_argument("units", nargs="+", help="UNIT:CONTROL:DATA, the lines to draw of each kind")
     draw_parser.add_argument("--more", action="store_true", help="add rows to a unit that has some, to replace a row whose line is gone")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument(
+        "--jobs",
+        type=int,
+        default=int(os.environ.get("JOBS") or os.cpu_count() or 2),
+        help="rows run at once, from JOBS (as in make mutants JOBS=3) or one per core",
+    )
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     copy_parser = sub.add_parser("copy")
     copy_parser.add_argument("id", help="row to apply")
