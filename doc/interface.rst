@@ -86,7 +86,8 @@ Clock and reset
    * - ``i_rst_n``
      - in
      - 1
-     - synchronous reset, active low
+     - synchronous reset, active low. ``i_rst_n`` must be held low for at
+       least two consecutive cycles.
 
 Host slave
 ~~~~~~~~~~
@@ -166,8 +167,8 @@ Rules at this port:
 - ``awqos`` and ``arqos`` are 1 for the control class (descriptor fetches,
   mailbox slots, CQ records) and 0 for bulk data.
 - W beats of a burst are sent on consecutive cycles once the first is
-  accepted, unless ``wready`` is low. AW is never sent later than its first W
-  beat.
+  accepted, unless ``wready`` is low. ``AWVALID`` is raised no later than the
+  ``WVALID`` of the burst's first beat.
 - ``ruser`` and ``buser`` carry the SMMU's fault code: 0 none, 1 page fault,
   2 permission fault, 3 other. A response of SLVERR or DECERR with code 0 is
   taken as code 3. For a read, the code of any beat of a burst applies to the
@@ -377,7 +378,8 @@ Privileged context line
    * - ``0x10``
      - ``CTX_SIZES``
      - bits 4:0 ``DESC_LOG2``, 12:8 ``MBX_LOG2``, 20:16 ``CQ_LOG2`` (ring
-       entries as a power of two, 0 to 16)
+       entries as a power of two, 0 to 16). Software must keep ``DESC_LOG2``
+       and ``MBX_LOG2`` at 16 or below.
    * - ``0x18``
      - ``CTX_MBX_BASE``
      - mailbox ring base VA, bits 47:6
@@ -446,7 +448,9 @@ Times are in clock cycles.
      - ``FABRIC_LAT``
      - 23:0
      - 4096
-     - worst one-way fabric latency W
+     - worst one-way fabric latency W, including the time a packet waits in
+       the fabric for the receiving NIC's ingress credits, so it is sized
+       with the receivers' M
    * - ``0x040``
      - ``RX_HOLD``
      - 23:0
@@ -480,7 +484,7 @@ Times are in clock cycles.
    * - ``0x070``
      - ``STATUS``
      - 1:0
-     - 0
+     - bit 0 set
      - read only, bit 0 mailbox quiet period running (it also covers the
        dedup table clear after reset), bit 1 teardown busy
    * - ``0x078``
@@ -570,7 +574,8 @@ Teardown, error log and counters
    * - ``0x10B000 + 8 * N``
      - ``COUNTER[N]``
      - read, write clears
-     - event counter N (bits 31:0), saturating
+     - event counter N (bits 31:0), saturating. A write with any strobe in
+       its 8 bytes clears the whole counter.
 
 A read of the line at ``0x10A000`` returns ``LOG_POP`` and ``LOG_TAG`` of one
 record together and removes it. A read of an empty log returns valid 0. The
@@ -580,7 +585,10 @@ Every event is counted. Events of one counter that meet in a cycle can be
 added over the following cycles, so a counter read can miss events of the
 last 130 cycles for counters 5 to 11 (``RX_PACKETS`` to
 ``RX_BAD_FRAMING``) and of the last five cycles for ``ECC_CORRECTED`` and
-``ECC_UNCORRECTED``.
+``ECC_UNCORRECTED``. A clear removes the events added before it. Events of
+the last 130 cycles for counters 5 to 11, of the last five cycles for
+``ECC_CORRECTED`` and ``ECC_UNCORRECTED``, and of the clear's own cycle for
+every other counter may still be added after it.
 
 Access rules
 ~~~~~~~~~~~~
@@ -588,7 +596,9 @@ Access rules
 An access is privileged when ``AxPROT[0]`` is set. Each beat is checked
 alone. A refused beat gets SLVERR, has no effect, increments
 ``HOST_SLVERR`` and logs a ``HOST_SLVERR`` record with the VI and the reason
-as its code.
+as its code. The record's VI is the page's VI for a user page, the line's VI
+for a privileged context-line access, the target VI for ``TD_START``, and 0
+for every other access, including a user access to the privileged area.
 
 .. list-table::
    :header-rows: 1
@@ -1175,8 +1185,9 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   sent before the reset cannot land after a newer write has completed.
   Counting the first cycle after reset as cycle 0, a tracked packet offered
   then leaves in cycle ``D``. ``DRAIN`` is read as it stands, so writing a
-  smaller value ends the wait sooner. Answers and untracked packets are not
-  held.
+  smaller value ends the wait sooner. Once the wait has ended, a later
+  ``DRAIN`` write does not start it again. Answers and untracked packets are
+  not held.
 - A packet whose retransmission has been requested but whose copy has not yet
   left is not finished by an ACK that arrives meanwhile. It finishes when that
   copy leaves, is cancelled or is dropped at the mailbox retry stop, so a
@@ -1561,7 +1572,7 @@ Event counters, at ``0x10B000 + 8 * N``:
      - flits sent
    * - 5
      - ``RX_PACKETS``
-     - packets received with a good CRC
+     - packets that pass every receive check
    * - 6
      - ``RX_CRC_ERR``
      - CRC errors
@@ -1582,13 +1593,15 @@ Event counters, at ``0x10B000 + 8 * N``:
      -
    * - 12
      - ``ACK_RX``
-     - ACKs matched
+     - ACKs that finish a packet, or that turn a failure into OK during its
+       drain
    * - 13
      - ``NACK_RX``
      - NACKs matched
    * - 14
      - ``STALE_ANSWER``
-     - answers that matched no live entry or an older attempt
+     - answers that matched no live entry or an older attempt, and every
+       other answer to a packet that waits out its drain
    * - 15
      - ``RETRANSMIT``
      - retransmissions requested
@@ -1597,7 +1610,8 @@ Event counters, at ``0x10B000 + 8 * N``:
      - timer expiries of unanswered packets
    * - 17
      - ``RETRY_EXHAUSTED``
-     - packets failed at the retry limit
+     - packets failed at the retry limit, except a packet of an RDMA message
+       that has already stopped
    * - 18
      - ``MBX_EXPIRED``
      - mailbox copies stopped at ``L - W - H``
@@ -1663,4 +1677,53 @@ Event counters, at ``0x10B000 + 8 * N``:
 
 Error log record types: 1 host SLVERR, 2 receive drop, 3 NACK sent, 4
 packet failed, 5 mailbox slot fault, 6 uncorrectable ECC, 7 path failed, 8
-message failed.
+message failed. Types 1, 6 and 8 are given under Access rules, above and
+under Completion queue. The others are written as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Event
+     - VI
+     - Node
+     - Tag
+     - Code
+   * - 2
+     - a packet dropped by a receive check (counters 6 to 11), a WRITE or
+       READ_RESP dropped at the hold bound (``RX_HOLD_DROP``), or a
+       READ_RESP dropped for want of an answer slot (``RESP_NO_ACK_SLOT``).
+       A mailbox packet dropped by ``kh_mbx`` writes no record
+     - the packet's ``dst_vi`` as received
+     - the packet's ``src_node`` as received
+     - the packet's ``tag`` as received
+     - index of the counter that counts the drop
+   * - 3
+     - a NACK PROT or NACK FAULT sent for a WRITE, READ_REQ or READ_RESP
+       (``NACK_PROT_TX``, ``NACK_FAULT_TX``). Other NACKs write no record
+     - the packet's ``dst_vi``
+     - the packet's ``src_node``
+     - the packet's ``tag``
+     - the NACK code
+   * - 4
+     - a tracked packet that finishes with a status other than OK, when it
+       finishes, or for a READ_REQ whose chunk abort has to wait, when its
+       failure is decided. A packet fenced by a teardown writes no record
+     - the sending VI
+     - source node of the answer that ended the packet, 0 when a timer
+       ended it
+     - the packet's tag with its latest attempt
+     - the status code
+   * - 5
+     - a mailbox slot write whose B response carries a fault, one record
+       per faulted B response
+     - the mailbox's VI
+     - the message's source node
+     - the message's ``tag``
+     - the fault code of the B response (1 to 3)
+   * - 7
+     - a path marked failed (``PATH_FAILED``)
+     - 0
+     - 0
+     - the path ID
+     - 0
