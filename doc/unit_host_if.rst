@@ -142,6 +142,10 @@ registers written from the interface specification.
      - strobed read-back, rules 6 and 7 on back-to-back beats, teardown
    * - ``test_global_registers``
      - partial strobes on every global, ``o_cfg``, read-only words
+   * - ``test_reset_values_keep_rules``
+     - the globals read after reset keep every software rule of the Global
+       registers section for M up to 3,000 cycles, with the ``OP_DEADLINE``
+       rule worked out for the ``NUM_TRACK`` of both builds
    * - ``test_bursts_random``
      - 300 random bursts of each type and size with refusals and stalls
    * - ``test_long_bursts``
