@@ -21,7 +21,7 @@ class Sender:
     def __init__(self, bench):
         self.bench = bench
         self.serial = 0
-        self.writes = []  # (va, payload)
+        self.writes = []  # (va, payload, packet)
         self.messages = []  # (vi, payload, packet)
 
     def _head(self, opcode, dst_vi, va=0):
@@ -45,9 +45,9 @@ class Sender:
         fabric = self.bench.fabric
         flits = pk.as_ints(pk.build(self._head(pk.WRITE, WRITE_VI, write_va_), payload))
         delay = LEAD
-        fabric.inject(RECEIVER, flits, delay=delay)
+        packet = fabric.inject(RECEIVER, flits, delay=delay)
         delay += len(flits)
-        self.writes.append((write_va_, payload))
+        self.writes.append((write_va_, payload, packet))
         for vi, text in messages:
             flits = pk.as_ints(pk.build(self._head(pk.MBX, vi), text))
             packet = fabric.inject(RECEIVER, flits, delay=delay)
@@ -90,7 +90,7 @@ def check_latency(bench, sender):
 
 def check_writes(bench, sender):
     asid = asid_of(RECEIVER, WRITE_VI)
-    for va, payload in sender.writes:
+    for va, payload, _ in sender.writes:
         seen = bench.memory(RECEIVER).read(asid, va, len(payload))
         assert seen == payload, f"WRITE at {va:#x}: memory differs from its payload"
 
@@ -108,6 +108,11 @@ async def test_slots_behind_one_write(dut):
     )
     await bench.finish()
     check_writes(bench, sender)
+
+    # The three packets reached the port with no gap between them
+    packets = [sender.writes[0][2]] + [packet for _, _, packet in sender.messages]
+    gaps = [after.delivered_head_cycle - before.delivered_tail_cycle for before, after in zip(packets, packets[1:])]
+    assert gaps == [1, 1], f"case not reached: cycles from each packet's last flit to the next one's head {gaps}"
     over = check_latency(bench, sender)
     assert not over, (
         f"RX latency over {RX_LATENCY_MAX} cycles behind a 1 KiB WRITE, AWREADY and WREADY high, B 5 to 10"
