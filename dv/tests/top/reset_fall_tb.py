@@ -6,8 +6,8 @@ from rdma_tb import RdmaBench, data_va
 from env.harness import PERIOD_PS, Watchdog
 from khmodel.rdma import DESC_READ, DESC_WRITE
 
-# D > 2 * (W + H + M) for reads of up to 300 cycles, and a short wait after reset
-FALL_GLOBALS = {"FABRIC_LAT": 100, "RX_HOLD": 100, "DRAIN": 1024}
+# D > 2 * (W + H + M) for reads of up to 560 cycles, and a short wait after reset
+FALL_GLOBALS = {"FABRIC_LAT": 100, "RX_HOLD": 100, "DRAIN": 1536}
 FALLS_PS = (300, 1100, 1700, 2350)  # from the rising edge, the clock falls at half the period
 SETTLE_PS = 50
 EDGES_IN_RESET = 4
@@ -75,6 +75,8 @@ async def fall_in_cycle(dut, kind, fall, seed):
             raise Watchdog(f"node {victim} never drove {kind} by cycle {bench.cycle}")
     driven = high_outputs(pins)
     cycle = bench.cycle
+    for line in bench.h.software_rules():
+        bench.log.info("software rules: %s", line)
     nic.reset.value = Immediate(0)
     await Timer(SETTLE_PS, unit="ps")
     problems = []
