@@ -353,6 +353,16 @@ target's workload or seed:
      - 1,536
      - 3,000 or more
      - broken, because the test holds B for 3,000 cycles on both nodes
+   * - ``test_answers_behind_stalled_reads``
+     - 400
+     - 14,336
+     - 5,102
+     - within the rule, the AWREADY hold of about 5,600 cycles included
+   * - ``test_reset_fall_*``
+     - 200
+     - 1,536
+     - 388
+     - within the rule, logged at the fall of the reset
 
 The M logged for the two B-hold tests ends at the landing of the beat and
 does not show the B hold, so the table gives the hold.
@@ -438,6 +448,20 @@ Tests
      - Mailbox packets each right behind a 64-byte packetizer write
      - RX latency of every mailbox packet at most 10 cycles
      - review finding 11 (no RDMA path in the build)
+   * - ``test_slots_behind_one_write``
+     - On VC0 back to back, from a node with no port: a 1 KiB WRITE to VI 1
+       and mailbox packets to VIs 0 and 3. AWREADY and WREADY are always
+       high and B comes 5 to 10 cycles after the last W beat
+     - The three packets reach the port with no gap, the WRITE lands and is
+       ACKed, and each slot write's AWVALID rises at most 10 cycles after
+       its packet's last flit
+     - RX latency target behind a write
+   * - ``test_slots_behind_many_writes``
+     - 24 such bursts of a WRITE of up to 1 KiB and one to three mailbox
+       packets to VIs 0, 3 and 4 (rings of 32 slots), consumed by software
+     - RX latency of every mailbox packet at most 10 cycles, every slot
+       and ring as the model gives
+     - RX latency target behind writes
    * - ``test_burst_two_senders``
      - Eight injected messages two cycles apart from a third node and four
        from node 0, into one mailbox
@@ -511,6 +535,15 @@ Tests
        flit is answered NACK PROT with credits at their reset values, traffic
        flows both ways after reprogramming
      - reset of one node, first access after reset
+   * - ``test_reset_fall_w_beat``, ``_aw``, ``_ar``, ``_flit``,
+       ``_credit``
+     - A 16 KiB RDMA WRITE and READ each way on the RDMA bench. ``i_rst_n``
+       of one node falls 300, 1,100, 1,700 or 2,350 ps after a rising edge
+       (period 2,500 ps), in a cycle in which that node drives a W beat, an
+       AW, an AR, a flit or a credit
+     - Every valid and ready output low and ``o_rx_credit`` zero 50 ps after
+       the fall, and again after each of the next four edges
+     - reset rule at the ports between clock edges
 
 Cover points
 ------------
@@ -681,6 +714,52 @@ under Software rules gives.
        data landed, the initiator's ACKs of the old incarnation counted as
        ``STALE_INCARNATION`` at the owner and matching nothing, the second
        READ complete with its data and the new incarnation
+   * - ``test_answers_behind_stalled_reads``
+     - ``TIMEOUT`` 4,096, ``FABRIC_LAT`` 100, ``RX_HOLD`` 300, ``DRAIN``
+       14,336. A packetizer write of VI 1 whose receiver holds its B
+       response, so its answer reaches the sender 1,500 cycles before the
+       packet's ``TIMEOUT``. The sender's memory holds AWREADY low from
+       before the launch until 1,500 cycles past that ``TIMEOUT``, and a
+       16 KiB READ of VI 0 fills the sender's VC1 ingress with READ_RESPs.
+       The answer is an ACK in the first round and a NACK PROT (permission
+       fault at the receiver) in the second
+     - the case: the answer arrives behind at least 17 VC1 flits while the
+       sender has returned no VC1 credit for 64 cycles. Then ``ACK_RX`` or
+       ``NACK_RX`` up by one 64 cycles after the arrival, the channel
+       ``ACKED`` or ``NACKED`` ``PROT`` within ``min(TIMEOUT,
+       BACKOFF_BASE) + 64`` of it, and no second copy of the packet
+   * - ``test_vc1_resend_vc0_held``
+     - 16 packetizer writes and two 16 KiB RDMA WRITEs from node 0 whose
+       first copies are all lost, then the link partner keeps every VC0
+       credit of node 0, and node 1 reads 2,500 bytes from node 0, whose
+       first READ_RESP copy is lost. The VC0 credits come back 1,500 cycles
+       after that READ_RESP fell due
+     - the READ_RESP resend leaves within the resend bound (Resend bound
+       above) while VC0 is held, every WRITE ``OK`` and every channel
+       ``ACKED`` after the credits return
+
+Faults open at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four of the tests above fail on the tree on which they were written, with
+these results:
+
+- ``test_slots_behind_one_write``: the first slot's AWVALID rises 8 cycles
+  after its last flit and the second one's 23 cycles after it.
+  ``test_slots_behind_many_writes`` sees 18 of 42 packets at 18 to 23
+  cycles, each of them the second or third packet behind a write.
+- ``test_reset_fall_*``: all 20 cases. ``o_m_wvalid``, ``o_m_awvalid``,
+  ``o_m_arvalid``, ``o_tx_valid`` and ``o_rx_credit`` keep their values
+  after the fall and are low only after the next edge, while the host
+  readys fall at once.
+- ``test_answers_behind_stalled_reads``: in both rounds the answer arrives
+  behind 50 VC1 flits, is not counted 64 cycles later, the channel stays
+  ``ONGOING`` and the packet is sent again at its ``TIMEOUT``. The channels
+  end ``ACKED`` and ``NACKED`` ``PROT`` only after the AWREADY hold and the
+  drain of the second copy.
+- ``test_vc1_resend_vc0_held``: the READ_RESP resend leaves 974 cycles
+  after its due time, 663 cycles past its bound on a port that sent nothing
+  else meanwhile. Its source read starts 187 cycles after the due time.
 
 Source faults on resends
 ~~~~~~~~~~~~~~~~~~~~~~~~
