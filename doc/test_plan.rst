@@ -751,7 +751,7 @@ these results:
 - ``test_reset_fall_*``: all 20 cases. ``o_m_wvalid``, ``o_m_awvalid``,
   ``o_m_arvalid``, ``o_tx_valid`` and ``o_rx_credit`` keep their values
   after the fall and are low only after the next edge, while the host
-  readys fall at once.
+  readys, ``o_m_bready`` and ``o_m_rready`` fall at once.
 - ``test_answers_behind_stalled_reads``: in both rounds the answer arrives
   behind 50 VC1 flits, is not counted 64 cycles later, the channel stays
   ``ONGOING`` and the packet is sent again at its ``TIMEOUT``. The channels

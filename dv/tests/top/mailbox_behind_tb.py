@@ -3,7 +3,7 @@ import random
 import cocotb
 from mailbox_tb import consume
 
-from top_tb import NODES, PDID, RX_LATENCY_MAX, Bench, R, asid_of, mailbox_payload, pk, ring_base, write_va
+from top_tb import NODES, PDID, RX_LATENCY_MAX, Bench, asid_of, mailbox_payload, pk, ring_base, write_va
 
 SENDER = 0x0C  # a node with no port: its packets are injected and its answers go nowhere
 SENDER_INC = 0x3C3

@@ -28,7 +28,8 @@ async def launch_writes(bench, rng):
             payload = rng.randbytes(64)
             bench.memory(READER).map(asid, va, len(payload))
             bench.model.expect_launch(SERVER, READER, vi, asid, va, payload)
-            command = va.to_bytes(8, "little") + R.launch_word(bench.model.node_ids[READER], vi, 64, False).to_bytes(4, "little")
+            word = R.launch_word(bench.model.node_ids[READER], vi, 64, False)
+            command = va.to_bytes(8, "little") + word.to_bytes(4, "little")
             resp = await bench.host(SERVER).write(R.chan_addr(vi, chan, R.CH_PAYLOAD), payload + command)
             assert resp == 0, f"launch on VI {vi} chan {chan} refused"
 
@@ -110,7 +111,8 @@ async def test_vc1_resend_vc0_held(dut):
     ]
     vc0_after = sum(1 for p in fabric.sent(src=SERVER, after=due) if p.vc == 0)
     vc1_after = [p for p in fabric.sent(src=SERVER, after=due) if p.vc == 1]
-    others = fabric.resend._others_due(SERVER, (SERVER, state.epoch, first.head["inc"]) + key, due - DUE_WINDOW + 1, due + DUE_WINDOW - 1)
+    track = (SERVER, state.epoch, first.head["inc"]) + key
+    others = fabric.resend._others_due(SERVER, track, due - DUE_WINDOW + 1, due + DUE_WINDOW - 1)
     idle_bound = due + REQUEST_SLACK + PER_DUE * others + 200 + FLITS_1K
     case = (
         f"READ_RESP tag {key} of node {SERVER}: first copy left at {first.head_cycle} and was lost, due at {due};"
@@ -144,6 +146,7 @@ async def test_vc1_resend_vc0_held(dut):
     assert vc1_low >= FLITS_1K, f"case not reached, node {SERVER} ran short of VC1 credits: {case}"
     assert len(waiting) >= 24, f"case not reached, only {len(waiting)} VC0 packets lost: {case}"
     if resent:
-        bench.log.info("READ_RESP resend left at %d, %d cycles after its due time", resent[0].head_cycle, resent[0].head_cycle - due)
+        depart = resent[0].head_cycle
+        bench.log.info("READ_RESP resend left at %d, %d cycles after its due time", depart, depart - due)
     assert not problems, "VC1 resend held back by VC0: " + "; ".join(problems) + f". Case: {case}"
     fabric.resend.check()

@@ -70,12 +70,13 @@ async def answer_round(bench, kind, serial):
     # Both holds start at once and are cut to length when the packet has left
     sender.aw_hold_until = 1 << 40
     receiver.b_hold_until = 1 << 40
-    read = bench.post(
-        SENDER, READ_VI, DESC_READ, READ_BYTES, data_va(READ_VI, 0x30 + 0x10000 * serial), data_va(READ_VI, 0x200 + 0x10000 * serial, half=1), READ_VI
-    )
+    local = data_va(READ_VI, 0x30 + 0x10000 * serial)
+    remote = data_va(READ_VI, 0x200 + 0x10000 * serial, half=1)
+    read = bench.post(SENDER, READ_VI, DESC_READ, READ_BYTES, local, remote, READ_VI)
     await bench.ring(SENDER, READ_VI)
     start = bench.cycle
-    command = va.to_bytes(8, "little") + R.launch_word(bench.model.node_ids[RECEIVER], PKT_VI, len(payload), False).to_bytes(4, "little")
+    word = R.launch_word(bench.model.node_ids[RECEIVER], PKT_VI, len(payload), False)
+    command = va.to_bytes(8, "little") + word.to_bytes(4, "little")
     resp = await bench.host(SENDER).write(R.chan_addr(PKT_VI, chan, R.CH_PAYLOAD), payload + bytes(16) + command)
     assert resp == 0, "launch store refused"
 
@@ -139,7 +140,9 @@ async def answer_round(bench, kind, serial):
             break
         await bench.h.cycles(POLL)
     if final is None:
-        problems.append(f"channel still ONGOING at cycle {bench.cycle}, {bench.cycle - reached} cycles after the answer")
+        problems.append(
+            f"channel still ONGOING at cycle {bench.cycle}, {bench.cycle - reached} cycles after the answer"
+        )
     elif final[:2] != want:
         problems.append(f"channel {R.STATE_NAMES[final[0]]} code {final[1]} at cycle {final[2]}, expected {want}")
 
@@ -162,7 +165,8 @@ async def channel_end(bench, kind, chan):
         value, resp = await bench.host(SENDER).read64(R.chan_addr(PKT_VI, chan, R.CH_STATUS))
         assert resp == 0
         if value & 7 != R.ONGOING:
-            return f"{kind} round: channel ended {R.STATE_NAMES[value & 7]} code {(value >> 8) & 0xFF} by cycle {bench.cycle}"
+            state, code = R.STATE_NAMES[value & 7], (value >> 8) & 0xFF
+            return f"{kind} round: channel ended {state} code {code} by cycle {bench.cycle}"
         await bench.h.cycles(256)
     return f"{kind} round: channel still ONGOING at cycle {bench.cycle}"
 
@@ -187,5 +191,7 @@ async def test_answers_behind_stalled_reads(dut):
     await bench.finish(timeout=60000)
     for line in bench.h.software_rules():
         assert line.endswith("within the rules"), f"software rules broken: {line}"
-    assert not problems, "answers behind READ_RESPs that wait for AWREADY: " + "; ".join(problems) + ". Cases: " + "; ".join(cases)
+    assert not problems, (
+        "answers behind READ_RESPs that wait for AWREADY: " + "; ".join(problems) + ". Cases: " + "; ".join(cases)
+    )
     bench.fabric.resend.check()
