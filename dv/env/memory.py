@@ -270,6 +270,7 @@ class MemoryModel:
         self.on_ar = []
         self.on_read = []  # (req, cycle) at the last R beat of a burst
         self.read_faults = []  # req -> fault code or None, asked once per AR
+        self.fault_data = None  # (req, beat) -> data of a faulted R beat, zero when None
         self.on_write = []
         self.on_bresp = []
         self.writes = []  # every MemWrite, in landing order
@@ -670,7 +671,8 @@ class MemoryModel:
                 return int.from_bytes(self.store.read(pa, FLIT_BYTES), "little"), MemFault.NONE
             req.fault_from = index
             req.fault = fault
-        return 0, req.fault
+        data = self.fault_data(req, index) if self.fault_data is not None else 0
+        return data, req.fault
 
     def _drive_idle(self):
         p = self.pins
