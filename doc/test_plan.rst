@@ -322,6 +322,11 @@ target's workload or seed:
      - 5,120
      - 18
      - within the rule
+   * - ``test_teardown_hold.py`` tests
+     - 400
+     - 1,500
+     - 255
+     - within the rule
    * - ``test_mailbox_retry_stop``
      - 1,700
      - 4,608
@@ -859,6 +864,106 @@ other copy was dropped. With the ``kh_rel`` change that frees a fenced entry
 by the drain rule, the test passes. Done came 48 cycles after the delivered
 copy landed, once its ACK had reached the node, and for the dropped copy 44
 cycles after ``D`` had passed since it left, 3,753 cycles after the drop.
+
+Launches held in the sender, register load and descriptor fetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive cases at the ports that meet on one resource inside the
+sender: a launch that waits for VC0 credits when its VI is torn down, a
+resend that register accesses compete with, a descriptor slot that software
+rewrites, and a READ_REQ that times out after its READ has completed. Each
+test builds its case from the interface specification alone and logs the
+condition that shows the case was reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``test_teardown_held_launch``
+     - ``DRAIN`` 1,500, ``FABRIC_LAT`` and ``RX_HOLD`` 200. Before each case
+       the partner keeps node 0's VC0 credits and an RDMA WRITE of 3,840
+       bytes from VI 1 takes all 64 of them. A packetizer WRITE or mailbox
+       launch of another VI follows, its answers are dropped, ``TD_START``
+       for that VI comes 1 to 57 cycles after the store's B response, and
+       the credits come back 0 to 200 cycles after ``TD_START``. Eight
+       cases, one VI each
+     - the launch had not left at ``TD_START``. ``TD_STATUS`` (read back to
+       back) shows done no earlier than ``D`` after the last copy of the VI
+       left, no copy leaves or reaches node 1 and no beat of the VI lands
+       there after done, and the VI's channel words do not change after
+       ``TD_START``
+   * - ``test_teardown_held_rdma``
+     - as above with an RDMA WRITE of 100 bytes from the victim VI, with
+       ``TD_START`` 0 to 57 cycles after its source read returned or 0 to
+       200 cycles after its source AR. Ten cases
+     - the checks above
+   * - ``test_resend_under_status_reads``
+     - a packetizer WRITE of VI 0 whose first copy the fabric drops and
+       answers with NACK BUSY (``RETRY_LIMIT`` 4, ``DRAIN`` 1,200). From the
+       NACK on, VI 1 of the same node reads its own ``CH_STATUS`` lines with
+       24 reads outstanding, so ``ARVALID`` is high on every cycle
+     - the load was applied on at least 95% of its cycles. The resend leaves
+       within 144 cycles of ``BACKOFF_BASE`` after the NACK (64 for the
+       request, 64 staged flits, its two flits and the 12-cycle TX latency),
+       the channel ends ACKED, and the end checks hold the resend to the
+       Resend bound above
+   * - ``test_resend_under_payload_writes``
+     - as above with VI 1 writing its own payload lines, ``AWVALID`` and
+       ``WVALID`` high on every cycle
+     - as above
+   * - ``test_desc_slot_reuse``
+     - memory read latency 150 to 200 cycles, a descriptor ring of one
+       slot. Software posts descriptor 0, polls ``DB_HEAD`` back to back
+       until it reads 1, then writes descriptor 1 into the same slot and
+       sets ``DB_TAIL`` to 2
+     - records 0 and 1 carry the index, cookie, length and status of
+       descriptors 0 and 1, and both transfers land. The log gives the reads
+       of the slot still outstanding when ``DB_HEAD`` read 1
+   * - ``test_desc_read_fault``
+     - six descriptors, one at a time, whose descriptor read returns fault
+       code 1, 2 or 3 with ``OKAY`` or ``SLVERR`` and random data. The
+       memory model returns chosen data on a faulted beat for this
+     - each record is ``SRC_FAULT`` with a zero cookie and no packet leaves.
+       A clean descriptor then completes ``OK``
+   * - ``test_read_req_resend_other_read``
+     - ``TIMEOUT`` 2,048. READ A of 1,434 bytes whose READ_REQ ACK is
+       dropped completes on its data. READ B of 1,818 bytes on the same VI
+       follows, and the first copies of its READ_RESPs are dropped, so B is
+       open when A's READ_REQ times out
+     - every copy of every tracked packet repeats the opcode, nodes, VIs,
+       PDID, ``va``, ``aux_va``, ``len``, ``inc``, ``peer_inc`` and
+       ``read_tag`` of its first copy, and no copy of A's READ_REQ leaves
+       after A's CQ record
+   * - ``test_read_req_timeout_not_stale``
+     - as above without READ B
+     - ``STALE_ANSWER`` rises by no more than the answers that reached the
+       node across A's READ_REQ timeout, and the checks above
+
+On this tree every test of the table fails except
+``test_teardown_held_rdma``:
+
+- ``test_teardown_held_launch``: with ``TD_START`` one cycle after the store
+  and credits back at once, done was read 4 cycles after the WRITE left and
+  its bytes landed in node 1 after done. With credits back 91 cycles after
+  ``TD_START``, done was read 51 cycles before the mailbox packet left. The
+  six cases with a longer gap or later credits met the checks.
+- ``test_teardown_held_rdma`` passes. In seven of its ten cases the packet
+  left after ``TD_START`` once the credits came back, and done came at least
+  ``D`` after it. In the other three no copy left.
+- Both register load tests: no resend left, and the channel ended TIMEOUT
+  (code 4), with the load on 100% of its cycles.
+- ``test_desc_slot_reuse``: ``DB_HEAD`` read 1 with the slot's read still
+  outstanding, and record 0 carried descriptor 1's cookie and length.
+- ``test_desc_read_fault``: all six records were ``SRC_FAULT`` with the
+  random data's cookie.
+- ``test_read_req_resend_other_read``: A's READ_REQ left again with attempt
+  1 about 1,700 cycles after A's record, carrying B's ``va``, ``aux_va``
+  and ``len`` under A's tag and read tag.
+- ``test_read_req_timeout_not_stale``: ``STALE_ANSWER`` rose by one at A's
+  READ_REQ timeout with no answer at the node.
 
 Recovery time by cause
 ~~~~~~~~~~~~~~~~~~~~~~
