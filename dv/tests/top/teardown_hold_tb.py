@@ -16,7 +16,7 @@ VICTIMS = tuple(range(2, 14))
 HOLD_GLOBALS = {"FABRIC_LAT": 200, "RX_HOLD": 200, "DRAIN": 1500, "LIFETIME": 1000, "RETRY_LIMIT": 4}
 # Four 1 KiB-aligned packets of 17, 17, 17 and 13 flits take exactly the 64 VC0 credits
 HOG_BYTES = 3 * 1024 + 768
-HOG_FLITS = 64
+VC0_CREDITS = 64
 TD_POLL_LIMIT = 20000
 
 
@@ -37,7 +37,7 @@ async def stored(bench, addr, data, prot):
 
 async def credits_back(bench):
     port = bench.fabric.ports[0]
-    await bench.h.wait_for(lambda: bench.fabric.quiet() and port.credits[0] == 64, 20000, "VC0 credits of node 0 back")
+    await bench.h.wait_for(lambda: bench.fabric.quiet() and port.credits[0] == VC0_CREDITS, 20000, "VC0 credits of node 0 back")
 
 
 async def hog_credits(bench):
@@ -163,6 +163,8 @@ async def held_teardown(bench, vi, kind, td_delay, credit_delay):
     writes = [w.cycle for w in bench.memory(1).writes if w.asid == dst_asid and w.cycle > done]
     if writes:
         problems.append(f"{len(writes)} beats landed in node 1 for VI {vi} after done, first at {writes[0]}")
+    if victim_op is not None and victim_op.record is not None:
+        problems.append(f"CQ record of the VI's WRITE written at {victim_op.record_aw}, after TD_START")
     now = await channel_words(bench, vi)
     if now != frozen:
         problems.append(f"channel words changed after TD_START from {[hex(w) for w in frozen]} to {[hex(w) for w in now]}")
