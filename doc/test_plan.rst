@@ -899,7 +899,7 @@ condition that shows the case was reached.
      - as above with an RDMA WRITE of 100 bytes from the victim VI, with
        ``TD_START`` 0 to 57 cycles after its source read returned or 0 to
        200 cycles after its source AR. Ten cases
-     - the checks above
+     - the checks above, and no CQ record of the WRITE
    * - ``test_resend_under_status_reads``
      - a packetizer WRITE of VI 0 whose first copy the fabric drops and
        answers with NACK BUSY (``RETRY_LIMIT`` 4, ``DRAIN`` 1,200). From the
