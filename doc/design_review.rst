@@ -1909,3 +1909,18 @@ lines that coverage left unhit, and S from synthesis.
        carry limits (15 and 7) are asserted, not derived, because errors in
        nearly every word could keep more than seven a cycle coming.
      - kh_rel ``ecc_burst_corrected``, ``ecc_burst_uncorrected``
+   * - T20
+     - AWREADY held low for thousands of cycles while READ_RESPs arrive.
+       ``kh_rx`` accepts four and has no slot for the next, whose head held
+       the one VC1 ingress FIFO, so an ACK or a NACK PROT that arrived
+       behind it was not acted on and its packet was sent again at
+       ``TIMEOUT``.
+     - high
+     - ``kh_net`` keeps ACK and NACK packets in a queue of their own that
+       shares the 64 VC1 slots with the data queue, and ``kh_fmt`` checks
+       them in a third pipeline, so an answer passes every READ_RESP or
+       READ_ERR that waits. A second VC1 credit of one cycle is returned in
+       a later cycle.
+     - top-level ``test_answer_behind_held_read_resp`` (fails on the RTL
+       before the fix), kh_net ``rx_answers_pass_held_data``, kh_fmt
+       ``rx_answers_past_stalled_rx1``

@@ -218,6 +218,8 @@ credit for VC v, one credit per flit. It starts with 64 credits per VC after
 reset and starts a packet only when it holds credits for every flit of it. The
 link partner may send up to 64 flits per VC beyond the credits returned, and
 the NIC returns a credit for each flit as it leaves the NIC's ingress buffer.
+At most one credit per VC is returned in a cycle, so when two VC1 flits leave
+together the second credit follows in a later cycle.
 Flits of the two VCs may interleave at flit level in both directions. Within
 one VC the flits of a packet are contiguous. On the TX side an ACK or NACK
 goes first, unless VC1 is inside a data packet, and otherwise data flits of
@@ -229,8 +231,9 @@ twice, and the drain rule under Reliability is safe only under that.
 VC0 carries WRITE, MBX and READ_REQ. VC1 carries READ_RESP, READ_ERR, ACK and
 NACK, so acknowledgements never wait behind requests. The NIC never makes VC1
 input wait for VC1 output. Answers (ACK and NACK) are taken from the VC1
-ingress buffer as they arrive, one per cycle, and none is dropped inside the
-NIC. While the NIC's answer queue is near full it takes no VC1 flit and so
+ingress buffer as they arrive, one per cycle, also while READ_RESP or
+READ_ERR packets wait in it for the NIC's memory writes, and none is dropped
+inside the NIC. While the NIC's answer queue is near full it takes no VC1 flit and so
 returns no VC1 credit. Processing an answer never waits on VC1 output, so
 the hold ends within a few cycles.
 

@@ -5,13 +5,15 @@ kh_fmt packet formatter
 packet descriptors and payload beats from ``kh_pkt`` and ``kh_tx``, and answer
 requests from ``kh_rx`` and ``kh_mbx``, builds each head flit, runs the CRC
 over head and payload and stages whole packets until their head can leave. On
-the RX side it runs one pipeline per VC that parses each head as it arrives,
+the RX side it runs one pipeline for VC0 and two for VC1 (data packets and
+answers), each of which parses each head as it arrives,
 forwards good packets flit by flit into the consumer's own buffer, and gives
 each forwarded packet a verdict once its CRC has been checked.
 
 The unit is split into ``kh_fmt_tx`` (descriptor pick and head build),
 ``kh_fmt_tx_ring`` (staging of one stream), ``kh_fmt_tx_ans`` (ACK and NACK),
-``kh_fmt_rx`` (consumer ports, counters, log) and ``kh_fmt_rx_vc`` (one VC).
+``kh_fmt_rx`` (consumer ports, counters, log) and ``kh_fmt_rx_vc`` (one
+pipeline).
 
 Parameters
 ----------
@@ -73,8 +75,9 @@ Ports
      - side is valid with the head flit
    * - RX input
      - ``i_rx_valid[2]``, ``o_rx_ready[2]``, ``i_rx_flit[2]``,
-       ``i_rx_arrival[2]``
-     - one pipeline per VC
+       ``i_rx_arrival[2]``, ``i_rx_answer_valid``, ``o_rx_answer_ready``,
+       ``i_rx_answer_flit``
+     - VC0, VC1 data packets, VC1 answers
    * - consumers
      - ``o_rx0_*``, ``o_rx1_*``, ``o_mbx_*`` (valid, ready, flit, arrival,
        verdict_valid, verdict_ok)
@@ -178,8 +181,12 @@ for its status code yet.
 RX path
 -------
 
-Each VC has its own pipeline and CRC engine, so VC1 never waits on VC0. An
-accepted flit is placed in a one-flit output register and offered to its
+Each input has its own pipeline and CRC engine, so VC1 never waits on VC0.
+``kh_net`` keeps VC1 answers in a queue of their own, and they go through a
+third pipeline (``FORWARD`` 0), which checks them like any packet but
+forwards nothing, so it takes a flit in every cycle except the one that
+closes a broken packet. An answer therefore never waits for ``kh_rx`` to take
+a READ_RESP or READ_ERR. An accepted flit is placed in a one-flit output register and offered to its
 consumer in the next cycle. Good heads are forwarded by opcode. Heads that
 fail a check, and ACK/NACK packets, are not forwarded. The checks are made
 on the head as it arrives:
@@ -231,7 +238,7 @@ are in packet order per consumer.
 
 A good ACK or NACK is sent to ``kh_rel`` as ``kh_answer_rx_t`` in the cycle
 of its CRC result, with ``path`` and ``src_node`` from the head. Nothing on
-VC1 waits for it.
+VC1 waits for it, and it waits for no VC1 data packet.
 
 Consumer rule
 ~~~~~~~~~~~~~
@@ -244,20 +251,21 @@ and the testbench consumer model follows it.
 Counters and log
 ~~~~~~~~~~~~~~~~
 
-Both VCs can end a packet in the same cycle. A second event on the same
-counter is held in a backlog per counter and pulsed in a later cycle, one
-per cycle. The backlog grows by one only in a cycle where both VCs end a
-packet on that counter, and every such packet takes at least one flit. The
-link delivers one flit per cycle, so the backlog can outgrow what has been
-drained only by the flits already inside the NIC when it started to grow.
-These are at most 64 per VC in the ingress buffers (the link partner's
-credit limit) plus one open packet per VC, whose end is counted without a
-flit of its own when a new head breaks it. The bound is therefore
-``2 * (64 + 1)`` = 130 events, and the backlog is 8 bits wide.
+The three pipelines can end a packet in the same cycle. A second or third
+event on the same counter is held in a backlog per counter and pulsed in a
+later cycle, one per cycle. The backlog grows only in a cycle where more
+than one pipeline ends a packet on that counter, and every such packet takes
+at least one flit. The link delivers one flit per cycle, so the backlog can
+outgrow what has been drained only by the flits already inside the NIC when
+it started to grow. These are at most 64 per VC in the ingress buffers (the
+link partner's credit limit) plus one open packet per pipeline, whose end is
+counted without a flit of its own when a new head breaks it. The bound is
+therefore ``2 * 64 + 3`` = 131 events, and the backlog is 8 bits wide.
 ``a_backlog_bound`` checks the bound, so no count is ever lost. A counter
-can thus lag its events by up to 130 cycles. The log FIFO holds
-four records. When it is full, or when both VCs drop a packet in the same
-cycle, a record is dropped and ``o_log_lost`` pulses once for that cycle.
+can thus lag its events by up to 131 cycles. The log FIFO holds four
+records. When it is full, or when more than one pipeline drops a packet in
+the same cycle, a record is dropped and ``o_log_lost`` pulses once for that
+cycle.
 
 Reset
 -----
@@ -269,10 +277,11 @@ cycle after reset.
 Verification
 ------------
 
-``dv/tests/unit/fmt`` runs eight cocotb tests on the small build
+``dv/tests/unit/fmt`` runs nine cocotb tests on the small build
 (``NUM_VI`` 32, ``NUM_PATH`` 4) through ``tb_fmt.sv``, which flattens the RX
 arrays and models the path choice of ``kh_net`` (round-robin, skipping the
-avoided path). Its ``kh_tx`` source claims room for each packet when
+avoided path). VC1 flits are split between the data and answer inputs by the
+opcode of their head, as ``kh_net`` does, and each input has its own model. Its ``kh_tx`` source claims room for each packet when
 ``o_tx_room`` shows it, in packet order, and presents the descriptor from the
 next cycle on. Packing, payload placement and the CRC in ``fmt_model.py``
 are written from the interface specification, with ``zlib.crc32`` for the
@@ -312,6 +321,11 @@ CRC.
        WRITEs from ``kh_tx`` is taken within 38 cycles (20 measured), and a
        ``kh_tx`` WRITE is taken after at most two of 40 back-to-back
        ``kh_pkt`` packets. Without the turn the test failed on the MBX wait.
+   * - ``rx_answers_past_stalled_rx1``
+     - ``kh_rx`` takes no VC1 packet while three 17-flit READ_RESPs and 24
+       answers (one in five with a bad CRC) are offered. Every good answer
+       reaches ``kh_rel`` within 32 cycles while no READ_RESP flit is taken,
+       then the READ_RESPs drain and the run is exact.
    * - ``rx_both_vcs_bad_crc_burst``
      - 16 one-flit packets with a bad CRC on each VC back to back, so both
        VCs end a packet on ``RX_CRC_ERR`` in each of 16 cycles. The counter

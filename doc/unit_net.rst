@@ -180,30 +180,61 @@ synthesized again since the change.
 RX
 --
 
-Received flits are registered, then written into a 64-entry ``kh_fifo_ram``
-per VC with the arrival time of their head. A flit reaches ``o_rx_valid`` two
-cycles after it was on ``i_rx_*`` when its buffer is empty. A credit is
-returned one cycle after each flit leaves a buffer. An assertion checks that
-no flit arrives at a full buffer.
+Received flits are registered and stored with the arrival time of their
+head. VC0 has a 64-entry ``kh_fifo_ram``. VC1 has two queues in one 64-slot
+buffer (``kh_net_vc1_ingress``): one for ACK and NACK packets and one for
+everything else, so an answer is never stuck behind a READ_RESP or READ_ERR
+that ``kh_rx`` has no slot for. A VC1 head is classed by its opcode, and the
+flits after it follow its class until the next head. Flits that come before
+the first head after reset go to the data queue.
+
+In ``kh_net_vc1_ingress`` each queue is a ``kh_fifo`` of slot numbers in
+front of a two-entry output buffer, as in ``kh_fifo_ram``. A flit is written
+into the lowest free slot (``kh_first_set`` over a 64-bit free mask), and the
+slot is freed when it is read back. A flit skips the RAM when its queue has
+nothing in the RAM and room in its output buffer. The one read port of the
+``kh_ram_1r1w`` serves the answer queue first, and the data queue in any cycle
+the answer queue does not need it. The two queues offer their flits to
+``kh_fmt`` on ``o_rx_*[1]`` and ``o_rx_answer_*``.
+
+A flit reaches ``o_rx_valid`` or ``o_rx_answer_valid`` two cycles after it
+was on ``i_rx_*`` when its queue is empty. A credit is returned one cycle
+after each flit leaves a buffer, one per VC per cycle. The two VC1 queues can
+each give up a flit in the same cycle, and the second credit then waits in a
+count of owed credits and is returned in a later cycle. The count stays
+below 64, because the buffer and the owed credits together never hold more
+than the partner's 64 flits. A slot is held only while the flit is in the
+RAM, and credits return only as flits leave the output buffers, so a legal
+partner always finds a free slot. Assertions check both.
+
+We accept that a truncated data packet followed only by answers stays open
+in ``kh_fmt`` until the next VC1 data head closes it, because the answers no
+longer pass through its pipeline. It is then counted as ``RX_BAD_FRAMING``
+and gets verdict 0, as before.
 
 ``i_vc1_hold`` comes from ``kh_rel`` when its answer queue has room only for
-the answers already past ``kh_net``. While it is high no new VC1 flit is
-offered to ``kh_fmt``, so no VC1 credit returns and the fabric stops sending
-on VC1 once its credits run out. A flit that was offered and not taken in the
-previous cycle stays offered, because ``kh_fmt`` expects an offer to be held.
-VC0 is not affected. The hold can stop a packet between its flits.
+the answers already past ``kh_net``. While it is high no new flit of either
+VC1 queue is offered to ``kh_fmt``, so no VC1 credit returns for a flit taken
+during the hold and the fabric stops sending on VC1 once its credits run out.
+A flit that was offered and not taken in the previous cycle stays offered,
+because ``kh_fmt`` expects an offer to be held, so at most one flit per
+queue leaves during a hold. Only the answer queue feeds ``kh_rel``, so its
+accounting of answers past ``kh_net`` is unchanged. VC0 is not affected. The
+hold can stop a packet between its flits.
 
 Verification
 ------------
 
 ``dv/tests/unit/net`` runs at ``NUM_PATH`` 4 and 16 against a fabric partner
-model with a 24-cycle credit round trip and credit holds. The nine tests cover
+model with a 24-cycle credit round trip and credit holds. The ten tests cover
 random traffic on the three streams with reset in mid-traffic (framing,
 contiguity, credits, order, departures, counters), answer priority and
 alternation, TX latency, the mailbox stop at ages ``L-W-H-1``, ``L-W-H`` and
 ``L-W-H+1`` and behind held credits, the copy age bound, path spray and
 health against a Python model, the RX buffers with random ready, latency and
-credit return, and the VC1 hold. All nine pass at both builds. Unless a test
+credit return, answers passing held VC1 data, and the VC1 hold. The RX model
+queues VC1 flits by the opcode of their head, and checks order per queue.
+All ten pass at both builds. Unless a test
 sets it, ``DRAIN`` is 0 during
 each reset, so the quiet time ends at once, and 2^22 from the second cycle
 after it, so the age bound stays out of the way.
@@ -218,10 +249,18 @@ held: a tracked copy at the head is dropped at age 201 while no credit has
 returned, and the copy behind it, offered 51 cycles later, leaves once
 credits return, at an age between 161 and 200. ``MBX_EXPIRED`` stays zero.
 
+``rx_answers_pass_held_data`` takes no VC1 data flit while three 17-flit
+READ_RESP-like packets, twelve one-flit ACKs and NACKs and short data packets
+between them arrive. Every answer leaves two cycles after it arrived, in
+order, no data flit leaves, and the partner holds exactly the credits of the
+waiting data flits. Mixed traffic then drains in order with every credit
+back.
+
 ``rx_vc1_hold`` sends random packets on both VCs with random ready and holds
-VC1 three times for 300 cycles. During each hold at most one VC1 flit leaves
-(one offered before the hold), at most one VC1 credit returns, the partner
-runs out of VC1 credits and more than 100 VC0 flits pass. VC1 resumes after
+VC1 three times for 300 cycles. During each hold at most one flit of each VC1
+queue leaves (one offered before the hold), no VC1 credit returns beyond
+those flits and the credits owed when the hold began, the partner runs out
+of VC1 credits and more than 100 VC0 flits pass. VC1 resumes after
 each hold. Short holds on random cycles follow until the buffers drain, every
 flit arrives in order and both VCs end with all 64 credits.
 

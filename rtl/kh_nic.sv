@@ -193,6 +193,8 @@ module kh_nic
   logic [NUM_VC-1:0] net_rx_valid, net_rx_ready;
   kh_rx_flit_t net_rx_flit[NUM_VC];
   logic [TIME_W-1:0] net_rx_arrival[NUM_VC];
+  logic net_rx_answer_valid, net_rx_answer_ready;
+  kh_rx_flit_t net_rx_answer_flit;
 
   logic rx0_valid, rx0_ready, rx0_verdict_valid, rx0_verdict_ok;
   logic rx1_valid, rx1_ready, rx1_verdict_valid, rx1_verdict_ok;
@@ -409,6 +411,9 @@ module kh_nic
       .o_rx_ready         (net_rx_ready),
       .i_rx_flit          (net_rx_flit),
       .i_rx_arrival       (net_rx_arrival),
+      .i_rx_answer_valid  (net_rx_answer_valid),
+      .o_rx_answer_ready  (net_rx_answer_ready),
+      .i_rx_answer_flit   (net_rx_answer_flit),
       .o_rx0_valid        (rx0_valid),
       .i_rx0_ready        (rx0_ready),
       .o_rx0_flit         (rx0_flit),
@@ -479,6 +484,9 @@ module kh_nic
       .i_rx_ready        (net_rx_ready),
       .o_rx_flit         (net_rx_flit),
       .o_rx_arrival      (net_rx_arrival),
+      .o_rx_answer_valid (net_rx_answer_valid),
+      .i_rx_answer_ready (net_rx_answer_ready),
+      .o_rx_answer_flit  (net_rx_answer_flit),
       .i_vc1_hold(vc1_hold)
   );
 

@@ -18,6 +18,7 @@ module kh_chk_net
     input logic [NUM_VC-1:0] o_rx_valid,
     input logic [NUM_VC-1:0] i_rx_ready,
     input logic [NUM_VC-1:0] o_rx_credit,
+    input logic answer_pop,  // VC1 answer taken by kh_fmt
     input logic vc1_valid,
     input stream_entry_t vc1_entry,
     input logic ans_valid,
@@ -48,7 +49,7 @@ module kh_chk_net
         partner_r[vc] <= partner_r[vc] + CREDIT_W'(i_tx_credit[vc])
             - CREDIT_W'(o_tx_valid && o_tx_vc == 1'(vc));
         owed_r[vc] <= owed_r[vc] + (CREDIT_W + 1)'(o_rx_valid[vc] && i_rx_ready[vc])
-            - (CREDIT_W + 1)'(o_rx_credit[vc]);
+            + (CREDIT_W + 1)'(vc == 1 && answer_pop) - (CREDIT_W + 1)'(o_rx_credit[vc]);
       end
     end
   end
@@ -112,6 +113,9 @@ module kh_chk_net
         - CREDIT_W'(vc == 1 && ans_pop_r));
   end
 
+  a_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(owed_r[1]) <= RX_CREDITS);
+
   a_vc1_not_held_by_vc0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_r <= 2'd1);
 
@@ -126,6 +130,7 @@ bind kh_net kh_chk_net u_chk_net (
     .o_rx_valid (o_rx_valid),
     .i_rx_ready (i_rx_ready),
     .o_rx_credit(o_rx_credit),
+    .answer_pop (o_rx_answer_valid && i_rx_answer_ready),
     .vc1_valid  (st_valid[2]),
     .vc1_entry  (st_entry[2]),
     .ans_valid  (st_valid[0] && !busy_r[1]),

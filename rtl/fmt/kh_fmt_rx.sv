@@ -13,6 +13,9 @@ module kh_fmt_rx
     output logic          [NUM_VC-1:0] o_rx_ready,
     input  kh_rx_flit_t                i_rx_flit          [NUM_VC],
     input  logic          [TIME_W-1:0] i_rx_arrival       [NUM_VC],
+    input  logic                       i_rx_answer_valid,
+    output logic                       o_rx_answer_ready,
+    input  kh_rx_flit_t                i_rx_answer_flit,
     // WRITE and READ_REQ
     output logic                       o_rx0_valid,
     input  logic                       i_rx0_ready,
@@ -46,57 +49,75 @@ module kh_fmt_rx
 );
 
   localparam int NUM_RX_CTR = 7;
-  localparam int PEND_MAX = NUM_VC * (RX_CREDITS + 1);  // backlog bound
+  localparam int STREAMS = 3;  // VC0, VC1 data, VC1 answers
+  localparam int S_ANSWER = 2;
+  localparam int PEND_MAX = NUM_VC * RX_CREDITS + STREAMS;  // backlog bound
   localparam int PEND_W = $clog2(PEND_MAX + 1);
   localparam kh_counter_e FIRST_CTR = CTR_RX_PACKETS;
 
   // PIPELINES
-  logic          [NUM_VC-1:0] fwd_valid;
-  logic          [NUM_VC-1:0] fwd_dest;
-  logic          [NUM_VC-1:0] fwd_ready;
-  kh_rx_flit_t                fwd_flit                              [NUM_VC];
-  logic          [TIME_W-1:0] fwd_arrival                           [NUM_VC];
-  logic          [NUM_VC-1:0] verdict_valid;
+  // VC1 answers have their own pipeline, fed from their own queue in kh_net, so they are checked
+  // and passed to kh_rel while a READ_RESP waits for kh_rx.
+  logic [STREAMS-1:0] in_valid;
+  logic [STREAMS-1:0] in_ready;
+  kh_rx_flit_t in_flit[STREAMS];
+  logic [TIME_W-1:0] in_arrival[STREAMS];
+  logic [STREAMS-1:0] fwd_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [NUM_VC-1:0] verdict_dest;  // VC1 has one consumer
+  logic [STREAMS-1:0] fwd_dest;  // the answer pipeline forwards nothing
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [NUM_VC-1:0] verdict_ok;
-  logic          [NUM_VC-1:0] ans_valid;
-  kh_answer_rx_t              ans                                   [NUM_VC];
-  logic          [NUM_VC-1:0] count_valid;
-  kh_counter_e                count                                 [NUM_VC];
-  logic          [NUM_VC-1:0] drop_valid;
-  kh_log_rec_t                drop                                  [NUM_VC];
+  logic [STREAMS-1:0] fwd_ready;
+  kh_rx_flit_t fwd_flit[STREAMS];
+  logic [TIME_W-1:0] fwd_arrival[STREAMS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STREAMS-1:0] verdict_valid;  // none from the answer pipeline
+  logic [STREAMS-1:0] verdict_dest;  // VC1 has one consumer
+  logic [STREAMS-1:0] verdict_ok;
+  kh_answer_rx_t ans[STREAMS];  // answers only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [STREAMS-1:0] ans_valid;
+  logic [STREAMS-1:0] count_valid;
+  kh_counter_e count[STREAMS];
+  logic [STREAMS-1:0] drop_valid;
+  kh_log_rec_t drop[STREAMS];
+
+  assign in_valid = {i_rx_answer_valid, i_rx_valid};
+  assign in_flit = '{i_rx_flit[0], i_rx_flit[1], i_rx_answer_flit};
+  assign in_arrival = '{i_rx_arrival[0], i_rx_arrival[1], '0};
+  assign o_rx_ready = in_ready[NUM_VC-1:0];
+  assign o_rx_answer_ready = in_ready[S_ANSWER];
 
   assign fwd_ready[0] = fwd_dest[0] ? i_mbx_ready : i_rx0_ready;
   assign fwd_ready[1] = i_rx1_ready;
+  assign fwd_ready[S_ANSWER] = 1'b1;
 
-  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_vc
     kh_fmt_rx_vc #(
-        .NUM_VI(NUM_VI),
-        .VC    (vc)
+        .NUM_VI (NUM_VI),
+        .VC     (stream == 0 ? 0 : 1),
+        .FORWARD(stream != S_ANSWER)
     ) u_vc (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_node_id      (i_node_id),
-        .i_valid        (i_rx_valid[vc]),
-        .o_ready        (o_rx_ready[vc]),
-        .i_flit         (i_rx_flit[vc]),
-        .i_arrival      (i_rx_arrival[vc]),
-        .o_fwd_valid    (fwd_valid[vc]),
-        .o_fwd_dest     (fwd_dest[vc]),
-        .i_fwd_ready    (fwd_ready[vc]),
-        .o_fwd_flit     (fwd_flit[vc]),
-        .o_fwd_arrival  (fwd_arrival[vc]),
-        .o_verdict_valid(verdict_valid[vc]),
-        .o_verdict_dest (verdict_dest[vc]),
-        .o_verdict_ok   (verdict_ok[vc]),
-        .o_ans_valid    (ans_valid[vc]),
-        .o_ans          (ans[vc]),
-        .o_count_valid  (count_valid[vc]),
-        .o_count        (count[vc]),
-        .o_drop_valid   (drop_valid[vc]),
-        .o_drop         (drop[vc])
+        .i_valid        (in_valid[stream]),
+        .o_ready        (in_ready[stream]),
+        .i_flit         (in_flit[stream]),
+        .i_arrival      (in_arrival[stream]),
+        .o_fwd_valid    (fwd_valid[stream]),
+        .o_fwd_dest     (fwd_dest[stream]),
+        .i_fwd_ready    (fwd_ready[stream]),
+        .o_fwd_flit     (fwd_flit[stream]),
+        .o_fwd_arrival  (fwd_arrival[stream]),
+        .o_verdict_valid(verdict_valid[stream]),
+        .o_verdict_dest (verdict_dest[stream]),
+        .o_verdict_ok   (verdict_ok[stream]),
+        .o_ans_valid    (ans_valid[stream]),
+        .o_ans          (ans[stream]),
+        .o_count_valid  (count_valid[stream]),
+        .o_count        (count[stream]),
+        .o_drop_valid   (drop_valid[stream]),
+        .o_drop         (drop[stream])
     );
   end
 
@@ -119,26 +140,28 @@ module kh_fmt_rx
   assign o_rx1_verdict_valid = verdict_valid[1];
   assign o_rx1_verdict_ok = verdict_ok[1];
 
-  // Only VC1 carries answers
-  assign o_rel_ans_valid = ans_valid[1];
-  assign o_rel_ans = ans[1];
+  // Only the answer queue of VC1 carries answers
+  assign o_rel_ans_valid = ans_valid[S_ANSWER];
+  assign o_rel_ans = ans[S_ANSWER];
 
   // COUNTERS
-  // Both VCs can end a packet in one cycle, so a second event on the same
+  // The pipelines can end packets in one cycle, so a second event on the same
   // counter waits in a backlog and is pulsed in a later cycle. The backlog
-  // grows only while both VCs take more flits than the link delivers, so it
-  // stays within the 64 uncredited flits per VC plus one open packet per VC.
-  logic [PEND_W-1:0] pend_r  [NUM_RX_CTR];
-  logic [  PEND_W:0] pend_nxt[NUM_RX_CTR];
-  logic [NUM_VC-1:0] ctr_hit [NUM_RX_CTR];
+  // grows only while the pipelines take more flits than the link delivers, so
+  // it stays within the 64 uncredited flits per VC plus one open packet per
+  // pipeline.
+  logic [ PEND_W-1:0] pend_r  [NUM_RX_CTR];
+  logic [   PEND_W:0] pend_nxt[NUM_RX_CTR];
+  logic [STREAMS-1:0] ctr_hit [NUM_RX_CTR];
 
   always_comb begin
     for (int index = 0; index < NUM_RX_CTR; index++) begin
-      for (int vc = 0; vc < NUM_VC; vc++) begin
-        ctr_hit[index][vc] = count_valid[vc] && count[vc] == kh_counter_e'(int'(FIRST_CTR) + index);
+      pend_nxt[index] = (PEND_W + 1)'(pend_r[index]);
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        ctr_hit[index][stream] = count_valid[stream]
+            && count[stream] == kh_counter_e'(int'(FIRST_CTR) + index);
+        pend_nxt[index] = pend_nxt[index] + (PEND_W + 1)'(ctr_hit[index][stream]);
       end
-      pend_nxt[index] = (PEND_W + 1)'(pend_r[index]) + (PEND_W + 1)'(ctr_hit[index][0])
-          + (PEND_W + 1)'(ctr_hit[index][1]);
       if (pend_nxt[index] != '0) begin
         pend_nxt[index] = pend_nxt[index] - 1'b1;
       end
@@ -165,16 +188,18 @@ module kh_fmt_rx
   end
 
   // ERROR LOG
-  // VC0 is logged first when both VCs drop a packet in one cycle.
+  // One drop is logged per cycle, VC0 first, and a second drop of the same cycle is lost.
   logic        log_push;
   logic        log_ready;
   logic        log_valid;
+  logic        log_many;
   kh_log_rec_t log_rec;
 
   assign log_push = |drop_valid;
-  assign log_rec = drop_valid[0] ? drop[0] : drop[1];
+  assign log_many = (drop_valid & (drop_valid - 1'b1)) != '0;
+  assign log_rec = drop_valid[0] ? drop[0] : (drop_valid[1] ? drop[1] : drop[S_ANSWER]);
   assign o_log_valid = i_rst_n && log_valid;
-  assign o_log_lost = (log_push && !log_ready) || (&drop_valid);
+  assign o_log_lost = (log_push && !log_ready) || log_many;
 
   kh_fifo #(
       .WIDTH($bits(kh_log_rec_t)),
@@ -195,9 +220,11 @@ module kh_fmt_rx
 
   // ASSERTIONS
   a_answers_on_vc1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ans_valid[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_valid[NUM_VC-1:0] == '0);
   a_vc1_one_consumer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_valid[1] |-> !fwd_dest[1]);
+  a_answers_not_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fwd_valid[S_ANSWER]);
 
   for (genvar index = 0; index < NUM_RX_CTR; index++) begin : g_pend
     a_backlog_bound :

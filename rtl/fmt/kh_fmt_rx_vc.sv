@@ -3,7 +3,8 @@ module kh_fmt_rx_vc
   import kh_pkg::*;
 #(
     parameter int NUM_VI = LARGE_NUM_VI,
-    parameter int VC = 0
+    parameter int VC = 0,
+    parameter bit FORWARD = 1'b1  // 0: answers only, nothing goes to a consumer
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -120,7 +121,7 @@ module kh_fmt_rx_vc
     in_info.path       = in_head.path[PATH_W-1:0];
   end
 
-  assign in_forward = !(in_info.bad_opcode || in_info.bad_len || in_info.bad_node
+  assign in_forward = FORWARD && !(in_info.bad_opcode || in_info.bad_len || in_info.bad_node
       || in_info.bad_vi || in_info.answer);
 
   // PACKET STATE

@@ -56,6 +56,10 @@ module kh_net
     input  logic         [NUM_VC-1:0] i_rx_ready,
     output kh_rx_flit_t               o_rx_flit         [NUM_VC],
     output logic         [TIME_W-1:0] o_rx_arrival      [NUM_VC],
+    // VC1 answers, taken apart from the VC1 data packets
+    output logic                      o_rx_answer_valid,
+    input  logic                      i_rx_answer_ready,
+    output kh_rx_flit_t               o_rx_answer_flit,
 
     // kh_rel answer queue near full: stop taking VC1 flits
     input logic i_vc1_hold
@@ -517,33 +521,37 @@ module kh_net
 
   // ---------------------------------------------------------------------------
   // RX INGRESS BUFFERS
-  logic                       rx_valid_r;
-  logic                       rx_vc_r;
-  logic                       rx_head_r;
-  logic                       rx_tail_r;
-  logic      [    DATA_W-1:0] rx_data_r;
-  logic      [    TIME_W-1:0] rx_time_r;
-  logic      [    TIME_W-1:0] head_time_r                                            [NUM_VC];
-  logic      [    NUM_VC-1:0] rx_push_ready;
-  logic      [    NUM_VC-1:0] rx_pop;
-  rx_entry_t                  rx_out                                                 [NUM_VC];
-  logic      [RX_COUNT_W-1:0] rx_count                                               [NUM_VC];
-  logic      [    NUM_VC-1:0] rx_buf_valid;
-  logic      [    NUM_VC-1:0] rx_gate;
-  logic                       vc1_offered_r;  // a VC1 flit was offered and not taken
+  // VC0 has one FIFO. VC1 keeps data packets and answers in two queues that share its 64 slots,
+  // so an answer never waits behind a READ_RESP or READ_ERR that kh_rx cannot take yet.
+  localparam int unsigned RX_DATA = 0;
+  localparam int unsigned RX_ANSWER = 1;
 
-  // VC1 HOLD
-  // While kh_rel holds VC1 no new VC1 flit is offered, so no VC1 credit returns. A flit already
-  // offered and not taken stays offered, because kh_fmt expects an offer to be held.
-  assign rx_gate = {i_vc1_hold && !vc1_offered_r, 1'b0};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      vc1_offered_r <= 1'b0;
-    end else begin
-      vc1_offered_r <= o_rx_valid[1] && !i_rx_ready[1];
-    end
-  end
+  logic                         rx_valid_r;
+  logic                         rx_vc_r;
+  logic                         rx_head_r;
+  logic                         rx_tail_r;
+  logic        [    DATA_W-1:0] rx_data_r;
+  logic        [    TIME_W-1:0] rx_time_r;
+  logic        [    TIME_W-1:0] head_time_r                                     [NUM_VC];
+  logic        [    TIME_W-1:0] rx_arrival                                      [NUM_VC];
+  logic        [    NUM_VC-1:0] rx_push;
+  logic                         vc0_push_ready;
+  rx_entry_t                    vc0_entry;
+  rx_entry_t                    vc0_out;
+  logic                         vc0_buf_valid;
+  logic        [RX_COUNT_W-1:0] rx_count                                        [NUM_VC];
+  logic        [           1:0] vc1_buf_valid;  // index RX_DATA or RX_ANSWER
+  logic        [           1:0] vc1_ready;
+  logic        [           1:0] vc1_gate;
+  logic        [           1:0] vc1_offer;
+  logic        [           1:0] vc1_pop;
+  logic        [           1:0] vc1_take;
+  logic        [           1:0] vc1_offered_r;  // offered and not taken
+  kh_rx_flit_t                  vc1_flit                                        [     2];
+  logic        [    TIME_W-1:0] vc1_arrival                                     [     2];
+  logic        [    NUM_VC-1:0] rx_pop_one;  // one credit due this cycle
+  logic        [RX_COUNT_W-1:0] owed_r;  // VC1 credits due and not yet returned
+  logic        [  RX_COUNT_W:0] owed_all;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -563,66 +571,120 @@ module kh_net
     end
   end
 
-  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_rx
-    logic      push;
-    rx_entry_t entry;
-
-    assign push = rx_valid_r && rx_vc_r == 1'(vc);
-
-    // Every flit of a packet carries its head's arrival time
-    assign entry = '{
-            head: rx_head_r,
-            tail: rx_tail_r,
-            data: rx_data_r,
-            arrival: rx_head_r ? rx_time_r : head_time_r[vc]
-        };
+  // Every flit of a packet carries its head's arrival time
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_arrival
+    assign rx_push[vc] = rx_valid_r && rx_vc_r == 1'(vc);
+    assign rx_arrival[vc] = rx_head_r ? rx_time_r : head_time_r[vc];
 
     always_ff @(posedge i_clk) begin
-      if (push && rx_head_r) begin
+      if (rx_push[vc] && rx_head_r) begin
         head_time_r[vc] <= rx_time_r;
       end
     end
-
-    kh_fifo_ram #(
-        .WIDTH($bits(rx_entry_t)),
-        .DEPTH(RX_DEPTH)
-    ) u_ingress (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_valid    (push),
-        .o_ready    (rx_push_ready[vc]),
-        .i_data     (entry),
-        .o_valid    (rx_buf_valid[vc]),
-        .i_ready    (i_rx_ready[vc] && !rx_gate[vc]),
-        .o_data     (rx_out[vc]),
-        .o_count    (rx_count[vc]),
-        .o_corrected(),
-        .o_lost     (),
-        .o_lost_addr()
-    );
-
-    assign o_rx_valid[vc] = rx_buf_valid[vc] && !rx_gate[vc];
-    assign rx_pop[vc] = o_rx_valid[vc] && i_rx_ready[vc];
-    assign o_rx_flit[vc] = '{
-            head: rx_out[vc].head,
-            tail: rx_out[vc].tail,
-            data: rx_out[vc].data
-        };
-    assign o_rx_arrival[vc] = rx_out[vc].arrival;
-
-    a_rx_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> rx_push_ready[vc]);
-    a_rx_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rx_count[vc]) <= RX_DEPTH);
   end
+
+  // VC0
+  assign vc0_entry = '{
+          head: rx_head_r,
+          tail: rx_tail_r,
+          data: rx_data_r,
+          arrival: rx_arrival[0]
+      };
+
+  kh_fifo_ram #(
+      .WIDTH($bits(rx_entry_t)),
+      .DEPTH(RX_DEPTH)
+  ) u_ingress (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (rx_push[0]),
+      .o_ready    (vc0_push_ready),
+      .i_data     (vc0_entry),
+      .o_valid    (vc0_buf_valid),
+      .i_ready    (i_rx_ready[0]),
+      .o_data     (vc0_out),
+      .o_count    (rx_count[0]),
+      .o_corrected(),
+      .o_lost     (),
+      .o_lost_addr()
+  );
+
+  assign o_rx_valid[0] = vc0_buf_valid;
+  assign o_rx_flit[0] = '{head: vc0_out.head, tail: vc0_out.tail, data: vc0_out.data};
+  assign o_rx_arrival[0] = vc0_out.arrival;
+
+  // VC1
+  kh_net_vc1_ingress #(
+      .DEPTH(RX_DEPTH)
+  ) u_vc1_ingress (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (rx_push[1]),
+      .i_head   (rx_head_r),
+      .i_tail   (rx_tail_r),
+      .i_data   (rx_data_r),
+      .i_arrival(rx_arrival[1]),
+      .o_valid  (vc1_buf_valid),
+      .i_ready  (vc1_take),
+      .o_flit   (vc1_flit),
+      .o_arrival(vc1_arrival),
+      .o_count  (rx_count[1])
+  );
+
+  // VC1 HOLD
+  // While kh_rel holds VC1 no new VC1 flit is offered on either queue, so no VC1 credit
+  // returns. A flit already offered and not taken stays offered, because kh_fmt expects an
+  // offer to be held.
+  assign vc1_ready = {i_rx_answer_ready, i_rx_ready[1]};
+
+  for (genvar queue = 0; queue < 2; queue++) begin : g_vc1_queue
+    assign vc1_gate[queue]  = i_vc1_hold && !vc1_offered_r[queue];
+    assign vc1_offer[queue] = vc1_buf_valid[queue] && !vc1_gate[queue];
+    assign vc1_take[queue]  = vc1_ready[queue] && !vc1_gate[queue];
+    assign vc1_pop[queue]   = vc1_offer[queue] && vc1_ready[queue];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        vc1_offered_r[queue] <= 1'b0;
+      end else begin
+        vc1_offered_r[queue] <= vc1_offer[queue] && !vc1_ready[queue];
+      end
+    end
+  end
+
+  assign o_rx_valid[1] = vc1_offer[RX_DATA];
+  assign o_rx_flit[1] = vc1_flit[RX_DATA];
+  assign o_rx_arrival[1] = vc1_arrival[RX_DATA];
+  assign o_rx_answer_valid = vc1_offer[RX_ANSWER];
+  assign o_rx_answer_flit = vc1_flit[RX_ANSWER];
+
+  // CREDIT RETURN
+  // Both VC1 queues can give up a flit in one cycle, and the port returns one credit per VC per
+  // cycle, so the second credit is returned in a later cycle. The link brings at most one flit
+  // per cycle, so the backlog stays below the 64 credits.
+  assign owed_all = (RX_COUNT_W + 1)'(owed_r) + (RX_COUNT_W + 1)'(vc1_pop[RX_DATA])
+      + (RX_COUNT_W + 1)'(vc1_pop[RX_ANSWER]);
+  assign rx_pop_one = {owed_all != '0, o_rx_valid[0] && i_rx_ready[0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      owed_r      <= '0;
       o_rx_credit <= '0;
     end else begin
-      o_rx_credit <= rx_pop;
+      owed_r      <= RX_COUNT_W'(owed_all - (RX_COUNT_W + 1)'(owed_all != '0));
+      o_rx_credit <= rx_pop_one;
     end
   end
+
+  a_rx_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_push[0] |-> vc0_push_ready);
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_rx_check
+    a_rx_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rx_count[vc]) <= RX_DEPTH);
+  end
+  a_owed_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(owed_r) + 32'(rx_count[1]) <= RX_DEPTH);
 
   // ---------------------------------------------------------------------------
   // COUNTERS AND LOG
@@ -695,12 +757,14 @@ module kh_net
   a_quiet_no_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quiet_r && send && send_flit.head && !pick_ans |-> !send_side.tracked);
-  a_vc1_hold_stops_flits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_vc1_hold && !vc1_offered_r |-> !rx_pop[1]);
-  a_rx_offer_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rx_valid[1] && !i_rx_ready[1] |=> o_rx_valid[1]);
+  for (genvar queue = 0; queue < 2; queue++) begin : g_hold_check
+    a_vc1_hold_stops_flits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_vc1_hold && !vc1_offered_r[queue] |-> !vc1_pop[queue]);
+    a_rx_offer_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        vc1_offer[queue] && !vc1_ready[queue] |=> vc1_offer[queue]);
+  end
   a_path_usable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_path_req && enabled != '0 |-> enabled[path_pick]);

@@ -14,8 +14,8 @@ async def rx_both_vcs_bad_crc_burst(dut):
     same counter in every cycle of the burst. Every dropped packet is counted once."""
     env = await start(dut, 15)
     env.consumer_ready_p = {"rx0": 1.0, "rx1": 1.0, "mbx": 1.0}
-    env.rx_src[0].stall = 0.0
-    env.rx_src[1].stall = 0.0
+    for src in env.rx_src:
+        src.stall = 0.0
     for vc, opcode in ((0, fm.READ_REQ), (1, fm.ACK)):
         for _ in range(BURST):
             head = env.good_head(vc, opcode)

@@ -14,6 +14,7 @@ import fmt_model as fm
 NODE_ID = 0x1234
 INCARNATION = 0x5A5A
 NUM_CTR = 40
+ANSWERS = 2  # RX input of the VC1 answer queue
 
 
 def bits(value):
@@ -68,10 +69,12 @@ class Env:
         self.claim_stall = 0.2
         self.claims = []  # (cycle, vc)
         self.ans_src = {"rx": Source(rng, 0.3), "mbx": Source(rng, 0.3)}
-        self.rx_src = [Source(rng, 0.2), Source(rng, 0.2)]
-        self.rx_index = [0, 0]
-        self.rx_taken = [[], []]  # cycle each input flit was taken
-        self.models = [fm.RxModel(vc, NODE_ID, self.num_vi) for vc in (0, 1)]
+        # RX inputs from kh_net: VC0, VC1 data packets, VC1 answers
+        self.rx_src = [Source(rng, 0.2), Source(rng, 0.2), Source(rng, 0.2)]
+        self.rx_index = [0, 0, 0]
+        self.rx_taken = [[], [], []]  # cycle each input flit was taken
+        self.models = [fm.RxModel(vc, NODE_ID, self.num_vi) for vc in (0, 1, 1)]
+        self.vc1_answer = False  # VC1 packet being queued is an ACK or NACK
         self.sink_ready_p = {"ans": 0.7, "vc0": 0.7, "vc1": 0.7}
         self.expect = {"ans": deque(), "vc0": deque(), "vc1": deque()}
         self.got_packets = {"ans": 0, "vc0": 0, "vc1": 0}
@@ -173,8 +176,14 @@ class Env:
                 "tag": rng.randrange(1 << 32), "inc": rng.randrange(1 << 16)}
 
     def add_rx_flits(self, vc, flits):
+        """kh_net queues a VC1 head by its opcode, and the flits after it follow it."""
         for flit in flits:
-            self.rx_src[vc].queue.append(flit)
+            stream = vc
+            if vc == 1:
+                if flit[0]:
+                    self.vc1_answer = (flit[2] & 0xFF) in (fm.ACK, fm.NACK)
+                stream = ANSWERS if self.vc1_answer else 1
+            self.rx_src[stream].queue.append(flit)
 
     # EXPECTED TX PACKETS
     def expected_data_packet(self, desc, path, now):
@@ -230,15 +239,17 @@ class Env:
             if item is not None:
                 getattr(dut, f"i_ans_{name}").value = fm.pack(fm.ANSWER, item)
         rx_valid = 0
-        for vc in (0, 1):
-            item = self.rx_src[vc].present()
-            presented[f"rx{vc}"] = item
+        for stream in (0, 1, ANSWERS):
+            item = self.rx_src[stream].present()
+            presented[f"rx{stream}"] = item
             if item is not None:
-                rx_valid |= 1 << vc
-                getattr(dut, f"i_rx_flit{vc}").value = fm.pack(fm.FLIT, {"head": item[0], "tail": item[1],
-                                                                         "data": item[2]})
-                getattr(dut, f"i_rx_arrival{vc}").value = self.cycle & 0xFFFFFFFF
-        dut.i_rx_valid.value = rx_valid
+                rx_valid |= 1 << stream
+                getattr(dut, f"i_rx_flit{stream}").value = fm.pack(fm.FLIT, {"head": item[0], "tail": item[1],
+                                                                             "data": item[2]})
+                if stream != ANSWERS:
+                    getattr(dut, f"i_rx_arrival{stream}").value = self.cycle & 0xFFFFFFFF
+        dut.i_rx_valid.value = rx_valid & 3
+        dut.i_rx_answer_valid.value = rx_valid >> ANSWERS
 
         # Sink readiness
         sink_ready = {s: int(self.rng.random() < p) for s, p in self.sink_ready_p.items()}
@@ -307,13 +318,13 @@ class Env:
                 self.check_stream_flit(s)
 
         # RX input
-        ready = bits(dut.o_rx_ready.value)
-        for vc in (0, 1):
-            if presented[f"rx{vc}"] is not None and (ready >> vc) & 1:
-                flit = self.rx_src[vc].taken()
-                self.rx_taken[vc].append(self.cycle)
-                self.models[vc].step(flit, self.rx_index[vc])
-                self.rx_index[vc] += 1
+        ready = bits(dut.o_rx_ready.value) | bits(dut.o_rx_answer_ready.value) << ANSWERS
+        for stream in (0, 1, ANSWERS):
+            if presented[f"rx{stream}"] is not None and (ready >> stream) & 1:
+                flit = self.rx_src[stream].taken()
+                self.rx_taken[stream].append(self.cycle)
+                self.models[stream].step(flit, self.rx_index[stream])
+                self.rx_index[stream] += 1
 
         # Consumers
         for c in ("rx0", "rx1", "mbx"):
@@ -426,8 +437,9 @@ class Env:
         for index in range(fm.RX_PACKETS, fm.RX_BAD_FRAMING + 1):
             assert self.counters[index] == counts.get(index, 0), \
                 f"counter {index}: {self.counters[index]} != {counts.get(index, 0)}"
-        assert self.rel_answers == self.models[1].answers, "answers to kh_rel differ"
-        drops = self.models[0].drops + self.models[1].drops
+        assert not self.models[1].answers, "an answer went to the VC1 data pipeline"
+        assert self.rel_answers == self.models[ANSWERS].answers, "answers to kh_rel differ"
+        drops = [drop for model in self.models for drop in model.drops]
         pending = list(drops)
         for rec in self.logs:
             assert rec in pending, f"unexpected log record {rec}"
@@ -513,7 +525,7 @@ async def start(dut, seed):
     env = Env(dut, seed, int(dut.NUM_VI.value), int(dut.NUM_PATH.value))
     env.limit = 60000
     for name in ("i_pkt_desc_valid", "i_pkt_data_valid", "i_tx_claim_valid", "i_tx_desc_valid", "i_tx_data_valid",
-                 "i_ans_rx_valid", "i_ans_mbx_valid", "i_rx_valid"):
+                 "i_ans_rx_valid", "i_ans_mbx_valid", "i_rx_valid", "i_rx_answer_valid"):
         getattr(dut, name).value = 0
     await env.reset()
     return env
@@ -600,8 +612,8 @@ async def rx_full_rate(dut):
     """Consumers always ready: every flit leaves one cycle after it was taken, both VCs at once."""
     env = await start(dut, 14)
     env.consumer_ready_p = {"rx0": 1.0, "rx1": 1.0, "mbx": 1.0}
-    env.rx_src[0].stall = 0.0
-    env.rx_src[1].stall = 0.0
+    for src in env.rx_src:
+        src.stall = 0.0
     for vc in (0, 1):
         for _ in range(120):
             env.add_rx_flits(vc, env.rx_unit(vc, env.rng.choice(["good"] * 6 + ["crc", "count"])))
@@ -627,7 +639,9 @@ async def reset_mid_traffic(dut):
     env.fresh()
 
     # First cycle after reset: every source is taken at once
-    env.pkt_desc.stall = env.tx_desc.stall = env.rx_src[0].stall = env.rx_src[1].stall = 0.0
+    env.pkt_desc.stall = env.tx_desc.stall = 0.0
+    for src in env.rx_src:
+        src.stall = 0.0
     env.ans_src["mbx"].stall = 0.0
     env.add_tx_packet("pkt", *env.random_desc("pkt"))
     env.ans_src["mbx"].queue.append(env.random_answer())
@@ -635,7 +649,8 @@ async def reset_mid_traffic(dut):
     env.add_rx_flits(1, env.rx_unit(1, "good"))
     await env.step()
     assert env.accepts and env.accepts[0][1] == env.cycle, "descriptor not taken in the first cycle after reset"
-    assert env.rx_taken[0] == [env.cycle] and env.rx_taken[1] == [env.cycle], "RX flit not taken after reset"
+    vc1_taken = env.rx_taken[1] + env.rx_taken[ANSWERS]
+    assert env.rx_taken[0] == [env.cycle] and vc1_taken == [env.cycle], "RX flit not taken after reset"
     assert len(env.expect["ans"]) == 1, "answer not taken in the first cycle after reset"
 
     for _ in range(60):
@@ -723,3 +738,29 @@ async def tx_vc0_sources_share(dut):
     first_tx = order.index("tx")
     assert first_tx <= 2, f"kh_tx packet taken after {first_tx} packetizer packets: {order}"
     dut._log.info(f"packetizer waited {waited} cycles, accept order {''.join(o[0] for o in order)}")
+
+
+@cocotb.test()
+async def rx_answers_past_stalled_rx1(dut):
+    """kh_rx takes no READ_RESP, so the VC1 data pipeline stops. ACKs and NACKs on the answer input
+    are still checked and reach kh_rel at one per cycle, then the data drains exactly."""
+    env = await start(dut, 17)
+    env.consumer_ready_p["rx1"] = 0.0
+    for src in env.rx_src:
+        src.stall = 0.0
+    for _ in range(3):
+        head = env.good_head(1, fm.READ_RESP)
+        payload = bytes(env.rng.randrange(256) for _ in range(head["len"]))
+        env.add_rx_flits(1, fm.seal(head, fm.place(fm.READ_RESP, head["va"], payload)))
+    answers = 24
+    for index in range(answers):
+        head = env.good_head(1, env.rng.choice((fm.ACK, fm.NACK)))
+        env.add_rx_flits(1, fm.seal(head, [], bad_crc=index % 5 == 4))
+    good = answers - answers // 5
+    for _ in range(answers + 8):
+        await env.step()
+    assert not env.consumer_flits["rx1"], "kh_rx took a flit while not ready"
+    assert len(env.rel_answers) == good, f"{len(env.rel_answers)} of {good} answers reached kh_rel"
+    env.consumer_ready_p["rx1"] = 0.7
+    await env.drain(40)
+    env.check_rx()

@@ -6,7 +6,20 @@ import random
 import cocotb
 from cocotb.triggers import Timer
 
-from tb_net import CREDIT_DELAY, CREDITS, NUM_VC, REQ_MASK, TIME_MASK, Packet, PathModel, Tb, default_cfg
+from tb_net import (
+    ACK,
+    ANSWER_QUEUE,
+    CREDIT_DELAY,
+    CREDITS,
+    NACK,
+    NUM_VC,
+    REQ_MASK,
+    TIME_MASK,
+    Packet,
+    PathModel,
+    Tb,
+    default_cfg,
+)
 
 NUM_PATH = int(os.environ.get("KH_NUM_PATH", "4"))
 CTR_TX_PACKETS = 3
@@ -443,8 +456,11 @@ async def rx_vc1_hold(dut):
         dut._log.info("hold %d: %d VC1 flits taken (offered before the hold), %d credits back, "
                       "partner VC1 credits %d -> %d, %d VC0 flits", trial, vc1_taken,
                       tb.held_credits, credit_before, tb.rx_credit[1], vc0_taken)
-        assert vc1_taken <= 1 and len(tb.held_pops) <= 1, tb.held_pops
-        assert tb.held_credits <= 1, f"{tb.held_credits} VC1 credits returned while held"
+        # Each VC1 queue may give up the one flit it offered before the hold, and credits owed
+        # for flits taken before the hold may still come
+        assert vc1_taken <= 2 and len(tb.held_pops) <= 2, tb.held_pops
+        assert tb.held_credits <= tb.owed_at_hold + len(tb.held_pops), \
+            f"{tb.held_credits} VC1 credits returned while held, {tb.owed_at_hold} owed at the hold"
         assert tb.rx_credit[1] == 0, "the partner kept VC1 credits through a long hold"
         assert vc0_taken > 100, "VC0 stalled by the VC1 hold"
         tb.vc1_hold = 0
@@ -458,6 +474,52 @@ async def rx_vc1_hold(dut):
         assert tb.cycle < 20000, "watchdog: rx drain"
     tb.vc1_hold = 0
     for _ in range(3):
+        await tb.step()
+    assert tb.rx_credit == [CREDITS, CREDITS]
+
+
+def vc1_packet(opcode, nflits):
+    """Random flits with the opcode in byte 0 of the head."""
+    flits = []
+    for index in range(nflits):
+        data = random.getrandbits(512)
+        if index == 0:
+            data = (data & ~0xFF) | opcode
+        flits.append((int(index == 0), int(index == nflits - 1), data))
+    return flits
+
+
+@cocotb.test()
+async def rx_answers_pass_held_data(dut):
+    """kh_fmt takes no VC1 data flit, as when kh_rx has no slot for a READ_RESP. ACKs and NACKs
+    that arrive behind READ_RESP flits still leave on the answer queue two cycles after they
+    arrive, in order, while the data waits. Then the data drains in order behind them."""
+    random.seed(23)
+    tb = Tb(dut, NUM_PATH)
+    await tb.start()
+    read_resp = 4
+    tb.rx_ready_queue = [1.0, 0.0, 1.0]
+    for _ in range(3):
+        tb.rx_send[1].extend(vc1_packet(read_resp, 17))
+    answers = 0
+    for round_ in range(12):
+        tb.rx_send[1].extend(vc1_packet(random.choice((ACK, NACK)), 1))
+        answers += 1
+        if round_ % 3 == 0:
+            tb.rx_send[1].extend(vc1_packet(read_resp, random.randint(1, 5)))
+    await tb.run_until(lambda: len(tb.rx_latency_queue[ANSWER_QUEUE]) == answers, 400, "answers out")
+    assert max(tb.rx_latency_queue[ANSWER_QUEUE]) <= 2, tb.rx_latency_queue[ANSWER_QUEUE]
+    assert not tb.rx_latency_queue[1], "a data flit left while kh_fmt took none"
+    assert len(tb.rx_sent[1]) > 51, "the data flits did not wait in the buffer"
+    # Every answer's credit is back one cycle after it left, and only the waiting data holds any
+    for _ in range(2):
+        await tb.step()
+    assert tb.rx_credit[1] == CREDITS - len(tb.rx_sent[1])
+    tb.rx_ready_queue = [1.0, 0.6, 0.6]
+    for _ in range(20):
+        tb.rx_send[1].extend(vc1_packet(random.choice((ACK, NACK, read_resp, 5)), random.choice((1, 1, 17))))
+    await tb.run_until(lambda: not any(tb.rx_send) and not any(tb.rx_sent), 5000, "rx drain")
+    for _ in range(4):
         await tb.step()
     assert tb.rx_credit == [CREDITS, CREDITS]
 

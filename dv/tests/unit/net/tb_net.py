@@ -9,6 +9,10 @@ from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 NUM_VC = 2
+# RX queues at the port to kh_fmt: VC0, VC1 data packets, VC1 answers
+RX_QUEUES = 3
+ANSWER_QUEUE = 2
+ACK, NACK = 6, 7
 CREDITS = 64
 CREDIT_DELAY = 24
 FLIT_MASK = (1 << 512) - 1
@@ -156,15 +160,20 @@ class Tb:
         # Fabric partner, RX side
         self.rx_credit = [CREDITS, CREDITS]
         self.rx_send = [deque(), deque()]  # (head, tail, data) per VC
-        self.rx_sent = [deque(), deque()]  # (cycle, head, tail, data, arrival)
+        self.rx_sent = [deque(), deque(), deque()]  # (cycle, head, tail, data, arrival) per RX queue
         self.rx_ready_prob = 1.0
-        self.rx_received = [[], []]
+        self.rx_ready_queue = [None] * RX_QUEUES  # per-queue ready probability over rx_ready_prob
+        self.rx_received = [[], []]  # per VC
         self.rx_latency = []
+        self.rx_latency_queue = [[], [], []]
         self.rx_open_arrival = [None, None]
+        self.vc1_answer = False  # VC1 packet being sent is an ACK or NACK
+        self.rx_owed = [0, 0]  # flits taken by kh_fmt and not yet credited
         # kh_rel hold of VC1, and what crossed the buffer while it was high
         self.vc1_hold = 0
         self.vc1_hold_prev = 0
-        self.vc1_offered = False  # a VC1 flit was shown and not taken last cycle
+        self.vc1_offered = [False, False]  # a flit of a VC1 queue was shown and not taken last cycle
+        self.owed_at_hold = 0
         self.after_quiet = False  # run_drain replaces drain from the second cycle after a reset
         self.release_cycle = 0
         self.held_pops = []  # cycles of VC1 flits taken while held
@@ -177,6 +186,7 @@ class Tb:
         dut.i_rx_tail.value = 0
         dut.i_rx_data.value = 0
         dut.i_rx_ready.value = 0
+        dut.i_rx_answer_ready.value = 0
         dut.i_vc1_hold.value = 0
         dut.i_path_req.value = 0
         dut.i_path_avoid_valid.value = 0
@@ -226,9 +236,12 @@ class Tb:
         self.credit_returns.clear()
         self.tx_open = [None, None]
         self.rx_credit = [CREDITS, CREDITS]
-        for vc in range(NUM_VC):
-            self.rx_sent[vc].clear()
+        for queue in range(RX_QUEUES):
+            self.rx_sent[queue].clear()
         self.rx_open_arrival = [None, None]
+        self.vc1_answer = False
+        self.rx_owed = [0, 0]
+        self.vc1_offered = [False, False]
         for stream in self.streams.values():
             stream.index = 0
         self.dut.i_rst_n.value = 1
@@ -240,6 +253,7 @@ class Tb:
             assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
         assert int(dut.o_rx_credit.value) == 0
         assert int(dut.o_rx_valid.value) == 0
+        assert int(dut.o_rx_answer_valid.value) == 0
 
     def add_ctr(self):
         value = int(self.dut.o_ctr.value)
@@ -273,6 +287,8 @@ class Tb:
         for stream in self.streams.values():
             stream.drive(self.cycle)
         self.vc1_hold_prev = int(dut.i_vc1_hold.value)
+        if self.vc1_hold and not self.vc1_hold_prev:
+            self.owed_at_hold = self.rx_owed[1]
         dut.i_vc1_hold.value = self.vc1_hold
         # o_rx_valid follows the hold combinationally, so let it settle before sampling
         await Timer(1, unit="ns")
@@ -326,13 +342,23 @@ class Tb:
                 arrival = self.cycle if head else self.rx_open_arrival[vc]
                 if head:
                     self.rx_open_arrival[vc] = self.cycle
-                self.rx_sent[vc].append((self.cycle, head, tail, data, arrival))
+                self.rx_sent[self.queue_of(vc, head, data)].append((self.cycle, head, tail, data, arrival))
         ready = 0
-        for vc in range(NUM_VC):
-            if random.random() < self.rx_ready_prob:
-                ready |= 1 << vc
-        dut.i_rx_ready.value = ready
+        for queue in range(RX_QUEUES):
+            prob = self.rx_ready_queue[queue]
+            if random.random() < (self.rx_ready_prob if prob is None else prob):
+                ready |= 1 << queue
+        dut.i_rx_ready.value = ready & 3
+        dut.i_rx_answer_ready.value = ready >> ANSWER_QUEUE
         self.monitor_rx(ready)
+
+    def queue_of(self, vc, head, data):
+        """VC1 heads are queued by opcode (byte 0), and the flits after a head follow it."""
+        if vc == 0:
+            return 0
+        if head:
+            self.vc1_answer = (data & 0xFF) in (ACK, NACK)
+        return ANSWER_QUEUE if self.vc1_answer else 1
 
     def monitor_rx_credit(self):
         credit = int(self.dut.o_rx_credit.value)
@@ -342,28 +368,40 @@ class Tb:
         for vc in range(NUM_VC):
             if (credit >> vc) & 1:
                 self.rx_credit[vc] += 1
+                self.rx_owed[vc] -= 1
+                assert self.rx_owed[vc] >= 0, f"VC{vc} credit for no flit"
                 assert self.rx_credit[vc] <= CREDITS, f"VC{vc} credit returned twice"
 
     def monitor_rx(self, ready):
         """A flit shown now with ready driven high leaves the buffer at the next edge."""
         dut = self.dut
-        valid = int(dut.o_rx_valid.value)
-        if self.vc1_hold and not self.vc1_offered:
-            assert not (valid >> 1) & 1, "new VC1 flit offered while held"
-        if self.vc1_hold and (valid >> 1) & 1 and (ready >> 1) & 1:
-            self.held_pops.append(self.cycle)
-        self.vc1_offered = bool((valid >> 1) & 1 and not (ready >> 1) & 1)
-        for vc in range(NUM_VC):
-            if (valid >> vc) & 1 and (ready >> vc) & 1:
-                flit = int(dut.o_rx_flit[vc].value)
-                arrival = int(dut.o_rx_arrival[vc].value)
-                assert self.rx_sent[vc], f"VC{vc} flit out of nothing"
-                sent_cycle, head, tail, data, expected_arrival = self.rx_sent[vc].popleft()
+        valid = int(dut.o_rx_valid.value) | int(dut.o_rx_answer_valid.value) << ANSWER_QUEUE
+        for queue in (1, ANSWER_QUEUE):
+            shown = bool((valid >> queue) & 1)
+            taken = shown and bool((ready >> queue) & 1)
+            if self.vc1_hold and not self.vc1_offered[queue - 1]:
+                assert not shown, f"new flit of RX queue {queue} offered while VC1 is held"
+            if self.vc1_hold and taken:
+                self.held_pops.append(self.cycle)
+            self.vc1_offered[queue - 1] = shown and not taken
+        for queue in range(RX_QUEUES):
+            if (valid >> queue) & 1 and (ready >> queue) & 1:
+                vc = min(queue, 1)
+                if queue == ANSWER_QUEUE:
+                    flit = int(dut.o_rx_answer_flit.value)
+                else:
+                    flit = int(dut.o_rx_flit[queue].value)
+                    arrival = int(dut.o_rx_arrival[queue].value)
+                assert self.rx_sent[queue], f"RX queue {queue} flit out of nothing"
+                sent_cycle, head, tail, data, expected_arrival = self.rx_sent[queue].popleft()
                 got = (flit >> 513, (flit >> 512) & 1, flit & FLIT_MASK)
-                assert got == (head, tail, data), f"VC{vc} RX flit mismatch"
-                assert arrival == expected_arrival, f"VC{vc} arrival {arrival} != {expected_arrival}"
+                assert got == (head, tail, data), f"RX queue {queue} flit mismatch"
+                if queue != ANSWER_QUEUE:
+                    assert arrival == expected_arrival, f"VC{vc} arrival {arrival} != {expected_arrival}"
                 self.rx_received[vc].append(sent_cycle)
+                self.rx_owed[vc] += 1
                 self.rx_latency.append(self.cycle - sent_cycle)
+                self.rx_latency_queue[queue].append(self.cycle - sent_cycle)
 
     async def run_until(self, done, limit, name):
         for _ in range(limit):

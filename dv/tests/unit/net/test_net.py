@@ -17,7 +17,7 @@ def test_net(num_path, monkeypatch):
     monkeypatch.setenv("KH_NUM_PATH", str(num_path))
     run(
         toplevel="kh_net",
-        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + [RTL / "net" / "kh_net.sv"],
+        sources=[RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + [RTL / "net" / "kh_net_vc1_ingress.sv", RTL / "net" / "kh_net.sv"],
         module="net_cases",
         test_dir=HERE,
         build_name=f"nettx/net_{num_path}",
