@@ -39,16 +39,23 @@ async def test_answer_behind_held_read_resp(dut):
     sent again."""
     bench = RdmaBench(dut, seed=431)
     await bench.setup(globals_=GLOBALS, wait_quiet=True)
+    # Tracked packets wait out DRAIN after reset
+    await bench.h.until(GLOBALS["DRAIN"] + 100)
 
     bench.memory(0).hold_aw(AW_HOLD)
     hold_end = bench.cycle + AW_HOLD
     read = bench.post(0, 1, DESC_READ, READ_BYTES, data_va(1, 0x0), data_va(2, 0x0, half=1), 2)
     await bench.ring(0, 1)
-    await bench.h.wait_for(
-        lambda: len(bench.fabric.delivered(dst=0, opcode=pk.READ_RESP)) >= READ_RESPS,
-        4000,
-        "every READ_RESP delivered to node 0",
-    )
+    try:
+        await bench.h.wait_for(
+            lambda: len(bench.fabric.delivered(dst=0, opcode=pk.READ_RESP)) >= READ_RESPS,
+            4000,
+            "every READ_RESP delivered to node 0",
+        )
+    except AssertionError:
+        for packet in bench.fabric.packets[-40:]:
+            bench.log.info("fabric: %s at %s", packet, packet.head_cycle)
+        raise
 
     acked = bench.post(0, 3, DESC_WRITE, 64, data_va(3, 0x40), data_va(4, 0x40, half=1), 4)
     refused = bench.post(0, 5, DESC_WRITE, 64, data_va(5, 0x80), data_va(7, 0x80, half=1), 7)
@@ -80,8 +87,9 @@ async def test_answer_behind_held_read_resp(dut):
     # Past every timer, with AWREADY still low: no copy of either WRITE was sent again
     await bench.h.until(max(w.head_cycle for w, _ in cases) + TIMEOUT + MARGIN)
     for write, opcode in cases:
-        copies = bench.packets(src=0, opcode=pk.WRITE, pred=lambda p, w=write: p.head["tag"] & 0xFFFFFFF
-                               == w.head["tag"] & 0xFFFFFFF)
+        copies = bench.fabric.sent(
+            src=0, opcode=pk.WRITE, pred=lambda p, w=write: p.head["tag"] & 0xFFFFFFF == w.head["tag"] & 0xFFFFFFF
+        )
         assert len(copies) == 1, (
             f"{write} sent {len(copies)} times: its {pk.OPCODE_NAMES[opcode]} waited behind READ_RESPs"
         )
