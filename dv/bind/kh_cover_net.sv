@@ -1,4 +1,4 @@
-// Cover points of kh_net seen at its ports: both VCs out of credit, and a path failing with packets on it.
+// Cover points of kh_net at its ports: both VCs out of credit, a loaded path failing, an answer passing VC1 data.
 module kh_cover_net #(
     parameter int NUM_PATH = 4,
     parameter int PATH_W   = 4,
@@ -19,7 +19,9 @@ module kh_cover_net #(
     input logic [PATH_W-1:0] i_path_id,
     input logic [      15:0] i_path_status,
     input logic [TIME_W-1:0] i_time,
-    input logic [      23:0] i_timeout
+    input logic [      23:0] i_timeout,
+    input logic              i_answer_taken,
+    input logic              i_vc1_data_waits
 );
 
   localparam int CREDIT_W = $clog2(CREDITS + 1);
@@ -75,6 +77,8 @@ module kh_cover_net #(
   // COVER POINTS
   c_both_vcs_out_of_credit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) vc0_starved && vc1_starved);
+  c_answer_passes_vc1_data :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_answer_taken && i_vc1_data_waits);
   c_path_fails_loaded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_path_status[NUM_PATH-1:0] & ~status_r[NUM_PATH-1:0] & loaded) != '0);
@@ -87,19 +91,21 @@ bind kh_net kh_cover_net #(
     .TIME_W  ($bits(i_time)),
     .CREDITS (RX_CREDITS)
 ) u_cover_net (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_tx_valid   (o_tx_valid),
-    .i_tx_vc      (o_tx_vc),
-    .i_tx_credit  (i_tx_credit),
-    .i_vc0_wait   (i_vc0_valid),
-    .i_vc0_need   (5'(i_vc0_side.nflits)),
-    .i_vc1_wait   (i_vc1_valid),
-    .i_vc1_need   (5'(i_vc1_side.nflits)),
-    .i_ans_wait   (i_ans_valid),
-    .i_path_req   (i_path_req),
-    .i_path_id    (o_path_id),
-    .i_path_status(o_path_status),
-    .i_time       (i_time),
-    .i_timeout    (i_cfg.timeout)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_tx_valid      (o_tx_valid),
+    .i_tx_vc         (o_tx_vc),
+    .i_tx_credit     (i_tx_credit),
+    .i_vc0_wait      (i_vc0_valid),
+    .i_vc0_need      (5'(i_vc0_side.nflits)),
+    .i_vc1_wait      (i_vc1_valid),
+    .i_vc1_need      (5'(i_vc1_side.nflits)),
+    .i_ans_wait      (i_ans_valid),
+    .i_path_req      (i_path_req),
+    .i_path_id       (o_path_id),
+    .i_path_status   (o_path_status),
+    .i_time          (i_time),
+    .i_timeout       (i_cfg.timeout),
+    .i_answer_taken  (o_rx_answer_valid && i_rx_answer_ready),
+    .i_vc1_data_waits(o_rx_valid[1] && !i_rx_ready[1])
 );
