@@ -676,16 +676,6 @@ module kh_net
     end
   end
 
-  a_rx_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_push[0] |-> vc0_push_ready);
-  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_rx_check
-    a_rx_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rx_count[vc]) <= RX_DEPTH);
-  end
-  a_owed_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(owed_r) + 32'(rx_count[1]) <= RX_DEPTH);
-
   // ---------------------------------------------------------------------------
   // COUNTERS AND LOG
   logic        log_ready;
@@ -736,6 +726,16 @@ module kh_net
     a_reserve_covered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve[vc] <= credit_r[vc]);
   end
+
+  a_rx_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_push[0] |-> vc0_push_ready);
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_rx_check
+    a_rx_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rx_count[vc]) <= RX_DEPTH);
+  end
+  a_owed_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(owed_r) + 32'(rx_count[1]) <= RX_DEPTH);
 
   a_one_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
