@@ -978,6 +978,15 @@ lines that coverage left unhit, and S from synthesis.
      - No entry is linked further ahead than the shorter of ``TIMEOUT`` and
        ``BACKOFF_BASE``, so an entry popped early is relinked.
      - kh_rel ``pipe_no_link_min``, ``backoff_and_limit`` and ``resend_timing_light``
+   * - T19
+     - A READ_REQ whose ACK is lost after its read has completed fails at
+       its timer expiry, or has its resend cancelled. The timer or cancel
+       event found the message record done, and ``kh_rel`` counted it in
+       ``STALE_ANSWER``, which counts answers only.
+     - low
+     - Only an answer counts in ``STALE_ANSWER``. Any other event that finds
+       its message record done or older is ignored without a count.
+     - kh_rel ``stale_answers_only``, which fails on the RTL before the fix
 
 
 Per-VI state in RAM and SECDED

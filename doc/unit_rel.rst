@@ -529,8 +529,10 @@ answers flowing however long ``kh_rx`` holds ``i_chunk_abort_ready`` low, at
 the cost of one pipeline slot per owed abort each slot time.
 
 An event whose message generation is older than the record's, or equal to a
-record that is done, is ignored and counted in ``STALE_ANSWER``. A newer
-generation starts the record afresh, so ``kh_tx`` must advance a slot's
+record that is done, is stale and ignored. Only an answer among such events
+counts in ``STALE_ANSWER``. A timer pop, departure, cancel, chunk completion or
+final count that finds its record done or older posts nothing and counts
+nowhere. A newer generation starts the record afresh, so ``kh_tx`` must advance a slot's
 generation each time it reuses the slot, and must reuse it only after taking
 its done.
 
@@ -856,8 +858,8 @@ done flag in the record is never posted. From then on every event of that
 generation or an older one is stale, and a newer generation starts the record
 afresh as for any record.
 
-An event without room, and an owed notice, find the record dead, count as
-stale, post nothing and leave the record unwritten, so the next event that
+An event without room, and an owed notice, find the record dead, are stale
+(an answer counts as such), post nothing and leave the record unwritten, so the next event that
 uses it finds it dead again. The dead stop is therefore never dropped and
 never owed. It is posted by the first event with room, and until then no
 done of the slot can be posted, because every done needs a record write.
@@ -866,7 +868,7 @@ holds its ports low is reported once per event. When no further event comes,
 the open message ends at its own deadline with ``ECC``. We chose this over an
 owed dead stop, which needs a third owed flag per record and must also hold
 back a done of a newer generation until the stop has gone.
-``msg_ecc_dead_full`` shows it: the stale chunk and two ACKs find the record
+``msg_ecc_dead_full`` shows it: an old chunk and two ACKs find the record
 with the done queue full, and the first ACK after the ports open posts the one
 dead stop.
 
@@ -1032,7 +1034,7 @@ Counters and log
    * - ``NACK_RX``
      - a NACK matches the latest attempt
    * - ``STALE_ANSWER``
-     - any other answer, or a stale message event
+     - any other answer, also one whose message record is done or older
    * - ``RETRANSMIT``
      - a resend is requested
    * - ``TIMEOUT``
@@ -1315,6 +1317,12 @@ cycles at these settings.
        earlier than ``DRAIN`` after the lost copy. One is torn down before
        its fault and is freed with no done. The resend cap count is zero at
        the end
+   * - ``stale_answers_only``
+     - with a retry limit of 1, a READ_REQ loses its only copy while its
+       chunk closes and the final count completes the read. Its timer expiry
+       fails it with TIMEOUT and finds the record done, and a second chunk
+       of the closed read finds it done too. ``STALE_ANSWER`` stays at zero,
+       and an ACK of an older generation of the entry then counts once
 
 The testbench stands in for ``kh_net`` and ``kh_fmt`` on the answer path. An
 answer leaves the VC1 buffer two cycles before it is due while
@@ -1636,7 +1644,7 @@ Known issues
   The large build at the reset values can need about eight per slot with
   every entry live.
 - A poisoned message ends once its tracking entries are free. A read chunk
-  that ``kh_rx`` closes after that is counted stale, and a packet that
+  that ``kh_rx`` closes after that is ignored, and a packet that
   ``kh_tx`` launched before it saw the stop finishes stale.
 - The testbench takes the order of answers and later departures from the
   tracker's issue handshakes, so the random tests do not check that order.

@@ -576,6 +576,8 @@ module kh_rel_decide
   end
 
   // DECISION
+  // STALE_ANSWER counts answers only. A timer pop, departure, cancel, chunk or final count that
+  // finds its record done or older is ignored without a count.
   assign o_dec = '{
           dyn: d_dyn,
           dyn_we: d_dyn_we,
@@ -590,7 +592,7 @@ module kh_rel_decide
           log_valid: d_log_valid,
           ack: d_ack,
           nack: d_nack,
-          stale: d_stale,
+          stale: d_stale && i_s2_ev.kind == EV_ANS,
           retransmit: d_retransmit,
           timeout: d_timeout,
           exhausted: d_exhausted,

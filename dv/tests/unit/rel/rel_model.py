@@ -81,6 +81,7 @@ class Entry:
         self.held_nack = None  # NACK code of the resend that came before its departure
         self.unsent = 0  # attempts since the newest copy left that never left
         self.draining = False
+        self.finish_answer = False  # an answer decided the outcome
         self.backoff_deadline = None
         self.backoff_status = None
         self.expect = None  # (status, earliest completion time)
@@ -344,7 +345,7 @@ class RelModel:
             if entry.state == "RESEND":
                 entry.ack_seen = True
             else:
-                self.finish(entry, ST_OK, time)
+                self.finish(entry, ST_OK, time, answer=True)
             return
         if entry.state == "RESEND" and attempt == entry.attempt:
             # The resend's NACK came before its departure, which then applies it
@@ -355,7 +356,7 @@ class RelModel:
             self.ctr[CTR_STALE_ANSWER] += 1
             return
         self.ctr[CTR_NACK_RX] += 1
-        self.apply_nack(entry, code, time)
+        self.apply_nack(entry, code, time, answer=True)
 
     def fenced_answer(self, entry, attempt, nack, newest, time):
         """Every answer to a fenced entry is stale, but an answer of its newest copy still
@@ -381,21 +382,22 @@ class RelModel:
             entry.answered = True
             self.finish(entry, None, time, fenced=True)
 
-    def apply_nack(self, entry, code, time):
-        """A NACK of the latest copy, in WAIT."""
+    def apply_nack(self, entry, code, time, answer=False):
+        """A NACK of the latest copy, in WAIT, applied by the answer or by the departure that
+        held it."""
         entry.answered = True
         if code == NACK_STALE:
-            self.finish(entry, ST_OK, time)
+            self.finish(entry, ST_OK, time, answer=answer)
         elif code in NACK_STATUS:
             status = NACK_STATUS[code]
             if self.stopped(entry) or self.last_try(entry):
                 if not self.stopped(entry):
                     self.ctr[CTR_RETRY_EXHAUSTED] += 1
-                self.finish(entry, status, time)
+                self.finish(entry, status, time, answer=answer)
             else:
                 self.back_off(entry, status, time)
         else:
-            self.finish(entry, ST_PROT, time)
+            self.finish(entry, ST_PROT, time, answer=answer)
 
     def back_off(self, entry, status, time):
         shift = min(entry.nacks, self.cfg["backoff_max"])
@@ -430,7 +432,7 @@ class RelModel:
             ends.append(entry.older + self.cfg["drain"])
         return max(ends) if ends else None
 
-    def finish(self, entry, status, time, fenced=False):
+    def finish(self, entry, status, time, fenced=False, answer=False):
         if fenced:
             # No completion and no message effect, but the drain rule holds as for any entry
             end = self.drain_end(entry)
@@ -439,6 +441,7 @@ class RelModel:
             entry.state = "FIN"
             return
         status = self.final_status(entry, status)
+        entry.finish_answer = answer
         earliest = time
         end = self.drain_end(entry)
         if end is not None and end > time:
@@ -447,11 +450,13 @@ class RelModel:
         entry.expect = (status, earliest)
         entry.state = "FIN"
         # A failure stops the message when it is decided, even if it waits out DRAIN. A READ_REQ
-        # can fail after its chunk closed and its message completed, and is then stale there.
+        # can fail after its chunk closed and its message completed. Its record then ignores it,
+        # and only an answer counts as stale.
         if entry.msg is not None and status != ST_OK:
             rec = self.messages[entry.msg]
             if self.msg_complete(rec):
-                self.ctr[CTR_STALE_ANSWER] += 1
+                if answer:
+                    self.ctr[CTR_STALE_ANSWER] += 1
             elif rec["first_err"] is None:
                 rec["first_err"] = status
                 rec["stop_time"] = rec["stop_at"] = time
@@ -572,7 +577,10 @@ class RelModel:
             if entry.kind == OWN_CHUNK and status != ST_OK:
                 self.aborts.append((entry.chan & 0xFF, entry.msg[0], entry.msg[1], status))
             if entry.msg is not None and self.messages[entry.msg].get("dead"):
-                self.ctr[CTR_STALE_ANSWER] += 1
+                # Only an answer that completes the packet at once finds the dead record as a
+                # stale answer. The end of a drain is a timer pop.
+                if entry.expect is not None and not entry.draining and entry.finish_answer:
+                    self.ctr[CTR_STALE_ANSWER] += 1
             elif entry.msg is not None:
                 rec = self.messages[entry.msg]
                 if entry.kind in (OWN_MSG, OWN_SERVED):

@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from rel_model import (ANSWER, CFG, CHAN_DONE, CHUNK_ABORT, CTR_ANSWER_DROPPED, CTR_STALE_ANSWER,
+from rel_model import (ANSWER, CFG, CHAN_DONE, CHUNK_ABORT, CTR_ANSWER_DROPPED,
                        DEPART, FINAL,
                        LAUNCH, MSG_DONE,
                        MSG_REF, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE,
@@ -439,8 +439,6 @@ class Env:
     def apply_final(self, fields):
         rec = self.model.messages.setdefault((fields["slot"], fields["gen"]), self.model.new_msg())
         rec["final"] = fields["count"]
-        if rec.get("dead"):
-            self.model.ctr[CTR_STALE_ANSWER] += 1
 
     def apply_chunk(self, fields):
         rec = self.model.messages.setdefault((fields["slot"], fields["gen"]), self.model.new_msg())
@@ -822,9 +820,8 @@ async def messages(dut):
     await env.run(60)
     assert (0, 1, ST_OK) in env.msg_done, env.msg_done
     assert (1, 3, ST_OK) in env.msg_done, env.msg_done
-    # A chunk of the finished read is stale
+    # A chunk of the finished read is ignored, and it is not an answer
     env.push(env.chunk_q, 0, {"slot": 1, "gen": 3, "status": 0})
-    env.model.ctr[14] += 1
     await env.run(20)
 
     # Random messages over slots 2..9, each slot reused with a new generation

@@ -2,8 +2,9 @@
 
 import cocotb
 
-from rel_model import (CFG, CTR_NACK_RX, NACK_BUSY, NACK_FAULT, NACK_FULL, NACK_PROT, NACK_STALE,
-                       OWN_MSG, OWN_PKT, OWN_SERVED, ST_FAULT, ST_FULL, ST_OK, ST_PROT,
+from rel_model import (CFG, CTR_NACK_RX, CTR_STALE_ANSWER, NACK_BUSY, NACK_FAULT, NACK_FULL,
+                       NACK_PROT, NACK_STALE, OWN_CHUNK, OWN_MSG, OWN_PKT, OWN_SERVED, ST_FAULT,
+                       ST_FULL, ST_OK, ST_PROT,
                        ST_SRC_FAULT, ST_TIMEOUT,
                        TAG, pack, unpack)
 from tb_rel import INC, NUM_MSG, NUM_TRACK, RESEND_BOUND, Env
@@ -1028,5 +1029,35 @@ async def src_fault_cancel(dut):
     assert done == {(5, 1): ST_SRC_FAULT, (6, 1): ST_OK, (7, 1): ST_OK}, done
     assert int(dut.u_pipe.u_issue.resend_out_r.value) == 0
     await env.run(100)
+    await env.collect_all_tags()
+    env.check_counters()
+
+
+# STALE_ANSWER
+@cocotb.test()
+async def stale_answers_only(dut):
+    """A READ_REQ loses its only copy while kh_rx closes its chunk and the final count completes
+    the read. With RETRY_LIMIT 1 its timer expiry fails it with TIMEOUT and finds the record
+    done, and a second chunk completion of the closed read finds it done too. Neither event is
+    an answer, so STALE_ANSWER stays at zero. An ACK of an older generation of the entry then
+    counts once."""
+    env = directed_env(dut, 63, cfg={"retry_limit": 1})
+    await env.start()
+    slot = 9
+    (index, gen), = await take_tags(env, 1, "tx")
+    env.launch(index, gen, OWN_CHUNK, 1, 3, 0, (slot, 1))
+    first, = await wait_departed(env, [(index, gen, 0)])
+    env.push(env.chunk_q, 5, {"slot": slot, "gen": 1, "status": ST_OK})
+    env.push(env.final_q, 10, {"slot": slot, "gen": 1, "count": 1})
+    await env.run_until(lambda: (slot, 1) in env.msg_done_at, 200)
+    await env.run(first + env.cfg["timeout"] + 200 - env.cycle)
+    assert not env.resends, env.resends
+    assert env.ctr.get(CTR_STALE_ANSWER, 0) == 0, "the timer expiry counted as a stale answer"
+    env.push(env.chunk_q, 1, {"slot": slot, "gen": 1, "status": ST_OK})
+    await env.run(50)
+    assert env.ctr.get(CTR_STALE_ANSWER, 0) == 0, "a chunk completion counted as a stale answer"
+    env.answer(1, index, (gen - 1) & 0xFFFF, 0)
+    await env.run(50)
+    assert env.ctr.get(CTR_STALE_ANSWER, 0) == 1, env.ctr
     await env.collect_all_tags()
     env.check_counters()

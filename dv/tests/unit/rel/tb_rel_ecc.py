@@ -2,7 +2,7 @@
 
 import cocotb
 
-from rel_model import (CTR_STALE_ANSWER, ECC_RAM_REL_DEPART, ECC_RAM_REL_FREE, ECC_RAM_REL_MSG, ECC_RAM_REL_NEXT,
+from rel_model import (ECC_RAM_REL_DEPART, ECC_RAM_REL_FREE, ECC_RAM_REL_MSG, ECC_RAM_REL_NEXT,
                        ECC_RAM_REL_PATH, ECC_RAM_REL_TRACK, ECC_RAM_REL_VI, ECC_RPT, NACK_FAULT, OWN_MSG, OWN_PKT, ST_ECC, ST_OK,
                        ST_TIMEOUT, TAG, TEARDOWN, pack, unpack)
 from tb_rel import NUM_TRACK, NUM_VI, RESEND_BOUND, Env, FullLoad, drain_load, pkt_traffic
@@ -847,7 +847,7 @@ async def next_ecc_full_load(dut):
 async def msg_ecc_dead_full(dut):
     """A record and its generation copy go bad, after the final count of four packets wrote
     the record, while kh_tx holds the stop and done ports low and six dones fill the done
-    queue. A stale chunk of the previous generation finds the record dead first, then two ACKs
+    queue. A chunk of the previous generation finds the record dead first, then two ACKs
     of the open message. None of them has queue room, so none writes
     the record, and the first ACK after the ports open posts the one dead stop. The open message
     gets no done, and every other message its done."""
@@ -882,7 +882,6 @@ async def msg_ecc_dead_full(dut):
     flip_store(dut, "u_msg_tag_ram", slot, [2, 5])
     env.model.msg_lost((slot, 2), dead=True)
     env.push(env.chunk_q, 2, {"slot": slot, "gen": 1, "status": ST_OK})
-    env.model.ctr[CTR_STALE_ANSWER] += 1  # the chunk is older than the open message
     env.answer(10, *msg[0], 0)
     env.answer(14, *msg[1], 0)
     await env.run(200)
