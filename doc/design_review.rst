@@ -922,15 +922,15 @@ lines that coverage left unhit, and S from synthesis.
        share, and four READ_RESP packets due 400 cycles later are not
        offered until the VC0 hold ends.
      - high
-     - None in this release. A cap of 24 per VC with a capped due pop
-       relinked one wheel slot later passed this case, but it let
-       later-due resends of the capped VC leave first, and
-       ``test_both_vcs_out_of_credit`` then sent a WRITE resend 32 cycles
-       past its bound, so it was taken out again. A parked list per VC,
-       kept in due order and popped when the VC is below its cap, is
-       needed.
-     - kh_rel ``resend_cap_per_vc`` and ``resend_cap_answer_stream``,
-       strict expected failures
+     - A cap of 24 per VC. A due resend of a VC at its cap, or behind
+       parked resends of its VC, is parked in a list of that VC in the
+       order the wheel popped it, and the wheel goes on. A list head is
+       offered as a pop once its VC has room, ahead of the later pops of
+       its VC. An earlier cap per VC that relinked a capped pop one wheel
+       slot later let later-due resends of the capped VC leave first.
+     - kh_rel ``resend_cap_per_vc`` and ``resend_cap_answer_stream``, both
+       failing on the RTL before the fix, and the top-level
+       ``test_both_vcs_out_of_credit``
    * - S1
      - A WRITE copy delayed in the fabric lands after a resent copy was ACKed
        and the operation reported OK, overwriting newer data.

@@ -164,10 +164,8 @@ Judged by the next data packet, as the specification's rule that a packet
 starts only with credits for all its flits requires, both tests pass, the
 blackout test with none of 392 resends late and the backpressure test with
 107 resends (94 decided) and none late. No top-level test is an expected
-failure now. The two kh_rel unit cases of the resend cap that both VCs
-share (``test_rel_cap`` and ``test_rel_cap_answer_stream``) are strict
-expected failures, because resends of a VC held without credits fill the cap
-and the other VC's resends are not requested.
+failure now, and neither are the two kh_rel unit cases of the resend caps
+per VC (``test_rel_cap`` and ``test_rel_cap_answer_stream``).
 
 In the blackout test the source read of one READ_RESP resend started 393
 cycles after its due time while six new READ_RESPs left. The copy still met

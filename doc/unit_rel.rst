@@ -23,7 +23,8 @@ packetizer channels and RDMA messages. It is split into these modules:
        teardown, around the modules below
    * - ``kh_rel_issue``
      - answer and departure queues, VC1 hold, source priority, entry hazard
-       key, resend cap and the entries of outstanding resends
+       key, resend caps, parked resends and the entries of outstanding
+       resends
    * - ``kh_rel_stages``
      - the RAMs and stages 1 to 3, wired from the three modules below
    * - ``kh_rel_store``
@@ -278,8 +279,9 @@ have no ready. First departures are blind writes to the departure RAM and
 never use a slot, and later departures wait in a queue of 8.
 
 The timer pop offered to issue comes from flops. It is a held rescue when
-there is one, or else the wheel candidate, and each of them keeps its entry's
-live bit in a flop beside it. The bit is
+there is one, or else a parked head (see Parked resends) or the wheel
+candidate. The rescue and the wheel candidate each keep their entry's live
+bit in a flop beside them. The bit is
 looked up one cycle ahead, in ``kh_rel_rescue``, for the index that the
 register will hold, and a free or allocation of that entry in the same cycle
 is forwarded into it, so it always equals the entry's ``live`` flop. A wheel
@@ -298,8 +300,8 @@ cycles a source is boosted:
 
 - A timer pop of a live entry goes first once boosted, and the boost holds
   until the pop issues. While it holds, departures and cancels also go ahead
-  of answers, because the pop may be waiting for the resend cap and only they
-  release it. The cap bounds them to 24.
+  of answers, because a parked resend may be waiting for room under its
+  VC's cap and only they release it. The caps bound them to 48.
 - With no pop waiting, a boost lets the highest other waiting source issue
   ahead of answers once.
 - A rescue pop is boosted as soon as it is offered. A lost pointer cuts off
@@ -316,22 +318,13 @@ use a slot.
 
 Under any load, a timer pop issues at most 18 cycles after it is offered (15
 refused cycles and up to three while an event of its own entry is in the
-stages), once the resend queues and the resend cap allow it. Under a stream
+stages), once the resend queues allow it. Under a stream
 of answers at one per cycle the pops get one slot in 16, which is two per
 wheel slot. The wheel keeps up with time while no more than that falls due.
 Beyond it the wheel falls behind until the stream eases, and the deadlines
 that it passes meanwhile are late by the backlog. Answers keep 15 slots in 16
-apart from those passed by departures and cancels while a pop waits for the
-cap, and by rescues.
-
-Note that the cap of 24 is shared by both VCs. While one VC is held without
-credits and more than 24 of its packets fall due, its resends fill the cap,
-the wheel waits at the next live pop, and resends of the other VC are not
-requested until the hold ends (``test_rel_cap``, a strict expected failure).
-A cap per VC with a capped pop relinked one wheel slot later was tried and
-taken out, because it let later-due resends of the capped VC leave first. A
-parked list per VC, kept in due order and popped when its VC is below the
-cap, is the fix we expect to make.
+apart from those passed by departures and cancels while a pop waits, and by
+rescues.
 
 We chose 15 because a smaller value costs the answer rate. In ``line_rate``
 (one allocation and one ACK every cycle) the lazy wheel finds a reallocated
@@ -434,8 +427,8 @@ issues only when both resend queues have room for everything already in the
 pipeline, and message notices without room are owed (see Messages). The log
 queue holds 4 records and drops with ``o_log_lost`` when full.
 
-Resends requested and not yet departed or cancelled are limited to 24, which
-also sizes the departure queue. The cap is set by resends of 1 KiB WRITE and
+Resends requested and not yet departed or cancelled are limited to 24 per
+VC, and the two caps size the departure queue (48). The cap is set by resends of 1 KiB WRITE and
 READ_RESP packets at line rate, one 17-flit copy every 17 cycles. Such a
 resend holds its place from the pop to the issue of its departure for about
 305 cycles: some 15 in the pipeline, the output queue and the ``kh_tx``
@@ -443,10 +436,72 @@ scheduler, 206 for its source read (200 cycles at the longest) and launch, up
 to 64 flits staged ahead of it in ``kh_net``, its own 17 flits and the
 departure queue. That is 18 resends out, and the rest leaves room for mailbox
 resends in the same window. ``kh_tx`` takes every resend in the cycle it is
-offered into a queue of 24. With the cap at 24, ``kh_rel_issue`` alone at the
-small build sizes meets 2,500 ps at the slow corner with 509.7 ps of setup
-slack (26,865 cells). It has not been synthesized at the large build sizes
-with this cap.
+offered into the queue of its VC, 24 deep, and the packetizer's queue of 24
+takes VC0 resends only. With a single cap of 24, ``kh_rel_issue`` alone at the
+small build sizes met 2,500 ps at the slow corner with 509.7 ps of setup
+slack (26,865 cells). We have not synthesized it with the caps per VC and
+the parked lists.
+
+Parked resends
+~~~~~~~~~~~~~~
+
+A VC that is held without credits keeps its resends out, and with one cap
+for both VCs its resends used to fill the cap and stop the wheel at the next
+pop, so the other VC's resends were not requested until the hold ended. Each
+VC therefore has its own cap, and a due resend of a VC at its cap waits in a
+parked list of that VC instead of holding the wheel.
+
+- Stage 2 reads the VC from the owner kind of the static word (READ_RESP on
+  VC1, every other packet on VC0). A pop that decides a resend while its VC
+  has 24 resends out, counting the one leaving stage 3, is parked: it posts
+  nothing, writes no timeout count or path report, is not relinked, and
+  stage 3 pushes its index onto the VC's list.
+- A pop of a VC whose list is not empty is parked too, also when the VC has
+  room, so the list stays ahead of the later pops of its VC. The list counts
+  as not empty while a parked head is in stage 1 or a push is in stage 3.
+- A list head is offered to issue as a pop once its VC has at most 20
+  resends out, which leaves room for the three events ahead of it. It then
+  decides its resend in stage 2 ahead of the rest of its list
+  (``a_park_head_has_room``). A live rescue goes before it, and it goes
+  before the wheel candidate. When both lists can go, they take turns.
+
+Each list is a ``kh_fifo_ram`` of ``NUM_TRACK`` indices with SECDED, so the
+order is the order in which the wheel popped the entries, which is due order
+within one wheel slot. A parked pop is not a wheel pop. Its entry is out of
+the wheel while parked, and at its stage 3 the entry is linked only if it
+needs a timer and is not linked already, and ``linked`` is left alone
+otherwise.
+
+While an entry waits in a list, other events still reach it. An answer that
+finishes it or sets a deadline links it into the wheel, and the entry can be
+freed and allocated again. Its list node then stays behind. When the node
+comes up the pop reads the entry as it stands: a free entry does nothing, a
+relinked one finds nothing due or resends if it is due, and a resend out
+leaves it in RESEND. A flop per entry (``listed``) marks a node in a list,
+and a due pop of an entry that still has one is relinked one wheel slot
+later instead of parked, so no entry is in a list twice and no list can
+overflow. A full list does the same.
+
+A lost list word is dropped by the FIFO and reported with
+``ECC_RAM_REL_PARK`` (0x17) and ``VC * NUM_TRACK`` plus the list slot as
+index. Its entry is left listed and in no list, so one scan of the
+``listed`` flops offers every listed entry once more as a parked pop that is
+not a head. A due one is parked again at the tail. An entry that also has a
+node still in its list gets a second node, whose pop later finds nothing to
+do.
+
+``resend_cap_per_vc`` holds every VC0 copy while 30 VC0 packets and then
+four served READ_RESPs time out. The VC1 resends are requested 19 to 23
+cycles after their deadlines with 24 VC0 resends out, where the shared cap
+requested none before the hold ended. Under a stream of answers
+(``resend_cap_answer_stream``, 60 VC0 packets) they come 34 to 83 cycles
+after their deadlines, within their windows.
+``resend_cap_due_order`` launches 40 VC0 packets 16 cycles apart, holds their
+resend copies until all are due, and then lets one leave every 30 cycles.
+Every resend that fell due a wheel slot or more before another is requested
+first. The earlier cap per VC, which relinked a capped pop one slot later,
+fails it: the resend due at cycle 1,001 was requested at 1,928, after those
+of five packets due 36 to 134 cycles later.
 
 Timer wheel
 -----------
@@ -730,6 +785,11 @@ that ``OUT_REG`` 0 alone needs, because the record is read at issue.
      - ``ECC_RAM_REL_NEXT``
      - entry
      - the list ends there, and the entries behind are rescued (below)
+   * - parked resends
+     - ``ECC_RAM_REL_PARK`` (0x17)
+     - ``VC * NUM_TRACK`` plus list slot
+     - the word is dropped, and every listed entry is offered again (see
+       Parked resends)
    * - live counts
      - ``ECC_RAM_REL_VI``
      - VI
@@ -794,8 +854,8 @@ less than about 2^24 cycles inside the launchers. Fault retries in ``kh_tx``
 take about 2.6e5 cycles in all at the reset values, but a large
 ``BACKOFF_BASE`` can take them past that. The tracker therefore also keeps the
 entries of its outstanding resends, those requested and not yet departed or
-cancelled, in ``kh_rel_issue``. The resend cap limits them to 24, so this
-costs 24 slots of an index and a valid bit (264 flops in the large build)
+cancelled, in ``kh_rel_issue``. The resend caps limit them to 48, so this
+costs 48 slots of an index, a VC and a valid bit (576 flops in the large build)
 instead of a flop per entry. A slot is filled when a resend leaves the pipeline and
 cleared when a departure or cancel of that entry issues. A pop that would end
 an ``ECC`` drain while its entry has a slot writes a deadline one wheel slot
@@ -967,7 +1027,7 @@ scan still ends within ``4 * NUM_TRACK`` cycles under any load, and its last
 rescue issues at most five cycles after it was found. A cut-off entry is
 popped at most one turn (``NUM_SLOT * 32`` = 4,096 cycles while the wheel
 keeps up with time) plus ``4 * NUM_TRACK`` cycles after the cut, once the
-resend queues and the resend cap allow it. For these entries the retry bound
+resend queues allow it. For these entries the retry bound
 grows by that much (4,608 cycles in the small build and 8,192 in the large
 one).
 
@@ -975,19 +1035,19 @@ ECC report
 ~~~~~~~~~~
 
 ``o_ecc`` is registered and merges the pipeline reads (reported from stage 3),
-the count RAMs, the free list and the wheel. One uncorrectable read is named with its RAM code and
+the count RAMs, the parked lists, the free list and the wheel. One uncorrectable read is named with its RAM code and
 index (zero when there is none), in this order: a count error first, because
 it asks for a teardown, then the pipeline (tracking, departure, path,
-message), the free list and the wheel. A read whose word is replaced by a
+message), the parked lists, the free list and the wheel. A read whose word is replaced by a
 forward or whose event does not use it reports nothing. Only a count error
 sets ``disable_vi``. When two uncorrectable count reads of different VIs fall
 in one cycle, both are counted and the launch read's VI is named, so the
 other VI is not torn down.
 
-The count fields hold 7, and by term count up to 13 reads of either kind
-reach ``kh_rel`` in one cycle: four count words and seven stage words from
-``kh_rel_pipe`` (``a_ecc_pipe_reads``), one free list word and one next
-pointer. ``kh_rel_pipe`` hands over its sum unsaturated, and ``kh_rel``
+The count fields hold 7, and by term count up to 15 reads of either kind
+reach ``kh_rel`` in one cycle: four count words, seven stage words and two
+parked list words from ``kh_rel_pipe`` (``a_ecc_pipe_reads``), one free list
+word and one next pointer. ``kh_rel_pipe`` hands over its sum unsaturated, and ``kh_rel``
 carries what does not fit into the following cycles.
 
 - Corrected reads carry as a plain count. The carry drains by at least one in
@@ -1001,7 +1061,7 @@ carries what does not fit into the following cycles.
   error, because no single source reports more than 7, and its RAM code and
   index are kept with the carry (``a_ecc_lost_carry_named``). Within
   ``kh_rel_pipe`` that second name is the stage error of a cycle with a count
-  error. A later report with errors of its own names one of them and keeps
+  error, or else a parked list error of a cycle with either. A later report with errors of its own names one of them and keeps
   the carried name. The carry must stay within 7 so that one named report
   drains it, and ``a_ecc_lost_carry_bound`` checks that. One cycle leaves at
   most 6. Over a run of k cycles the carry stays within 7 as long as the run
@@ -1485,11 +1545,13 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs the four modules (27, 26, 23
-and 1 tests, ``line_rate`` once per seed) on one build, and all pass. The
+``python3 -m pytest -q dv/tests/unit/rel`` runs eight modules on one build:
+``tb_rel`` (27 tests, ``line_rate`` once per seed), ``tb_rel_cases`` (27),
+``tb_rel_ecc`` (23), ``tb_rel_corner`` (3), ``tb_rel_ecc_burst`` (2), and
+``tb_rel_race``, ``tb_rel_cap`` and ``tb_rel_cap_load`` (1 each). All pass. The
 runner starts every run from random initial values, and the ECC tests that
 flip no bits run with the quiet ECC check. With two workers the run took
-about five minutes.
+about a minute.
 
 We checked the directed tests against broken copies of the RTL. On the RTL
 before the fenced entry was freed by the drain rule, ``teardown_drain`` sees
@@ -1653,3 +1715,11 @@ Known issues
   reported once per event until an event with room writes it.
 - A source fault cancel of an entry whose dynamic word is lost is handled as
   any cancel of such an entry, but no test sends one.
+- A parked entry is popped again only when its VC has room, so a parked
+  entry whose message stops, or whose VI is torn down, finishes only then.
+  While the partner holds the VC's credits, such a teardown stays busy.
+- A due resend of an entry that still has a node in a parked list, or of a
+  VC whose list is full, is relinked one wheel slot later and can then join
+  the list behind resends that fell due after it. After a lost list word the
+  listed entries are parked again in index order. No test injects an error
+  into the parked lists.

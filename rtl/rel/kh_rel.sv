@@ -476,7 +476,7 @@ module kh_rel
   // free list, then the timer wheel. Reads beyond the 3-bit fields are carried into the
   // following cycles.
   localparam int unsigned ECC_FIELD_MAX = (1 << ECC_CNT_W) - 1;
-  localparam int unsigned PIPE_READS = 11;  // four count words and seven stage words
+  localparam int unsigned PIPE_READS = 13;  // count words, stage words and parked list words
   localparam int unsigned ECC_READS = PIPE_READS + 2;  // with the free list and the wheel
   localparam int unsigned ECC_CARRY_MAX = 15;
   localparam int unsigned ECC_CARRY_W = $clog2(ECC_CARRY_MAX + 1);

@@ -12,6 +12,7 @@ module kh_rel_decide
     input kh_rel_event_t i_s2_ev,  // message fields are consumed in stage 1
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_s2_resend_out,  // a resend of the entry has not left or been cancelled
+    input kh_rel_park_t i_s2_park,
     input logic i_s2_entry,
     input logic i_s2_has_msg,
     input logic i_s2_match,
@@ -98,6 +99,10 @@ module kh_rel_decide
   logic                       d_dead;
   logic                       d_rec_used;
   logic                       d_older_drop;  // an older departure DRAIN old is forgotten
+  logic                       d_due;  // a resend is due, parked or not
+  logic                       d_park;
+  logic                       d_vc;
+  logic                       d_own_head;  // the event is the head of its VC's parked list
 
   always_comb begin
     logic fin;
@@ -150,6 +155,8 @@ module kh_rel_decide
     d_dead = 1'b0;
     d_rec_used = 1'b0;
     d_older_drop = 1'b0;
+    d_due = 1'b0;
+    d_park = 1'b0;
 
     fin = 1'b0;
     fin_now = 1'b0;
@@ -243,51 +250,54 @@ module kh_rel_decide
           // A fenced entry finishes at its first pop once a copy has left, and then waits
           // out the drain like any other. In RESEND it waits for the departure or cancel.
           older_check = i_s2_match;
-          case (i_s2_dyn.state)
-            ES_WAIT: begin
-              if (!i_s2_wait_expired && !(fenced && i_s2_sent)) begin
-                d_hold = 1'b1;
-                d_deadline = i_s2_wait_deadline;
-              end else begin
-                d_timeout = 1'b1;
-                d_rpt_valid = 1'b1;
-                d_rpt = '{timeout: 1'b1, path: i_s2_path};
-                if (stopped || i_s2_last_try) begin
-                  d_exhausted = !stopped;
+          // A parked pop can find its entry free, and then does nothing
+          if (i_s2_match) begin
+            case (i_s2_dyn.state)
+              ES_WAIT: begin
+                if (!i_s2_wait_expired && !(fenced && i_s2_sent)) begin
+                  d_hold = 1'b1;
+                  d_deadline = i_s2_wait_deadline;
+                end else begin
+                  d_timeout = 1'b1;
+                  d_rpt_valid = 1'b1;
+                  d_rpt = '{timeout: 1'b1, path: i_s2_path};
+                  if (stopped || i_s2_last_try) begin
+                    d_exhausted = !stopped;
+                    fin = 1'b1;
+                    fin_status = ST_TIMEOUT;
+                  end else begin
+                    d_resend = 1'b1;
+                  end
+                end
+              end
+              ES_BACKOFF: begin
+                if (!i_s2_deadline_expired && !fenced) begin
+                  d_hold = 1'b1;
+                end else if (stopped) begin
                   fin = 1'b1;
-                  fin_status = ST_TIMEOUT;
+                  fin_status = i_s2_dyn.status;
                 end else begin
                   d_resend = 1'b1;
                 end
               end
-            end
-            ES_BACKOFF: begin
-              if (!i_s2_deadline_expired && !fenced) begin
-                d_hold = 1'b1;
-              end else if (stopped) begin
-                fin = 1'b1;
-                fin_status = i_s2_dyn.status;
-              end else begin
-                d_resend = 1'b1;
+              ES_DRAIN: begin
+                if (!i_s2_deadline_expired) begin
+                  d_hold = 1'b1;
+                end else if (i_s2_dyn.status == ST_ECC && i_s2_resend_out) begin
+                  // The lost word forgot this resend. Look again a slot later, and its
+                  // departure will move the end.
+                  d_dyn.deadline = i_s2_retry_deadline;
+                  d_dyn_we = 1'b1;
+                  d_hold = 1'b1;
+                  d_deadline = i_s2_retry_deadline;
+                end else begin
+                  fin_now = 1'b1;
+                  fin_status = i_s2_dyn.status;
+                end
               end
-            end
-            ES_DRAIN: begin
-              if (!i_s2_deadline_expired) begin
-                d_hold = 1'b1;
-              end else if (i_s2_dyn.status == ST_ECC && i_s2_resend_out) begin
-                // The lost word forgot this resend. Look again a slot later, and its
-                // departure will move the end.
-                d_dyn.deadline = i_s2_retry_deadline;
-                d_dyn_we = 1'b1;
-                d_hold = 1'b1;
-                d_deadline = i_s2_retry_deadline;
-              end else begin
-                fin_now = 1'b1;
-                fin_status = i_s2_dyn.status;
-              end
-            end
-            default: ;
-          endcase
+              default: ;
+            endcase
+          end
         end
 
         EV_DEPART, EV_CANCEL: begin
@@ -366,6 +376,26 @@ module kh_rel_decide
 
         default: ;
       endcase
+    end
+
+    // PARKED RESENDS
+    // A due resend waits in its VC's parked list while that VC has every resend out, or while
+    // parked resends of the VC are ahead of it, so that the VC keeps due order. The head of a
+    // list goes ahead of the others. An entry still in a list from an earlier parking, or a
+    // full list, relinks one wheel slot later instead.
+    d_vc = owner_vc(i_s2_sta.owner.kind);
+    d_own_head = i_s2_ev.park_head && i_s2_ev.park_vc == d_vc;
+    d_due = d_resend;
+    if (d_resend && (i_s2_park.capped[d_vc] || (i_s2_park.waiting[d_vc] && !d_own_head))) begin
+      d_resend = 1'b0;
+      d_timeout = 1'b0;
+      d_rpt_valid = 1'b0;
+      if (i_s2_park.listed || i_s2_park.full[d_vc]) begin
+        d_hold = 1'b1;
+        d_deadline = i_s2_retry_deadline;
+      end else begin
+        d_park = 1'b1;
+      end
     end
 
     // NACK OF THE LATEST COPY OR SOURCE FAULT
@@ -607,7 +637,8 @@ module kh_rel_decide
           status: d_status,
           poison: d_poison,
           dead: d_dead,
-          rec_used: d_rec_used
+          rec_used: d_rec_used,
+          park: d_park
       };
 
   // ASSERTIONS
@@ -649,6 +680,17 @@ module kh_rel_decide
   a_dead_written_with_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_valid && i_s2_rec_dead && d_msg_we |-> d_dead);
+  a_park_head_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && d_due && d_own_head |-> !i_s2_park.capped[d_vc]);
+  a_park_only_pops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && d_park |-> i_s2_ev.kind == EV_POP && i_s2_match && !i_s2_fenced);
+  c_resend_parked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid && d_park);
+  c_resend_relinked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s2_valid && d_due && !d_park && !d_resend);
   a_msg_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_valid && d_drop_stop |-> d_msg_we || i_s2_ev.kind == EV_NOTE);

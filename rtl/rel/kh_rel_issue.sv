@@ -52,6 +52,15 @@ module kh_rel_issue
     input logic i_abort_room,  // the chunk abort queue can take four more
     input logic i_resend_valid,  // a resend leaves the pipeline
     input logic [IDX_W-1:0] i_resend_idx,
+    input logic i_resend_vc,
+
+    // Parked resends
+    input  logic             i_park_push,       // stage 3 parks its entry
+    input  logic             i_park_vc,
+    input  logic [IDX_W-1:0] i_park_idx,
+    output logic [      1:0] o_park_corrected,
+    output logic [      1:0] o_park_lost,
+    output logic [     15:0] o_park_index,      // VC and list slot
 
     // Issued event
     output logic                      o_rd_entry,
@@ -62,12 +71,13 @@ module kh_rel_issue
     output kh_rel_event_t             o_ev,
 
     // Stage 1 key
-    output logic             o_s1_valid,
-    output logic             o_s1_entry,
-    output logic             o_s1_has_msg,
-    output logic [IDX_W-1:0] o_s1_idx,
-    output logic [REC_W-1:0] o_s1_rec,
-    output logic             o_s2_resend_out  // the stage 2 entry has a resend out
+    output logic                     o_s1_valid,
+    output logic                     o_s1_entry,
+    output logic                     o_s1_has_msg,
+    output logic         [IDX_W-1:0] o_s1_idx,
+    output logic         [REC_W-1:0] o_s1_rec,
+    output logic                     o_s2_resend_out,  // the stage 2 entry has a resend out
+    output kh_rel_park_t             o_s2_park
 );
 
   localparam int NUM_STAGE = 3;
@@ -77,13 +87,14 @@ module kh_rel_issue
   // stages, one taken while the registered hold is on its way, and one taken in the cycle the
   // hold is computed. A flit that kh_fmt left waiting is taken instead of one of these.
   localparam int ANS_PAST_NET = 4;
-  // Resends requested and not yet departed or cancelled are capped, so their departures
+  // Resends requested and not yet departed or cancelled are capped per VC, so their departures
   // always fit the queue however long answers keep the pipeline busy. A WRITE resend holds its
   // place for about 300 cycles at line rate (200-cycle source read, 64 staged flits and its own
   // 17), so 24 keep 17-flit copies leaving back to back.
-  localparam int RESEND_LIMIT = 24;
-  localparam int DEP_DEPTH = RESEND_LIMIT;
+  localparam int OUT_SLOTS = NUM_VC * RESEND_LIMIT;
+  localparam int DEP_DEPTH = OUT_SLOTS;
   localparam int RESEND_CNT_W = $clog2(RESEND_LIMIT + 1);
+  localparam int PARK_CNT_W = $clog2(NUM_TRACK + 1);
   // Refused cycles before a boost. Under a stream of answers the pops get one slot in 16,
   // enough for two pops per wheel slot, while answers keep 15 of 16.
   localparam int BOOST_AFTER = 15;
@@ -127,7 +138,7 @@ module kh_rel_issue
   logic dep_take;
   kh_depart_t dep_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(DEP_DEPTH+1)-1:0] dep_count;  // bounded by the resend cap
+  logic [$clog2(DEP_DEPTH+1)-1:0] dep_count;  // bounded by the resend caps
   /* verilator lint_on UNUSEDSIGNAL */
 
   kh_fifo_ram #(
@@ -264,17 +275,158 @@ module kh_rel_issue
     return hit;
   endfunction
 
+  // PARKED RESENDS
+  // A due resend whose VC is at its cap waits in its VC's list, in the order the wheel popped
+  // it. A list head is offered as a pop once its VC has room for it and for every resend already
+  // in the stages. The stage 2 decision keeps later pops of the VC behind the list.
+  logic [   NUM_VC-1:0]                 resend_room_vc;
+  logic [   NUM_VC-1:0]                 park_in_ready;
+  logic [   NUM_VC-1:0]                 park_valid;
+  logic [   NUM_VC-1:0]                 park_pop;
+  logic [   NUM_VC-1:0][     IDX_W-1:0] park_head;
+  logic [   NUM_VC-1:0][PARK_CNT_W-1:0] park_count;
+  logic [   NUM_VC-1:0]                 park_corrected;
+  logic [   NUM_VC-1:0]                 park_lost;
+  logic [   NUM_VC-1:0][     IDX_W-1:0] park_lost_addr;
+  logic [   NUM_VC-1:0]                 head_ready;
+  logic [NUM_TRACK-1:0]                 listed_r;  // the entry is in a list
+  logic                                 park_turn_r;
+  logic                                 park_vc;
+  logic                                 park_offer;
+  logic                                 park_offer_head;
+  logic [    IDX_W-1:0]                 park_offer_idx;
+  logic                                 park_sel;
+  logic                                 park_take;
+  logic                                 orphan_valid_r;
+  logic [    IDX_W-1:0]                 orphan_idx_r;
+  logic                                 scan_r;
+  logic [    IDX_W-1:0]                 scan_idx_r;
+  logic [   NUM_VC-1:0]                 s1_head_r;
+  logic [   NUM_VC-1:0]                 park_capped;
+  logic [   NUM_VC-1:0]                 park_waiting;
+  logic [   NUM_VC-1:0]                 park_full;
+  logic                                 park_listed_r;
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_park
+    kh_fifo_ram #(
+        .WIDTH(IDX_W),
+        .DEPTH(NUM_TRACK),
+        .ECC  (1'b1)
+    ) u_park (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_valid    (i_park_push && i_park_vc == 1'(vc)),
+        .o_ready    (park_in_ready[vc]),
+        .i_data     (i_park_idx),
+        .o_valid    (park_valid[vc]),
+        .i_ready    (park_pop[vc]),
+        .o_data     (park_head[vc]),
+        .o_count    (park_count[vc]),
+        .o_corrected(park_corrected[vc]),
+        .o_lost     (park_lost[vc]),
+        .o_lost_addr(park_lost_addr[vc])
+    );
+
+    assign head_ready[vc] = park_valid[vc] && resend_room_vc[vc];
+    assign park_pop[vc] = park_take && park_offer_head && park_vc == 1'(vc);
+
+    assign park_waiting[vc] = park_count[vc] != '0 || s1_head_r[vc] ||
+        (i_park_push && i_park_vc == 1'(vc));
+    assign park_full[vc] = 32'(park_count[vc]) + 32'(i_park_push && i_park_vc == 1'(vc)) >=
+        NUM_TRACK;
+  end
+
+  // The VCs take turns when both heads can go. Orphans of a lost list word come last.
+  assign park_vc = head_ready[1] && (park_turn_r || !head_ready[0]);
+  assign park_offer_head = |head_ready;
+  assign park_offer = park_offer_head || orphan_valid_r;
+  assign park_offer_idx = park_offer_head ? park_head[park_vc] : orphan_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_turn_r <= 1'b0;
+      s1_head_r   <= '0;
+      listed_r    <= '0;
+    end else begin
+      if (park_take && park_offer_head) begin
+        park_turn_r <= !park_vc;
+      end
+      s1_head_r <= park_pop;
+      if (park_take) begin
+        listed_r[park_offer_idx] <= 1'b0;
+      end
+      if (i_park_push) begin
+        listed_r[i_park_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    park_listed_r <= listed_r[key_idx_r[0]];
+  end
+
+  assign o_s2_park = '{
+          capped: park_capped,
+          waiting: park_waiting,
+          full: park_full,
+          listed: park_listed_r
+      };
+
+  // LOST LIST WORDS
+  // A lost word leaves its entry listed and in no list. Every listed entry is then offered once
+  // more as a parked pop, which parks it again at the tail when it is still due. An entry that
+  // is still in a list gets a second node, whose pop later finds nothing to do.
+  logic orphan_take;
+
+  assign orphan_take = park_take && !park_offer_head;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_r <= 1'b0;
+      scan_idx_r <= '0;
+      orphan_valid_r <= 1'b0;
+    end else begin
+      if (|park_lost) begin
+        scan_r <= 1'b1;
+        scan_idx_r <= '0;
+      end else if (scan_r && (!orphan_valid_r || orphan_take)) begin
+        scan_r <= 32'(scan_idx_r) != NUM_TRACK - 1;
+        scan_idx_r <= scan_idx_r + 1'b1;
+      end
+      if (scan_r && (!orphan_valid_r || orphan_take) && listed_r[scan_idx_r]) begin
+        orphan_valid_r <= 1'b1;
+      end else if (orphan_take) begin
+        orphan_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scan_r && (!orphan_valid_r || orphan_take)) begin
+      orphan_idx_r <= scan_idx_r;
+    end
+  end
+
+  assign o_park_corrected = 2'(park_corrected[0]) + 2'(park_corrected[1]);
+  assign o_park_lost = 2'(park_lost[0]) + 2'(park_lost[1]);
+  assign o_park_index = park_lost[0] ? 16'(park_lost_addr[0]) :
+      16'(NUM_TRACK) + 16'(park_lost_addr[1]);
+
   // CANDIDATES
-  logic          [RESEND_CNT_W-1:0] resend_out_r;
-  logic          [     NUM_SRC-1:0] cand_valid;
-  logic          [     NUM_SRC-1:0] cand_entry;
-  logic          [       IDX_W-1:0] cand_idx     [NUM_SRC];
-  logic          [     NUM_SRC-1:0] cand_idx_ok;
-  logic          [       REC_W-1:0] cand_rec     [NUM_SRC];
-  logic          [     NUM_SRC-1:0] cand_rec_ok;
-  kh_rel_event_t                    cand_ev      [NUM_SRC];
-  logic                             sel_found;
-  src_e                             sel;
+  logic          [NUM_SRC-1:0] cand_valid;
+  logic          [NUM_SRC-1:0] cand_entry;
+  logic          [  IDX_W-1:0] cand_idx    [NUM_SRC];
+  logic          [NUM_SRC-1:0] cand_idx_ok;
+  logic          [  REC_W-1:0] cand_rec    [NUM_SRC];
+  logic          [NUM_SRC-1:0] cand_rec_ok;
+  kh_rel_event_t               cand_ev     [NUM_SRC];
+  logic                        sel_found;
+  src_e                        sel;
+  logic                        wheel_live;
+
+  // A live rescue goes first, then the parked heads, then the wheel
+  assign wheel_live = i_pop_valid && i_pop_live;
+  assign park_sel   = park_offer && !(wheel_live && i_pop_rescue);
 
   always_comb begin
     for (int src = 0; src < NUM_SRC; src++) begin
@@ -349,13 +501,16 @@ module kh_rel_issue
     cand_rec[SRC_NOTE] = i_note_rec;
     cand_rec_ok[SRC_NOTE] = 1'b1;
 
-    // A popped entry that is already free leaves its list here, with no slot used
+    // A popped wheel entry that is already free leaves its list here, with no slot used. A
+    // parked pop of a free entry goes through and does nothing.
     cand_ev[SRC_POP].kind = EV_POP;
-    cand_ev[SRC_POP].tag.index = TAG_INDEX_W'(i_pop_index);
-    cand_valid[SRC_POP] = i_pop_valid && i_pop_live && i_resend_room &&
-        resend_out_r <= RESEND_CNT_W'(RESEND_LIMIT - NUM_STAGE - 1);
+    cand_ev[SRC_POP].tag.index = TAG_INDEX_W'(park_sel ? park_offer_idx : i_pop_index);
+    cand_ev[SRC_POP].parked = park_sel;
+    cand_ev[SRC_POP].park_head = park_sel && park_offer_head;
+    cand_ev[SRC_POP].park_vc = park_vc;
+    cand_valid[SRC_POP] = (park_sel || wheel_live) && i_resend_room;
     cand_entry[SRC_POP] = 1'b1;
-    cand_idx[SRC_POP] = i_pop_index;
+    cand_idx[SRC_POP] = park_sel ? park_offer_idx : i_pop_index;
   end
 
   assign o_pop_drop = i_pop_valid && !i_pop_live;
@@ -382,7 +537,7 @@ module kh_rel_issue
   end
 
   // A boost puts the pop first. While the pop waits, only departures and cancels also go ahead
-  // of answers, because they release the resend cap and the cap bounds them. With no pop
+  // of answers, because they release the resend caps and the caps bound them. With no pop
   // waiting, the boost lets one other source ahead of answers.
   assign pop_first = boost && cand_clear[SRC_POP];
   assign ans_last = boost && (pop_wait ? |cand_clear[SRC_TCAN:SRC_DEP] :
@@ -425,7 +580,8 @@ module kh_rel_issue
   assign o_chunk_done_ready = issue && sel == SRC_CHNK;
   assign o_final_ready = issue && sel == SRC_FIN;
   assign o_note_take = issue && sel == SRC_NOTE;
-  assign o_pop_take = o_pop_drop || (issue && sel == SRC_POP);
+  assign o_pop_take = o_pop_drop || (issue && sel == SRC_POP && !park_sel);
+  assign park_take = issue && sel == SRC_POP && park_sel;
 
   // STARVATION LIMIT
   // Counts refused cycles of a waiting pop, or of any other waiting source while no pop waits.
@@ -436,11 +592,11 @@ module kh_rel_issue
   logic                   other_wait;
   logic [BOOST_CNT_W-1:0] refused_r;
 
-  assign pop_wait = i_pop_valid && i_pop_live;
+  assign pop_wait = wheel_live || park_offer;
   assign other_wait = pop_wait || |cand_valid[SRC_NOTE:SRC_DEP];
   assign pop_issue = issue && sel == SRC_POP;
   assign other_issue = issue && sel != SRC_ANS;
-  assign boost = refused_r == BOOST_CNT_W'(BOOST_AFTER) || (pop_wait && i_pop_rescue);
+  assign boost = refused_r == BOOST_CNT_W'(BOOST_AFTER) || (wheel_live && i_pop_rescue);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -477,34 +633,24 @@ module kh_rel_issue
   assign o_s1_idx = key_idx_r[0];
   assign o_s1_rec = key_rec_r[0];
 
-  // OUTSTANDING RESENDS
-  logic resend_back;
-
-  assign resend_back = dep_take || o_pkt_cancel_ready || o_tx_cancel_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      resend_out_r <= '0;
-    end else if (i_resend_valid && !resend_back) begin
-      resend_out_r <= resend_out_r + 1'b1;
-    end else if (!i_resend_valid && resend_back && resend_out_r != '0) begin
-      resend_out_r <= resend_out_r - 1'b1;
-    end
-  end
-
   // ENTRIES WITH A RESEND OUT
   // A lost dynamic word forgets a resend that has not left, so an ECC drain asks here before it
-  // ends. The cap keeps this to RESEND_LIMIT slots instead of a flop per entry.
-  logic [RESEND_LIMIT-1:0] out_valid_r;
-  logic [       IDX_W-1:0] out_idx_r   [RESEND_LIMIT];
-  logic [RESEND_LIMIT-1:0] out_clear;
-  logic [RESEND_LIMIT-1:0] out_set;
-  logic [RESEND_LIMIT-1:0] out_hit;
+  // ends. The caps keep this to OUT_SLOTS slots instead of a flop per entry, and each slot keeps
+  // the VC of its resend for the count it returns to.
+  logic                 resend_back;
+  logic [OUT_SLOTS-1:0] out_valid_r;
+  logic [    IDX_W-1:0] out_idx_r   [OUT_SLOTS];
+  logic [OUT_SLOTS-1:0] out_vc_r;
+  logic [OUT_SLOTS-1:0] out_clear;
+  logic [OUT_SLOTS-1:0] out_set;
+  logic [OUT_SLOTS-1:0] out_hit;
+
+  assign resend_back = dep_take || o_pkt_cancel_ready || o_tx_cancel_ready;
 
   always_comb begin
     logic found;
     found = 1'b0;
-    for (int slot = 0; slot < RESEND_LIMIT; slot++) begin
+    for (int slot = 0; slot < OUT_SLOTS; slot++) begin
       out_clear[slot] = resend_back && o_idx_ok && out_valid_r[slot] && out_idx_r[slot] == o_idx;
       out_set[slot]   = i_resend_valid && !out_valid_r[slot] && !found;
       found |= !out_valid_r[slot];
@@ -523,11 +669,47 @@ module kh_rel_issue
   end
 
   always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < RESEND_LIMIT; slot++) begin
+    for (int slot = 0; slot < OUT_SLOTS; slot++) begin
       if (out_set[slot]) begin
         out_idx_r[slot] <= i_resend_idx;
+        out_vc_r[slot]  <= i_resend_vc;
       end
     end
+  end
+
+  // OUTSTANDING RESENDS PER VC
+  // A returned resend is counted off one cycle late, from a register, to keep the slot compare
+  // off the counters. The late count only holds a parked head back by a cycle.
+  logic [NUM_VC-1:0]                   back_r;
+  logic [NUM_VC-1:0]                   resend_add;
+  logic [NUM_VC-1:0][RESEND_CNT_W-1:0] resend_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      back_r <= '0;
+    end else begin
+      back_r <= {|(out_clear & out_vc_r), |(out_clear & ~out_vc_r)};
+    end
+  end
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_cap
+    assign resend_add[vc] = i_resend_valid && i_resend_vc == 1'(vc);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        resend_out_r[vc] <= '0;
+      end else if (resend_add[vc] && !back_r[vc]) begin
+        resend_out_r[vc] <= resend_out_r[vc] + 1'b1;
+      end else if (!resend_add[vc] && back_r[vc]) begin
+        resend_out_r[vc] <= resend_out_r[vc] - 1'b1;
+      end
+    end
+
+    // A parked head leaves room for the three events ahead of it. In stage 2, the resend
+    // leaving now is not counted yet.
+    assign resend_room_vc[vc] = resend_out_r[vc] <= RESEND_CNT_W'(RESEND_LIMIT - NUM_STAGE - 1);
+    assign park_capped[vc] = resend_out_r[vc] >= RESEND_CNT_W'(RESEND_LIMIT) ||
+        (resend_out_r[vc] == RESEND_CNT_W'(RESEND_LIMIT - 1) && resend_add[vc]);
   end
 
   // ASSERTIONS
@@ -569,12 +751,6 @@ module kh_rel_issue
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_vc1_hold);
   a_depart_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_queue |-> dep_in_ready);
-  a_resend_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      resend_out_r <= RESEND_CNT_W'(RESEND_LIMIT));
-  a_resend_back_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      resend_back && !i_resend_valid |-> resend_out_r != '0);
   a_note_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_note_take |-> i_msg_room);
   a_issue_one_hot :
@@ -590,5 +766,32 @@ module kh_rel_issue
         issue && sel == SRC_POP
       }
   ));
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_check
+    a_resend_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        resend_out_r[vc] <= RESEND_CNT_W'(RESEND_LIMIT));
+    a_resend_back_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        back_r[vc] && !resend_add[vc] |-> resend_out_r[vc] != '0);
+    a_park_push_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_park_push && i_park_vc == 1'(vc) |-> park_in_ready[vc]);
+    a_park_head_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        park_pop[vc] |-> resend_out_r[vc] <= RESEND_CNT_W'(RESEND_LIMIT - NUM_STAGE - 1));
+    c_resend_capped :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) park_capped[vc]);
+    c_park_head_taken :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) park_pop[vc]);
+  end
+  a_park_push_unlisted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park_push |-> !listed_r[i_park_idx]);
+  a_park_not_in_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_take && i_park_push |-> park_offer_idx != i_park_idx);
+  a_park_pop_not_wheel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_take |-> !(o_pop_take && !o_pop_drop));
+  c_orphan_offered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) orphan_take);
 
 endmodule

@@ -141,6 +141,13 @@ module kh_rel_pipe
   logic [IDX_W-1:0] s1_idx;
   logic [REC_W-1:0] s1_rec_idx;
   logic s2_resend_out;
+  kh_rel_park_t s2_park;
+  logic s3_park;
+  logic s3_park_vc;
+  logic [IDX_W-1:0] park_idx;
+  logic [1:0] park_corrected;
+  logic [1:0] park_lost;
+  logic [15:0] park_ecc_index;
 
   kh_rel_issue #(
       .NUM_TRACK(NUM_TRACK),
@@ -186,6 +193,13 @@ module kh_rel_pipe
       .i_abort_room      (i_abort_room),
       .i_resend_valid    (o_resend_valid),
       .i_resend_idx      (tag_idx(o_resend.tag)),
+      .i_resend_vc       (owner_vc(o_resend.owner.kind)),
+      .i_park_push       (s3_park),
+      .i_park_vc         (s3_park_vc),
+      .i_park_idx        (park_idx),
+      .o_park_corrected  (park_corrected),
+      .o_park_lost       (park_lost),
+      .o_park_index      (park_ecc_index),
       .o_rd_entry        (rd_entry),
       .o_rd_msg          (rd_msg),
       .o_idx             (rd_idx),
@@ -197,7 +211,8 @@ module kh_rel_pipe
       .o_s1_has_msg      (s1_has_msg),
       .o_s1_idx          (s1_idx),
       .o_s1_rec          (s1_rec_idx),
-      .o_s2_resend_out   (s2_resend_out)
+      .o_s2_resend_out   (s2_resend_out),
+      .o_s2_park         (s2_park)
   );
 
   // ALLOCATION
@@ -385,6 +400,7 @@ module kh_rel_pipe
       .i_s1_rec_valid     (s1_rec_valid),
       .i_s1_poison_wait   (s1_poison_wait),
       .i_s2_resend_out    (s2_resend_out),
+      .i_s2_park          (s2_park),
       .o_s2_valid         (s2_valid),
       .o_s2_entry         (s2_entry),
       .o_s2_ownerless     (s2_ownerless),
@@ -397,6 +413,8 @@ module kh_rel_pipe
       .o_s3_free          (s3_free),
       .o_s3_hold          (s3_hold),
       .o_s3_pop           (s3_pop),
+      .o_s3_park          (s3_park),
+      .o_s3_park_vc       (s3_park_vc),
       .o_s3_deadline      (s3_deadline),
       .o_s3_sta           (s3_sta),
       .o_s3_owe_stop      (s3_owe_stop),
@@ -438,6 +456,7 @@ module kh_rel_pipe
   assign o_pipe_link_valid = s3_link;
   assign o_pipe_link_index = s3_idx;
   assign o_pipe_link_deadline = s3_deadline;
+  assign park_idx = s3_idx;
 
   // An ownerless entry names no VI, so its free is counted nowhere and the counts stop being
   // used for any teardown until reset. Its index never goes back to the free list either,
@@ -584,20 +603,25 @@ module kh_rel_pipe
   );
 
   // ECC REPORT
-  // A count error is named first, because it asks for a teardown. The stage error of the
-  // same cycle goes out as the second name, so that kh_rel can log it if its count has to be
-  // carried.
+  // A count error is named first, because it asks for a teardown, then the stage error and the
+  // parked lists. The next error of the same cycle goes out as the second name, so that kh_rel
+  // can log it if its count has to be carried.
   localparam int unsigned COUNT_READS = 4;  // launch, free and the two teardown copies
+  logic park_ecc_valid;
 
-  assign o_ecc_corrected = 4'(count_corrected) + 4'(pipe_corrected);
-  assign o_ecc_uncorrected = 4'(count_uncorrected) + 4'(pipe_uncorrected);
-  assign o_ecc_valid = count_ecc_valid || pipe_ecc_valid;
-  assign o_ecc_ram = count_ecc_valid ? ECC_RAM_REL_VI : pipe_ecc_ram;
-  assign o_ecc_index = count_ecc_valid ? 16'(count_ecc_vi) : pipe_ecc_index;
+  assign park_ecc_valid = park_lost != '0;
+  assign o_ecc_corrected = 4'(count_corrected) + 4'(pipe_corrected) + 4'(park_corrected);
+  assign o_ecc_uncorrected = 4'(count_uncorrected) + 4'(pipe_uncorrected) + 4'(park_lost);
+  assign o_ecc_valid = count_ecc_valid || pipe_ecc_valid || park_ecc_valid;
+  assign o_ecc_ram = count_ecc_valid ? ECC_RAM_REL_VI :
+      pipe_ecc_valid ? pipe_ecc_ram : ECC_RAM_REL_PARK;
+  assign o_ecc_index = count_ecc_valid ? 16'(count_ecc_vi) :
+      pipe_ecc_valid ? pipe_ecc_index : park_ecc_index;
   assign o_ecc_disable = count_ecc_valid && count_ecc_disable;
-  assign o_ecc_second_valid = count_ecc_valid && pipe_ecc_valid;
-  assign o_ecc_second_ram = pipe_ecc_ram;
-  assign o_ecc_second_index = pipe_ecc_index;
+  assign o_ecc_second_valid = (count_ecc_valid && pipe_ecc_valid) ||
+      ((count_ecc_valid || pipe_ecc_valid) && park_ecc_valid);
+  assign o_ecc_second_ram = (count_ecc_valid && pipe_ecc_valid) ? pipe_ecc_ram : ECC_RAM_REL_PARK;
+  assign o_ecc_second_index = (count_ecc_valid && pipe_ecc_valid) ? pipe_ecc_index : park_ecc_index;
 
   // ASSERTIONS
   // The stage 1 lookups of an entry event equal what the flops held at issue

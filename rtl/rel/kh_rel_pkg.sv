@@ -8,8 +8,27 @@ package kh_rel_pkg;
   localparam int unsigned GRAN_W = 5;  // 32 cycles per slot
   localparam int unsigned WAIT_CAP_W = 30;  // longest wait is 2^30 cycles
 
+  // RESEND CAP
+  // Resends requested and not yet departed or cancelled, per VC. Each VC has a 24-entry resend
+  // queue in kh_tx, and the packetizer's queue takes VC0 resends only.
+  localparam int unsigned RESEND_LIMIT = 24;
+
+  // READ_RESP copies go on VC1, every other tracked packet on VC0
+  function automatic logic owner_vc(kh_owner_kind_e kind);
+    return kind == OWN_SERVED;
+  endfunction
+
+  // Parked lists as seen by the stage 2 event
+  typedef struct packed {
+    logic [NUM_VC-1:0] capped;   // every resend of the VC is out
+    logic [NUM_VC-1:0] waiting;  // parked resends of the VC wait or are on their way
+    logic [NUM_VC-1:0] full;     // the VC's list has no room
+    logic              listed;   // the entry is already in a list
+  } kh_rel_park_t;
+
   // ECC RAM CODES
   localparam logic [7:0] ECC_RAM_REL_PATH = 8'h16;  // path of the latest copy
+  localparam logic [7:0] ECC_RAM_REL_PARK = 8'h17;  // parked resends
 
   // ENTRY STATE
   typedef enum logic [1:0] {
@@ -110,6 +129,7 @@ package kh_rel_pkg;
     logic              poison;       // record rebuilt as poisoned
     logic              dead;         // record written dead
     logic              rec_used;     // the event used its message record
+    logic              park;         // the due resend waits in its VC's parked list
   } kh_rel_decision_t;
 
   // PIPELINE EVENTS
@@ -139,6 +159,9 @@ package kh_rel_pkg;
     kh_status_e        status;
     logic              room;        // stop and done queues had room at issue
     logic              abort_room;  // the chunk abort queue had room at issue
+    logic              parked;      // pop from a parked list, not from the wheel
+    logic              park_head;   // head of its VC's list, ahead of every other parked resend
+    logic              park_vc;     // the list of a parked head
   } kh_rel_event_t;
 
 endpackage

@@ -43,6 +43,7 @@ module kh_rel_stages
     input logic                      i_s1_rec_valid,
     input logic                      i_s1_poison_wait,
     input logic                      i_s2_resend_out,
+    input kh_rel_park_t              i_s2_park,
 
     // Stage 2 and write-back, for the entry flops and counts
     output logic                        o_s2_valid,
@@ -57,6 +58,8 @@ module kh_rel_stages
     output logic                        o_s3_free,
     output logic                        o_s3_hold,
     output logic                        o_s3_pop,
+    output logic                        o_s3_park,
+    output logic                        o_s3_park_vc,
     output logic           [TIME_W-1:0] o_s3_deadline,
     output kh_rel_static_t              o_s3_sta,
     output logic                        o_s3_owe_stop,
@@ -329,6 +332,7 @@ module kh_rel_stages
       .i_s2_valid           (o_s2_valid),
       .i_s2_ev              (s2_ev),
       .i_s2_resend_out      (i_s2_resend_out),
+      .i_s2_park            (i_s2_park),
       .i_s2_entry           (o_s2_entry),
       .i_s2_has_msg         (s2_has_msg),
       .i_s2_match           (s2_match),
@@ -401,6 +405,8 @@ module kh_rel_stages
       .o_s3_free             (o_s3_free),
       .o_s3_hold             (o_s3_hold),
       .o_s3_pop              (o_s3_pop),
+      .o_s3_park             (o_s3_park),
+      .o_s3_park_vc          (o_s3_park_vc),
       .o_s3_deadline         (o_s3_deadline),
       .o_s3_sta              (o_s3_sta),
       .o_s3_owe_stop         (o_s3_owe_stop),

@@ -45,7 +45,9 @@ module kh_rel_write
     output kh_rel_msg_t                 o_s3_rec,
     output logic                        o_s3_free,
     output logic                        o_s3_hold,
-    output logic                        o_s3_pop,
+    output logic                        o_s3_pop,        // a wheel pop, out of its list now
+    output logic                        o_s3_park,       // the entry joins a parked list
+    output logic                        o_s3_park_vc,
     output logic           [TIME_W-1:0] o_s3_deadline,
     output kh_rel_static_t              o_s3_sta,
     output logic                        o_s3_owe_stop,   // stop due with no queue room
@@ -139,6 +141,7 @@ module kh_rel_write
       o_s3_free           <= 1'b0;
       o_s3_hold           <= 1'b0;
       o_s3_pop            <= 1'b0;
+      o_s3_park           <= 1'b0;
       o_s3_owe_stop       <= 1'b0;
       o_s3_owe_done       <= 1'b0;
       o_s3_drop_stop      <= 1'b0;
@@ -161,7 +164,8 @@ module kh_rel_write
       o_s3_msg_we         <= i_s2_valid && i_dec.msg_we;
       o_s3_free           <= i_s2_valid && i_s2_entry && i_dec.free;
       o_s3_hold           <= i_s2_valid && i_s2_entry && i_dec.hold && !i_dec.free;
-      o_s3_pop            <= i_s2_valid && i_s2_ev.kind == EV_POP;
+      o_s3_pop            <= i_s2_valid && i_s2_ev.kind == EV_POP && !i_s2_ev.parked;
+      o_s3_park           <= i_s2_valid && i_s2_entry && i_dec.park;
       o_s3_owe_stop       <= i_s2_valid && i_dec.owe_stop;
       o_s3_owe_done       <= i_s2_valid && i_dec.owe_done;
       o_s3_drop_stop      <= i_s2_valid && i_dec.drop_stop;
@@ -200,6 +204,8 @@ module kh_rel_write
     log_node_r <= (i_s2_ev.kind == EV_ANS) ? i_s2_ev.node : '0;
   end
 
+  assign o_s3_park_vc = owner_vc(o_s3_sta.owner.kind);
+
   // RESULT RECORDS
   // Built from the write-back registers, so that no register holds a constant field.
   assign o_resend = '{
@@ -227,6 +233,9 @@ module kh_rel_write
   // ASSERTIONS
   a_free_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s3_free |-> !o_s3_hold && !o_s3_dyn_we);
+  a_park_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s3_park |-> !o_s3_hold && !o_s3_free && !o_resend_valid);
   a_resend_of_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resend_valid |-> !o_s3_free);
 

@@ -96,3 +96,54 @@ async def resend_cap_per_vc(dut):
     await env.run(100)
     env.check_counters()
 
+
+
+@cocotb.test()
+async def resend_cap_due_order(dut):
+    """Forty packetizer packets (VC0) are launched 16 cycles apart and every copy is lost. The
+    testbench withholds the departures of their resends until all forty have fallen due, so 24
+    resends fill the VC0 cap and the others wait. It then lets one resend leave every 30 cycles.
+    A packet whose deadline is at least one wheel slot (32 cycles) before another's must have
+    its resend requested first, and every packet ends OK."""
+    env = await cap_env(dut, 83)
+    timeout = env.cfg["timeout"]
+    count = 40
+    tags = []
+    for number in range(count):
+        got = await take_tags(env, 1, "pkt")
+        index, gen = got[0]
+        env.launch(index, gen, OWN_PKT, number // 4, number % 4)
+        tags.append((index, gen))
+        await env.run(16)
+    await env.run_until(lambda: all((index, gen, 0) in env.depart_time for index, gen in tags), 100)
+    due = {index: env.depart_time[(index, gen, 0)][0] + timeout for index, gen in tags}
+    await env.run(max(due.values()) + 200 - env.cycle)
+    assert len(env.resends) == 24, f"{len(env.resends)} resends out with the copies held"
+
+    # One resend leaves every 30 cycles
+    sent = set()
+    acked = set()
+    while len(env.chan_done) < count:
+        waiting = [item for item in env.resends if item[1] not in sent]
+        if waiting and env.cycle % 30 == 0:
+            item = waiting[0]
+            sent.add(item[1])
+            send_copy(env, item, 5)
+        for key in list(sent):
+            if key in env.depart_time and key[:2] not in acked:
+                acked.add(key[:2])
+                env.answer(10, *key)
+        assert env.cycle < 30_000, f"packets left unfinished: {len(env.chan_done)} channels done"
+        await env.step()
+
+    order = sorted(due, key=lambda index: due[index])
+    swapped = [(early, late) for early in order for late in order
+               if due[early] + 32 <= due[late] and env.resent_at[early] > env.resent_at[late]]
+    dut._log.info("resends requested %d to %d cycles after their deadlines",
+                  min(env.resent_at[i] - due[i] for i in due), max(env.resent_at[i] - due[i] for i in due))
+    assert not swapped, "VC0 resends out of due order (earlier, later): " \
+        f"{[(e, due[e], env.resent_at[e], l, due[l], env.resent_at[l]) for e, l in swapped[:5]]}"
+    codes = {code for _, code, _ in env.chan_done}
+    assert codes == {ST_OK}, env.chan_done
+    await env.run(100)
+    env.check_counters()

@@ -7,7 +7,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
-from env.sim import BUILD, RTL, KnownFailure, failure_text, filelist, run  # noqa: E402
+from env.sim import RTL, filelist, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [RTL / "pkg" / "kh_pkg.sv"] + filelist("common.f") + filelist("rel.f")
@@ -77,28 +77,9 @@ def test_rel_ecc_burst():
     run_module("tb_rel_ecc_burst")
 
 
-def run_known(module, known):
-    """A failure of module whose text contains known raises KnownFailure."""
-    results = BUILD / "relrx" / "rel" / f"{module}_results.xml"
-    results.unlink(missing_ok=True)
-    try:
-        run_module(module)
-    except (AssertionError, SystemExit) as error:
-        if results.exists() and known in failure_text(results):
-            raise KnownFailure(f"{module} failed with: {known}") from error
-        raise
-
-
-# The resend cap of kh_rel is shared by both VCs, so a VC whose resends cannot leave holds the
-# other VC's resends back at the timer wheel
-@pytest.mark.xfail(strict=True, raises=KnownFailure,
-                   reason="the 24 resends out of VC0 fill the shared cap, and VC1 resends are not requested")
 def test_rel_cap():
-    run_known("tb_rel_cap", "VC1 resends late or missing")
+    run_module("tb_rel_cap")
 
 
-@pytest.mark.xfail(strict=True, raises=KnownFailure,
-                   reason="the 24 resends out of VC0 fill the shared cap under an answer stream, and VC1 "
-                          "resends are not requested")
 def test_rel_cap_answer_stream():
-    run_known("tb_rel_cap_load", "VC1 resends late under an answer stream")
+    run_module("tb_rel_cap_load")
