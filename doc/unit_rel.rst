@@ -488,7 +488,10 @@ index. Its entry is left listed and in no list, so one scan of the
 ``listed`` flops offers every listed entry once more as a parked pop that is
 not a head. A due one is parked again at the tail. An entry that also has a
 node still in its list gets a second node, whose pop later finds nothing to
-do.
+do. ``park_ecc_double`` flips two bits in the RAM word of the last of six
+parked VC0 resends. The word is reported once with its list slot, and every
+packet is still resent once and ends OK. Without the scan that packet is
+never resent.
 
 ``resend_cap_per_vc`` holds every VC0 copy while 30 VC0 packets and then
 four served READ_RESPs time out. The VC1 resends are requested 19 to 23
@@ -1547,8 +1550,8 @@ answer when it reaches stage 1.
 
 ``python3 -m pytest -q dv/tests/unit/rel`` runs eight modules on one build:
 ``tb_rel`` (27 tests, ``line_rate`` once per seed), ``tb_rel_cases`` (27),
-``tb_rel_ecc`` (23), ``tb_rel_corner`` (3), ``tb_rel_ecc_burst`` (2), and
-``tb_rel_race``, ``tb_rel_cap`` and ``tb_rel_cap_load`` (1 each). All pass. The
+``tb_rel_ecc`` (23), ``tb_rel_corner`` (3), ``tb_rel_cap`` (3), ``tb_rel_ecc_burst`` (2), and
+``tb_rel_race`` and ``tb_rel_cap_load`` (1 each). All pass. The
 runner starts every run from random initial values, and the ECC tests that
 flip no bits run with the quiet ECC check. With two workers the run took
 about a minute.
@@ -1721,5 +1724,4 @@ Known issues
 - A due resend of an entry that still has a node in a parked list, or of a
   VC whose list is full, is relinked one wheel slot later and can then join
   the list behind resends that fell due after it. After a lost list word the
-  listed entries are parked again in index order. No test injects an error
-  into the parked lists.
+  listed entries are parked again in index order.

@@ -50,6 +50,7 @@ TEARDOWN = [("ecc", 1), ("valid", 1), ("vi", 8)]
 ECC_RPT = [("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1)]
 ECC_RAM_REL_TRACK, ECC_RAM_REL_DEPART, ECC_RAM_REL_MSG, ECC_RAM_REL_VI = 0x10, 0x11, 0x14, 0x15
 ECC_RAM_REL_FREE, ECC_RAM_REL_NEXT, ECC_RAM_REL_PATH = 0x12, 0x13, 0x16
+ECC_RAM_REL_PARK = 0x17
 LOG = [("kind", 8), ("vi", 8), ("node", 16), ("tag", 32), ("code", 8)]
 CFG = [("node_id", 16), ("incarnation", 16), ("timeout", 24), ("backoff_base", 24),
        ("backoff_max", 4), ("retry_limit", 4), ("lifetime", 32), ("fabric_lat", 24),

@@ -2,8 +2,8 @@
 
 import cocotb
 
-from rel_model import OWN_PKT, OWN_SERVED, ST_OK, TAG, unpack
-from tb_rel import NUM_MSG
+from rel_model import ECC_RAM_REL_PARK, ECC_RPT, OWN_PKT, OWN_SERVED, ST_OK, TAG, unpack
+from tb_rel import NUM_MSG, NUM_TRACK
 from tb_rel_cases import directed_env, send_copy, take_tags
 
 HELD = 30  # VC0 packets whose copies are held, more than the 24 resends one VC can have out
@@ -143,6 +143,62 @@ async def resend_cap_due_order(dut):
                   min(env.resent_at[i] - due[i] for i in due), max(env.resent_at[i] - due[i] for i in due))
     assert not swapped, "VC0 resends out of due order (earlier, later): " \
         f"{[(e, due[e], env.resent_at[e], l, due[l], env.resent_at[l]) for e, l in swapped[:5]]}"
+    codes = {code for _, code, _ in env.chan_done}
+    assert codes == {ST_OK}, env.chan_done
+    await env.run(100)
+    env.check_counters()
+
+
+@cocotb.test()
+async def park_ecc_double(dut):
+    """The held VC0 copies of resend_cap_per_vc with no VC1 packets, so six due resends wait in
+    the VC0 parked list, four of them in its RAM. Two bits are flipped in the RAM word of the
+    last one. When the copies are let go, that word is dropped and reported once with
+    ECC_RAM_REL_PARK and its list slot, the listed entries are offered again, and every packet
+    is still resent exactly once and ends OK."""
+    env = await cap_env(dut, 84)
+    timeout = env.cfg["timeout"]
+    lost = []
+    sample = env.sample_outputs
+
+    def sample_ecc():
+        sample()
+        rpt = unpack(ECC_RPT, int(dut.o_ecc.value))
+        if rpt["uncorrected"]:
+            lost.append((rpt["ram"], rpt["index"], rpt["uncorrected"]))
+
+    env.sample_outputs = sample_ecc
+    held = await take_tags(env, HELD, "pkt")
+    for number, (index, gen) in enumerate(held):
+        env.launch(index, gen, OWN_PKT, number // 4, number % 4)
+    await env.run_until(lambda: all((index, gen, 0) in env.depart_time for index, gen in held), 200)
+    last_due = max(env.depart_time[(index, gen, 0)][0] for index, gen in held) + timeout
+    await env.run(last_due + 200 - env.cycle)
+    assert len(env.resends) == 24, f"{len(env.resends)} resends out with the copies held"
+    fifo = dut.u_pipe.u_issue.g_park[0].u_park
+    assert int(fifo.count_r.value) == HELD - 24, int(fifo.count_r.value)
+    slot = (int(fifo.wr_ptr_r.value) - 1) % NUM_TRACK
+    word = fifo.u_ram.g_behav.mem_r[slot]
+    word.value = int(word.value) ^ (1 << 1) ^ (1 << 7)
+
+    # Hold ends
+    sent = set()
+    acked = set()
+    while len(env.chan_done) < HELD:
+        for item in env.resends:
+            key = item[1]
+            if key not in sent:
+                sent.add(key)
+                send_copy(env, item, 5)
+        for key in list(sent):
+            if key in env.depart_time and key[:2] not in acked:
+                acked.add(key[:2])
+                env.answer(10, *key)
+        assert env.cycle < 20_000, f"packets left unfinished: {len(env.chan_done)} channels done"
+        await env.step()
+    assert lost == [(ECC_RAM_REL_PARK, slot, 1)], lost
+    keys = sorted(item[1] for item in env.resends)
+    assert keys == sorted((index, gen, 1) for index, gen in held), keys
     codes = {code for _, code, _ in env.chan_done}
     assert codes == {ST_OK}, env.chan_done
     await env.run(100)

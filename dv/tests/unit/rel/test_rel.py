@@ -77,6 +77,7 @@ def test_rel_ecc_burst():
     run_module("tb_rel_ecc_burst")
 
 
+@pytest.mark.injects_ecc("park_ecc_double")
 def test_rel_cap():
     run_module("tb_rel_cap")
 
