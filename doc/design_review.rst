@@ -926,10 +926,13 @@ lines that coverage left unhit, and S from synthesis.
        parked resends of its VC, is parked in a list of that VC in the
        order the wheel popped it, and the wheel goes on. A list head is
        offered as a pop once its VC has room, ahead of the later pops of
-       its VC. An earlier cap per VC that relinked a capped pop one wheel
-       slot later let later-due resends of the capped VC leave first.
+       its VC. A teardown or stop sweeps the lists, so the entries it ends
+       do not wait for room. An earlier cap per VC that relinked a capped
+       pop one wheel slot later let later-due resends of the capped VC
+       leave first.
      - kh_rel ``resend_cap_per_vc`` and ``resend_cap_answer_stream``, both
-       failing on the RTL before the fix, and the top-level
+       failing on the RTL before the fix, ``resend_cap_due_order``,
+       ``park_teardown`` and ``park_ecc_double``, and the top-level
        ``test_both_vcs_out_of_credit``
    * - S1
      - A WRITE copy delayed in the fabric lands after a resent copy was ACKed

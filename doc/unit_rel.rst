@@ -479,8 +479,8 @@ comes up the pop reads the entry as it stands: a free entry does nothing, a
 relinked one finds nothing due or resends if it is due, and a resend out
 leaves it in RESEND. A flop per entry (``listed``) marks a node in a list,
 and a due pop of an entry that still has one is relinked one wheel slot
-later instead of parked, so no entry is in a list twice and no list can
-overflow. A full list does the same.
+later instead of parked, so an entry has one node at most, apart from the
+lost word case below. A full list does the same, so no list overflows.
 
 A lost list word is dropped by the FIFO and reported with
 ``ECC_RAM_REL_PARK`` (0x17) and ``VC * NUM_TRACK`` plus the list slot as
@@ -488,7 +488,23 @@ index. Its entry is left listed and in no list, so one scan of the
 ``listed`` flops offers every listed entry once more as a parked pop that is
 not a head. A due one is parked again at the tail. An entry that also has a
 node still in its list gets a second node, whose pop later finds nothing to
-do. ``park_ecc_double`` flips two bits in the RAM word of the last of six
+do.
+
+A parked head waits for room on its VC, and that can take as long as the
+link partner holds the VC's credits. A teardown or a message stop can end
+entries that wait there, so each one starts a sweep: one scan of the
+``listed`` flops offers every listed entry as a parked pop that is not a
+head. In stage 2 a sweep pop acts only on a fenced entry or one whose
+message has stopped, which then finishes as at any pop, and does nothing to
+any other. A swept entry keeps its node and its ``listed`` flop. A sweep
+asked for while a scan runs starts again after it, so every listed entry is
+visited within two scans of ``NUM_TRACK`` cycles each, plus the issue slots
+of the entries offered. ``park_teardown`` tears down a VI whose two packets
+are parked while VC0 never has room. Its busy flag drops within 200 cycles
+after ``DRAIN`` from their lost first copies, and without the sweep it stays
+up until the copies go.
+
+``park_ecc_double`` flips two bits in the RAM word of the last of six
 parked VC0 resends. The word is reported once with its list slot, and every
 packet is still resent once and ends OK. Without the scan that packet is
 never resent.
@@ -499,6 +515,7 @@ cycles after their deadlines with 24 VC0 resends out, where the shared cap
 requested none before the hold ended. Under a stream of answers
 (``resend_cap_answer_stream``, 60 VC0 packets) they come 34 to 83 cycles
 after their deadlines, within their windows.
+
 ``resend_cap_due_order`` launches 40 VC0 packets 16 cycles apart, holds their
 resend copies until all are due, and then lets one leave every 30 cycles.
 Every resend that fell due a wheel slot or more before another is requested
@@ -1550,7 +1567,7 @@ answer when it reaches stage 1.
 
 ``python3 -m pytest -q dv/tests/unit/rel`` runs eight modules on one build:
 ``tb_rel`` (27 tests, ``line_rate`` once per seed), ``tb_rel_cases`` (27),
-``tb_rel_ecc`` (23), ``tb_rel_corner`` (3), ``tb_rel_cap`` (3), ``tb_rel_ecc_burst`` (2), and
+``tb_rel_ecc`` (23), ``tb_rel_cap`` (4), ``tb_rel_corner`` (3), ``tb_rel_ecc_burst`` (2), and
 ``tb_rel_race`` and ``tb_rel_cap_load`` (1 each). All pass. The
 runner starts every run from random initial values, and the ECC tests that
 flip no bits run with the quiet ECC check. With two workers the run took
@@ -1718,9 +1735,6 @@ Known issues
   reported once per event until an event with room writes it.
 - A source fault cancel of an entry whose dynamic word is lost is handled as
   any cancel of such an entry, but no test sends one.
-- A parked entry is popped again only when its VC has room, so a parked
-  entry whose message stops, or whose VI is torn down, finishes only then.
-  While the partner holds the VC's credits, such a teardown stays busy.
 - A due resend of an entry that still has a node in a parked list, or of a
   VC whose list is full, is relinked one wheel slot later and can then join
   the list behind resends that fell due after it. After a lost list word the

@@ -250,8 +250,9 @@ module kh_rel_decide
           // A fenced entry finishes at its first pop once a copy has left, and then waits
           // out the drain like any other. In RESEND it waits for the departure or cancel.
           older_check = i_s2_match;
-          // A parked pop can find its entry free, and then does nothing
-          if (i_s2_match) begin
+          // A parked pop can find its entry free, and then does nothing. A sweep acts only on
+          // an entry that a teardown or stop has ended.
+          if (i_s2_match && !(i_s2_ev.sweep && !fenced && !stopped)) begin
             case (i_s2_dyn.state)
               ES_WAIT: begin
                 if (!i_s2_wait_expired && !(fenced && i_s2_sent)) begin

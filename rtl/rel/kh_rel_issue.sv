@@ -56,6 +56,7 @@ module kh_rel_issue
 
     // Parked resends
     input  logic             i_park_push,       // stage 3 parks its entry
+    input  logic             i_sweep,           // a teardown or stop may end parked entries
     input  logic             i_park_vc,
     input  logic [IDX_W-1:0] i_park_idx,
     output logic [      1:0] o_park_corrected,
@@ -298,6 +299,10 @@ module kh_rel_issue
   logic                                 park_sel;
   logic                                 park_take;
   logic                                 orphan_valid_r;
+  logic                                 orphan_sweep_r;
+  logic                                 orphan_take;
+  logic                                 scan_sweep_r;
+  logic                                 sweep_again_r;
   logic [    IDX_W-1:0]                 orphan_idx_r;
   logic                                 scan_r;
   logic [    IDX_W-1:0]                 scan_idx_r;
@@ -352,7 +357,7 @@ module kh_rel_issue
         park_turn_r <= !park_vc;
       end
       s1_head_r <= park_pop;
-      if (park_take) begin
+      if (park_take && !(orphan_take && orphan_sweep_r)) begin
         listed_r[park_offer_idx] <= 1'b0;
       end
       if (i_park_push) begin
@@ -372,28 +377,47 @@ module kh_rel_issue
           listed: park_listed_r
       };
 
-  // LOST LIST WORDS
+  // SCANS OF THE LISTED ENTRIES
   // A lost word leaves its entry listed and in no list. Every listed entry is then offered once
   // more as a parked pop, which parks it again at the tail when it is still due. An entry that
   // is still in a list gets a second node, whose pop later finds nothing to do.
-  logic orphan_take;
+  // A teardown or stop starts a sweep instead, so that a parked entry that it ended does not
+  // wait for room on its VC. A swept entry keeps its node, and the sweep acts only on a fenced
+  // entry or one of a stopped message. A sweep asked for during a scan runs once more after it.
+  logic scan_step;
+  logic scan_last;
 
   assign orphan_take = park_take && !park_offer_head;
+  assign scan_step   = scan_r && (!orphan_valid_r || orphan_take);
+  assign scan_last   = 32'(scan_idx_r) == NUM_TRACK - 1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scan_r <= 1'b0;
+      scan_sweep_r <= 1'b0;
+      sweep_again_r <= 1'b0;
       scan_idx_r <= '0;
       orphan_valid_r <= 1'b0;
     end else begin
       if (|park_lost) begin
         scan_r <= 1'b1;
+        scan_sweep_r <= 1'b0;
         scan_idx_r <= '0;
-      end else if (scan_r && (!orphan_valid_r || orphan_take)) begin
-        scan_r <= 32'(scan_idx_r) != NUM_TRACK - 1;
-        scan_idx_r <= scan_idx_r + 1'b1;
+      end else if (i_sweep && !scan_r) begin
+        scan_r <= 1'b1;
+        scan_sweep_r <= 1'b1;
+        scan_idx_r <= '0;
+      end else if (scan_step) begin
+        scan_r <= !scan_last || sweep_again_r || i_sweep;
+        scan_sweep_r <= scan_sweep_r || scan_last;
+        scan_idx_r <= scan_last ? '0 : scan_idx_r + 1'b1;
       end
-      if (scan_r && (!orphan_valid_r || orphan_take) && listed_r[scan_idx_r]) begin
+      if (i_sweep && scan_r && !(scan_step && scan_last)) begin
+        sweep_again_r <= 1'b1;
+      end else if (scan_step && scan_last) begin
+        sweep_again_r <= 1'b0;
+      end
+      if (scan_step && listed_r[scan_idx_r]) begin
         orphan_valid_r <= 1'b1;
       end else if (orphan_take) begin
         orphan_valid_r <= 1'b0;
@@ -402,8 +426,9 @@ module kh_rel_issue
   end
 
   always_ff @(posedge i_clk) begin
-    if (scan_r && (!orphan_valid_r || orphan_take)) begin
-      orphan_idx_r <= scan_idx_r;
+    if (scan_step) begin
+      orphan_idx_r   <= scan_idx_r;
+      orphan_sweep_r <= scan_sweep_r;
     end
   end
 
@@ -508,6 +533,7 @@ module kh_rel_issue
     cand_ev[SRC_POP].parked = park_sel;
     cand_ev[SRC_POP].park_head = park_sel && park_offer_head;
     cand_ev[SRC_POP].park_vc = park_vc;
+    cand_ev[SRC_POP].sweep = park_sel && !park_offer_head && orphan_sweep_r;
     cand_valid[SRC_POP] = (park_sel || wheel_live) && i_resend_room;
     cand_entry[SRC_POP] = 1'b1;
     cand_idx[SRC_POP] = park_sel ? park_offer_idx : i_pop_index;
@@ -792,6 +818,11 @@ module kh_rel_issue
   a_park_pop_not_wheel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_take |-> !(o_pop_take && !o_pop_drop));
   c_orphan_offered :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) orphan_take);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) orphan_take && !orphan_sweep_r);
+  c_sweep_offered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) orphan_take && orphan_sweep_r);
+  a_scan_offers_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_step && listed_r[scan_idx_r] |=> orphan_valid_r);
 
 endmodule

@@ -195,6 +195,7 @@ module kh_rel_pipe
       .i_resend_idx      (tag_idx(o_resend.tag)),
       .i_resend_vc       (owner_vc(o_resend.owner.kind)),
       .i_park_push       (s3_park),
+      .i_sweep           (i_teardown.valid || o_msg_stop_valid),
       .i_park_vc         (s3_park_vc),
       .i_park_idx        (park_idx),
       .o_park_corrected  (park_corrected),

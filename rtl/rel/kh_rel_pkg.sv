@@ -162,6 +162,7 @@ package kh_rel_pkg;
     logic              parked;      // pop from a parked list, not from the wheel
     logic              park_head;   // head of its VC's list, ahead of every other parked resend
     logic              park_vc;     // the list of a parked head
+    logic              sweep;       // parked entry offered after a teardown or stop
   } kh_rel_event_t;
 
 endpackage

@@ -203,3 +203,53 @@ async def park_ecc_double(dut):
     assert codes == {ST_OK}, env.chan_done
     await env.run(100)
     env.check_counters()
+
+
+@cocotb.test()
+async def park_teardown(dut):
+    """The held VC0 copies of resend_cap_per_vc with no VC1 packets, so six resends wait in the
+    VC0 parked list and VC0 never has room. The two packets of VI 7 are launched 100 cycles
+    after the others, so they are among them, and VI 7 is torn down. Its parked entries are fenced, drain from their lost first copies
+    and are freed without a resend, so its busy flag drops within 200 cycles after DRAIN from
+    those copies while every VC0 copy is still held. The copies then go, and every other packet
+    ends OK."""
+    env = await cap_env(dut, 85)
+    timeout = env.cfg["timeout"]
+    drain = env.cfg["drain"]
+    held = await take_tags(env, HELD, "pkt")
+    for number, (index, gen) in enumerate(held):
+        if number == 28:
+            await env.run(100)
+        env.launch(index, gen, OWN_PKT, number // 4, number % 4)
+    await env.run_until(lambda: all((index, gen, 0) in env.depart_time for index, gen in held), 200)
+    last_due = max(env.depart_time[(index, gen, 0)][0] for index, gen in held) + timeout
+    await env.run(last_due + 200 - env.cycle)
+    assert len(env.resends) == 24, f"{len(env.resends)} resends out with the copies held"
+    torn = [key for number, key in enumerate(held) if number // 4 == 7]
+    assert not {item[1][:2] for item in env.resends} & set(torn), "a resend of VI 7 was out"
+    env.teardown_vi = 7
+    await env.run(2)
+    assert env.td_busy, "the teardown of VI 7 was not busy"
+    end = max(env.depart_time[(index, gen, 0)][0] for index, gen in torn) + drain + 200
+    await env.run_until(lambda: not env.td_busy, end - env.cycle)
+    assert not {item[1][:2] for item in env.resends} & set(torn), "a fenced entry was resent"
+
+    # Hold ends
+    sent = set()
+    acked = set()
+    while len(env.chan_done) < HELD - len(torn):
+        for item in env.resends:
+            key = item[1]
+            if key not in sent:
+                sent.add(key)
+                send_copy(env, item, 5)
+        for key in list(sent):
+            if key in env.depart_time and key[:2] not in acked:
+                acked.add(key[:2])
+                env.answer(10, *key)
+        assert env.cycle < 20_000, f"packets left unfinished: {len(env.chan_done)} channels done"
+        await env.step()
+    codes = {code for _, code, _ in env.chan_done}
+    assert codes == {ST_OK}, env.chan_done
+    await env.run(100)
+    env.check_counters()
