@@ -1478,9 +1478,9 @@ cover may read as zero.
    * - ``0x17``
      - parked resends
      - ``VC * NUM_TRACK`` plus list slot
-     - the resends that waited in the lists are requested again, not in due
-       order, and a retransmission can be delayed by up to ``19 * NUM_TRACK``
-       cycles beyond its wait for earlier resends of its VC
+     - the resends waiting in the lists are queued again, not in due order,
+       and a retransmission can be delayed by up to ``19 * NUM_TRACK`` cycles
+       beyond its wait for earlier resends of its VC
    * - ``0x18``
      - receive PDID and ASID copy
      - VI

@@ -23,8 +23,9 @@ packetizer channels and RDMA messages. It is split into these modules:
        teardown, around the modules below
    * - ``kh_rel_issue``
      - answer and departure queues, VC1 hold, source priority, entry hazard
-       key, resend caps, parked resends and the entries of outstanding
-       resends
+       key, resend caps and the entries of outstanding resends
+   * - ``kh_rel_park``
+     - parked resend lists of both VCs and the scans of listed entries
    * - ``kh_rel_stages``
      - the RAMs and stages 1 to 3, wired from the three modules below
    * - ``kh_rel_store``
@@ -465,7 +466,8 @@ parked list of that VC instead of holding the wheel.
   (``a_park_head_has_room``). A live rescue goes before it, and it goes
   before the wheel candidate. When both lists can go, they take turns.
 
-Each list is a ``kh_fifo_ram`` of ``NUM_TRACK`` indices with SECDED, so the
+Each list is a ``kh_fifo_ram`` of ``NUM_TRACK`` indices with SECDED, in
+``kh_rel_park``, so the
 order is the order in which the wheel popped the entries, which is due order
 within one wheel slot. A parked pop is not a wheel pop. Its entry is out of
 the wheel while parked, and at its stage 3 the entry is linked only if it

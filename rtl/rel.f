@@ -2,6 +2,7 @@ rel/kh_rel_pkg.sv
 rel/kh_rel_free.sv
 rel/kh_rel_wheel.sv
 rel/kh_rel_rescue.sv
+rel/kh_rel_park.sv
 rel/kh_rel_issue.sv
 rel/kh_rel_read.sv
 rel/kh_rel_decide.sv

@@ -95,7 +95,6 @@ module kh_rel_issue
   localparam int OUT_SLOTS = NUM_VC * RESEND_LIMIT;
   localparam int DEP_DEPTH = OUT_SLOTS;
   localparam int RESEND_CNT_W = $clog2(RESEND_LIMIT + 1);
-  localparam int PARK_CNT_W = $clog2(NUM_TRACK + 1);
   // Refused cycles before a boost. Under a stream of answers the pops get one slot in 16,
   // enough for two pops per wheel slot, while answers keep 15 of 16.
   localparam int BOOST_AFTER = 15;
@@ -280,162 +279,39 @@ module kh_rel_issue
   // A due resend whose VC is at its cap waits in its VC's list, in the order the wheel popped
   // it. A list head is offered as a pop once its VC has room for it and for every resend already
   // in the stages. The stage 2 decision keeps later pops of the VC behind the list.
-  logic [   NUM_VC-1:0]                 resend_room_vc;
-  logic [   NUM_VC-1:0]                 park_in_ready;
-  logic [   NUM_VC-1:0]                 park_valid;
-  logic [   NUM_VC-1:0]                 park_pop;
-  logic [   NUM_VC-1:0][     IDX_W-1:0] park_head;
-  logic [   NUM_VC-1:0][PARK_CNT_W-1:0] park_count;
-  logic [   NUM_VC-1:0]                 park_corrected;
-  logic [   NUM_VC-1:0]                 park_lost;
-  logic [   NUM_VC-1:0][     IDX_W-1:0] park_lost_addr;
-  logic [   NUM_VC-1:0]                 head_ready;
-  logic [NUM_TRACK-1:0]                 listed_r;  // the entry is in a list
-  logic                                 park_turn_r;
-  logic                                 park_vc;
-  logic                                 park_offer;
-  logic                                 park_offer_head;
-  logic [    IDX_W-1:0]                 park_offer_idx;
-  logic                                 park_sel;
-  logic                                 park_take;
-  logic                                 orphan_valid_r;
-  logic                                 orphan_sweep_r;
-  logic                                 orphan_take;
-  logic                                 scan_sweep_r;
-  logic                                 sweep_again_r;
-  logic [    IDX_W-1:0]                 orphan_idx_r;
-  logic                                 scan_r;
-  logic [    IDX_W-1:0]                 scan_idx_r;
-  logic [   NUM_VC-1:0]                 s1_head_r;
-  logic [   NUM_VC-1:0]                 park_capped;
-  logic [   NUM_VC-1:0]                 park_waiting;
-  logic [   NUM_VC-1:0]                 park_full;
-  logic                                 park_listed_r;
+  logic [NUM_VC-1:0] resend_room_vc;
+  logic [NUM_VC-1:0] park_capped;
+  logic              park_offer;
+  logic              park_offer_head;
+  logic              park_vc;
+  logic [ IDX_W-1:0] park_offer_idx;
+  logic              park_offer_sweep;
+  logic              park_sel;
+  logic              park_take;
 
-  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_park
-    kh_fifo_ram #(
-        .WIDTH(IDX_W),
-        .DEPTH(NUM_TRACK),
-        .ECC  (1'b1)
-    ) u_park (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_valid    (i_park_push && i_park_vc == 1'(vc)),
-        .o_ready    (park_in_ready[vc]),
-        .i_data     (i_park_idx),
-        .o_valid    (park_valid[vc]),
-        .i_ready    (park_pop[vc]),
-        .o_data     (park_head[vc]),
-        .o_count    (park_count[vc]),
-        .o_corrected(park_corrected[vc]),
-        .o_lost     (park_lost[vc]),
-        .o_lost_addr(park_lost_addr[vc])
-    );
-
-    assign head_ready[vc] = park_valid[vc] && resend_room_vc[vc];
-    assign park_pop[vc] = park_take && park_offer_head && park_vc == 1'(vc);
-
-    assign park_waiting[vc] = park_count[vc] != '0 || s1_head_r[vc] ||
-        (i_park_push && i_park_vc == 1'(vc));
-    assign park_full[vc] = 32'(park_count[vc]) + 32'(i_park_push && i_park_vc == 1'(vc)) >=
-        NUM_TRACK;
-  end
-
-  // The VCs take turns when both heads can go. Orphans of a lost list word come last.
-  assign park_vc = head_ready[1] && (park_turn_r || !head_ready[0]);
-  assign park_offer_head = |head_ready;
-  assign park_offer = park_offer_head || orphan_valid_r;
-  assign park_offer_idx = park_offer_head ? park_head[park_vc] : orphan_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      park_turn_r <= 1'b0;
-      s1_head_r   <= '0;
-      listed_r    <= '0;
-    end else begin
-      if (park_take && park_offer_head) begin
-        park_turn_r <= !park_vc;
-      end
-      s1_head_r <= park_pop;
-      if (park_take && !(orphan_take && orphan_sweep_r)) begin
-        listed_r[park_offer_idx] <= 1'b0;
-      end
-      if (i_park_push) begin
-        listed_r[i_park_idx] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    park_listed_r <= listed_r[key_idx_r[0]];
-  end
-
-  assign o_s2_park = '{
-          capped: park_capped,
-          waiting: park_waiting,
-          full: park_full,
-          listed: park_listed_r
-      };
-
-  // SCANS OF THE LISTED ENTRIES
-  // A lost word leaves its entry listed and in no list. Every listed entry is then offered once
-  // more as a parked pop, which parks it again at the tail when it is still due. An entry that
-  // is still in a list gets a second node, whose pop later finds nothing to do.
-  // A teardown or stop starts a sweep instead, so that a parked entry that it ended does not
-  // wait for room on its VC. A swept entry keeps its node, and the sweep acts only on a fenced
-  // entry or one of a stopped message. A sweep asked for during a scan runs once more after it.
-  logic scan_step;
-  logic scan_last;
-
-  assign orphan_take = park_take && !park_offer_head;
-  assign scan_step   = scan_r && (!orphan_valid_r || orphan_take);
-  assign scan_last   = 32'(scan_idx_r) == NUM_TRACK - 1;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scan_r <= 1'b0;
-      scan_sweep_r <= 1'b0;
-      sweep_again_r <= 1'b0;
-      scan_idx_r <= '0;
-      orphan_valid_r <= 1'b0;
-    end else begin
-      if (|park_lost) begin
-        scan_r <= 1'b1;
-        scan_sweep_r <= 1'b0;
-        scan_idx_r <= '0;
-      end else if (i_sweep && !scan_r) begin
-        scan_r <= 1'b1;
-        scan_sweep_r <= 1'b1;
-        scan_idx_r <= '0;
-      end else if (scan_step) begin
-        scan_r <= !scan_last || sweep_again_r || i_sweep;
-        scan_sweep_r <= scan_sweep_r || scan_last;
-        scan_idx_r <= scan_last ? '0 : scan_idx_r + 1'b1;
-      end
-      if (i_sweep && scan_r && !(scan_step && scan_last)) begin
-        sweep_again_r <= 1'b1;
-      end else if (scan_step && scan_last) begin
-        sweep_again_r <= 1'b0;
-      end
-      if (scan_step && listed_r[scan_idx_r]) begin
-        orphan_valid_r <= 1'b1;
-      end else if (orphan_take) begin
-        orphan_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (scan_step) begin
-      orphan_idx_r   <= scan_idx_r;
-      orphan_sweep_r <= scan_sweep_r;
-    end
-  end
-
-  assign o_park_corrected = 2'(park_corrected[0]) + 2'(park_corrected[1]);
-  assign o_park_lost = 2'(park_lost[0]) + 2'(park_lost[1]);
-  assign o_park_index = park_lost[0] ? 16'(park_lost_addr[0]) :
-      16'(NUM_TRACK) + 16'(park_lost_addr[1]);
+  kh_rel_park #(
+      .NUM_TRACK(NUM_TRACK)
+  ) u_park (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (i_park_push),
+      .i_push_vc      (i_park_vc),
+      .i_push_idx     (i_park_idx),
+      .i_sweep        (i_sweep),
+      .i_room         (resend_room_vc),
+      .o_offer        (park_offer),
+      .o_offer_head   (park_offer_head),
+      .o_offer_vc     (park_vc),
+      .o_offer_idx    (park_offer_idx),
+      .o_offer_sweep  (park_offer_sweep),
+      .i_take         (park_take),
+      .i_capped       (park_capped),
+      .i_s1_idx       (key_idx_r[0]),
+      .o_s2_park      (o_s2_park),
+      .o_ecc_corrected(o_park_corrected),
+      .o_ecc_lost     (o_park_lost),
+      .o_ecc_index    (o_park_index)
+  );
 
   // CANDIDATES
   logic          [NUM_SRC-1:0] cand_valid;
@@ -533,7 +409,7 @@ module kh_rel_issue
     cand_ev[SRC_POP].parked = park_sel;
     cand_ev[SRC_POP].park_head = park_sel && park_offer_head;
     cand_ev[SRC_POP].park_vc = park_vc;
-    cand_ev[SRC_POP].sweep = park_sel && !park_offer_head && orphan_sweep_r;
+    cand_ev[SRC_POP].sweep = park_sel && park_offer_sweep;
     cand_valid[SRC_POP] = (park_sel || wheel_live) && i_resend_room;
     cand_entry[SRC_POP] = 1'b1;
     cand_idx[SRC_POP] = park_sel ? park_offer_idx : i_pop_index;
@@ -799,30 +675,10 @@ module kh_rel_issue
     a_resend_back_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         back_r[vc] && !resend_add[vc] |-> resend_out_r[vc] != '0);
-    a_park_push_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_park_push && i_park_vc == 1'(vc) |-> park_in_ready[vc]);
-    a_park_head_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        park_pop[vc] |-> resend_out_r[vc] <= RESEND_CNT_W'(RESEND_LIMIT - NUM_STAGE - 1));
     c_resend_capped :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) park_capped[vc]);
-    c_park_head_taken :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) park_pop[vc]);
   end
-  a_park_push_unlisted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park_push |-> !listed_r[i_park_idx]);
-  a_park_not_in_stages :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_take && i_park_push |-> park_offer_idx != i_park_idx);
   a_park_pop_not_wheel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_take |-> !(o_pop_take && !o_pop_drop));
-  c_orphan_offered :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) orphan_take && !orphan_sweep_r);
-  c_sweep_offered :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) orphan_take && orphan_sweep_r);
-  a_scan_offers_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_step && listed_r[scan_idx_r] |=> orphan_valid_r);
 
 endmodule

@@ -175,7 +175,7 @@ async def park_ecc_double(dut):
     last_due = max(env.depart_time[(index, gen, 0)][0] for index, gen in held) + timeout
     await env.run(last_due + 200 - env.cycle)
     assert len(env.resends) == 24, f"{len(env.resends)} resends out with the copies held"
-    fifo = dut.u_pipe.u_issue.g_park[0].u_park
+    fifo = dut.u_pipe.u_issue.u_park.g_park[0].u_park
     assert int(fifo.count_r.value) == HELD - 24, int(fifo.count_r.value)
     slot = (int(fifo.wr_ptr_r.value) - 1) % NUM_TRACK
     word = fifo.u_ram.g_behav.mem_r[slot]
