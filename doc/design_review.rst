@@ -922,15 +922,18 @@ lines that coverage left unhit, and S from synthesis.
        share, and four READ_RESP packets due 400 cycles later are not
        offered until the VC0 hold ends.
      - high
-     - None in this release. A cap of 24 per VC with a capped due pop
-       relinked one wheel slot later passed this case, but it let
-       later-due resends of the capped VC leave first, and
-       ``test_both_vcs_out_of_credit`` then sent a WRITE resend 32 cycles
-       past its bound, so it was taken out again. A parked list per VC,
-       kept in due order and popped when the VC is below its cap, is
-       needed.
-     - kh_rel ``resend_cap_per_vc`` and ``resend_cap_answer_stream``,
-       strict expected failures
+     - A cap of 24 per VC. A due resend of a VC at its cap, or behind
+       parked resends of its VC, is parked in a list of that VC in the
+       order the wheel popped it, and the wheel goes on. A list head is
+       offered as a pop once its VC has room, ahead of the later pops of
+       its VC. A teardown or stop sweeps the lists, so the entries it ends
+       do not wait for room. An earlier cap per VC that relinked a capped
+       pop one wheel slot later let later-due resends of the capped VC
+       leave first.
+     - kh_rel ``resend_cap_per_vc`` and ``resend_cap_answer_stream``, both
+       failing on the RTL before the fix, ``resend_cap_due_order``,
+       ``park_teardown`` and ``park_ecc_double``, and the top-level
+       ``test_both_vcs_out_of_credit``
    * - S1
      - A WRITE copy delayed in the fabric lands after a resent copy was ACKed
        and the operation reported OK, overwriting newer data.
@@ -978,6 +981,15 @@ lines that coverage left unhit, and S from synthesis.
      - No entry is linked further ahead than the shorter of ``TIMEOUT`` and
        ``BACKOFF_BASE``, so an entry popped early is relinked.
      - kh_rel ``pipe_no_link_min``, ``backoff_and_limit`` and ``resend_timing_light``
+   * - T19
+     - A READ_REQ whose ACK is lost after its read has completed fails at
+       its timer expiry, or has its resend cancelled. The timer or cancel
+       event found the message record done, and ``kh_rel`` counted it in
+       ``STALE_ANSWER``, which counts answers only.
+     - low
+     - Only an answer counts in ``STALE_ANSWER``. Any other event that finds
+       its message record done or older is ignored without a count.
+     - kh_rel ``stale_answers_only``, which fails on the RTL before the fix
 
 
 Per-VI state in RAM and SECDED
