@@ -1329,6 +1329,10 @@ job of the VI ends with a READ_ERR of status ``PROT`` to its initiator, so
 the initiator's READ ends with ``PROT`` without waiting for its read timeout.
 ``TD_STATUS`` shows busy until nothing of the VI remains, then done. Once it
 shows done, no packet that this node sent for the VI can still land anywhere.
+A packet of the VI launched before ``TD_START`` that still waits inside the
+NIC for room at the fabric port (a packetizer launch, an RDMA WRITE or
+READ_REQ, or a READ_RESP of a served job) is fenced like a tracked packet,
+and ``TD_STATUS`` stays busy until it has left and drained.
 No channel state changes and no CQ record is accepted for the VI after
 ``TD_START``. Records that the CQ had already accepted are still written.
 

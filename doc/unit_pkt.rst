@@ -390,7 +390,11 @@ pulse cycle, overriding a completion of the same cycle.
 
 ``o_td_busy`` stays high until every packet, cancel and backlog entry queued
 at the time of the teardown has left. Waiting for the backlog entries means
-that no stale entry is left when the VI is enabled again.
+that no stale entry is left when the VI is enabled again. A packet of the VI
+in the output queues holds a tag but reaches ``kh_rel`` only when ``kh_fmt``
+takes its descriptor, which can be long after the teardown while VC0 is
+full. ``o_td_busy`` therefore also goes to ``kh_rel`` as a hold, and the
+tracker fences and counts the launches that arrive while it lasts.
 
 Synthesis
 ---------

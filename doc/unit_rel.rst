@@ -64,7 +64,8 @@ word, its owner copy and the path word are written one cycle later from a
 register, which keeps the ECC encoders and the epoch lookup off that path. A
 teardown pulse in the launch cycle has flipped the epoch by then, and the
 write stage undoes that flip, so the entry keeps the epoch it was launched
-under. In the write cycle an event of that entry waits at issue (see
+under. A late launch of a VI whose teardown is running gets the old epoch the
+same way (see Teardown). In the write cycle an event of that entry waits at issue (see
 Pipeline), because the RAM would still return the old word. Without the wait,
 a late ACK of the entry's previous generation in that cycle would match the
 old generation and finish the new packet.
@@ -586,6 +587,19 @@ live entry, so it stays high until the last fenced entry has waited out its
 drain. One bit is enough because a teardown is refused while another is
 busy, and the busy flag of ``kh_err`` follows ours.
 
+A launch can reach us after the pulse. ``kh_pkt`` and ``kh_tx`` take a tag
+as a packet enters their output queues, and the launch event comes from
+``kh_fmt`` only when it takes the descriptor, which waits for ring room while
+VC0 is full. Both launchers raise ``i_td_hold`` while packets from before the
+pulse are still in their queues (their own drain counts). While ``o_td_busy``
+is high and the hold is up, or was up in the cycle before, a launch of its VI
+gets the old epoch at the allocation write, so it is fenced. It counts in the
+launched count like any other, and joins the entries waited for when the
+counts are lost. The context of the VI stays locked while the flag is up, so
+no new launch of the VI can be among them. The flag does not drop while the
+registered hold is high, nor in the cycle of such a launch or the one after,
+before the count flops have taken it.
+
 Per-VI live counts
 ~~~~~~~~~~~~~~~~~~
 
@@ -651,8 +665,8 @@ A teardown that finds ``lost`` in either count, or an uncorrectable copy,
 cannot use the counts. Its busy flag instead stays up until every entry that
 was live at the pulse, of any VI, has been freed, tracked with one flop per
 entry. Every such entry ends within the retry bound plus ``DRAIN``, and a
-fenced one sooner, so the wait is bounded. Entries of the VI allocated after the pulse are not waited for in
-this case.
+fenced one sooner, so the wait is bounded. A late launch of the VI (see
+above) joins that set.
 
 SECDED
 ------

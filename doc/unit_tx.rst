@@ -600,6 +600,13 @@ packets that were in them at the teardown pulse, and ``o_td_busy`` also stays
 high until all of those have left. Other VIs' packets among them make the wait
 a little longer than needed, but it is bounded by the queue depths.
 
+A packet in these queues holds its tag, but ``kh_rel`` sees its launch only
+when ``kh_fmt`` takes the descriptor. The same drain counts therefore leave
+``kh_tx`` as ``o_td_hold``, which keeps the teardown of ``kh_rel`` running
+until every such launch has reached it and been fenced. This covers WRITE,
+READ_REQ and served READ_RESP packets alike, because all of them pass these
+queues, and launches of the VI stop one cycle after the pulse.
+
 SECDED
 ------
 

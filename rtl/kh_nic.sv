@@ -122,6 +122,7 @@ module kh_nic
   kh_teardown_t teardown;
   kh_td_state_t td_state;
   logic [NUM_TD_SRC-1:0] td_busy;
+  logic tx_td_hold;
 
   kh_ecc_rpt_t [NUM_ECC_SRC-1:0] ecc;
   logic vc1_hold;
@@ -495,6 +496,7 @@ module kh_nic
       .i_time             (now),
       .i_teardown         (teardown),
       .o_td_busy          (td_busy[1]),
+      .i_td_hold          (td_busy[0] || tx_td_hold),
       .o_ctr              (ctr_rel),
       .o_log_valid        (log_valid[4]),
       .i_log_ready        (log_ready[4]),
@@ -661,6 +663,7 @@ module kh_nic
       .i_time          (now),
       .i_teardown      (teardown),
       .o_td_busy       (td_busy[5]),
+      .o_td_hold       (tx_td_hold),
       .o_ctr           (ctr_tx),
       .o_log_valid     (log_valid[8]),
       .i_log_ready     (log_ready[8]),

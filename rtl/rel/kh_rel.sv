@@ -14,6 +14,7 @@ module kh_rel
     input  logic         [TIME_W-1:0] i_time,
     input  kh_teardown_t              i_teardown,
     output logic                      o_td_busy,
+    input  logic                      i_td_hold,    // launch queues still hold packets of the VI
     output kh_ctr_vec_t               o_ctr,
     output logic                      o_log_valid,
     input  logic                      i_log_ready,
@@ -261,6 +262,7 @@ module kh_rel
       .i_time               (i_time),
       .i_teardown           (i_teardown),
       .o_td_busy            (o_td_busy),
+      .i_td_hold            (i_td_hold),
       .i_launch_valid       (i_launch_valid),
       .i_launch             (i_launch),
       .i_depart_valid       (i_depart_valid),

@@ -4,7 +4,8 @@ module kh_rel_count
 #(
     parameter int NUM_VI = LARGE_NUM_VI,
     parameter int NUM_TRACK = LARGE_NUM_TRACK,
-    localparam int VIX_W = $clog2(NUM_VI)
+    localparam int VIX_W = $clog2(NUM_VI),
+    localparam int IDX_W = $clog2(NUM_TRACK)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -13,6 +14,7 @@ module kh_rel_count
     // Updates
     input logic                 i_launch,        // allocation of a VI in range
     input logic [    VIX_W-1:0] i_launch_vi,
+    input logic [    IDX_W-1:0] i_launch_index,
     input logic                 i_free_read,     // entry event in stage 2
     input logic [    VIX_W-1:0] i_free_read_vi,
     input logic                 i_free,          // the same event frees its entry in stage 3
@@ -22,7 +24,9 @@ module kh_rel_count
     // Teardown
     input  logic             i_td_valid,
     input  logic [VIX_W-1:0] i_td_vi,
+    input  logic             i_td_hold,   // a source still holds launches from before the teardown
     output logic             o_td_busy,
+    output logic             o_td_late,   // this launch belongs to the running teardown's VI
 
     // ECC report of the cycle
     output logic [      2:0] o_ecc_corrected,
@@ -314,18 +318,45 @@ module kh_rel_count
     end
   end
 
+  // LATE LAUNCHES
+  // A launch that took its tag before the teardown can reach kh_rel after it, from a packetizer or
+  // kh_tx output queue that waits for kh_fmt. While a source still holds such launches the flag
+  // stays busy, and a launch of the VI that arrives meanwhile is fenced, counted like any other
+  // launch of the VI and joins the entries waited for. The VI is disabled and its context locked
+  // while the flag is up, so every such launch is one of them. The hold of the cycle before also
+  // counts, because a source lowers it one cycle after its last launch at the earliest.
+  logic                 td_hold_r;
+  logic                 td_late;
+  logic                 td_late_r;  // its count is not in the flops yet
+  logic [NUM_TRACK-1:0] late_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      td_hold_r <= 1'b0;
+      td_late_r <= 1'b0;
+    end else begin
+      td_hold_r <= i_td_hold;
+      td_late_r <= td_late;
+    end
+  end
+
+  assign td_late   = i_launch && td_active_r && i_launch_vi == td_vi_r && (i_td_hold || td_hold_r);
+  assign late_mask = td_late ? NUM_TRACK'(1) << i_launch_index : '0;
+  assign o_td_late = td_late;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       old_r     <= '0;
       old_any_r <= 1'b0;
     end else begin
-      old_r     <= i_td_valid ? i_live_nxt : (old_r & i_live_nxt);
+      old_r     <= i_td_valid ? i_live_nxt : ((old_r | late_mask) & i_live_nxt);
       old_any_r <= |old_r;
     end
   end
 
   assign td_lost = td_lost_r || orphan_r || td_launched_r.lost || td_freed_r.lost;
-  assign td_clear = td_loaded_r && (td_lost ? !old_any_r : td_launched_r.count == td_freed_r.count);
+  assign td_clear = td_loaded_r && !td_hold_r && !td_late && !td_late_r &&
+      (td_lost ? !old_any_r : td_launched_r.count == td_freed_r.count);
   assign o_td_busy = td_active_r;
 
   always_ff @(posedge i_clk) begin

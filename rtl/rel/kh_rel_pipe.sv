@@ -19,6 +19,7 @@ module kh_rel_pipe
     input  kh_teardown_t              i_teardown,  // the cause does not matter here
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      o_td_busy,
+    input  logic                      i_td_hold,   // launches from before the teardown still held
 
     // Events
     input  logic          i_launch_valid,
@@ -234,14 +235,18 @@ module kh_rel_pipe
   logic                   wr_epoch;
   logic                   td_prev_r;
   logic       [VIX_W-1:0] td_prev_vi_r;
+  logic                   td_late;
+  logic                   wr_late_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
       td_prev_r  <= 1'b0;
+      wr_late_r  <= 1'b0;
     end else begin
       wr_valid_r <= i_launch_valid;
       td_prev_r  <= td_valid;
+      wr_late_r  <= td_late;
     end
   end
 
@@ -251,12 +256,13 @@ module kh_rel_pipe
   end
 
   // A teardown in the launch cycle has flipped the epoch since, and the entry still belongs to
-  // the epoch it was launched under.
+  // the epoch it was launched under. A launch of the VI that arrives while its teardown runs and
+  // a launcher still holds packets from before it also gets the old epoch and is fenced.
   assign wr_alloc = wr_valid_r && wr_launch_r.first;
   assign wr_idx = tag_idx(wr_launch_r.tag);
   assign wr_vi = wr_launch_r.vi[VIX_W-1:0];
   assign wr_epoch = 32'(wr_launch_r.vi) < NUM_VI &&
-      (epoch_r[wr_vi] ^ (td_prev_r && td_prev_vi_r == wr_vi));
+      (epoch_r[wr_vi] ^ ((td_prev_r && td_prev_vi_r == wr_vi) || wr_late_r));
   assign alloc_word = '{
           gen: wr_launch_r.tag.gen,
           owner: wr_launch_r.owner,
@@ -568,6 +574,7 @@ module kh_rel_pipe
       .o_hold           (count_hold),
       .i_launch         (alloc && alloc_vi_ok),
       .i_launch_vi      (alloc_vi),
+      .i_launch_index   (alloc_idx),
       .i_free_read      (s2_valid && s2_entry && !s2_ownerless),
       .i_free_read_vi   (s2_sta.vi[VIX_W-1:0]),
       .i_free           (s3_free && free_vi_ok && !s3_ownerless_r),
@@ -575,7 +582,9 @@ module kh_rel_pipe
       .i_live_nxt       (live_nxt),
       .i_td_valid       (td_valid),
       .i_td_vi          (td_vi),
+      .i_td_hold        (i_td_hold),
       .o_td_busy        (o_td_busy),
+      .o_td_late        (td_late),
       .o_ecc_corrected  (count_corrected),
       .o_ecc_uncorrected(count_uncorrected),
       .o_ecc_valid      (count_ecc_valid),

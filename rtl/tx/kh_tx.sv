@@ -16,6 +16,7 @@ module kh_tx
     input  logic         [TIME_W-1:0] i_time,
     input  kh_teardown_t              i_teardown,
     output logic                      o_td_busy,
+    output logic                      o_td_hold,    // launches from before the teardown not yet out
     output kh_ctr_vec_t               o_ctr,
     output logic                      o_log_valid,
     input  logic                      i_log_ready,
@@ -130,6 +131,7 @@ module kh_tx
   end
 
   assign o_td_busy = td_active_r;
+  assign o_td_hold = src_td_busy;
   assign o_ctr = '0;
 
   // DOORBELLS AND FETCH

@@ -129,7 +129,7 @@ class Env:
                      "i_tx_cancel_valid", "i_final_valid", "i_chunk_done_valid",
                      "i_pkt_tag_ready", "i_tx_tag_ready", "i_pkt_resend_ready",
                      "i_tx_resend_ready", "i_msg_stop_ready", "i_msg_done_ready", "i_log_ready",
-                     "i_chunk_abort_ready"):
+                     "i_chunk_abort_ready", "i_td_hold"):
             getattr(dut, name).value = 0
         dut.i_teardown.value = 0
 
