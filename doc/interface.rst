@@ -1127,12 +1127,15 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   copy counts as sent and lost, so the packet times out and is sent again
   within ``RETRY_LIMIT``. A first copy
   held by the quiet time after reset counts its age from the end of the quiet
-  time. A packetizer resend that register accesses keep from the packetizer's
-  RAMs for more than ``D / 2`` after its request is cancelled without a
-  read. The packet then fails with ``TIMEOUT`` unless an ACK of an earlier
-  copy has come. An ACK that has reached ``kh_rel`` before a cancel of its
-  packet is always applied first, also while it waits in the answer
-  queue. A lost tracking word ends its packet ``D`` cycles after a time later
+  time. Register accesses to the packetizer's lines go ahead of its resends
+  and queued launches, but once such work has waited 8 cycles behind them
+  the host port takes no beat until the work has read its line. A
+  packetizer resend therefore waits for register accesses at most 16 cycles
+  for itself and for each packetizer resend or queued launch ahead of it,
+  whatever the register load, and register beats keep at least two thirds
+  of the cycles meanwhile. An ACK that has reached ``kh_rel`` before a
+  cancel of its packet is always applied first, also while it waits in the
+  answer queue. A lost tracking word ends its packet ``D`` cycles after a time later
   than every request of it, so with ``D > 2 * (W + H + M)`` a copy that
   leaves has landed before that completion. The age is kept modulo ``2^25``
   cycles, so a copy held upstream of the port for more than ``2^24`` cycles

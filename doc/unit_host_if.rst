@@ -15,7 +15,10 @@ register that produces one line address per beat. INCR, FIXED and WRAP bursts
 and every size up to 64 bytes are handled. ``wlast`` is not used for framing,
 because the beat count comes from ``awlen``. A round-robin arbiter
 (``kh_rr_arb``) picks a write beat or a read beat each cycle, so a stream of
-reads cannot hold writes back and the other way round.
+reads cannot hold writes back and the other way round. In a cycle with
+``i_rb_hold`` from ``kh_pkt`` no beat is taken, which leaves the register bus
+free two cycles later for packetizer work that waits behind register
+accesses. Beats keep their order and their answers.
 
 .. list-table::
    :header-rows: 1

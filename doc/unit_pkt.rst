@@ -84,8 +84,22 @@ the backlog and the resend port get the read ports only in cycles that
 stage B leaves free. Otherwise two-beat launches at one per cycle would fill
 the queues, and the data channel would idle while the backlog waited for the
 port. The order in which channels are sent is free, so no rule
-is broken. Under unbroken register traffic the backlog waits until the
-traffic pauses.
+is broken. Under unbroken register traffic the backlog and the resends get
+their cycles from the register hold below.
+
+Register hold
+~~~~~~~~~~~~~
+
+The register bus has no ready of its own, so free cycles are made at the host
+port. The engine counts the cycles in which a live resend or a backlog launch
+could read (output queues with room, and room for a cancel) but stage B holds
+the ports. After 8 such cycles it raises ``o_rb_hold``, a flop, and keeps it
+up until the waiting work has read. ``kh_host_if`` takes no AXI beat in a
+held cycle, so stage B is empty three cycles later and the engine reads then.
+A resend therefore waits at most 16 cycles for register traffic, and the
+three gaps already on their way when it reads serve the work queued behind
+it. Register beats keep at least 8 of every 12 cycles while work waits, and
+their order and answers are unchanged.
 
 Resends and backlog launches take turns when both wait. The send stage masks
 the payload to the size, rotates it to ``VA mod 64`` (offset 0 for a mailbox)
@@ -221,7 +235,8 @@ Port priorities
 ~~~~~~~~~~~~~~~
 
 - Stage B owns the line and PDID read ports whenever it needs them. The
-  register bus has no ready, so the send engine waits.
+  register bus has no ready, so the send engine waits, and holds the host
+  port when it has waited too long (see Register hold).
 - ``i_done`` has no ready and is the only writer of the code RAM. Status
   reads are its only reader.
 - Context writes are the only writer of the PDID RAM.
@@ -375,12 +390,10 @@ judges the copy's age. ``kh_rel`` has at most 24 resends out, so the queue
 never refuses one, and the liveness check is made when the resend leaves the
 queue.
 
-A resend at the head of the queue that is older than ``DRAIN / 2`` is taken
-as a cancel even while stage B holds the read ports, because a cancel reads
-nothing and the copy would be dropped at the port anyway. A dead resend (VI
-disabled or channel not ONGOING) is cancelled the same way. Without this,
-register beats in every cycle held a resend for as long as they lasted, and
-with it the resend cap of ``kh_rel``.
+A dead resend (VI disabled or channel not ONGOING) is cancelled at the head
+of the queue even while stage B holds the read ports, because a cancel reads
+nothing. A live resend always gets its read, however long the register
+traffic lasts (see Register hold).
 ``i_done`` sets the final state of an ONGOING channel of an enabled VI.
 
 A teardown clears ``ENABLE`` of the VI. Packets that already hold a tag are

@@ -123,6 +123,7 @@ module kh_nic
   kh_td_state_t td_state;
   logic [NUM_TD_SRC-1:0] td_busy;
   logic tx_td_hold;
+  logic rb_hold;
 
   kh_ecc_rpt_t [NUM_ECC_SRC-1:0] ecc;
   logic vc1_hold;
@@ -277,6 +278,7 @@ module kh_nic
       .o_s_rlast    (o_s_rlast),
       .o_rb_req     (rb_req),
       .i_rb_rsp     (rb_rsp),
+      .i_rb_hold    (rb_hold),
       .o_cfg        (cfg),
       .o_time       (now),
       .i_td_state   (td_state),
@@ -321,6 +323,7 @@ module kh_nic
       .i_rst_n       (i_rst_n),
       .i_rb_req      (rb_req),
       .o_rb_rsp      (rsp_pkt),
+      .o_rb_hold     (rb_hold),
       .i_cfg         (cfg),
       .i_time        (now),
       .i_teardown    (teardown),

@@ -46,6 +46,7 @@ module kh_host_if
     // REGISTER BUS
     output kh_rb_req_t o_rb_req,
     input  kh_rb_rsp_t i_rb_rsp,
+    input  logic       i_rb_hold, // take no beat in this cycle
 
     // CONFIGURATION AND STATUS
     output kh_cfg_t                   o_cfg,
@@ -206,8 +207,10 @@ module kh_host_if
   assign r_room = r_reserved_r != R_CNT_W'(R_DEPTH);
 
   // BEAT ARBITRATION
-  assign arb_req[0] = wr_beat_valid && i_s_wvalid;
-  assign arb_req[1] = rd_beat_valid && r_room;
+  // A hold leaves the register bus free three cycles later, for packetizer work that waits
+  // behind register accesses.
+  assign arb_req[0] = wr_beat_valid && i_s_wvalid && !i_rb_hold;
+  assign arb_req[1] = rd_beat_valid && r_room && !i_rb_hold;
 
   kh_rr_arb #(
       .N(2)
@@ -221,7 +224,7 @@ module kh_host_if
       .o_valid      (arb_valid)
   );
 
-  assign o_s_wready = wr_beat_valid && !arb_grant[1] && i_rst_n;
+  assign o_s_wready = wr_beat_valid && !arb_grant[1] && !i_rb_hold && i_rst_n;
   assign wr_take = o_s_wready && i_s_wvalid;
   assign rd_take = arb_grant[1];
 

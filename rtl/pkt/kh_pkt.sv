@@ -11,6 +11,7 @@ module kh_pkt
     // Line, configuration, time and log ready are part of the standard port set, unused here
     input  kh_rb_req_t                 i_rb_req,
     output kh_rb_rsp_t                 o_rb_rsp,
+    output logic                       o_rb_hold,
     input  kh_cfg_t                    i_cfg,
     input  logic          [TIME_W-1:0] i_time,
     input  kh_teardown_t               i_teardown,
@@ -491,8 +492,7 @@ module kh_pkt
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_teardown_valid  (i_teardown.valid),
-      .i_req_now         (i_time[REQ_TIME_W-1:0]),
-      .i_age_max         (REQ_TIME_W'(i_cfg.drain >> 1)),
+      .o_reg_hold        (o_rb_hold),
       .i_reg_read        (b_read),
       .i_ctx_read        (pdid_ctx_read),
       .i_enable_rise     (b_enable_rise),

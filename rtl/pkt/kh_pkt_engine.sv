@@ -8,10 +8,9 @@ module kh_pkt_engine
     input logic i_clk,
     input logic i_rst_n,
     input logic i_teardown_valid,
-    input logic [REQ_TIME_W-1:0] i_req_now,  // low bits of TIME
-    input logic [REQ_TIME_W-1:0] i_age_max,  // DRAIN / 2, the copy age bound
 
     // Register bus stages B and C
+    output logic                               o_reg_hold,
     input  logic                               i_reg_read,
     input  logic                               i_ctx_read,
     input  logic                               i_enable_rise,
@@ -80,6 +79,8 @@ module kh_pkt_engine
   localparam int unsigned TD_COUNT_W = 4;
   localparam int unsigned SPARE_DEPTH = 2;
   localparam int unsigned BACKLOG_COUNT_W = $clog2(NUM_LINE + 1);
+  localparam int unsigned HOLD_WAIT = 8;  // cycles of register traffic before a hold
+  localparam int unsigned HOLD_WAIT_W = $clog2(HOLD_WAIT + 1);
 
   // Work in the send stage that follows a RAM read
   typedef struct packed {
@@ -104,7 +105,6 @@ module kh_pkt_engine
   logic s0_free;
   logic resend_slot;
   logic resend_take;
-  logic resend_old;
   logic [LINE_W-1:0] resend_line;
   logic s0_backlog_read;
   logic s0_read;
@@ -148,6 +148,13 @@ module kh_pkt_engine
   logic data_pop;
   logic desc_pop;
 
+  // REGISTER HOLD
+  logic reg_busy;
+  logic work_wait;
+  logic [HOLD_WAIT_W-1:0] wait_r;
+  logic [HOLD_WAIT_W-1:0] wait_nxt;
+  logic hold_r;
+
   // TEARDOWN
   logic [TD_COUNT_W-1:0] td_desc_r;
   logic [TD_COUNT_W-1:0] td_data_r;
@@ -181,25 +188,49 @@ module kh_pkt_engine
 
   assign out_room = 32'(desc_count) + 32'(x_valid) < OUT_DEPTH &&
       32'(data_count) + 32'(x_valid) < OUT_DEPTH;
-  assign s0_free = i_rst_n && !i_reg_read && !i_ctx_read && !i_enable_rise && out_room;
+  assign reg_busy = i_reg_read || i_ctx_read || i_enable_rise;
+  assign s0_free = i_rst_n && !reg_busy && out_room;
 
   // Resends and backlog launches take turns when both wait. Every resend leaves the send stage
   // as a packet or a cancel, so room for a cancel is kept for the one ahead of it.
   assign cancel_room = 32'(cancel_count) + 32'(s1_cancel_r || (s1_valid_r && s1_work_r.resend)) < 2;
   assign resend_slot = turn_resend_r || !backlog_valid;
-  // A cancel needs no read port, so a resend past the copy age bound is cancelled even while
-  // register traffic holds the ports. Its copy would be dropped at the port anyway.
-  assign resend_old = REQ_TIME_W'(i_req_now - i_resend_time) > i_age_max;
-  assign o_resend_ready = i_rst_n && cancel_room && resend_slot &&
-      (s0_free || resend_old || !i_resend_live);
+  assign o_resend_ready = i_rst_n && cancel_room && resend_slot && (s0_free || !i_resend_live);
   assign resend_take = i_resend_valid && o_resend_ready;
   assign resend_line = {VI_IDX_W'(i_resend.owner.slot), CHAN_W'(i_resend.owner.number)};
-  assign s0_cancel = resend_take && (!i_resend_live || resend_old);
+  assign s0_cancel = resend_take && !i_resend_live;
 
   assign backlog_ready = backlog_valid && (!i_backlog_live || tag_avail);
   assign backlog_pop = s0_free && !(i_resend_valid && resend_slot) && backlog_ready;
   assign s0_backlog_read = backlog_pop && i_backlog_live;
-  assign s0_read = s0_backlog_read || (resend_take && i_resend_live && !resend_old);
+  assign s0_read = s0_backlog_read || (resend_take && i_resend_live);
+
+  // Register accesses have the read ports first. Work that has waited HOLD_WAIT cycles behind
+  // them asks kh_host_if to take no beat, and each held cycle leaves stage B free three cycles
+  // later. The hold lasts until the work has read, so the gaps that follow serve the work
+  // queued behind it.
+  assign work_wait = out_room && ((i_resend_valid && i_resend_live && cancel_room) || backlog_ready);
+
+  always_comb begin
+    wait_nxt = wait_r;
+    if (!work_wait || s0_read) begin
+      wait_nxt = '0;
+    end else if (reg_busy && wait_r != HOLD_WAIT_W'(HOLD_WAIT)) begin
+      wait_nxt = wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+      hold_r <= 1'b0;
+    end else begin
+      wait_r <= wait_nxt;
+      hold_r <= wait_nxt == HOLD_WAIT_W'(HOLD_WAIT);
+    end
+  end
+
+  assign o_reg_hold = hold_r;
   // The line follows the turn alone, without the liveness lookups, because it drives the address
   // pins of every RAM tile. It is only used with s0_read, which picks the same side.
   assign s0_line = i_resend_valid && resend_slot ? resend_line : backlog_line;

@@ -135,6 +135,7 @@ module tb_host_if
       .o_s_rlast    (s_axi_rlast),
       .o_rb_req     (rb_req),
       .i_rb_rsp     (rb_rsp),
+      .i_rb_hold    (1'b0),
       .o_cfg        (cfg_struct),
       .o_time       (time_now),
       .i_td_state   (td_state),

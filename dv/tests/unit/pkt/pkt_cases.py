@@ -22,6 +22,7 @@ ECC_RAM_PKT_CTX = 0x08
 ECC_RAM_PKT_CMD = 0x0A
 ECC_RAM_PKT_TIME = 0x0B
 LONG_DEADLINE = 1 << 30  # OP_DEADLINE of the tests that do not look at it
+REG_WAIT = 16  # cycles a packetizer resend can wait behind register accesses
 DRAIN = 8192
 TICK = 256  # deadlines are kept in units of 256 cycles
 TIME_CODE_BITS = 30  # 24 data bits and 6 check bits
@@ -339,6 +340,8 @@ class Tb:
         self.drain = DRAIN
         self.set_deadline(LONG_DEADLINE)
         self.hooks = []  # called after each falling edge, before the inputs are driven
+        self.gaps = set()  # cycles in which a hold of the host port leaves the register bus empty
+        self.holds = 0
         self.dead_ends = []  # (cycle, VI, channel) of every channel ended by its deadline
 
     def set_deadline(self, value, drain=None):
@@ -370,6 +373,7 @@ class Tb:
         self.pipe = deque([None])
         self.cur_beats = []
         self.requests.clear()
+        self.gaps.clear()
         dut.i_rst_n.value = 1
 
     async def step(self):
@@ -423,8 +427,12 @@ class Tb:
             dut.i_done_valid.value = 0
         if killed is not None:
             self.model.teardown(killed, ecc, ongoing)
-        # Register bus: one request per cycle, decided in the next cycle
-        if self.requests:
+        # Register bus: one request per cycle, decided in the next cycle. A hold keeps kh_host_if
+        # from taking a beat, which leaves the bus empty two cycles later.
+        if int(dut.o_rb_hold.value):
+            self.holds += 1
+            self.gaps.add(self.cycle + 2)
+        if self.requests and self.cycle not in self.gaps:
             req = self.requests.popleft()
             dut.i_rb_req.value = rb_word(*req)
             self.decide = (req, self.cycle)
@@ -1322,8 +1330,8 @@ async def deadline_time_word_ecc(dut):
 
 @cocotb.test()
 async def resend_behind_register_traffic(dut):
-    """A resend that register beats keep from the read ports is cancelled once it is older than
-    DRAIN / 2, the copy age bound, without a read. The channel stays ONGOING for kh_rel to end."""
+    """Resends that register beats keep from the read ports are sent while the beats go on. The
+    packetizer holds the host port for free cycles, and no resend is cancelled for its age."""
     random.seed(43)
     tb = Tb(dut)
     await tb.start()
@@ -1331,24 +1339,31 @@ async def resend_behind_register_traffic(dut):
     v, w = random.sample(range(NUM_VI), 2)
     tb.enable_vi(v, 0x4321)
     tb.enable_vi(w, 0x8765)
-    tb.write_payload(v, 1, random.getrandbits(512))
-    random_launch(tb, v, 1)
+    for c in range(4):
+        tb.write_payload(v, c, random.getrandbits(512))
+        random_launch(tb, v, c)
     await settle(tb)
     count = len(tb.packets)
     # A status read or a payload write of another VI in every cycle
-    for index in range(700):
+    for index in range(1400):
         if index % 2:
             tb.read_status(w, index % 4)
         else:
             tb.write_payload(w, index % 4, random.getrandbits(512))
+    await tb.idle(20)
     offered = tb.cycle + 1
-    tb.resends.append({"word": resend_word(v, 1, 0x555, 0, 0)})
-    await tb.run_until(lambda: 0x555 in tb.cancels, 400, "cancel of the held resend")
+    for c in range(4):
+        tb.resends.append({"word": resend_word(v, c, 0x550 + c, 0, 0)})
+    await tb.run_until(lambda: len(tb.packets) >= count + 4, tb.drain, "resends behind register traffic")
     waited = tb.cycle - offered
-    assert tb.requests, "the register traffic ended before the cancel"
-    assert tb.drain // 2 < waited <= tb.drain // 2 + 8, f"resend cancelled {waited} cycles after its offer"
-    await settle(tb, limit=800)
-    assert len(tb.packets) == count, "the held resend was sent"
-    assert tb.model.chan[(v, 1)].state == ONGOING
-    tb.read_status(v, 1)
+    assert tb.requests, "the register traffic ended before the resends left"
+    assert not tb.cancels, f"resends cancelled: {[hex(t) for t in tb.cancels]}"
+    # Each resend also waits for its read, its send stage and the output queue
+    assert waited <= 4 * (REG_WAIT + 4), f"four resends took {waited} cycles"
+    assert all(desc["retransmit"] == 1 for desc, _, _ in tb.packets[count:])
+    assert tb.holds, "no hold of the host port"
+    await settle(tb, limit=3000)
+    for c in range(4):
+        assert tb.model.chan[(v, c)].state == ONGOING
+        tb.read_status(v, c)
     await settle(tb)
