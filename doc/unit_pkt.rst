@@ -92,8 +92,10 @@ Register hold
 
 The register bus has no ready of its own, so free cycles are made at the host
 port. The engine counts the cycles in which a live resend or a backlog launch
-could read (output queues with room, and room for a cancel) but stage B holds
-the ports. After 8 such cycles it raises ``o_rb_hold``, a flop, and keeps it
+would read (its turn, a tag for a launch, room in the output queues and room
+for a cancel) but stage B holds the ports. Work that could not read in a free
+cycle does not count, so a backlog head that waits for a tag never holds the
+port. After 8 such cycles it raises ``o_rb_hold``, a flop, and keeps it
 up until the waiting work has read. ``kh_host_if`` takes no AXI beat in a
 held cycle, so stage B is empty three cycles later and the engine reads then.
 A resend therefore waits at most 16 cycles for register traffic, and the

@@ -209,7 +209,10 @@ module kh_pkt_engine
   // them asks kh_host_if to take no beat, and each held cycle leaves stage B free three cycles
   // later. The hold lasts until the work has read, so the gaps that follow serve the work
   // queued behind it.
-  assign work_wait = out_room && ((i_resend_valid && i_resend_live && cancel_room) || backlog_ready);
+  // Only work that would read in a free cycle counts. A resend whose turn went to a backlog head
+  // that waits for a tag would otherwise hold the host port for as long as tags are short.
+  assign work_wait = out_room && ((i_resend_valid && i_resend_live && cancel_room && resend_slot) ||
+      (backlog_ready && !(i_resend_valid && resend_slot)));
 
   always_comb begin
     wait_nxt = wait_r;
@@ -454,6 +457,17 @@ module kh_pkt_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_reg_read && s0_read));
   a_one_send :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_direct_send && s1_valid_r));
+  // The gap of the first held cycle lets the waiting work read, so a hold never runs past four
+  a_hold_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r && $past(
+      hold_r
+  ) && $past(
+      hold_r, 2
+  ) && $past(
+      hold_r, 3
+  ) |-> !$past(
+      hold_r, 4
+  ));
   a_backlog_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_queue |-> backlog_push_ready);
   a_backlog_bound :
