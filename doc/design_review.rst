@@ -1849,8 +1849,9 @@ lines that coverage left unhit, and S from synthesis.
      - Register beats in every cycle keep a packetizer resend from the RAM
        ports for as long as they last, so the retry bound has no limit.
      - medium
-     - A resend older than ``D / 2`` at the head of the intake queue is
-       cancelled without a read, which needs no port.
+     - Work that waits behind register beats holds the host port's beat
+       intake (row T20). The first fix, a cancel of a resend older than
+       ``D / 2``, failed packets that had attempts left.
      - kh_pkt ``resend_behind_register_traffic``
    * - E14
      - With 24 resends out, the packetizer's 8-entry resend queue can refuse
@@ -1909,3 +1910,29 @@ lines that coverage left unhit, and S from synthesis.
        carry limits (15 and 7) are asserted, not derived, because errors in
        nearly every word could keep more than seven a cycle coming.
      - kh_rel ``ecc_burst_corrected``, ``ecc_burst_uncorrected``
+   * - F12
+     - A packetizer launch accepted just before ``TD_START`` waits in
+       ``kh_pkt``'s output queue while VC0 is full. ``kh_rel``'s teardown
+       count ends within a few cycles, and ``kh_pkt``'s busy ends when
+       ``kh_fmt`` takes the descriptor, so the launch reaches ``kh_rel`` in
+       the new epoch, unfenced and counted by no teardown. ``TD_STATUS``
+       showed done 4 cycles after the copy left and its data landed after
+       done. Packets in ``kh_tx``'s descriptor queue could do the same.
+     - high
+     - ``kh_pkt``'s teardown busy and ``kh_tx``'s output drain counts hold
+       ``kh_rel``'s teardown. A launch of the VI that arrives while the hold
+       is up gets the old epoch, so it is fenced, counted and drained, and
+       done comes no earlier than ``DRAIN`` after its copy left.
+     - top ``test_launch_held_across_teardown``, kh_rel
+       ``late_launch_fenced``, ``late_launch_at_hold_end``
+   * - T20
+     - Status reads or payload writes of one VI on every cycle keep
+       ``kh_pkt``'s read ports, and a packetizer resend older than
+       ``D / 2`` was cancelled without a read, so another VI's packet failed
+       with ``TIMEOUT`` while it had attempts left.
+     - high
+     - The age cancel is gone. Work that has waited 8 cycles behind register
+       beats holds the host port's beat intake until it has read, so a
+       resend waits at most 16 cycles for register traffic.
+     - top ``test_resend_under_register_load``, kh_pkt
+       ``resend_behind_register_traffic``

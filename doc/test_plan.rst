@@ -327,6 +327,16 @@ target's workload or seed:
      - 4,608
      - 396
      - within the rule (was 2,500)
+   * - ``test_launch_held_across_teardown``
+     - 500
+     - 2,560
+     - 398
+     - within the rule
+   * - ``test_resend_under_register_load``
+     - 400
+     - 1,200
+     - 26
+     - within the rule
    * - ``test_recovery``, ``test_recovery_sustained``
      - 912
      - 3,072
@@ -643,6 +653,22 @@ under Software rules gives.
        and no memory access of the VI is made after done, no copy of the VI
        leaves after ``TD_START``, and the channel keeps its state (see
        Teardown fence below)
+   * - ``test_launch_held_across_teardown``
+     - VC0 of the sender filled by a 64 KiB WRITE while the partner keeps
+       the credits, then a packetizer WRITE of a victim VI whose answers are
+       dropped, with ``TD_START`` right behind the launching store or 0 to
+       57 cycles after its response and the credits given back 0 to 200
+       cycles after ``TD_START``, on four VIs in turn
+     - ``TD_STATUS`` done no earlier than ``DRAIN`` after the copy left, no
+       write of the launch lands after done, no second copy, the channel
+       keeps its state, and the WRITE of VI 1 completes correctly
+   * - ``test_resend_under_register_load``
+     - the first copy of a packetizer WRITE lost, and from 200 cycles
+       before its resend falls due 24 outstanding ``CH_STATUS`` reads of
+       another VI (then 24 payload writes), valid on at least 97% of the
+       cycles
+     - the resend leaves within the request bound, the register wait and
+       the path of an idle VC0 after it fell due, and the channel ends ACKED
    * - ``test_prot_stops_message``
      - a 64 KiB WRITE to a VI with another PDID, so the first packet gets
        NACK PROT
