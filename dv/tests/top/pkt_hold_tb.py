@@ -10,12 +10,12 @@ from rdma_tb import NODES, PRIV, asid_of, data_va
 
 # LAUNCH HELD ACROSS TD_START
 
-# D > 2 * (W + H + M) for M up to 240 cycles
-HELD_GLOBALS = {"TIMEOUT": 1024, "RETRY_LIMIT": 4, "FABRIC_LAT": 200, "RX_HOLD": 300, "DRAIN": 1500}
+# D > 2 * (W + H + M) for M up to 780 cycles. The WRITE's source reads take about 400 while VC0 is full
+HELD_GLOBALS = {"TIMEOUT": 1024, "RETRY_LIMIT": 4, "FABRIC_LAT": 200, "RX_HOLD": 300, "DRAIN": 2560}
 HOG_VI = 1
 HOG_FLITS = 17  # flits of one 1 KiB WRITE
 # (victim VI, TD_START issued this many cycles after the launching store's response or right behind
-# the store, VC0 credits back this many cycles after TD_START is accepted)
+# the store, VC0 credits back this many cycles after TD_START is answered)
 HELD_TRIALS = ((2, None, 0), (3, 0, 60), (4, 25, 130), (5, 57, 200))
 HELD_POLL = 8
 
@@ -60,15 +60,15 @@ async def held_launch_trial(bench, vi, td_after, credit_after):
     fabric.intercept = intercept
     command = va.to_bytes(8, "little") + R.launch_word(NODES[1], vi, 64, False).to_bytes(4, "little")
     host = bench.host(0)
-    store = cocotb.start_soon(host.launch(R.chan_addr(vi, 0, R.CH_PAYLOAD), payload + command))
+    store = cocotb.start_soon(host.write(R.chan_addr(vi, 0, R.CH_PAYLOAD), payload + command))
     await RisingEdge(bench.h.clock)
     if td_after is not None:
         await bench.h.wait_for(store.done, 200, "launching store")
         await bench.h.cycles(td_after)
-    td = await bench.host(0).launch(R.TD_START, bytes([vi]) + bytes(7), PRIV)
+    resp = await bench.host(0).write(R.TD_START, bytes([vi]) + bytes(7), PRIV)
+    td_cycle = bench.cycle
     launch = await store
-    assert launch.resp == 0 and td.resp == 0, f"launch {launch.resp} or TD_START {td.resp} refused"
-    td_cycle = td.w_cycle
+    assert launch == 0 and resp == 0, f"launch {launch} or TD_START {resp} refused"
     await bench.h.until(td_cycle + credit_after)
     fabric.give_credits(0)
     frozen = await channel_states(bench, vi)
@@ -95,9 +95,8 @@ async def held_launch_trial(bench, vi, td_after, credit_after):
     copies = fabric.sent(src=0, opcode=pk.WRITE, pred=lambda p: p.head["src_vi"] == vi)
     landings = [w.cycle for w in bench.memory(1).writes if w.asid == asid]
     bench.log.info(
-        "VI %d: store at %d, TD_START at %d, copies leave at %s, land at %s, TD_STATUS done by %d",
+        "VI %d: TD_START answered at %d, copies leave at %s, land at %s, TD_STATUS done by %d",
         vi,
-        launch.w_cycle,
         td_cycle,
         [p.head_cycle for p in copies],
         landings,
