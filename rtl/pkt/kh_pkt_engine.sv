@@ -205,12 +205,11 @@ module kh_pkt_engine
   assign s0_backlog_read = backlog_pop && i_backlog_live;
   assign s0_read = s0_backlog_read || (resend_take && i_resend_live);
 
-  // Register accesses have the read ports first. Work that has waited HOLD_WAIT cycles behind
-  // them asks kh_host_if to take no beat, and each held cycle leaves stage B free three cycles
-  // later. The hold lasts until the work has read, so the gaps that follow serve the work
-  // queued behind it.
-  // Only work that would read in a free cycle counts. A resend whose turn went to a backlog head
-  // that waits for a tag would otherwise hold the host port for as long as tags are short.
+  // REGISTER HOLD
+  // Work that has waited HOLD_WAIT cycles behind register accesses asks kh_host_if to take no
+  // beat, and each held cycle leaves stage B free three cycles later. Only work that would read
+  // in a free cycle counts, because a resend whose turn went to a backlog head waiting for a tag
+  // would otherwise hold the host port for as long as tags are short.
   assign work_wait = out_room && ((i_resend_valid && i_resend_live && cancel_room && resend_slot) ||
       (backlog_ready && !(i_resend_valid && resend_slot)));
 
@@ -234,6 +233,7 @@ module kh_pkt_engine
   end
 
   assign o_reg_hold = hold_r;
+
   // The line follows the turn alone, without the liveness lookups, because it drives the address
   // pins of every RAM tile. It is only used with s0_read, which picks the same side.
   assign s0_line = i_resend_valid && resend_slot ? resend_line : backlog_line;

@@ -319,12 +319,11 @@ module kh_rel_count
   end
 
   // LATE LAUNCHES
-  // A launch that took its tag before the teardown can reach kh_rel after it, from a packetizer or
-  // kh_tx output queue that waits for kh_fmt. While a source still holds such launches the flag
-  // stays busy, and a launch of the VI that arrives meanwhile is fenced, counted like any other
-  // launch of the VI and joins the entries waited for. The VI is disabled and its context locked
-  // while the flag is up, so every such launch is one of them. The hold of the cycle before also
-  // counts, because a source lowers it one cycle after its last launch at the earliest.
+  // A launch that took its tag before the teardown can reach us long after it, from an output
+  // queue of kh_pkt or kh_tx that waits for kh_fmt. The flag stays up while those queues hold
+  // such packets, and a launch of the VI meanwhile is fenced and waited for like the others.
+  // The hold of the cycle before also counts, because a source lowers it one cycle after its
+  // last launch at the earliest.
   logic                 td_hold_r;
   logic                 td_late;
   logic                 td_late_r;  // its count is not in the flops yet
