@@ -122,6 +122,8 @@ module kh_nic
   kh_teardown_t teardown;
   kh_td_state_t td_state;
   logic [NUM_TD_SRC-1:0] td_busy;
+  logic tx_td_hold;
+  logic rb_hold;
 
   kh_ecc_rpt_t [NUM_ECC_SRC-1:0] ecc;
   logic vc1_hold;
@@ -278,6 +280,7 @@ module kh_nic
       .o_s_rlast    (o_s_rlast),
       .o_rb_req     (rb_req),
       .i_rb_rsp     (rb_rsp),
+      .i_rb_hold    (rb_hold),
       .o_cfg        (cfg),
       .o_time       (now),
       .i_td_state   (td_state),
@@ -322,6 +325,7 @@ module kh_nic
       .i_rst_n       (i_rst_n),
       .i_rb_req      (rb_req),
       .o_rb_rsp      (rsp_pkt),
+      .o_rb_hold     (rb_hold),
       .i_cfg         (cfg),
       .i_time        (now),
       .i_teardown    (teardown),
@@ -503,6 +507,7 @@ module kh_nic
       .i_time             (now),
       .i_teardown         (teardown),
       .o_td_busy          (td_busy[1]),
+      .i_td_hold          (td_busy[0] || tx_td_hold),
       .o_ctr              (ctr_rel),
       .o_log_valid        (log_valid[4]),
       .i_log_ready        (log_ready[4]),
@@ -669,6 +674,7 @@ module kh_nic
       .i_time          (now),
       .i_teardown      (teardown),
       .o_td_busy       (td_busy[5]),
+      .o_td_hold       (tx_td_hold),
       .o_ctr           (ctr_tx),
       .o_log_valid     (log_valid[8]),
       .i_log_ready     (log_ready[8]),
