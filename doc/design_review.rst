@@ -934,814 +934,15 @@ lines that coverage left unhit, and S from synthesis.
        failing on the RTL before the fix, ``resend_cap_due_order``,
        ``park_teardown`` and ``park_ecc_double``, and the top-level
        ``test_both_vcs_out_of_credit``
-   * - S1
-     - A WRITE copy delayed in the fabric lands after a resent copy was ACKed
-       and the operation reported OK, overwriting newer data.
-     - high
-     - A WRITE sent more than once finishes no earlier than ``DRAIN`` cycles
-       after its last copy left, and the receiver drops WRITEs held over H
-       before their memory write.
-     - kh_rel ``proto_write_no_drain`` and ``drain_and_resend_pending``, kh_rx ``hold_bound``, and the protocol model
-   * - S2
-     - A resend waiting for its source read is overtaken by the late ACK of
-       the first copy. The operation completes, the user refills the buffer,
-       and the resend sends the new bytes to the old destination.
-     - high
-     - A packet with a resend requested but not yet departed or cancelled is
-       not finished by an ACK. It finishes when the copy leaves or is
-       cancelled.
-     - kh_rel ``drain_and_resend_pending`` and ``proto_write_no_resend_hold``, and the protocol model
-   * - S3
-     - Two messages to a dedup set with one free way both miss and both
-       become pending. The second is delivered with no way left.
-     - high
-     - Pending entries count as occupied ways, and the way is reserved at
-       accept.
-     - kh_mbx unit test ``set_full_with_pending``
-   * - S4
-     - A retry's lookup reads the dedup RAM just before the original's
-       delivery write and checks the pending table just after its entry was
-       removed, so it is enqueued twice.
-     - high
-     - A delivered pending entry stays visible until every lookup that began
-       before its RAM write has decided.
-     - kh_mbx unit test ``retry_races_delivery``
-   * - S5
-     - A READ_RESP has one incarnation field. After the owner resets, the
-       initiator's ACK echoes the initiator's value and the owner drops it,
-       so every READ_RESP is resent to the limit.
-     - high
-     - READ_RESP carries the owner's incarnation (echoed) and the
-       initiator's (checked) in separate fields.
-     - kh_rx unit test ``wrong_incarnation``. A top-level READ across a reset of the owner is not written yet
-   * - S6
-     - The lazy timer wheel cannot move an entry to an earlier deadline, so a
-       NACK backoff or a reused entry waits for a far slot.
-     - high
-     - No entry is linked further ahead than the shorter of ``TIMEOUT`` and
-       ``BACKOFF_BASE``, so an entry popped early is relinked.
-     - kh_rel ``pipe_no_link_min``, ``backoff_and_limit`` and ``resend_timing_light``
-   * - T19
-     - A READ_REQ whose ACK is lost after its read has completed fails at
-       its timer expiry, or has its resend cancelled. The timer or cancel
-       event found the message record done, and ``kh_rel`` counted it in
-       ``STALE_ANSWER``, which counts answers only.
-     - low
-     - Only an answer counts in ``STALE_ANSWER``. Any other event that finds
-       its message record done or older is ignored without a count.
-     - kh_rel ``stale_answers_only``, which fails on the RTL before the fix
-
-
-Per-VI state in RAM and SECDED
-------------------------------
-
-The change that moved per-VI state into SECDED RAMs and added SECDED to
-every control RAM was reviewed from the requirements and the microarchitecture
-notes alone, before its RTL. The first sixteen rows are the faults that review
-showed. The rest were found while the units were built, and the last rows
-come from the answer path and packetizer work that went with the change, and
-from the timing and recovery work that followed it (A3, A4).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 30 6 30 30
-
-   * - No.
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - R1
-     - An uncorrectable departure time is replaced by the current time, which
-       restarts a mailbox message's age, so a retry can reach the receiver
-       after its dedup entry expired and be enqueued twice.
-     - high
-     - For the mailbox age the oldest possible time is used, so the copy
-       expires and reports TIMEOUT. The current time is used only for the
-       drain.
-     - kh_rel ``depart_path_ecc_double``
-   * - R2
-     - A ``DB_TAIL`` write in the cycle the fetcher reads the tail is missed
-       by the head and tail compare, which then clears the pending bit, so
-       the new descriptors are never fetched.
-     - high
-     - The pick clears the pending bit, the fetch sets it again while
-       descriptors remain, and a ``DB_TAIL`` write sets it in any cycle. Head
-       and tail are written only by the one read-modify-write stage.
-     - kh_tx ``doorbell_meets_fetch``, ``doorbell_back_to_back``
-   * - R3
-     - A launch of one VI and a free of another in the same cycle both need
-       the write port of one live-count RAM, so an update is lost and a
-       teardown ends while a packet is live.
-     - high
-     - One RAM per event stream: launched and freed counts in kh_rel,
-       reserved and published tails in kh_mbx, reservation count and head in
-       kh_cq.
-     - kh_rel ``count_back_to_back``, kh_mbx ``same_vi_back_to_back``, kh_cq
-       ``same_vi_meetings``
-   * - R4
-     - RAMs hold random words after reset. The first lookup of a dedup set,
-       or of a count or pointer word, reads garbage that decodes as an
-       uncorrectable error or as a live entry.
-     - high
-     - Words are never trusted before their first write: written-since-reset
-       or fresh bits, zeroing at ``ENABLE`` rising, or entries read only after
-       allocation. A read of an unwritten word never reports an error.
-     - every unit test checks that no ECC report appears without an injected
-       error, kh_rel ``count_after_reset``, kh_pkt ``ecc_cmd_single_bit``
-   * - R5
-     - A served job whose word is lost frees its slot while its source reads
-       are outstanding, so a late beat leaves as another job's data.
-     - high
-     - The slot is freed only when no packet of the job is left in kh_tx,
-       and plans built after the error issue no read.
-     - kh_tx ``ecc_job_table``, assertion ``a_job_freed_drained``
-   * - R6
-     - A read chunk closed at once on an ECC error lets a late write land in
-       a buffer that software already reuses.
-     - high
-     - The chunk closes only after every accepted write has its B response.
-       The outstanding count stays in flops.
-     - kh_rx ``read_table_ecc``
-   * - R7
-     - A message-table error loses the count of assigned tags, so the final
-       count is wrong and the message completes early or never.
-     - medium
-     - The launch count is held in flops apart from the table word.
-     - kh_tx ``ecc_message_table``
-   * - R8
-     - A lost message record cannot tell when its packets have drained.
-     - medium
-     - The record is rebuilt as poisoned from a separate generation copy, and
-       a walk over the entries ends the message with ``ECC`` within two walks
-       of its last free. A done bit in the copy keeps it from completing
-       twice.
-     - kh_rel ``msg_ecc_double``, ``msg_ecc_owed``
-   * - R9
-     - A timer sweep with no reserved slots never runs under full load, and
-       one that pops entries still linked in a list cross-links the lists.
-       Timer pops themselves had the lowest issue priority, so answers on
-       every cycle (or chunk completions and final counts offered on every
-       cycle) kept every pop out, and no retransmission, timeout or rescue
-       happened while they lasted.
-     - high
-     - At a cut every linked entry is marked suspect and each is cleared when
-       popped. After one full turn of the wheel the suspects still marked are
-       exactly the cut-off entries, and one scan pops each once, so nothing is
-       linked twice. A counter of refused cycles puts a waiting pop ahead of
-       answers after 15 cycles, and a rescue at once. While the pop waits for
-       the resend cap, departures and cancels also pass answers. A pop issues
-       within 18 cycles under any load, and a cut-off entry is popped within
-       4,096 + ``4 * NUM_TRACK`` cycles of the cut while the wheel keeps up
-       with time.
-     - kh_rel ``next_ecc_double``, ``next_ecc_full_load``,
-       ``timer_full_load``, pipeline model ``pipe``
-   * - R10
-     - ``o_rsv_ready`` must be answered in its request cycle, which a RAM read
-       cannot do.
-     - medium
-     - A per-VI room bit in flops, kept exact by the count stage.
-     - kh_cq ``same_vi_meetings``, ``reserve_to_full``
-   * - R11
-     - A context write refused for an error in the master copy has already
-       been merged by the units that snoop it, and every later partial write
-       is refused again.
-     - medium
-     - A context write is never refused. A partial write merges into zeros, a
-       full one does not read, and software rewrites the whole line.
-       kh_pkt drops a partial write onto an unreadable word instead, so the
-       next launch finds the error.
-     - kh_host_if ``test_context_ecc``, kh_rx ``context_ecc``, kh_pkt
-       ``ecc_cmd_double_bit``
-   * - R12
-     - Two events of one VI read the same bad word, both report it, and a
-       queued second teardown later tears down the re-enabled VI.
-     - medium
-     - The merge stage checks ``ENABLE`` again, so a disabled VI reports
-       nothing. kh_err keeps one request bit per VI.
-     - kh_err ``test_ecc_teardown``, kh_mbx ``ecc_double_bit_packet_path``,
-       kh_cq ``ecc_two_vis_at_once``
-   * - R13
-     - A mailbox message accepted before a teardown and not yet published
-       had no defined answer, so it could be ACKed and never appear.
-     - medium
-     - It gets NACK PROT once the VI's slot writes have their B responses.
-     - kh_mbx ``teardown_drain``, ``teardown_meets_accept_and_head``
-   * - R14
-     - Events with no ready and ``ENABLE``-rising pointer writes meet on one
-       write port, and register reads meet datapath reads on one read port.
-     - medium
-     - No-ready events take the ports first, register accesses next, and
-       stallable stages wait. Each unit note gives the priority.
-     - kh_cq assertions ``a_*_port_free``, kh_rx ``context_meets_heads``
-   * - R15
-     - With a two-cycle read, a one-word forward misses the write two
-       cycles back.
-     - low
-     - Every new RAM uses the one-cycle read (``OUT_REG`` 0) with a one-deep
-       forward.
-     - kh_pkt ``context_write_meets_launches``, kh_rx ``context_meets_heads``
-   * - R16
-     - The per-VI flops left in the plan added up to more than 8,192.
-     - low
-     - Per-unit allotments in the microarchitecture notes. Channel flags
-       folded into the state and codes moved to RAM in kh_pkt.
-     - per-VI flop count in the synthesis notes
-   * - U1
-     - A teardown busy bit of kh_pkt stays high for good when an output
-       queue pops in the pulse cycle.
-     - high
-     - Pops in the pulse cycle are subtracted.
-     - kh_pkt ``teardown_meets_launches``
-   * - U2
-     - A ``TD_START`` on its way through kh_host_if when kh_err starts an ECC
-       teardown is ignored.
-     - high
-     - kh_err holds it in a one-entry slot and starts it afterwards.
-     - kh_err ``test_ecc_teardown``
-   * - U3
-     - A flipped bit in a packetizer command line goes out with a good CRC
-       to a wrong address.
-     - high
-     - Command lines in their own SECDED RAMs. A launch on an unreadable
-       word sends nothing and ends NACKED ``ECC``.
-     - kh_pkt ``ecc_cmd_double_bit``
-   * - U5
-     - A lost tracking word leaves nothing that names the packet's owner, so
-       its message never ends.
-     - high
-     - An owner copy in a separate RAM, written at allocation. The packet
-       fails with ``ECC`` through the normal failure path.
-     - kh_rel ``track_ecc_double``, ``track_ecc_resend``
-   * - U4
-     - A delivery into a poisoned dedup set rewrites the bad way, and the
-       later clear of the poison wipes a live entry.
-     - high
-     - The delivery takes its way out of the clear.
-     - kh_mbx unit test ``poison_delivery_and_clear``
-   * - A1
-     - A burst of more than 32 answers of one message overflows the kh_rel
-       answer queue (43 of 100 lost), and every lost ACK costs a timeout.
-     - high
-     - The message record is forwarded to every event behind its writer, so
-       answers issue one per cycle. kh_rel holds VC1 ingress in kh_net
-       while its answer queue could fill.
-     - kh_rel ``same_message_answers_200``, ``answer_mix_full_rate``,
-       ``vc1_hold_no_wait``, kh_net ``rx_vc1_hold``, top-level
-       ``test_b_hold_ack_burst``, pipeline model ``pipe_no_msg_fwd``
-   * - A2
-     - A packet failure that waits out its drain lets kh_tx launch packets of
-       the failing message for up to ``DRAIN`` cycles.
-     - medium
-     - The stop is sent when the failure is decided.
-     - kh_rel ``stop_at_failure``, top-level ``test_prot_stops_message``
-   * - A3
-     - An RDMA resend reads its source again only once it is due, so on an
-       idle port the copy leaves 242 to 316 cycles after its timeout or
-       backoff (a memory read of 200 cycles in the testbench), against the
-       64 cycles the specification gave.
-     - low
-     - The specification now bounds the resend request by 64 cycles and lets
-       a WRITE or READ_RESP copy leave one source read later. Reading the
-       source ahead of the due time would need a payload buffer per waiting
-       resend and is not done.
-     - no directed check. Measured from the fabric records of
-       ``test_recovery`` on its seed outside the suite
-   * - A4
-     - To take the mailbox ready logic off the dedup read address, which
-       drives 64 way macros in the large build, the address now selects on
-       an offered head flit. A head flit refused for many cycles then stops
-       the dedup sweep for that long.
-     - low
-     - None needed. A refusal ends when slots or pending entries drain, far
-       inside the 2^32 cycles before a dedup timestamp wraps, and the sweep
-       reads in every cycle without an offered head.
-     - kh_mbx ``random_traffic_and_reset``, protocol model
-       ``proto_mbx_no_sweep_margin``
-
-Drain from the last unanswered copy
------------------------------------
-
-The change that counts the drain from the last copy without an answer came
-with a timing change that writes a new entry's words a cycle after its launch.
-Rows D1 to D8 were found while the two were specified and built, and rows D9
-to D15 in a review of the change once it was built. A reset of the owner
-during the drain (``drain_reset``) showed no fault: the entry is dropped with
-no completion, and the quiet time after reset covers its copies.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 30 6 30 30
-
-   * - No.
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - D1
-     - With the static word written a cycle after the launch, a late ACK of
-       the entry's previous generation that issues in that cycle reads the
-       old word, matches the old generation and finishes the new packet, so
-       the previous owner's channel gets a second completion.
-     - high
-     - An entry event waits at issue in the cycle of the write.
-     - kh_rel ``reuse_old_ack``, which fails without the wait
-   * - D2
-     - An answer of an older copy taken as the newest copy's answer. After
-       copy 1 left, a NACK FAULT of copy 0 would clear copy 1, and the packet
-       would complete while copy 1 can still land.
-     - high
-     - Only an answer carrying the attempt of the newest copy that has left
-       sets ``answered``. Answers of older copies change no time.
-     - kh_rel ``drain_old_attempt_answer``
-   * - D3
-     - After a cancel or an expired departure the entry's attempt names a
-       copy that never left, so the ACK of the copy that did leave would not
-       count as the newest copy's answer, and the packet would wait longer
-       than the rule.
-     - low
-     - ``last_unsent`` makes the newest copy the attempt before, as in
-       RESEND.
-     - kh_rel ``proto_mbx_no_drain``, where the slow ACK of the only copy
-       after a stopped resend ends the packet at once
-   * - D4
-     - An answer of the newest copy during the drain moves its end earlier,
-       but the entry keeps its timer link, which can lie up to
-       ``min(TIMEOUT, BACKOFF_BASE)`` later, so the completion can come that
-       much after the new end.
-     - low
-     - None. The specification bounds the completion by
-       ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles after the end of the wait.
-       A second link would put the entry in two lists.
-     - kh_rel ``drain_late_ack_duplicate``, ``drain_newest_answered``
-   * - D5
-     - A fabric that delivers a packet twice could land a copy of an answered
-       packet after its completion, and the tracker no longer waits for it.
-     - high
-     - The specification states that the fabric never duplicates a packet,
-       and the rule rests on it. Routers never change a flit, and the
-       testbench fabric drops, reorders and corrupts but never duplicates.
-     - no test, since nothing in the testbench duplicates a packet
-   * - D6
-     - A dynamic word lost during the drain forgets both departure times and
-       the answered bit. The packet reads as WAIT, fails with ``ECC`` and
-       drains again from the read, even when it had finished OK.
-     - low
-     - None. The wait only grows, and the channel ends with ``ECC`` as for
-       any lost tracking word.
-     - kh_rel ``drain_ecc_double``
-   * - D7
-     - A teardown of the VI during the drain frees the fenced entry at its
-       next timer pop, before the drain ends, so ``TD_STATUS`` can show done
-       while a copy of the packet may still land at its receiver.
-     - medium
-     - None in this change. Fenced entries were freed this way before it, as
-       the Teardown section of the specification gives.
-     - kh_rel ``drain_teardown`` shows the free at the next pop
-   * - D8
-     - The Timers section of the specification said a failure that waits out
-       its drain stops its message only when the drain ends, and the
-       Reliability section said when the failure is decided. A model written
-       from Timers expects packets of the message launched after the failure.
-     - low
-     - One rule, the one the RTL follows: the stop when the failure is
-       decided.
-     - kh_rel ``stop_at_failure``
-   * - D9
-     - A NACK FAULT or PROT of a WRITE or READ_RESP sent while another write
-       of the packet is still outstanding at the receiver's memory. Every
-       copy then counts as answered, the packet completes at once, and that
-       write can land after the completion. The specification ordered only
-       the ACK after the B responses.
-     - high
-     - The Reliability section now orders every answer, ACK or NACK, after
-       the B response of every write of the packet that was issued. The
-       Writes section of the ``kh_rx`` note already folds every B response
-       into the entry before the answer.
-     - kh_rx ``fault_on_later_burst``; kh_rel ``drain_newest_answered``
-       shows the completion at once. A kh_rx case whose earlier burst faults
-       while a later B response is slow is still to be added.
-   * - D10
-     - An RDMA WRITE resend whose source re-read page-faults and backs off
-       4,096 and then 8,192 cycles. A late ACK meanwhile finds the dynamic
-       word with two bad bits, the entry drains with ``ECC`` and ends
-       ``DRAIN`` later, and nothing holds the end for the copy still in
-       ``kh_tx``.
-     - high
-     - The copy age bound of ``kh_net`` closes this case. It counts a
-       resend's age from its launcher's take of the request, which ``kh_tx``
-       keeps through its fault retries, and the take comes no later than the
-       time read by the event that finds the word lost. The copy leaves
-       within ``DRAIN / 2`` of it or is dropped, and with ``DRAIN > 2 * (W +
-       H + M)`` it lands before the completion. The bound compares modulo
-       2^25, so a copy held more than about 2^24 cycles (a large
-       ``BACKOFF_BASE``) escapes it. ``kh_rel`` therefore also keeps the
-       entries of its at most 8 outstanding resends, and a pop that would end
-       an ``ECC`` drain while its entry has one looks again a wheel slot
-       later.
-     - kh_rel ``drain_ecc_resend_late``, where both channels complete before
-       the held resend leaves without the slots; kh_net ``tx_age_bound``
-   * - D11
-     - With ``BACKOFF_BASE`` and ``DRAIN`` at 2^24 - 1, ``BACKOFF_MAX`` 6 and
-       a retry limit of 10, copy 0 lost and copies 1 to 8 NACKed FAULT. The
-       older time stays at copy 0's departure through about 3.2e9 cycles of
-       backoff, and at the ACK of copy 9 its end reads as 1.1e9 cycles ahead
-       modulo 2^32, so the packet completes seconds late.
-     - medium
-     - Every pop, answer and later departure that finds the older time
-       ``DRAIN`` or more cycles old clears its valid bit. Pops come at least
-       once per ``min(TIMEOUT, BACKOFF_BASE)``, below 2^24 cycles.
-     - kh_rel ``drain_time_wrap``, which sees no completion without the fix
-   * - D12
-     - Under a stream of answers the departure of the last allowed copy waits
-       in the departure queue. Its NACK PROT or FAULT issues first, finds the
-       entry in RESEND, and is counted stale. The entry later ends TIMEOUT
-       instead of PROT or FAULT.
-     - medium
-     - A NACK in RESEND carrying the entry's attempt is held in the dynamic
-       word with its outcome and applied when the departure issues, as an
-       ACK in RESEND is remembered. The specification says an answer can
-       overtake its departure report and how such a NACK acts.
-     - kh_rel ``drain_nack_before_departure``, which ends TIMEOUT without the
-       fix
-   * - D13
-     - With a retry limit of 2, both copies of a mailbox packet NACKed FULL.
-       It ended TIMEOUT, though no copy can have been enqueued.
-     - low
-     - A resent mailbox packet reports TIMEOUT only once one of its copies
-       was unanswered when the next one left (``older_seen``, kept apart from
-       the older time's valid bit, which D11 clears). Otherwise it reports
-       the NACK code. The mailbox rule in Reliability says so.
-     - kh_rel ``mbx_full_every_copy``, which ends TIMEOUT without the fix,
-       and ``proto_mbx_no_nack_unknown`` for a lost first copy
-   * - D14
-     - The Entry states table of the ``kh_rel`` note gave timer expiry as the
-       only way out of DRAIN, and the chunk abort of a draining READ_REQ was
-       described through the decision. The specification spoke of the
-       newest copy that has left at the time, though an answer can overtake
-       its copy's departure report.
-     - low
-     - The table adds the answer to the newest copy, the note says that the
-       abort is posted at the end of the drain, and the specification names
-       the newest copy whose departure has been recorded.
-     - documents only
-   * - D15
-     - ``line_rate`` failed on seeds 16 and 19 to 22 with a completion for a
-       channel the testbench had already given a new packet.
-     - low
-     - Testbench fault. It gave each channel a packet every 128 launches,
-       whether or not the last one had completed. The completions were late
-       because answers lose issue slots to timer pops, not wrong, and no
-       live index was offered. The test now reuses a channel only after its
-       completion, as ``kh_pkt`` does, with the model's checks on.
-     - kh_rel ``line_rate`` on seeds 15 to 22
-
-
-Release review
---------------
-
-The landed design was reviewed again before the release. Rows T come from
-the resend path, F from kh_rel's teardown fence and lost tracking words,
-E from the operation deadline, whose rows include the findings of an
-independent reading of its notes, C from tests written to reach the
-lines that coverage left unhit, and S from synthesis.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 30 6 30 30
-
-   * - No.
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - F1
-     - A teardown while a copy of the VI is still in the fabric. ``kh_rel``
-       freed the fenced entry at its next timer pop, a few hundred cycles
-       after the copy left, and ``TD_STATUS`` showed done while the copy
-       could still land.
-     - high
-     - A fenced entry is freed by the drain rule like any other, no earlier
-       than ``D`` after the departure of its last unanswered copy and not
-       while a resend is out. The teardown stays busy until then. The
-       Teardown section of the specification says so.
-     - kh_rel ``teardown_drain``, which fails on the RTL before the fix
-   * - F2
-     - The static word of an entry and its owner copy both uncorrectable. The
-       decoded copy was used as it stood, so the ECC failure could complete
-       a wrong channel or message, the real owner waited forever, and the
-       free could count against a wrong VI, so that a teardown of the right
-       one never ended.
-     - medium
-     - The entry is ownerless: fenced, drained as an ``ECC`` failure, and
-       freed with nothing posted and no count touched. A flag set at the
-       read makes every teardown until reset wait for the entries live at
-       its start. The owner ends the operation by its own deadline.
-     - kh_rel ``track_ecc_ownerless``, which sees a completion on the RTL
-       before the fix
-   * - F3
-     - A message record and its generation copy both uncorrectable. The
-       record was rebuilt with the decoded generation and, once no live
-       entry was seen, posted a done with ``ECC`` for that generation.
-     - medium
-     - The record is dead: it takes the generation of the event that read
-       it, posts a stop but never a done, drops its owed notices and poison
-       walk, and only a newer generation starts it afresh.
-     - kh_rel ``msg_ecc_dead``, which sees a done for a garbage generation on
-       the RTL before the fix
-   * - F4
-     - NACK STALE: the protocol model finished the packet with a STALE
-       status, which the specification does not have, and ``kh_rel``
-       finished it with OK.
-     - low
-     - The specification decides for OK (the packet is finished, and there
-       is no STALE status). The model now finishes it with OK, and its OK
-       check for a READ_RESP allows a read closed by a reset of the
-       initiator.
-     - ``make model`` (``proto_read``), kh_rel ``nack_stale_ok``
-   * - F5
-     - The large build failed setup by 18.5 ps from the registered launch
-       index through the allocation wait at issue into the ``live`` lookup.
-     - medium
-     - The entry flops are looked up in stage 1 from the registered index,
-       with the allocation and first departure of the issue cycle masked.
-     - unit tests with ``a_stage1_live_lookup`` and
-       ``a_stage1_entry_lookup``. Not synthesized again
-   * - F6
-     - A mailbox packet whose late ACK of its first copy is remembered in
-       RESEND, after which its resend is stopped at the retry stop. The
-       expired departure ended the packet TIMEOUT, though the ACK proved
-       delivery and a cancel in the same place gives OK.
-     - medium
-     - An expired departure ends the packet as a cancel does, with OK after
-       an ACK seen. The Reliability section says so.
-     - kh_rel ``expired_after_ack``
-   * - F7
-     - An ownerless entry's index went back to the free list with its
-       decoded generation plus one. A receiver keeps a delivered mailbox
-       entry for the dedup lifetime ``L``, and an index uses several hundred
-       generations within ``L``, so a later mailbox message with a reused
-       tag could hit that entry and be ACKed without a write.
-     - medium
-     - An ownerless index is not returned to the free list, so one tag is
-       lost until reset. Its live flop is cleared, so no teardown waits for
-       it. Row 0x10 of the ECC table says so.
-     - kh_rel ``track_ecc_ownerless``, which cycles the free list three
-       times after the free. Not run on the RTL before the fix
-   * - F8
-     - A dead message record found first by a stale event of the slot's
-       previous generation. It was written with that generation, so the
-       open message's next event started the record afresh, and a stopped
-       WRITE whose later packets were never sent completed with ``OK``.
-     - medium
-     - The stop of a dead record carries a ``dead`` bit. ``kh_tx`` applies
-       it to the message open on the slot, whatever its generation, and sets
-       the entry's ECC flag, so the CQ record has status ``ECC`` whether a
-       done or the deadline ends it. The stop is dropped when the slot is
-       free. An event that finds the dead record while the stop and done
-       queues are full leaves the record unwritten, and the first event
-       that finds it with room posts the stop, so no done can come first.
-     - kh_rel ``msg_ecc_dead`` (the stop carries the bit),
-       ``msg_ecc_dead_full`` (no stop seen on the RTL before the fix), kh_tx
-       ``dead_record_stop``
-   * - F9
-     - Started from random initial values, the message record RAM of
-       ``kh_rel`` was written at the first clock edge in reset from flops
-       that still held power-up values, and the RAM's address assertion
-       stopped every kh_rel unit test.
-     - low
-     - ``kh_ram_ecc_1r1w`` gates both RAM enables with reset, which covers
-       every SECDED RAM and keeps random writes out of the arrays in reset.
-       ``kh_rel`` has no other RAM instance.
-     - kh_rel unit tests from random initial values
-   * - F10
-     - A cancel issued ahead of an ACK of the same entry still waiting in
-       the answer queue. The cancel ended a delivered packet with
-       ``TIMEOUT`` (kh_rel ``random_mix`` at ``RETRY_LIMIT`` 2).
-     - high
-     - The queued answer indices are kept in flops, and a cancel of an entry
-       with an answer queued waits for it.
-     - kh_rel ``cancel_behind_answer``, ``random_mix_limit_two``,
-       ``random_mix_lossy``
-   * - F11
-     - The kh_rel unit model took answers and departure reports in port
-       order, while the specification lets answers pass departures inside
-       the NIC, so it disagreed with the RTL at ``RETRY_LIMIT`` 2.
-     - low
-     - The model takes both at the tracker's issue handshakes.
-     - kh_rel ``random_mix_limit_two``
-   * - T1
-     - After a path loss about 20 WRITE and READ_RESP copies of one node fall
-       due within 300 cycles. ``kh_rel`` allowed 8 resends out and
-       ``kh_tx_src`` held 4 of them, each for a whole 200-cycle source read,
-       so only about 4 copies left per read latency. The later copies left up
-       to 162 cycles past the bound, in the kh_tx unit bench up to 489.
-     - high
-     - The resend lane is work-conserving. Resend source reads issue back to
-       back and overlap like those of new packets, the resend cap and the
-       ``kh_tx_sched`` resend queue hold 24, the ``kh_tx_src`` resend queue
-       holds 16 with a reserve of 272 landing lines, and the landing buffer
-       holds 512 lines so that new packets keep their 240. The sizes are
-       derived in the Resend lane section of the ``kh_tx`` note.
-     - kh_tx ``resend_burst_bound`` (15 of 20 copies late before the change),
-       top-level ``test_recovery`` (61 resends, none late, 21 of 62 before)
-   * - T2
-     - A VC runs out of credits for about 450 cycles while resends keep
-       falling due. When the credits return, 25 resent copies (425 flits)
-       leave one after another, and the last of them is past its bound,
-       which allowed only 64 staged flits and 18 cycles for each packet due
-       within 31 cycles. No order of sending can meet that bound for every
-       copy of such a backlog.
-     - medium
-     - The Reliability section now also lets a copy wait for the copies of
-       other resends of its VC that fell due before it, or less than 32
-       cycles after it, one cycle for each of their flits. The fabric
-       model's resend check counts those cycles in full.
-     - top-level ``test_both_vcs_out_of_credit``
-   * - T3
-     - With B responses held at the peer, VC1 credits trickle and kh_fmt's
-       VC1 stream stays full. READ_RESPs that ``kh_tx`` launched during a
-       WRITE resend's source read wait in its single output stream, and the
-       resend behind them leaves 146 cycles after its source read, 54 past
-       the bound, while VC0 is idle.
-     - medium
-     - ``kh_tx`` launches a packet only when the ``kh_fmt`` ring of its VC
-       has room for all of it, claimed at launch, so its single output
-       stream always drains, and resends launch out of order by age and VC
-       room (row T10). The test is still late: READ_RESP resends without VC1
-       room can hold every resend slot (row T13).
-     - kh_fmt ``tx_vc0_past_full_vc1``, kh_tx ``vc0_launch_past_full_vc1``,
-       top-level ``test_b_hold_reads_both_ways``, kept as a strict expected
-       failure
-   * - T4
-     - A WRITE resend due on a backoff is requested 36 cycles after its due
-       time, issues its read 8 cycles later and leaves on an idle port 26
-       cycles after the last R beat, 5 cycles past the bound. The bound
-       counts the source read but leaves only the 64 cycles of request
-       slack for the timer wheel and the NIC's own latency around the read,
-       of which the 16 payload beats ahead of the CRC in the head are about
-       17 cycles.
-     - low
-     - The restated bound in the Reliability section counts the copy's own
-       store and forward after its source read, one cycle for each of its
-       flits (17 for a 1 KiB WRITE or READ_RESP), because ``kh_fmt`` must
-       hold a whole packet for its CRC before the head leaves. The same
-       paragraph keeps the resent copies due ahead of T2. The fabric
-       model's resend check adds the copy's flits to its bound.
-     - top-level ``test_recovery_sustained`` (161 resends, none late, 1
-       late by 5 cycles before the change)
-   * - T5
-     - With the resend cap at 24, departures wait longer behind answers in
-       ``kh_rel``. An ACK of the first copy of a mailbox packet then issues
-       ahead of the queued expired departure of its resend and is
-       remembered in RESEND, but the expired departure fails the packet with
-       TIMEOUT without looking at it. The reference model applies the two in
-       arrival order and expects OK.
-     - medium
-     - Not made here. An expired departure with a remembered ACK should
-       finish OK, as a cancel does, in ``kh_rel_decide`` and in the kh_rel
-       model, and the specification should say so. With both changed the
-       test passes.
-     - kh_rel ``drain_and_resend_pending``, which fails with the larger cap
-   * - T6
-     - A new packet held at the main queue head (no tag free) while 36
-       resends land and leave. The landing ring was freed by count, out of
-       allocation order, so a resend burst wrapped onto the held packet's
-       lines and the packet left with wrong bytes.
-     - high
-     - The landing buffer has a region of 240 lines for new packets and
-       their retries and one of 272 lines for resends, each allocated and
-       freed in order, with assertions on every burst and free.
-     - kh_tx ``landing_held_head``, which fails on the RTL before the fix
-   * - T7
-     - A resend whose source read page-faults backed off in the kh_tx retry
-       queue for up to about 258,000 cycles at the reset values, holding its
-       kh_rel resend slot and the resend lane behind it, and kh_tx ended the
-       message with ``SRC_FAULT`` on kh_rel's behalf.
-     - medium
-     - The resend is removed as soon as it lands and cancelled with the
-       ``page_fault`` bit. ``kh_rel`` counts it as an attempt without a copy,
-       backs off as after NACK FAULT and fails the packet with ``SRC_FAULT``
-       at ``RETRY_LIMIT`` (Reliability in the specification).
-     - kh_tx ``resend_page_fault``, kh_rel ``src_fault_cancel`` and
-       ``src_fault_ecc``, top-level ``test_src_fault``
-   * - T8
-     - Five page-faulting new packets within one backoff. The four-entry
-       retry queue filled, new packets filled the landing region, and the
-       faulting head waited for retry room while the due retries waited for
-       lines, so nothing moved.
-     - high
-     - The lines and queue slots of queued retries stay reserved when new
-       packets are admitted, so a due retry always loads.
-     - kh_tx ``retry_queue_full``, which hangs on the RTL before the fix
-   * - T9
-     - A resend from BACKOFF after a source-fault cancel marked the lost
-       first copy as answered, so the packet completed about 340 cycles
-       before its drain ended.
-     - high
-     - The answered bit of the newest copy that left is kept, and the
-       unsent-attempt flag became a count of attempts without a copy.
-     - kh_rel ``src_fault_cancel``
-   * - T10
-     - A READ_REQ resend, which reads nothing, due just after WRITE and
-       READ_RESP resends waited in the in-order resend queue for their
-       source reads, 18 to 67 cycles past the bound. A resend of one VC
-       waited behind an older one of the other VC that had no room.
-     - high
-     - Each of the 16 resend slots has its own 17 landing lines, and the
-       oldest landed slot whose VC has room launches first (an age matrix).
-       A slot is freed when the rotator has read its lines.
-     - kh_tx ``read_req_resend_past_reads``, ``resend_past_blocked_resend``,
-       top-level ``test_landing_tags_busy`` and
-       ``test_landing_mixed_path_lost``
-   * - T11
-     - Each time VC0 room came back, the new-packet queue head took it in
-       the cycle between a resend's pick and its stage, so eight new
-       packets left before the resend (``test_landing_ack_loss``, up to 735
-       cycles late).
-     - high
-     - The queue head leaves its VC's room to a resend picked in the same
-       cycle.
-     - kh_tx ``resend_keeps_returning_room``, ``test_landing_ack_loss``
-   * - T12
-     - ``kh_tx`` room claims took every VC0 room while a packetizer mailbox
-       resend waited, 139 cycles past the bound in
-       ``test_recovery_sustained``.
-     - medium
-     - VC0 room alternates between the packetizer and ``kh_tx`` when both
-       wait.
-     - kh_fmt ``tx_vc0_sources_share``, ``test_recovery_sustained``
-   * - T13
-     - One VC held without credits for 600 to 1,500 cycles while resends of
-       both VCs fall due. Landed resends of the held VC kept all 16 shared
-       slots, and the next resend waited at the intake for a slot, with
-       every resend of either VC behind it in the in-order queues of
-       ``kh_tx_sched`` and ``kh_tx_plan``. No resend of the VC with room
-       left within 2,000 cycles in the unit bench, and up to 877 cycles
-       past the bound in the held-VC cases.
-     - high
-     - Each VC has its own 24-entry resend queue in ``kh_tx_sched``, its own
-       plan queue and 14 resend slots with their landing lines (a 200-cycle
-       read at line rate needs 14), and a resend is taken only when a slot
-       of its VC is free. The landing buffer grows from 512 to 716 lines.
-     - kh_tx ``vc1_resends_past_held_vc0``, ``vc0_resends_past_held_vc1``,
-       ``tx_hold_cases``, top-level ``test_landing_credits_held``
-   * - T14
-     - A new packet without room in its VC at the head of the main queue
-       holds the new packets of the other VC behind it.
-     - low
-     - None in this release. The specification bounds only resends.
-     - none
-   * - T15
-     - The gate netlist from X with the W channel idle. kh_axi_m's W
-       register loaded the beat picked by an unwritten order entry, so
-       ``o_m_wlast`` and ``o_m_wstrb`` stayed unknown after reset.
-     - low
-     - The register loads only a beat that is taken.
-     - ``make netlist_reset`` (checks ``o_m_wlast`` now), kh_axi_m unit tests
-   * - T16
-     - VC0 room returns after a hold while a READ_RESP resend of VC1 has just
-       landed. With one age order over all slots, the 14 older WRITE copies
-       left first and the READ_RESP waited 236 cycles.
-     - medium
-     - The oldest landed slot of each VC is a candidate, and the VCs take
-       turns at launch, as they do at ``kh_tx_sched`` stage 0 and at the
-       intake.
-     - kh_tx ``hold_vc0_resend_vc1``, ``hold_vc0_cancels``
-   * - T17
-     - Both VCs sending data while VC1 credits come back slowly. The port
-       alternates data flits of the two VCs, and the resend bound counted no
-       port time for the other VC, so no design that follows the port's
-       arbitration could meet it (READ_RESP resends up to 218 cycles past it
-       in ``test_landing_ack_blackout``).
-     - medium
-     - The specification states the port's VC arbitration, and the bound
-       lets a copy wait for one data flit of the other VC beside each flit
-       of its own VC that it waits for or sends. The fabric model checks
-       the restated bound.
-     - top-level ``test_landing_ack_blackout``,
-       ``test_b_hold_reads_both_ways``
-   * - T18
-     - 30 VC0 packets time out while VC0 has no credits and their copies
-       are held. They fill ``kh_rel``'s resend cap of 24, which both VCs
-       shared, and four READ_RESP packets due 400 cycles later were not
-       offered until the VC0 hold ended.
-     - high
-     - A cap of 24 per VC, matching the resend queues of ``kh_tx``,
-       checked in stage 2 from the owner kind of the tracking word. A due
-       pop of a capped VC is relinked one wheel slot later, so the wheel
-       goes on. The departure queue and the table of entries with a resend
-       out hold 48.
-     - kh_rel ``resend_cap_per_vc`` (fails on the RTL before the fix)
    * - T19
      - The case of T18 while an answer arrives on every cycle. Each capped
        due entry takes a pop slot in every wheel slot, the pops get about
        two slots in 32, and with 36 VC0 entries deferred the wheel falls
        behind, so the VC1 resends come 326 to 373 cycles late.
      - medium
-     - None in this release. A parked list per VC, popped only when the VC
-       has room below its cap, would take capped entries off the wheel.
-     - kh_rel ``resend_cap_answer_stream``, a strict expected failure
+     - The parked lists of T18 take capped entries off the wheel, so the
+       pops of the other VC are not crowded out.
+     - kh_rel ``resend_cap_answer_stream``, which fails on the RTL before the fix
    * - S1
      - Large build at 2,500 ps. A ``kh_tx`` descriptor is granted in
        ``kh_fmt``, its avoided path goes through the 16-path round robin of
@@ -1862,7 +1063,7 @@ lines that coverage left unhit, and S from synthesis.
        ports for as long as they last, so the retry bound has no limit.
      - medium
      - Work that waits behind register beats holds the host port's beat
-       intake (row T20). The first fix, a cancel of a resend older than
+       intake (row T21). The first fix, a cancel of a resend older than
        ``D / 2``, failed packets that had attempts left.
      - kh_pkt ``resend_behind_register_traffic``
    * - E14
@@ -1965,7 +1166,7 @@ lines that coverage left unhit, and S from synthesis.
        done comes no earlier than ``DRAIN`` after its copy left.
      - top ``test_launch_held_across_teardown``, kh_rel
        ``late_launch_fenced``, ``late_launch_at_hold_end``
-   * - T20
+   * - T21
      - Status reads or payload writes of one VI on every cycle keep
        ``kh_pkt``'s read ports, and a packetizer resend older than
        ``D / 2`` was cancelled without a read, so another VI's packet failed
@@ -1976,3 +1177,12 @@ lines that coverage left unhit, and S from synthesis.
        resend waits at most 16 cycles for register traffic.
      - top ``test_resend_under_register_load``, kh_pkt
        ``resend_behind_register_traffic``
+   * - T22
+     - A READ_REQ whose ACK is lost after its read has completed fails at
+       its timer expiry, or has its resend cancelled. The timer or cancel
+       event found the message record done, and ``kh_rel`` counted it in
+       ``STALE_ANSWER``, which counts answers only.
+     - low
+     - Only an answer counts in ``STALE_ANSWER``. Any other event that finds
+       its message record done or older is ignored without a count.
+     - kh_rel ``stale_answers_only``, which fails on the RTL before the fix
