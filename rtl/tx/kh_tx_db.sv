@@ -256,12 +256,17 @@ module kh_tx_db
   end
 
   // Doorbell register
-  logic        s1_rb_read;
-  logic        s1_rb_tail;
-  logic [31:0] tail_new;
-  logic [32:0] ring_size;
-  logic        tail_err;
-  logic        tail_commit;
+  // The pointer word holds the fetch pointer. DB_HEAD as software sees it stays behind it by the
+  // descriptor reads of the VI still in flight, so a slot is passed only once its bytes are held.
+  logic            s1_rb_read;
+  logic            s1_rb_tail;
+  logic [    31:0] tail_new;
+  logic [    32:0] ring_size;
+  logic [    32:0] ring_left;
+  logic [SLOT_W:0] s1_reads_out;
+  logic [    31:0] head_seen;
+  logic            tail_err;
+  logic            tail_commit;
 
   assign s1_rb_read = s1_valid_r && s1_op_r == OP_RB_READ;
   assign s1_rb_tail = s1_valid_r && s1_op_r == OP_RB_TAIL;
@@ -271,7 +276,10 @@ module kh_tx_db
       tail_new[8*b+:8] = s1_strb0_r[b] ? s1_word0_r[8*b+:8] : ptr_cur.tail[8*b+:8];
     end
     ring_size = 33'(1) << ctx_cur.log2;
-    tail_err = {1'b0, tail_new - ptr_cur.head} > ring_size;
+    ring_left = ring_size - 33'(s1_reads_out);
+    head_seen = ptr_cur.head - 32'(s1_reads_out);
+    // TAIL - DB_HEAD over the ring, also a TAIL behind a descriptor whose read is out
+    tail_err = {1'b0, tail_new - ptr_cur.head} > ring_left || ring_size < 33'(s1_reads_out);
     tail_commit = s1_rb_tail && |s1_strb0_r[3:0] && !tail_err && !ctx_bad && !ptr_bad;
   end
 
@@ -359,7 +367,7 @@ module kh_tx_db
       rsp_head_r <= '0;
       if (s1_rb_read && !ptr_bad) begin
         rsp_tail_r <= {32'd0, ptr_cur.tail};
-        rsp_head_r <= {32'd0, ptr_cur.head};
+        rsp_head_r <= {32'd0, head_seen};
       end
     end
   end
@@ -409,24 +417,25 @@ module kh_tx_db
   end
 
   // DESCRIPTOR READ REQUEST
-  logic                                      dr_load_r;
-  logic                                      dr_valid_r;
-  kh_mem_req_t                               dr_r;
-  logic           [BASE_W-1:0]               dr_base_r;
-  logic           [      31:0]               dr_line_r;
-  logic           [ASID_W-1:0]               dr_asid_r;
-  logic           [SLOT_W-1:0]               dr_slot_r;
+  logic dr_load_r;
+  logic dr_valid_r;
+  kh_mem_req_t dr_r;
+  logic [BASE_W-1:0] dr_base_r;
+  logic [31:0] dr_line_r;
+  logic [ASID_W-1:0] dr_asid_r;
+  logic [SLOT_W-1:0] dr_slot_r;
 
   // Descriptor slots, retired in fetch order
-  logic           [ SLOTS-1:0]               slot_busy_r;
-  logic           [ SLOTS-1:0]               slot_landed_r;
-  logic           [ SLOTS-1:0][VI_IDX_W-1:0] slot_vi_r;
-  kh_tx_fetched_t                            slot_r        [SLOTS];
-  logic           [SLOT_W-1:0]               alloc_ptr_r;
-  logic           [SLOT_W-1:0]               retire_ptr_r;
-  logic           [  SLOT_W:0]               slot_count_r;
-  logic                                      slot_alloc;
-  logic                                      slot_retire;
+  logic [SLOTS-1:0] slot_busy_r;
+  logic [SLOTS-1:0] slot_landed_r;
+  logic [SLOTS-1:0] slot_out_r;  // read issued and not yet returned
+  logic [SLOTS-1:0][VI_IDX_W-1:0] slot_vi_r;
+  kh_tx_fetched_t slot_r[SLOTS];
+  logic [SLOT_W-1:0] alloc_ptr_r;
+  logic [SLOT_W-1:0] retire_ptr_r;
+  logic [SLOT_W:0] slot_count_r;
+  logic slot_alloc;
+  logic slot_retire;
 
   // A pick needs a free slot and a free message entry for every slot in use
   assign fetch_idle = !(s1_valid_r && s1_op_r == OP_FETCH) && !dr_load_r && !dr_valid_r &&
@@ -468,6 +477,13 @@ module kh_tx_db
   // Slot bookkeeping
   logic [SLOT_W-1:0] land_slot;
 
+  always_comb begin
+    s1_reads_out = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      s1_reads_out += (SLOT_W + 1)'(slot_out_r[slot] && slot_vi_r[slot] == s1_vi_r);
+    end
+  end
+
   assign land_slot = SLOT_W'(i_r.tag);
   assign o_fetch_valid = slot_busy_r[retire_ptr_r] && slot_landed_r[retire_ptr_r] &&
       enable_r[slot_vi_r[retire_ptr_r]];
@@ -480,6 +496,7 @@ module kh_tx_db
     if (!i_rst_n) begin
       slot_busy_r   <= '0;
       slot_landed_r <= '0;
+      slot_out_r    <= '0;
       alloc_ptr_r   <= '0;
       retire_ptr_r  <= '0;
       slot_count_r  <= '0;
@@ -487,10 +504,12 @@ module kh_tx_db
       if (slot_alloc) begin
         slot_busy_r[alloc_ptr_r]   <= 1'b1;
         slot_landed_r[alloc_ptr_r] <= 1'b0;
+        slot_out_r[alloc_ptr_r]    <= 1'b1;
         alloc_ptr_r                <= alloc_ptr_r + 1'b1;
       end
       if (i_dr_r_valid) begin
         slot_landed_r[land_slot] <= 1'b1;
+        slot_out_r[land_slot]    <= 1'b0;
       end
       if (slot_retire) begin
         slot_busy_r[retire_ptr_r] <= 1'b0;
@@ -543,5 +562,12 @@ module kh_tx_db
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_done |-> s1_written);
   a_dr_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dr_load_r |-> !dr_valid_r);
+  a_land_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dr_r_valid |-> slot_out_r[land_slot]);
+  a_out_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_out_r & ~slot_busy_r) == '0);
+  // Enabling zeroes the pointer word, so no read of the VI may still count against it
+  a_enable_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_rise |-> s1_reads_out == '0);
 
 endmodule
