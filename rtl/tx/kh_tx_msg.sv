@@ -217,6 +217,17 @@ module kh_tx_msg
     fetch_entry.cookie = i_fetch.cookie;
     fetch_entry.desc_index = i_fetch.index;
     fetch_entry.opcode = i_fetch.opcode;
+    // The bytes of a faulted descriptor read are not the descriptor, so its record keeps only the
+    // index
+    if (i_fetch.fault) begin
+      fetch_entry.cut_va = '0;
+      fetch_entry.other_va = '0;
+      fetch_entry.len = '0;
+      fetch_entry.node = '0;
+      fetch_entry.dst_vi = '0;
+      fetch_entry.cookie = '0;
+      fetch_entry.opcode = '0;
+    end
     if (fetch_write) begin
       fetch_total = NUM_W'(({23'd0, fetch_entry.cut_va[PKT_SHIFT-1:0]} + 33'(i_fetch.len) +
                              33'((1 << PKT_SHIFT) - 1)) >> PKT_SHIFT);
