@@ -42,6 +42,10 @@ module kh_tx_ent
     output logic [NUM_W-1:0] o_house_launched,
     input  logic [ENT_W-1:0] i_resend_ent,
     input  logic             i_resend_take,
+    input  logic             i_drop,            // a taken resend turned out stale
+    input  logic [ENT_W-1:0] i_drop_ent,
+    input  logic             i_stale,           // found stale, dropped two cycles later
+    input  logic [ENT_W-1:0] i_stale_ent,
     input  logic             i_ecc_bad,
     input  logic [ENT_W-1:0] i_ecc_ent,
 
@@ -170,6 +174,7 @@ module kh_tx_ent
   logic [NUM_ENT-1:0] free_hit;
   logic [NUM_ENT-1:0] work_hit;
   logic [NUM_ENT-1:0] resend_hit;
+  logic [NUM_ENT-1:0] drop_hit;
   logic [NUM_ENT-1:0] final_hit;
   logic [NUM_ENT-1:0] ecc_hit;
   logic [NUM_ENT-1:0] stop_hit;
@@ -193,6 +198,7 @@ module kh_tx_ent
     free_hit = decode(i_free, i_free_ent);
     work_hit = decode(i_work_take, i_work_ent);
     resend_hit = decode(i_resend_take, i_resend_ent);
+    drop_hit = decode(i_drop, i_drop_ent);
     final_hit = decode(i_final_load, i_house_ent);
     ecc_hit = decode(i_ecc_bad, i_ecc_ent);
     stop_hit = decode(i_stop_valid && stop_match, ENT_W'(i_stop.slot));
@@ -224,7 +230,7 @@ module kh_tx_ent
       for (int e = 0; e < NUM_ENT; e++) begin
         new_pipe_r[e] <= new_pipe_r[e] + PIPE_W'(work_hit[e]) - PIPE_W'(event_new && event_hit[e]);
         resend_pipe_r[e] <= resend_pipe_r[e] + PIPE_W'(resend_hit[e]) -
-            PIPE_W'(event_resent && event_hit[e]);
+            PIPE_W'(event_resent && event_hit[e]) - PIPE_W'(drop_hit[e]);
 
         if (alloc_hit[e]) begin
           alloc_r[e]       <= 1'b1;
@@ -283,5 +289,7 @@ module kh_tx_ent
   a_job_freed_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_free && 32'(i_free_ent) >= NUM_MSG |->
-      new_pipe_r[i_free_ent] == '0 && resend_pipe_r[i_free_ent] == '0);
+      new_pipe_r[i_free_ent] == '0 && resend_pipe_r[i_free_ent] ==
+      PIPE_W'(i_drop && i_drop_ent == i_free_ent) +
+      PIPE_W'(i_stale && i_stale_ent == i_free_ent));
 endmodule

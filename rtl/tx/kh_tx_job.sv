@@ -151,6 +151,7 @@ module kh_tx_job
     o_entry.cookie = '0;
     o_entry.desc_index = '0;
     o_entry.opcode = OP_READ_RESP;
+    o_entry.alloc_time = '0;  // stamped at the table write
     o_total = NUM_W'(({23'd0, look_job_r.dst_va[PKT_SHIFT-1:0]} + 33'(look_job_r.len) +
                       33'((1 << PKT_SHIFT) - 1)) >> PKT_SHIFT);
     o_td = (i_teardown.valid && i_teardown.vi == look_job_r.vi) ||

@@ -217,6 +217,7 @@ module kh_tx_msg
     fetch_entry.cookie = i_fetch.cookie;
     fetch_entry.desc_index = i_fetch.index;
     fetch_entry.opcode = i_fetch.opcode;
+    fetch_entry.alloc_time = '0;
     // The bytes of a faulted descriptor read are not the descriptor, so its record keeps only the
     // index
     if (i_fetch.fault) begin
@@ -254,7 +255,12 @@ module kh_tx_msg
 
   assign table_wr_en   = job_alloc || fetch_alloc;
   assign table_wr_addr = job_alloc ? job_ent : fetch_ent;
-  assign table_wr_data = job_alloc ? job_entry : fetch_entry;
+
+  // Resends of an earlier occupant of the entry are told apart by this time
+  always_comb begin
+    table_wr_data = job_alloc ? job_entry : fetch_entry;
+    table_wr_data.alloc_time = i_time;
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   logic table_rd_valid;  // every read is paired with its stage 1 item
@@ -329,6 +335,10 @@ module kh_tx_msg
   logic         [ ENT_W-1:0] dead_bad_ent;
 
   // SCHEDULER
+  logic                      stale;
+  logic         [ ENT_W-1:0] stale_ent;
+  logic                      drop;
+  logic         [ ENT_W-1:0] drop_ent;
   logic                      s0_valid;
   kh_tx_item_t               s0_item;
   logic                      credit_ok;
@@ -534,6 +544,10 @@ module kh_tx_msg
       .o_house_launched(house_launched),
       .i_resend_ent    (resend_ent),
       .i_resend_take   (resend_take),
+      .i_drop          (drop),
+      .i_drop_ent      (drop_ent),
+      .i_stale         (stale),
+      .i_stale_ent     (stale_ent),
       .i_ecc_bad       (table_bad),
       .i_ecc_ent       (s1_entry_r),
       .i_stop_valid    (i_msg_stop_valid),
@@ -580,6 +594,10 @@ module kh_tx_msg
       .o_credit_ok        (credit_ok),
       .o_resend_credit_ok (resend_credit_ok),
       .o_busy             (plan_busy),
+      .o_stale            (stale),
+      .o_stale_ent        (stale_ent),
+      .o_drop             (drop),
+      .o_drop_ent         (drop_ent),
       .o_plan_valid       (o_plan_valid),
       .i_plan_ready       (i_plan_ready),
       .o_plan             (o_plan),

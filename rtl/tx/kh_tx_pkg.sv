@@ -50,6 +50,7 @@ package kh_tx_pkg;
     logic [63:0]       cookie;
     logic [31:0]       desc_index;
     logic [7:0]        opcode;
+    logic [TIME_W-1:0] alloc_time;  // cycle the entry was allocated
   } kh_tx_entry_t;
 
   // Initiator fields of a served job, kept apart from its table word so a READ_ERR can still be
@@ -124,6 +125,13 @@ package kh_tx_pkg;
   // Resend lane of a resend or cancel. A READ_RESP resend goes on VC1, the others on VC0.
   function automatic logic resend_vc(kh_owner_kind_e kind);
     return kind == OWN_SERVED;
+  endfunction
+
+  // Cycle a came before cycle b, modulo 2^32
+  function automatic logic time_before(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] diff;
+    diff = a - b;
+    return diff[TIME_W-1];
   endfunction
 
   // Landing line at an offset from a packet's base. New packets wrap inside their ring, and a

@@ -3,9 +3,10 @@ module kh_tx_plan
   import kh_pkg::*;
   import kh_tx_pkg::*;
 #(
-    parameter int NUM_VI     = LARGE_NUM_VI,
-    parameter int NUM_ENT    = LARGE_NUM_MSG + LARGE_NUM_SERVED,
-    parameter int NUM_RCHUNK = LARGE_NUM_RCHUNK
+    parameter  int NUM_VI     = LARGE_NUM_VI,
+    parameter  int NUM_ENT    = LARGE_NUM_MSG + LARGE_NUM_SERVED,
+    parameter  int NUM_RCHUNK = LARGE_NUM_RCHUNK,
+    localparam int ENT_W      = $clog2(NUM_ENT)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,6 +20,10 @@ module kh_tx_plan
     output logic o_credit_ok,
     output logic [NUM_VC-1:0] o_resend_credit_ok,
     output logic o_busy,
+    output logic o_stale,  // resend in stage 1 is turned into a cancel
+    output logic [ENT_W-1:0] o_stale_ent,
+    output logic o_drop,  // and gives back its take a stage later
+    output logic [ENT_W-1:0] o_drop_ent,
 
     output logic                     o_plan_valid,
     input  logic                     i_plan_ready,
@@ -38,7 +43,6 @@ module kh_tx_plan
 );
 
   localparam int VI_IDX_W = $clog2(NUM_VI);
-  localparam int ENT_W = $clog2(NUM_ENT);
   localparam int RC_W = $clog2(NUM_RCHUNK);
   localparam int PLAN_DEPTH = 8;
   localparam int REC_DEPTH = 8;
@@ -88,8 +92,20 @@ module kh_tx_plan
   logic         [LEN_W+8:0] s1_offset;  // offsets stay below 2^33
   // verilator lint_on UNUSEDSIGNAL
   logic         [     15:0] s1_low;
+  logic                     s1_stale;
+  logic                     s2_stale_r;
 
   assign s1_read = s1_r.ekind == EK_READ;
+
+  // A copy that first left before the entry was allocated belongs to an earlier message or job
+  // of the entry, so it is cancelled instead of being rebuilt from this word.
+  assign s1_stale = s1_valid_r && s1_r.kind == IT_RESEND && !i_entry_bad && time_before(
+      s1_r.resend.first_time, i_entry.alloc_time
+  );
+  assign o_stale = s1_stale;
+  assign o_stale_ent = ENT_W'(s1_r.entry);
+  assign o_drop = s2_valid_r && s2_stale_r;
+  assign o_drop_ent = ENT_W'(s2_r.entry);
 
   // Resend credits count only the resends of their VC in the stages
   always_comb begin
@@ -118,10 +134,12 @@ module kh_tx_plan
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
+      s2_stale_r <= 1'b0;
     end else begin
       s1_valid_r <= i_item_valid;
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
+      s2_stale_r <= s1_stale;
     end
   end
 
@@ -147,6 +165,7 @@ module kh_tx_plan
     s3_cut_r    <= s2_data_r.cut_va + VA_W'(s2_offset_r);
     s3_other_r  <= s2_data_r.other_va + VA_W'(s2_offset_r);
     s3_remain_r <= s2_data_r.len - LEN_W'(s2_offset_r);
+    if (s1_stale) s2_r.kind <= IT_CANCEL;
   end
 
   // PLAN BUILD

@@ -11,10 +11,7 @@ module kh_tx_sched
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the low bits stamp a resend
     input logic [TIME_W-1:0] i_time,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Entry state
     input logic       [NUM_ENT-1:0]           i_alloc,
@@ -119,15 +116,27 @@ module kh_tx_sched
   // CHUNKS OPENED PER READ-TABLE INDEX
   logic [NUM_RCHUNK-1:0][     NUM_W-1:0] chunk_number_r;
   logic [NUM_RCHUNK-1:0][RTAG_GEN_W-1:0] chunk_gen_r;
+  logic [NUM_RCHUNK-1:0][    TIME_W-1:0] chunk_time_r;  // cycle after the open
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_RCHUNK; c++) begin
       if (i_event_valid && i_event.chunk && RC_W'(i_event.chunk_index) == RC_W'(c)) begin
         chunk_number_r[c] <= i_event.number;
         chunk_gen_r[c]    <= i_event.chunk_gen;
+        chunk_time_r[c]   <= i_time;
       end
     end
   end
+
+  // A READ_REQ copy that left before its index was last opened belongs to an older chunk. Its
+  // chunk fields are gone, so it is cancelled. READ_REQs resend on VC0 only.
+  logic [RC_W-1:0] head_chunk;
+  logic            head_chunk_old;
+
+  assign head_chunk = RC_W'(rs_heads[0].resend.owner.number);
+  assign head_chunk_old = rs_heads[0].resend.owner.kind == OWN_CHUNK && time_before(
+      rs_heads[0].resend.first_time, chunk_time_r[head_chunk]
+  );
 
   // PICKS
   logic             work_valid;
@@ -168,6 +177,7 @@ module kh_tx_sched
   logic [      7:0] done_status;
   logic [ENT_W-1:0] rs_ent;
   logic             rs_alive;
+  logic             rs_vc;
   logic [ RC_W-1:0] rs_chunk;
   logic             house_ok;
   logic             house_td_free;
@@ -183,7 +193,7 @@ module kh_tx_sched
       i_fault_first[done_ent] ? ST_SRC_FAULT : i_msg_done.status;
   assign rs_ent = ENT_W'(rs_head.owner.slot);
   assign rs_alive = 32'(rs_head.owner.slot) < NUM_ENT && i_alloc[rs_ent] && !i_imm[rs_ent] &&
-      !i_halted[rs_ent];
+      !i_halted[rs_ent] && !(!rs_vc && head_chunk_old);
   assign rs_chunk = RC_W'(rs_head.owner.number);
   // A new final count waits for the register to empty, so that kh_rel's ready, which comes from
   // its issue select, does not reach the pick.
@@ -213,7 +223,6 @@ module kh_tx_sched
 
   logic        [NUM_VC-1:0] rs_ready;
   logic                     rs_go;
-  logic                     rs_vc;
   logic                     rs_turn_r;
 
   assign rs_ready = rs_valid & i_resend_credit_ok;

@@ -68,6 +68,7 @@ class Bench:
         self.waiting_finals = []
         self.done_status = {}
         self.tag_cycles = {}  # (index, gen) -> cycle the tag was taken
+        self.departed = {}  # (index, gen) -> cycle the first copy left
         self.final_seen = {}  # (slot, gen) -> first cycle o_final_valid showed it
         self.hooks = []  # called once per cycle after sampling
         self.reset_left = 0
@@ -219,7 +220,7 @@ class Bench:
             d.i_job_valid.value = int(bool(self.job_queue))
             d.i_job.value = self.job_queue[0] if self.job_queue else 0
             d.i_resend_valid.value = int(bool(self.resend_queue))
-            d.i_resend.value = self.resend_queue[0] if self.resend_queue else 0
+            d.i_resend.value = self.first_time(self.resend_queue[0]) if self.resend_queue else 0
             stop = self.stop_at.pop(self.cycle, None)
             stop_from_queue = stop is None and bool(self.stop_queue)
             if stop_from_queue:
@@ -282,6 +283,8 @@ class Bench:
             assert self.cur is None or len(self.cur.beats) == self.cur.need, "descriptor before payload ended"
             pkt = m.Packet(m.DESC.unpack(v("o_desc")), self.cycle)
             self.packets.append(pkt)
+            if not pkt.desc["retransmit"]:
+                self.departed.setdefault((pkt.tag["index"], pkt.tag["gen"]), self.cycle)
             self.cur = pkt
             if pkt.need == 0:
                 self.count_sent(pkt)
@@ -327,6 +330,14 @@ class Bench:
             self.stop_queue.popleft()
         if done_valid and v("o_msg_done_ready"):
             self.done_queue.popleft()
+
+    def first_time(self, word):
+        """A resend as kh_rel sends it: a case that names no first departure gets its packet's."""
+        resend = m.RESEND.unpack(word)
+        if resend["first_time"] == 0:
+            tag = m.TAG.unpack(resend["tag"])
+            resend["first_time"] = self.departed.get((tag["index"], tag["gen"]), 0)
+        return m.RESEND.pack(**resend)
 
     def count_sent(self, pkt):
         pkt.done = True

@@ -217,7 +217,7 @@ async def resend_and_stop(dut):
     tag = dict(first.tag)
     tag["attempt"] = 1
     bench.resend_queue.append(m.RESEND.pack(owner=first.desc["owner"], tag=m.TAG.pack(**tag), avoid_path=2,
-                                            first_time=77))
+                                            first_time=first.cycle + 77))
     bench.stop_queue.append(m.MSG_REF.pack(slot=victim.owner["slot"], gen=victim.desc["msg_gen"]))
     key = (victim.owner["slot"], victim.desc["msg_gen"])
     orig_done = bench.done_queue
@@ -238,7 +238,7 @@ async def resend_and_stop(dut):
     assert len(again) == 1
     pkt = again[0]
     assert pkt.tag == tag and pkt.desc["avoid_valid"] == 1 and pkt.desc["avoid_path"] == 2
-    assert pkt.desc["first_time"] == 77
+    assert pkt.desc["first_time"] == first.cycle + 77
     check_packet(bench, pkt, first.owner["number"], first.desc["va"], first.desc["len"],
                  0x20_0010 + first.desc["va"] - 0x80_0000)
     check_records(bench, ring.posted)

@@ -71,6 +71,7 @@ JOB = Struct(
 TABLE_ENTRY = Struct(
     ("cut_va", 48), ("other_va", 48), ("len", 32), ("node", 16), ("dst_vi", 8), ("src_vi", 8), ("pdid", 16),
     ("asid", 16), ("read_tag", 32), ("peer_inc", 16), ("cookie", 64), ("desc_index", 32), ("opcode", 8),
+    ("alloc_time", 32),
 )
 REPLY_WORD = Struct(("node", 16), ("peer_vi", 8), ("pdid", 16), ("peer_inc", 16), ("read_tag", 32))
 CHUNK_OFFER = Struct(("index", 8), ("gen", 24))
