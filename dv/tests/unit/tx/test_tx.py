@@ -54,3 +54,7 @@ def test_tx_corner():
 
 def test_tx_hold():
     run_small("tx_hold_cases", seed=61)
+
+
+def test_tx_reuse():
+    run_small("tx_reuse_cases", seed=71)

@@ -1,0 +1,199 @@
+"""kh_tx cases of reused slots: a ring slot rewritten behind DB_HEAD, resends of a packet whose
+table entry or read-table index has a new owner, and faulted descriptor reads."""
+
+import cocotb
+
+import tx_models as m
+from tx_bench import Bench
+from tx_cases import PDID, Ring, check_packet, check_records, check_write_packets, setup
+from tx_db_cases import read_pointers
+from tx_src_cases import resend
+
+RING_BASE = 0x60_0000
+
+
+def sent_of(bench, slot, gen, opcode):
+    return sorted((p for p in bench.packets if p.owner["slot"] == slot and p.desc["msg_gen"] == gen
+                   and p.desc["opcode"] == opcode and not p.desc["retransmit"]),
+                  key=lambda p: p.owner["number"])
+
+
+def release(bench, pkt):
+    """kh_rel's done for the message or job of a packet, held back by the case."""
+    bench.done_queue.append((bench.cycle, m.MSG_DONE.pack(slot=pkt.owner["slot"], gen=pkt.desc["msg_gen"],
+                                                          status=0)))
+
+
+async def expect_cancel(bench, pkt, what):
+    """The resend of pkt with attempt 1 is cancelled with its own tag, and no copy leaves."""
+    count = len(bench.cancels)
+    copies = lambda: [p for p in bench.packets if p.desc["retransmit"]]
+    resend(bench, pkt, 1)
+    await bench.wait(lambda: len(bench.cancels) > count or copies(), 2000, f"cancel of {what}")
+    settled = bench.cycle
+    await bench.wait(lambda: bench.cycle >= settled + 300, 400)
+    sent = {name: hex(copies()[0].desc[name]) for name in ("va", "aux_va", "len", "msg_gen")} if copies() else {}
+    assert not copies(), f"{what} sent again with {sent}, original {pkt.desc['va']:#x}/{pkt.desc['len']}"
+    tag = dict(pkt.tag)
+    tag["attempt"] = 1
+    assert bench.cancels[count:] == [tag], f"cancels {bench.cancels[count:]} for {what} {tag}"
+
+
+@cocotb.test()
+async def ring_slot_rewrite(dut):
+    """A one-descriptor ring at 170-cycle read latency. Software polls DB_HEAD until it passes
+    descriptor 0, then writes descriptor 1 into the same slot. DB_HEAD passes descriptor 0 only
+    once its read has returned, and each descriptor runs with its own fields and cookie."""
+    bench = Bench(dut, 71, latency=170)
+    await bench.start()
+    bench.context(0, PDID[0], 7, RING_BASE, 0)
+    posted = [dict(vi=0, index=0, opcode=1, len=200, local=0x20_0010, remote=0x80_0000, node=9, rvi=3,
+                   cookie=0xC0C0_0000_0000_0001),
+              dict(vi=0, index=1, opcode=1, len=300, local=0x30_0020, remote=0x90_0000, node=9, rvi=3,
+                   cookie=0xC1C1_0000_0000_0002)]
+
+    d = posted[0]
+    bench.put_desc(RING_BASE, 0, 0, 1, d["len"], d["local"], d["remote"], 9, 3, d["cookie"])
+    bench.tail(0, 1)
+    polls = 0
+    head = 0
+    while head != 1:
+        _tail, head = await read_pointers(bench, 0)
+        polls += 1
+        returned = [cycle for cycle, client, _addr in bench.mem.returned if client == "dr"]
+        assert head == 0 or returned, f"DB_HEAD {head} at cycle {bench.cycle} with descriptor 0 still being read"
+        assert polls < 200, "DB_HEAD never passed descriptor 0"
+    dut._log.info("DB_HEAD passed descriptor 0 after %d polls, at cycle %d", polls, bench.cycle)
+
+    d = posted[1]
+    bench.put_desc(RING_BASE, 0, 1, 1, d["len"], d["local"], d["remote"], 9, 3, d["cookie"])
+    bench.tail(0, 2)
+    await bench.wait(lambda: len(bench.recs) == 2, 5000, "both records")
+    assert len([r for r in bench.mem.returned if r[1] == "dr"]) == 2, "descriptor read count"
+    check_records(bench, posted)
+    check_write_packets(bench, posted)
+    tail, head = await read_pointers(bench, 0)
+    assert (tail, head) == (2, 2)
+
+
+@cocotb.test()
+async def descriptor_read_fault(dut):
+    """Descriptor reads answered with fault codes 1, 2 and 3 over a whole descriptor: each
+    completes with SRC_FAULT, its index, and zero cookie, opcode and length, and sends nothing.
+    A descriptor read that does not fault then runs as usual."""
+    bench = await setup(dut, seed=72)
+    ring = Ring(bench, 1)
+    for n, code in enumerate((1, 2, 3)):
+        bench.mem.fault(ring.base, code, count=1)
+        ring.post(1, 500 + n, 0x20_0000 + n * 0x1000, 0x80_0000 + n * 0x1000)
+        await bench.wait(lambda: len(bench.recs) == n + 1, 5000, f"record of descriptor {n}")
+        rec = bench.recs[-1]
+        want = dict(vi=1, desc_index=n, status=m.ST_SRC_FAULT, cookie=0, opcode=0, len=0)
+        got = {name: rec[name] for name in want}
+        assert got == want, f"fault code {code}: record {got}, expected {want}"
+    ring.post(1, 700, 0x24_0000, 0x84_0000)
+    await bench.wait(lambda: len(bench.recs) == 4, 5000, "record of descriptor 3")
+    check_records(bench, ring.posted[3:])
+    check_write_packets(bench, ring.posted[3:])
+
+
+@cocotb.test()
+async def write_resend_after_reuse(dut):
+    """WRITE A completes and WRITE B takes its message entry. A resend of A's second packet is
+    cancelled and no copy with B's fields leaves. B then completes whole."""
+    bench = await setup(dut, seed=73)
+    ring = Ring(bench, 0)
+    ring.post(1, 3000, 0x20_0010, 0x80_0000)
+    await bench.wait(lambda: len(bench.recs) == 1, 5000, "record of A")
+    first = bench.packets[0]
+    a_pkts = sent_of(bench, first.owner["slot"], first.desc["msg_gen"], m.OP_WRITE)
+    bench.auto_done = False
+    ring.post(1, 5000, 0x30_0020, 0x90_0000)
+    await bench.wait(lambda: len(bench.finals) == 2, 5000, "final count of B")
+    b_pkt = next(p for p in bench.packets if p.desc["va"] >= 0x90_0000)
+    assert b_pkt.owner["slot"] == first.owner["slot"] and b_pkt.desc["msg_gen"] != first.desc["msg_gen"]
+
+    await expect_cancel(bench, a_pkts[1], "WRITE A")
+    release(bench, b_pkt)
+    await bench.wait(lambda: len(bench.recs) == 2, 5000, "record of B")
+    check_records(bench, ring.posted)
+    check_write_packets(bench, ring.posted)
+
+
+@cocotb.test()
+async def job_resend_after_reuse(dut):
+    """Served job J1 ends and job J2 takes its entry. A resend of J1's first READ_RESP is
+    cancelled, and a resend of J2's first READ_RESP is sent with J2's fields and payload."""
+    bench = await setup(dut, seed=74)
+    Ring(bench, 5)
+    await bench.wait(lambda: bench.cycle > 20)
+    jobs = [dict(src_va=0x70_0000 + i * 0x2_0000, dst_va=0xA0_0000 + i * 0x2_0000 + 0x40 * i, len=3000 + i,
+                 peer_node=44, peer_vi=6, vi=5, pdid=PDID[5], peer_inc=0x99, read_tag=(i << 8) | 3, path=1)
+            for i in range(2)]
+    bench.job_queue.append(m.JOB.pack(**jobs[0]))
+    await bench.wait(lambda: len(bench.finals) == 1 and not bench.done_queue and bench.cycle > 0, 5000, "J1 done")
+    await bench.wait(lambda: not int(dut.u_msg.u_ent.alloc_r.value), 100, "J1 freed")
+    j1 = [p for p in bench.packets if p.desc["read_tag"] == jobs[0]["read_tag"]]
+    bench.auto_done = False
+    bench.job_queue.append(m.JOB.pack(**jobs[1]))
+    await bench.wait(lambda: len(bench.finals) == 2, 5000, "J2 final count")
+    j2 = sorted((p for p in bench.packets if p.desc["read_tag"] == jobs[1]["read_tag"]),
+                key=lambda p: p.owner["number"])
+    assert j2[0].owner["slot"] == j1[0].owner["slot"] and j2[0].desc["msg_gen"] != j1[0].desc["msg_gen"]
+
+    await expect_cancel(bench, j1[0], "READ_RESP of J1")
+    resend(bench, j2[0], 1)
+    await bench.wait(lambda: any(p.desc["retransmit"] and p.done for p in bench.packets), 2000, "J2 resend")
+    copy = next(p for p in bench.packets if p.desc["retransmit"])
+    assert copy.tag == dict(j2[0].tag, attempt=1)
+    for name in ("va", "len", "read_tag", "dst_node", "dst_vi", "src_vi", "pdid", "peer_inc", "owner", "msg_gen"):
+        assert copy.desc[name] == j2[0].desc[name], f"resend {name} {copy.desc[name]:#x} vs {j2[0].desc[name]:#x}"
+    check_packet(bench, copy, 0, jobs[1]["dst_va"], j2[0].desc["len"], jobs[1]["src_va"])
+
+
+@cocotb.test()
+async def read_req_resend_after_done(dut):
+    """READ A completes on its data and READ B takes its message entry while B is open. A resend
+    of A's READ_REQ is cancelled, and no READ_REQ with B's fields and A's tag leaves."""
+    bench = await setup(dut, seed=75)
+    ring = Ring(bench, 0)
+    ring.post(2, 1434, 0x1_0000_00e1, 0x2_0000_055a)
+    await bench.wait(lambda: len(bench.recs) == 1, 5000, "record of A")
+    a_req = bench.packets[0]
+    assert a_req.desc["opcode"] == m.OP_READ_REQ
+    bench.auto_done = False
+    ring.post(2, 1818, 0x1_0000_1266, 0x2_0000_1841)
+    await bench.wait(lambda: len(bench.packets) == 2, 5000, "READ_REQ of B")
+    b_req = bench.packets[1]
+    assert b_req.owner["slot"] == a_req.owner["slot"] and b_req.desc["msg_gen"] != a_req.desc["msg_gen"]
+
+    await expect_cancel(bench, a_req, "READ_REQ of A")
+    release(bench, b_req)
+    await bench.wait(lambda: len(bench.recs) == 2, 5000, "record of B")
+    check_records(bench, ring.posted)
+
+
+@cocotb.test()
+async def read_req_resend_after_chunk_reuse(dut):
+    """A READ of 18 chunks, so the read-table indexes of its first chunks are opened again. A
+    resend of chunk 0's READ_REQ is cancelled instead of carrying chunk 16's fields, and a resend
+    of chunk 5's READ_REQ leaves with chunk 5's fields."""
+    bench = await setup(dut, seed=76)
+    bench.auto_done = False
+    ring = Ring(bench, 0)
+    ring.post(2, 18 * 65536, 0x100_0000, 0x4000_0000)
+    await bench.wait(lambda: len(bench.packets) == 18, 5000, "READ_REQs")
+    reqs = sorted(bench.packets, key=lambda p: p.desc["aux_va"])
+    indexes = [p.desc["read_tag"] & 0xFF for p in reqs]
+    assert indexes[16] == indexes[0] and indexes[5] not in indexes[6:], f"read-table indexes {indexes}"
+
+    await expect_cancel(bench, reqs[0], "READ_REQ of chunk 0")
+    resend(bench, reqs[5], 1)
+    await bench.wait(lambda: any(p.desc["retransmit"] for p in bench.packets), 2000, "chunk 5 resend")
+    copy = next(p for p in bench.packets if p.desc["retransmit"])
+    assert copy.tag == dict(reqs[5].tag, attempt=1)
+    for name in ("va", "aux_va", "len", "read_tag", "dst_node", "dst_vi", "pdid", "owner", "msg_gen"):
+        assert copy.desc[name] == reqs[5].desc[name], f"resend {name} {copy.desc[name]:#x} vs {reqs[5].desc[name]:#x}"
+    release(bench, reqs[0])
+    await bench.wait(lambda: len(bench.recs) == 1, 5000, "record of the READ")
+    check_records(bench, ring.posted)
