@@ -1392,7 +1392,8 @@ The landed design was reviewed again before the release. Rows T come from
 the resend path, F from kh_rel's teardown fence and lost tracking words,
 E from the operation deadline, whose rows include the findings of an
 independent reading of its notes, C from tests written to reach the
-lines that coverage left unhit, and S from synthesis.
+lines that coverage left unhit, and S from synthesis. Rows P are faults
+found later at the block's ports.
 
 .. list-table::
    :header-rows: 1
@@ -1909,3 +1910,40 @@ lines that coverage left unhit, and S from synthesis.
        carry limits (15 and 7) are asserted, not derived, because errors in
        nearly every word could keep more than seven a cycle coming.
      - kh_rel ``ecc_burst_corrected``, ``ecc_burst_uncorrected``
+   * - P1
+     - A one-descriptor ring at 150 to 200 cycles of read latency. Software
+       saw ``DB_HEAD`` pass descriptor 0 at its CQ reservation, rewrote the
+       slot with descriptor 1 and wrote ``DB_TAIL`` = 2 while the read of
+       descriptor 0 was still out. The read returned descriptor 1, so
+       descriptor 0 never ran and descriptor 1 completed as index 0.
+     - high
+     - ``DB_HEAD`` as software reads it is the fetch pointer less the
+       descriptor reads of the VI still out, so it passes a slot once the
+       slot's bytes are held in ``kh_tx_db``. The ``DB_TAIL`` range check
+       uses that ``DB_HEAD`` and also refuses a tail behind a read that is
+       out. Fetch order and the four reads in flight are unchanged.
+     - kh_tx ``ring_slot_rewrite``, which fails on the RTL before the fix
+   * - P2
+     - READ A completes on its data after the ACK of its READ_REQ was lost,
+       and READ B takes A's message entry. The READ_REQ resend of A was
+       rebuilt from B's table word and left with A's tag and B's range. A
+       WRITE or READ_RESP resend of an entry's earlier occupant, and a
+       READ_REQ resend whose read-table index a later chunk had opened, were
+       rebuilt the same way.
+     - high
+     - A resend whose packet first left before its entry was allocated, or
+       (READ_REQ) before its read-table index was last opened, is cancelled.
+       The table word keeps its allocation cycle, and ``kh_tx_sched`` the
+       cycle of each index's open. The Reliability section says that a
+       READ_REQ is not sent again once its READ has completed.
+     - kh_tx ``read_req_resend_after_done``, ``write_resend_after_reuse``,
+       ``job_resend_after_reuse``, ``read_req_resend_after_chunk_reuse``,
+       which fail on the RTL before the fix
+   * - P3
+     - A descriptor read answered with a fault code. The SRC_FAULT record
+       carried the cookie, opcode and length of the faulted read's data.
+     - medium
+     - The entry of a faulted descriptor read keeps only its index, so the
+       record has a zero cookie, opcode and length. The Completion queue
+       section says so.
+     - kh_tx ``descriptor_read_fault``, which fails on the RTL before the fix

@@ -615,8 +615,9 @@ as its code.
        ``0x4B``
    * - 9
      - a ring pointer write out of range (``DB_TAIL`` with ``TAIL - HEAD``
-       over the ring size, ``MBX_HEAD`` or ``CQ_HEAD`` beyond the tail or
-       behind the head, all modulo ``2^32``)
+       over the ring size or behind a descriptor whose read is out,
+       ``MBX_HEAD`` or ``CQ_HEAD`` beyond the tail or behind the head, all
+       modulo ``2^32``)
    * - 10
      - a read of a context line whose stored copy has an uncorrectable ECC
        error (the read returns zero data)
@@ -755,8 +756,11 @@ RDMA
 Each VI has a descriptor ring of ``2^DESC_LOG2`` 64-byte descriptors at
 ``CTX_DESC_BASE``. Software writes descriptors and then ``DB_TAIL``. The NIC
 fetches descriptors in ring order, one VI's descriptors starting in that
-order, and advances ``DB_HEAD`` as it fetches them. A descriptor is fetched
-only after a CQ slot has been reserved for its completion.
+order. A descriptor is fetched only after a CQ slot has been reserved for its
+completion. ``DB_HEAD`` passes a descriptor once its read has returned and
+its bytes are held inside the NIC, so software can write a new descriptor
+into a slot that ``DB_HEAD`` has passed without changing what the NIC
+executes.
 
 .. list-table::
    :header-rows: 1
@@ -837,8 +841,9 @@ and a log record of type 8 carries the VI, the record index as its tag and
 the fault code. Software that polls the phase bit stops at such a slot and
 must read the error log. ``CQ_LOG2`` values above 16 are taken as 16.
 
-A fault on a descriptor read completes that descriptor with ``SRC_FAULT``
-and a zero cookie.
+A fault on a descriptor read completes that descriptor with ``SRC_FAULT``.
+Its record carries the descriptor index, and its cookie, opcode and length
+are zero, because the bytes of a faulted read are not the descriptor.
 
 Status codes
 ~~~~~~~~~~~~
@@ -1085,7 +1090,11 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   therefore land after its answer has left.
 - Retransmission is selective. Only the packet that timed out or was NACKed is
   sent again, with the same index and generation and the next attempt, on
-  another healthy path when there is one.
+  another healthy path when there is one. A READ_REQ is not sent again once
+  its READ has completed. Its resend is cancelled, and its tracking entry
+  then ends as after any cancel (TIMEOUT unless an ACK of an earlier copy
+  has come, freed by the drain rule) without changing the READ's
+  completion.
 - A packet with no answer is sent again ``TIMEOUT`` cycles after its last
   copy left. After NACK FAULT, FULL or BUSY it is sent again after
   ``BACKOFF_BASE * 2^n`` cycles, where n is the number of such NACKs before

@@ -64,8 +64,8 @@ Entries 0 to ``NUM_MSG - 1`` are messages and ``NUM_MSG`` to
 advances the entry's 16-bit generation, which travels as ``msg_gen``.
 
 A table entry holds the VA that cuts the packets (destination of a WRITE or a
-served job, local VA of a READ), the other VA, the length and the header
-fields. Packet or chunk ``n`` starts at ``n * 2^S - (cut_va mod 2^S)`` for
+served job, local VA of a READ), the other VA, the length, the header
+fields and the cycle of its allocation (see Faults and resends). Packet or chunk ``n`` starts at ``n * 2^S - (cut_va mod 2^S)`` for
 ``n > 0``, with ``S`` 10 for packets and 16 for read chunks, so the geometry
 needs one subtract and two adds and no multiply. The count of packets is
 ``((cut_va mod 2^S) + len + 2^S - 1) >> S``.
@@ -98,13 +98,15 @@ Flow
 - ``kh_tx_db`` picks a VI whose doorbell pending bit is set through
   ``kh_prio_enc2`` and reads its context and pointer words. In the next
   cycle the reservation is shown on ``o_rsv_*`` if the ring holds a
-  descriptor. If ``kh_cq`` takes it, ``DB_HEAD`` advances and the descriptor
-  read is issued a cycle later, otherwise the VI comes round again. Four
-  descriptor reads can be in flight and they are handed on in fetch order.
-  A pick needs a free message entry for each read in flight.
+  descriptor. If ``kh_cq`` takes it, the fetch pointer advances and the
+  descriptor read is issued a cycle later, otherwise the VI comes round
+  again. Four descriptor reads can be in flight and they are handed on in
+  fetch order. A pick needs a free message entry for each read in flight.
 - A descriptor with a bad opcode, remote VI or node, a descriptor read that
   faulted (``SRC_FAULT``) and a zero length take an entry marked immediate,
-  which writes its CQ record and frees without traffic.
+  which writes its CQ record and frees without traffic. The entry of a
+  faulted read keeps only the descriptor index, so its record has a zero
+  cookie, opcode and length.
 - The scheduler takes one item per cycle, in this order: a resend,
   ``i_msg_done``, housekeeping (final counts, immediate records, frees after
   a teardown), then a new packet of the next entry in round robin. Three
@@ -197,7 +199,7 @@ RAMs with ``OUT_REG`` 0, one word per VI.
      - ``PDID``, ``ASID``, ring base bits 47:6, ``DESC_LOG2`` (79 bits)
      - context line writes
    * - pointers
-     - ``DB_TAIL``, ``DB_HEAD`` (64 bits)
+     - ``DB_TAIL``, fetch pointer (64 bits)
      - ``DB_TAIL`` commits, fetches, ``ENABLE`` rising
 
 Only three bit vectors stay in flops: ``ENABLE``, doorbell pending and
@@ -213,7 +215,7 @@ Stage 0 takes, in this order:
 - a fetch pick, which waits while either of the above uses the cycle.
 
 Because stage 1 holds one operation, the writers of the pointer word never
-meet in one cycle, so ``DB_TAIL`` and ``DB_HEAD`` share a word. A read in the
+meet in one cycle, so ``DB_TAIL`` and the fetch pointer share a word. A read in the
 cycle of a write returns the old word, so the word written in the previous
 cycle is forwarded into stage 1 when the VI matches. Older writes are
 already in the RAM, so a forward depth of one is enough. A fetch needs
@@ -222,6 +224,19 @@ fetches come at most one per three cycles, which is well above the rate of
 descriptors that the packet path can use (a descriptor carries at least one
 packet of two flits). Register beats to the doorbell and context regions in
 every cycle hold fetches off for as long as they last.
+
+The fetch pointer passes a descriptor at its reservation, but ``DB_HEAD``
+must not pass it before its bytes are held, because software may then
+rewrite the slot. Each of the four descriptor slots has a flag that is set
+when its read is issued and cleared when the R beat lands. Stage 1 counts
+the flagged slots of its VI, and a register read returns the fetch pointer
+less that count as ``DB_HEAD``. The ``DB_TAIL`` range check uses the same
+``DB_HEAD``, and it also refuses a tail behind the fetch pointer, which
+would otherwise let the fetch run past the tail. The flags and the pointer
+word change at the same clock edges, so stage 1 sees both as of the
+previous cycle. Fetches are not held by the flags, so the fetch rate and the
+order do not change. ``ENABLE`` can only rise after a teardown has ended, so
+no read of the VI is out then, which an assertion checks.
 
 The pick clears the VI's pending bit. The fetch sets it again in stage 1 if
 the ring still holds a descriptor after it, and a ``DB_TAIL`` commit sets it.
@@ -566,6 +581,22 @@ Faults and resends
   ``OWN_CHUNK`` the READ_REQ is rebuilt from the chunk's table index kept in
   ``owner.number`` (see below). A resend of a stopped or free entry, or one
   whose re-read fails, is answered with ``o_cancel``.
+- A resend of an earlier occupant of the entry is cancelled in the same way.
+  ``kh_rel`` sends no message generation with a resend, but it sends the
+  cycle the packet's first copy left, and a packet of an earlier occupant
+  left before the current one was allocated. Stage 1 compares that cycle
+  with the allocation cycle in the table word and turns the resend into a
+  cancel when it is earlier. Stage 0 has already counted the resend in the
+  entry's resend pipe count, so the cancel gives the count back two cycles
+  later. A READ_REQ resend also needs its chunk fields, which
+  ``kh_tx_sched`` keeps per read-table index from the newest open of the
+  index. It keeps the cycle after each open too, and stage 0 cancels a
+  READ_REQ resend whose first copy left before its index was last opened.
+  A READ whose READ_REQ lost its ACK can complete on its data. Its entry is
+  then free or has a later occupant, so its resend is always cancelled. Times compare modulo
+  2^32, and a word known to be bad is not judged. When ``kh_rel`` has lost
+  a packet's departure record, it sends an older cycle, so a live resend
+  can then be cancelled, which ends the packet with TIMEOUT.
 - A resend whose source read returns a page fault can be staged as soon as
   its bursts have landed. Its lines are skipped through the rotator
   and ``o_cancel`` goes out with ``page_fault`` set. The entry sees no fault,
@@ -685,11 +716,11 @@ Deviations and open points
   once they land, and ``o_td_busy`` covers them.
 - ``o_rsv_valid`` is decided in stage 1 from the decoded pointer word. The
   longest path of the fetch runs from the pointer RAM output through the
-  SECDED decoder, the forward mux and the 32-bit ``DB_HEAD`` to ``DB_TAIL``
-  compare to ``o_rsv_valid``, then through the room check in ``kh_cq`` back
-  on ``i_rsv_ready`` to the ``DB_HEAD`` write enable of the same RAM. It has
-  not been timed. A register on ``o_rsv_valid`` would cost no latency
-  target, but the ``DB_HEAD`` write would move to a third stage and the
+  SECDED decoder, the forward mux and the 32-bit fetch pointer to
+  ``DB_TAIL`` compare to ``o_rsv_valid``, then through the room check in
+  ``kh_cq`` back on ``i_rsv_ready`` to the pointer write enable of the same
+  RAM. It has not been timed. A register on ``o_rsv_valid`` would cost no
+  latency target, but the pointer write would move to a third stage and the
   forward would have to cover two writes, so it is left for a change of the
   read-modify-write path.
 
@@ -760,6 +791,13 @@ launched counts, and replacing them with one-hot AND-OR trees did not shorten
 the first choice computation (``&dch``) of ABC, so the next step is to split
 the counts into banks of 64 entries.
 
+The resend checks of earlier occupants add 32 bits to every table word, 32
+flops for each read-table index in ``kh_tx_sched`` (2,048 in the large
+build), a 32-bit compare in each of scheduler stages 0 and 1 and a third
+decrement of the resend pipe counts. The descriptor read flags add four
+flops and a four-way count and subtract on the register read path of
+``kh_tx_db``. None of this has been synthesized.
+
 Verification
 ------------
 
@@ -785,7 +823,14 @@ held packet, ``resend_page_fault`` on a faulting resend cancelled without
 with the in-order resend queue, ``resend_past_blocked_resend`` sent no resend
 in 400 cycles, and in ``read_req_resend_past_reads`` the READ_REQ resend left
 last, 363 cycles after the offer. With out-of-order slots it leaves after 28
-cycles, and the first WRITE resend after 225.
+cycles, and the first WRITE resend after 225. The six cases of reused slots
+(``ring_slot_rewrite`` to ``read_req_resend_after_chunk_reuse``) each failed
+on the RTL before their fix. ``DB_HEAD`` read 1 with the read of descriptor
+0 out, the faulted record carried the data's cookie, and each resend of an
+earlier occupant left with the new occupant's fields.
+
+The bench's ``kh_rel`` gives a resend the first departure of its packet, as
+``kh_rel`` does, where a case names none.
 
 .. list-table::
    :header-rows: 1
@@ -913,6 +958,28 @@ cycles, and the first WRITE resend after 225.
        ``ECC`` with the initiator's fields, the final count equal to the
        packets sent, the slot taken again only after the last source beat of
        the job returned, every other job complete and correct
+   * - ``ring_slot_rewrite``
+     - a one-descriptor ring at 170-cycle read latency, polled until
+       ``DB_HEAD`` passes descriptor 0, then the slot rewritten with
+       descriptor 1: no ``DB_HEAD`` of 1 while the read is out, both
+       records and packets with their own fields, two descriptor reads
+   * - ``descriptor_read_fault``
+     - descriptor reads answered with fault codes 1, 2 and 3: records
+       ``SRC_FAULT`` with the index and zero cookie, opcode and length, no
+       packet, then a descriptor without a fault completes
+   * - ``write_resend_after_reuse``
+     - a resend of a WRITE packet after its entry was taken by the next
+       WRITE: one cancel with its tag, no copy, the next WRITE whole
+   * - ``job_resend_after_reuse``
+     - the same for a READ_RESP of a served job, and a resend of the new
+       job's READ_RESP that leaves with its fields and payload
+   * - ``read_req_resend_after_done``
+     - a READ_REQ resend after its READ completed and the next READ took
+       the entry: one cancel, no copy with the new READ's range
+   * - ``read_req_resend_after_chunk_reuse``
+     - a READ of 18 chunks, so its first read-table indexes open again: the
+       resend of chunk 0's READ_REQ is cancelled, and chunk 5's leaves with
+       chunk 5's fields
 
 Measured goodput: 1,024 payload beats in 1,089 cycles (94.0% of the data
 channel, which is 16 beats per 17 cycles). It was 1,087 cycles before the
