@@ -257,7 +257,9 @@ module kh_tx_db
 
   // Doorbell register
   // The pointer word holds the fetch pointer. DB_HEAD as software sees it stays behind it by the
-  // descriptor reads of the VI still in flight, so a slot is passed only once its bytes are held.
+  // descriptor slots of the VI not yet retired. Reads can land out of order across IDs, and
+  // slots retire in fetch order, so DB_HEAD passes a descriptor only once it and every earlier
+  // one are held.
   logic            s1_rb_read;
   logic            s1_rb_tail;
   logic [    31:0] tail_new;
@@ -278,7 +280,7 @@ module kh_tx_db
     ring_size = 33'(1) << ctx_cur.log2;
     ring_left = ring_size - 33'(s1_reads_out);
     head_seen = ptr_cur.head - 32'(s1_reads_out);
-    // TAIL - DB_HEAD over the ring, also a TAIL behind a descriptor whose read is out
+    // TAIL - DB_HEAD over the ring, also a TAIL behind a descriptor still being fetched
     tail_err = {1'b0, tail_new - ptr_cur.head} > ring_left || ring_size < 33'(s1_reads_out);
     tail_commit = s1_rb_tail && |s1_strb0_r[3:0] && !tail_err && !ctx_bad && !ptr_bad;
   end
@@ -417,25 +419,24 @@ module kh_tx_db
   end
 
   // DESCRIPTOR READ REQUEST
-  logic dr_load_r;
-  logic dr_valid_r;
-  kh_mem_req_t dr_r;
-  logic [BASE_W-1:0] dr_base_r;
-  logic [31:0] dr_line_r;
-  logic [ASID_W-1:0] dr_asid_r;
-  logic [SLOT_W-1:0] dr_slot_r;
+  logic                                      dr_load_r;
+  logic                                      dr_valid_r;
+  kh_mem_req_t                               dr_r;
+  logic           [BASE_W-1:0]               dr_base_r;
+  logic           [      31:0]               dr_line_r;
+  logic           [ASID_W-1:0]               dr_asid_r;
+  logic           [SLOT_W-1:0]               dr_slot_r;
 
   // Descriptor slots, retired in fetch order
-  logic [SLOTS-1:0] slot_busy_r;
-  logic [SLOTS-1:0] slot_landed_r;
-  logic [SLOTS-1:0] slot_out_r;  // read issued and not yet returned
-  logic [SLOTS-1:0][VI_IDX_W-1:0] slot_vi_r;
-  kh_tx_fetched_t slot_r[SLOTS];
-  logic [SLOT_W-1:0] alloc_ptr_r;
-  logic [SLOT_W-1:0] retire_ptr_r;
-  logic [SLOT_W:0] slot_count_r;
-  logic slot_alloc;
-  logic slot_retire;
+  logic           [ SLOTS-1:0]               slot_busy_r;
+  logic           [ SLOTS-1:0]               slot_landed_r;
+  logic           [ SLOTS-1:0][VI_IDX_W-1:0] slot_vi_r;
+  kh_tx_fetched_t                            slot_r        [SLOTS];
+  logic           [SLOT_W-1:0]               alloc_ptr_r;
+  logic           [SLOT_W-1:0]               retire_ptr_r;
+  logic           [  SLOT_W:0]               slot_count_r;
+  logic                                      slot_alloc;
+  logic                                      slot_retire;
 
   // A pick needs a free slot and a free message entry for every slot in use
   assign fetch_idle = !(s1_valid_r && s1_op_r == OP_FETCH) && !dr_load_r && !dr_valid_r &&
@@ -480,7 +481,7 @@ module kh_tx_db
   always_comb begin
     s1_reads_out = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      s1_reads_out += (SLOT_W + 1)'(slot_out_r[slot] && slot_vi_r[slot] == s1_vi_r);
+      s1_reads_out += (SLOT_W + 1)'(slot_busy_r[slot] && slot_vi_r[slot] == s1_vi_r);
     end
   end
 
@@ -496,7 +497,6 @@ module kh_tx_db
     if (!i_rst_n) begin
       slot_busy_r   <= '0;
       slot_landed_r <= '0;
-      slot_out_r    <= '0;
       alloc_ptr_r   <= '0;
       retire_ptr_r  <= '0;
       slot_count_r  <= '0;
@@ -504,12 +504,10 @@ module kh_tx_db
       if (slot_alloc) begin
         slot_busy_r[alloc_ptr_r]   <= 1'b1;
         slot_landed_r[alloc_ptr_r] <= 1'b0;
-        slot_out_r[alloc_ptr_r]    <= 1'b1;
         alloc_ptr_r                <= alloc_ptr_r + 1'b1;
       end
       if (i_dr_r_valid) begin
         slot_landed_r[land_slot] <= 1'b1;
-        slot_out_r[land_slot]    <= 1'b0;
       end
       if (slot_retire) begin
         slot_busy_r[retire_ptr_r] <= 1'b0;
@@ -562,11 +560,7 @@ module kh_tx_db
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_done |-> s1_written);
   a_dr_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dr_load_r |-> !dr_valid_r);
-  a_land_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dr_r_valid |-> slot_out_r[land_slot]);
-  a_out_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_out_r & ~slot_busy_r) == '0);
-  // Enabling zeroes the pointer word, so no read of the VI may still count against it
+  // Enabling zeroes the pointer word, so no slot of the VI may still count against it
   a_enable_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_rise |-> s1_reads_out == '0);
 

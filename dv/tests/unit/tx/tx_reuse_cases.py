@@ -77,6 +77,47 @@ async def ring_slot_rewrite(dut):
 
 
 @cocotb.test()
+async def ring_reads_out_of_order(dut):
+    """Two descriptor reads of one VI whose answers the memory swaps, as it may across IDs.
+    DB_HEAD passes neither descriptor before the read of descriptor 0 has returned, and both
+    descriptors run in ring order with their own fields."""
+    bench = Bench(dut, 77, latency=100)
+    await bench.start()
+    bench.context(0, PDID[0], 7, RING_BASE, 1)
+    posted = [dict(vi=0, index=n, opcode=1, len=100 + n, local=0x20_0000 + n * 0x1000, remote=0x80_0000 + n * 0x1000,
+                   node=9, rvi=3, cookie=0xD000 + n) for n in range(2)]
+    for d in posted:
+        bench.put_desc(RING_BASE, 1, d["index"], 1, d["len"], d["local"], d["remote"], 9, 3, d["cookie"])
+    swapped = []
+
+    def swap():
+        reads = [i for i, entry in enumerate(bench.mem.pending) if entry[1] == "dr"]
+        if not swapped and len(reads) == 2:
+            first, second = (bench.mem.pending[i] for i in reads)
+            first[0], second[0] = second[0], first[0]
+            bench.mem.pending[reads[0]], bench.mem.pending[reads[1]] = second, first
+            swapped.append(bench.cycle)
+
+    bench.hooks.append(swap)
+    bench.tail(0, 2)
+    head = 0
+    polls = 0
+    while head != 2:
+        _tail, head = await read_pointers(bench, 0)
+        polls += 1
+        landed = [addr for _cycle, client, addr in bench.mem.returned if client == "dr"]
+        assert head == 0 or RING_BASE in landed, f"DB_HEAD {head} before descriptor 0's read returned"
+        assert head < 2 or len(landed) == 2, f"DB_HEAD {head} with {len(landed)} reads returned"
+        assert polls < 200, "DB_HEAD never passed descriptor 1"
+    assert swapped, "the descriptor reads were never both out"
+    order = [addr for _cycle, client, addr in bench.mem.returned if client == "dr"]
+    assert order == [RING_BASE + 64, RING_BASE], f"descriptor reads returned as {order}"
+    await bench.wait(lambda: len(bench.recs) == 2, 5000, "both records")
+    check_records(bench, posted)
+    check_write_packets(bench, posted)
+
+
+@cocotb.test()
 async def descriptor_read_fault(dut):
     """Descriptor reads answered with fault codes 1, 2 and 3 over a whole descriptor: each
     completes with SRC_FAULT, its index, and zero cookie, opcode and length, and sends nothing.
