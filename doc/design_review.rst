@@ -1918,11 +1918,14 @@ found later at the block's ports.
        descriptor 0 never ran and descriptor 1 completed as index 0.
      - high
      - ``DB_HEAD`` as software reads it is the fetch pointer less the
-       descriptor reads of the VI still out, so it passes a slot once the
-       slot's bytes are held in ``kh_tx_db``. The ``DB_TAIL`` range check
-       uses that ``DB_HEAD`` and also refuses a tail behind a read that is
-       out. Fetch order and the four reads in flight are unchanged.
-     - kh_tx ``ring_slot_rewrite``, which fails on the RTL before the fix
+       descriptor slots of the VI not yet retired. Slots retire in fetch
+       order after their reads land, so ``DB_HEAD`` passes a slot once its
+       bytes and those of every earlier slot are held, also when reads
+       return out of order. The ``DB_TAIL`` range check uses that
+       ``DB_HEAD`` and also refuses a tail behind the fetch pointer. Fetch
+       order and the four reads in flight are unchanged.
+     - kh_tx ``ring_slot_rewrite`` and ``ring_reads_out_of_order``, which
+       fail on the RTL before the fix
    * - P2
      - READ A completes on its data after the ACK of its READ_REQ was lost,
        and READ B takes A's message entry. The READ_REQ resend of A was

@@ -615,7 +615,7 @@ as its code.
        ``0x4B``
    * - 9
      - a ring pointer write out of range (``DB_TAIL`` with ``TAIL - HEAD``
-       over the ring size or behind a descriptor whose read is out,
+       over the ring size or behind a descriptor whose fetch has started,
        ``MBX_HEAD`` or ``CQ_HEAD`` beyond the tail or behind the head, all
        modulo ``2^32``)
    * - 10
@@ -757,10 +757,10 @@ Each VI has a descriptor ring of ``2^DESC_LOG2`` 64-byte descriptors at
 ``CTX_DESC_BASE``. Software writes descriptors and then ``DB_TAIL``. The NIC
 fetches descriptors in ring order, one VI's descriptors starting in that
 order. A descriptor is fetched only after a CQ slot has been reserved for its
-completion. ``DB_HEAD`` passes a descriptor once its read has returned and
-its bytes are held inside the NIC, so software can write a new descriptor
-into a slot that ``DB_HEAD`` has passed without changing what the NIC
-executes.
+completion. ``DB_HEAD`` passes a descriptor only once the reads of that
+descriptor and of every descriptor before it have returned and their bytes
+are held inside the NIC, so software can write a new descriptor into a slot
+that ``DB_HEAD`` has passed without changing what the NIC executes.
 
 .. list-table::
    :header-rows: 1

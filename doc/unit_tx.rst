@@ -227,16 +227,19 @@ every cycle hold fetches off for as long as they last.
 
 The fetch pointer passes a descriptor at its reservation, but ``DB_HEAD``
 must not pass it before its bytes are held, because software may then
-rewrite the slot. Each of the four descriptor slots has a flag that is set
-when its read is issued and cleared when the R beat lands. Stage 1 counts
-the flagged slots of its VI, and a register read returns the fetch pointer
-less that count as ``DB_HEAD``. The ``DB_TAIL`` range check uses the same
-``DB_HEAD``, and it also refuses a tail behind the fetch pointer, which
-would otherwise let the fetch run past the tail. The flags and the pointer
-word change at the same clock edges, so stage 1 sees both as of the
-previous cycle. Fetches are not held by the flags, so the fetch rate and the
-order do not change. ``ENABLE`` can only rise after a teardown has ended, so
-no read of the VI is out then, which an assertion checks.
+rewrite the slot. Stage 1 counts the busy descriptor slots of its VI, and a
+register read returns the fetch pointer less that count as ``DB_HEAD``. A
+slot is busy from its reservation until it is handed to ``kh_tx_msg`` (or
+dropped after a teardown), which is after its read has landed. Reads can
+land out of order across AXI IDs, but slots retire in fetch order, so
+``DB_HEAD`` passes a descriptor only once it and every earlier descriptor
+of the VI are held. The ``DB_TAIL`` range check uses the same ``DB_HEAD``,
+and it also refuses a tail behind the fetch pointer, which would otherwise
+let the fetch run past the tail. The slots and the pointer word change at
+the same clock edges, so stage 1 sees both as of the previous cycle. The
+count holds no fetch back, so the fetch rate and order do not change.
+``ENABLE`` can only rise after a teardown has ended, so no slot of the VI
+is busy then, which an assertion checks.
 
 The pick clears the VI's pending bit. The fetch sets it again in stage 1 if
 the ring still holds a descriptor after it, and a ``DB_TAIL`` commit sets it.
@@ -794,9 +797,8 @@ the counts into banks of 64 entries.
 The resend checks of earlier occupants add 32 bits to every table word, 32
 flops for each read-table index in ``kh_tx_sched`` (2,048 in the large
 build), a 32-bit compare in each of scheduler stages 0 and 1 and a third
-decrement of the resend pipe counts. The descriptor read flags add four
-flops and a four-way count and subtract on the register read path of
-``kh_tx_db``. None of this has been synthesized.
+decrement of the resend pipe counts. The ``DB_HEAD`` count adds a four-way
+count and a subtract on the register read path of ``kh_tx_db``. None of this has been synthesized.
 
 Verification
 ------------
@@ -823,11 +825,13 @@ held packet, ``resend_page_fault`` on a faulting resend cancelled without
 with the in-order resend queue, ``resend_past_blocked_resend`` sent no resend
 in 400 cycles, and in ``read_req_resend_past_reads`` the READ_REQ resend left
 last, 363 cycles after the offer. With out-of-order slots it leaves after 28
-cycles, and the first WRITE resend after 225. The six cases of reused slots
-(``ring_slot_rewrite`` to ``read_req_resend_after_chunk_reuse``) each failed
-on the RTL before their fix. ``DB_HEAD`` read 1 with the read of descriptor
-0 out, the faulted record carried the data's cookie, and each resend of an
-earlier occupant left with the new occupant's fields.
+cycles, and the first WRITE resend after 225. The seven cases of reused
+slots (``ring_slot_rewrite`` to ``read_req_resend_after_chunk_reuse``) each
+failed on the RTL before their fix. ``DB_HEAD`` read 1 with the read of
+descriptor 0 out, the faulted record carried the data's cookie, and each
+resend of an earlier occupant left with the new occupant's fields.
+``ring_reads_out_of_order`` also failed on a first fix that let ``DB_HEAD``
+pass a descriptor as soon as its own read had landed.
 
 The bench's ``kh_rel`` gives a resend the first departure of its packet, as
 ``kh_rel`` does, where a case names none.
@@ -963,6 +967,10 @@ The bench's ``kh_rel`` gives a resend the first departure of its packet, as
        ``DB_HEAD`` passes descriptor 0, then the slot rewritten with
        descriptor 1: no ``DB_HEAD`` of 1 while the read is out, both
        records and packets with their own fields, two descriptor reads
+   * - ``ring_reads_out_of_order``
+     - the memory swaps the answers of two descriptor reads of one VI:
+       ``DB_HEAD`` passes neither before descriptor 0's read returned, and
+       both records and packets are correct
    * - ``descriptor_read_fault``
      - descriptor reads answered with fault codes 1, 2 and 3: records
        ``SRC_FAULT`` with the index and zero cookie, opcode and length, no
