@@ -1931,14 +1931,15 @@ found later at the block's ports.
        and READ B takes A's message entry. The READ_REQ resend of A was
        rebuilt from B's table word and left with A's tag and B's range. A
        WRITE or READ_RESP resend of an entry's earlier occupant, and a
-       READ_REQ resend whose read-table index a later chunk had opened, were
+       READ_REQ resend whose read-table index another READ had opened, were
        rebuilt the same way.
      - high
      - A resend whose packet first left before its entry was allocated, or
-       (READ_REQ) before its read-table index was last opened, is cancelled.
-       The table word keeps its allocation cycle, and ``kh_tx_sched`` the
-       cycle of each index's open. The Reliability section says that a
-       READ_REQ is not sent again once its READ has completed.
+       a READ_REQ resend whose read-table index was last opened by another
+       message, is cancelled. The table word keeps its allocation cycle, and
+       ``kh_tx_sched`` the entry and generation of each index's opener. The
+       Reliability section says that a READ_REQ is not sent again once its
+       READ has completed.
      - kh_tx ``read_req_resend_after_done``, ``write_resend_after_reuse``,
        ``job_resend_after_reuse``, ``read_req_resend_after_chunk_reuse``,
        which fail on the RTL before the fix

@@ -593,13 +593,14 @@ Faults and resends
   entry's resend pipe count, so the cancel gives the count back two cycles
   later. A READ_REQ resend also needs its chunk fields, which
   ``kh_tx_sched`` keeps per read-table index from the newest open of the
-  index. It keeps the cycle after each open too, and stage 0 cancels a
-  READ_REQ resend whose first copy left before its index was last opened.
-  A READ whose READ_REQ lost its ACK can complete on its data. Its entry is
-  then free or has a later occupant, so its resend is always cancelled. Times compare modulo
-  2^32, and a word known to be bad is not judged. When ``kh_rel`` has lost
-  a packet's departure record, it sends an older cycle, so a live resend
-  can then be cancelled, which ends the packet with TIMEOUT.
+  index. It also keeps the entry and generation of the message that made
+  that open, and stage 0 cancels a READ_REQ resend when they are not those
+  of the resend's entry as it stands. A READ whose READ_REQ lost its ACK can
+  complete on its data. Its entry is then free or has a later occupant, so
+  its resend is always cancelled. Times compare modulo 2^32, and a word
+  known to be bad is not judged. When ``kh_rel`` has lost a packet's
+  departure record, it sends an older cycle, so a live resend can then be
+  cancelled, which ends the packet with TIMEOUT.
 - A resend whose source read returns a page fault can be staged as soon as
   its bursts have landed. Its lines are skipped through the rotator
   and ``o_cancel`` goes out with ``page_fault`` set. The entry sees no fault,
@@ -794,11 +795,12 @@ launched counts, and replacing them with one-hot AND-OR trees did not shorten
 the first choice computation (``&dch``) of ABC, so the next step is to split
 the counts into banks of 64 entries.
 
-The resend checks of earlier occupants add 32 bits to every table word, 32
-flops for each read-table index in ``kh_tx_sched`` (2,048 in the large
-build), a 32-bit compare in each of scheduler stages 0 and 1 and a third
-decrement of the resend pipe counts. The ``DB_HEAD`` count adds a four-way
-count and a subtract on the register read path of ``kh_tx_db``. None of this has been synthesized.
+The resend checks of earlier occupants add 32 bits to every table word, 24
+flops for each read-table index in ``kh_tx_sched`` (1,536 in the large
+build), a 32-bit compare in stage 1, an entry and generation compare in
+stage 0 and a third decrement of the resend pipe counts. The ``DB_HEAD``
+count adds a four-way count and a subtract on the register read path of
+``kh_tx_db``. None of this has been synthesized.
 
 Verification
 ------------
@@ -985,9 +987,10 @@ The bench's ``kh_rel`` gives a resend the first departure of its packet, as
      - a READ_REQ resend after its READ completed and the next READ took
        the entry: one cancel, no copy with the new READ's range
    * - ``read_req_resend_after_chunk_reuse``
-     - a READ of 18 chunks, so its first read-table indexes open again: the
-       resend of chunk 0's READ_REQ is cancelled, and chunk 5's leaves with
-       chunk 5's fields
+     - a READ of two chunks held open while 15 one-chunk READs take the
+       other read-table indexes and then chunk 0's again: the resend of
+       chunk 0's READ_REQ is cancelled, and chunk 1's leaves with chunk 1's
+       fields
 
 Measured goodput: 1,024 payload beats in 1,089 cycles (94.0% of the data
 channel, which is 16 beats per 17 cycles). It was 1,087 cycles before the

@@ -11,7 +11,10 @@ module kh_tx_sched
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the low bits stamp a resend
     input logic [TIME_W-1:0] i_time,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Entry state
     input logic       [NUM_ENT-1:0]           i_alloc,
@@ -56,7 +59,7 @@ module kh_tx_sched
     // Chunk opens, for READ_REQ resends
     input logic         i_event_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input kh_tx_event_t i_event,        // only the chunk fields are used
+    input kh_tx_event_t i_event,        // only the entry and chunk fields are used
     // verilator lint_on UNUSEDSIGNAL
 
     // Table word known bad one stage later
@@ -116,27 +119,36 @@ module kh_tx_sched
   // CHUNKS OPENED PER READ-TABLE INDEX
   logic [NUM_RCHUNK-1:0][     NUM_W-1:0] chunk_number_r;
   logic [NUM_RCHUNK-1:0][RTAG_GEN_W-1:0] chunk_gen_r;
-  logic [NUM_RCHUNK-1:0][    TIME_W-1:0] chunk_time_r;  // cycle after the open
+  logic [NUM_RCHUNK-1:0][     ENT_W-1:0] chunk_ent_r;  // message that opened it
+  logic [NUM_RCHUNK-1:0][          15:0] chunk_msg_gen_r;
+  logic [     ENT_W-1:0]                 event_ent;
+
+  // The launching entry is still allocated when its event comes, so its generation is the
+  // launcher's
+  assign event_ent = ENT_W'(i_event.entry);
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_RCHUNK; c++) begin
       if (i_event_valid && i_event.chunk && RC_W'(i_event.chunk_index) == RC_W'(c)) begin
-        chunk_number_r[c] <= i_event.number;
-        chunk_gen_r[c]    <= i_event.chunk_gen;
-        chunk_time_r[c]   <= i_time;
+        chunk_number_r[c]  <= i_event.number;
+        chunk_gen_r[c]     <= i_event.chunk_gen;
+        chunk_ent_r[c]     <= event_ent;
+        chunk_msg_gen_r[c] <= i_gen[event_ent];
       end
     end
   end
 
-  // A READ_REQ copy that left before its index was last opened belongs to an older chunk. Its
-  // chunk fields are gone, so it is cancelled. READ_REQs resend on VC0 only.
-  logic [RC_W-1:0] head_chunk;
-  logic            head_chunk_old;
+  // A READ_REQ resend whose read-table index was last opened by another message, or by an
+  // earlier occupant of its entry, cannot be rebuilt, so it is cancelled. READ_REQs resend on
+  // VC0 only.
+  logic [ RC_W-1:0] head_chunk;
+  logic [ENT_W-1:0] head_ent;
+  logic             head_chunk_old;
 
   assign head_chunk = RC_W'(rs_heads[0].resend.owner.number);
-  assign head_chunk_old = rs_heads[0].resend.owner.kind == OWN_CHUNK && time_before(
-      rs_heads[0].resend.first_time, chunk_time_r[head_chunk]
-  );
+  assign head_ent = ENT_W'(rs_heads[0].resend.owner.slot);
+  assign head_chunk_old = rs_heads[0].resend.owner.kind == OWN_CHUNK &&
+      (chunk_ent_r[head_chunk] != head_ent || chunk_msg_gen_r[head_chunk] != i_gen[head_ent]);
 
   // PICKS
   logic             work_valid;

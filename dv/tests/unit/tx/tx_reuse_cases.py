@@ -32,8 +32,10 @@ async def expect_cancel(bench, pkt, what):
     await bench.wait(lambda: len(bench.cancels) > count or copies(), 2000, f"cancel of {what}")
     settled = bench.cycle
     await bench.wait(lambda: bench.cycle >= settled + 300, 400)
-    sent = {name: hex(copies()[0].desc[name]) for name in ("va", "aux_va", "len", "msg_gen")} if copies() else {}
+    fields = ("va", "aux_va", "len", "read_tag", "msg_gen")
+    sent = {name: hex(copies()[0].desc[name]) for name in fields} if copies() else {}
     assert not copies(), f"{what} sent again with {sent}, original {pkt.desc['va']:#x}/{pkt.desc['len']}"
+                         f" read tag {pkt.desc['read_tag']:#x}"
     tag = dict(pkt.tag)
     tag["attempt"] = 1
     assert bench.cancels[count:] == [tag], f"cancels {bench.cancels[count:]} for {what} {tag}"
@@ -216,25 +218,33 @@ async def read_req_resend_after_done(dut):
 
 @cocotb.test()
 async def read_req_resend_after_chunk_reuse(dut):
-    """A READ of 18 chunks, so the read-table indexes of its first chunks are opened again. A
-    resend of chunk 0's READ_REQ is cancelled instead of carrying chunk 16's fields, and a resend
-    of chunk 5's READ_REQ leaves with chunk 5's fields."""
+    """READ A of two chunks stays open while 15 one-chunk READs take the other read-table
+    indexes, so the last of them opens chunk 0's index again. A resend of A's chunk 0 READ_REQ is
+    cancelled instead of carrying that READ's read tag, and a resend of A's chunk 1 READ_REQ
+    leaves with its own fields."""
     bench = await setup(dut, seed=76)
     bench.auto_done = False
     ring = Ring(bench, 0)
-    ring.post(2, 18 * 65536, 0x100_0000, 0x4000_0000)
-    await bench.wait(lambda: len(bench.packets) == 18, 5000, "READ_REQs")
-    reqs = sorted(bench.packets, key=lambda p: p.desc["aux_va"])
-    indexes = [p.desc["read_tag"] & 0xFF for p in reqs]
-    assert indexes[16] == indexes[0] and indexes[5] not in indexes[6:], f"read-table indexes {indexes}"
+    ring.post(2, 2 * 65536, 0x100_0000, 0x4000_0000)
+    await bench.wait(lambda: len(bench.packets) == 2, 5000, "READ_REQs of A")
+    a_reqs = sorted(bench.packets, key=lambda p: p.desc["aux_va"])
+    for n in range(15):
+        ring.post(2, 4096, 0x200_0000 + n * 0x1_0000, 0x5000_0000 + n * 0x1_0000)
+    await bench.wait(lambda: len(bench.packets) == 17, 5000, "READ_REQs of the others")
+    index = lambda p: p.desc["read_tag"] & 0xFF
+    reuse = bench.packets[-1]
+    assert index(reuse) == index(a_reqs[0]) and reuse.owner["slot"] != a_reqs[0].owner["slot"]
+    assert index(a_reqs[1]) not in [index(p) for p in bench.packets[2:]]
 
-    await expect_cancel(bench, reqs[0], "READ_REQ of chunk 0")
-    resend(bench, reqs[5], 1)
-    await bench.wait(lambda: any(p.desc["retransmit"] for p in bench.packets), 2000, "chunk 5 resend")
+    await expect_cancel(bench, a_reqs[0], "READ_REQ of A's chunk 0")
+    resend(bench, a_reqs[1], 1)
+    await bench.wait(lambda: any(p.desc["retransmit"] for p in bench.packets), 2000, "chunk 1 resend")
     copy = next(p for p in bench.packets if p.desc["retransmit"])
-    assert copy.tag == dict(reqs[5].tag, attempt=1)
+    assert copy.tag == dict(a_reqs[1].tag, attempt=1)
     for name in ("va", "aux_va", "len", "read_tag", "dst_node", "dst_vi", "pdid", "owner", "msg_gen"):
-        assert copy.desc[name] == reqs[5].desc[name], f"resend {name} {copy.desc[name]:#x} vs {reqs[5].desc[name]:#x}"
-    release(bench, reqs[0])
-    await bench.wait(lambda: len(bench.recs) == 1, 5000, "record of the READ")
+        assert copy.desc[name] == a_reqs[1].desc[name], \
+            f"resend {name} {copy.desc[name]:#x} vs {a_reqs[1].desc[name]:#x}"
+    for pkt in [a_reqs[0]] + bench.packets[2:17]:
+        release(bench, pkt)
+    await bench.wait(lambda: len(bench.recs) == 16, 5000, "records of the READs")
     check_records(bench, ring.posted)
