@@ -34,8 +34,8 @@ async def expect_cancel(bench, pkt, what):
     await bench.wait(lambda: bench.cycle >= settled + 300, 400)
     fields = ("va", "aux_va", "len", "read_tag", "msg_gen")
     sent = {name: hex(copies()[0].desc[name]) for name in fields} if copies() else {}
-    assert not copies(), f"{what} sent again with {sent}, original {pkt.desc['va']:#x}/{pkt.desc['len']}"
-                         f" read tag {pkt.desc['read_tag']:#x}"
+    assert not copies(), (f"{what} sent again with {sent}, original {pkt.desc['va']:#x}/{pkt.desc['len']}"
+                          f" read tag {pkt.desc['read_tag']:#x}")
     tag = dict(pkt.tag)
     tag["attempt"] = 1
     assert bench.cancels[count:] == [tag], f"cancels {bench.cancels[count:]} for {what} {tag}"
