@@ -265,7 +265,7 @@ module kh_tx_db
   logic [    31:0] tail_new;
   logic [    32:0] ring_size;
   logic [    32:0] ring_left;
-  logic [SLOT_W:0] s1_reads_out;
+  logic [SLOT_W:0] s1_slots_busy;
   logic [    31:0] head_seen;
   logic            tail_err;
   logic            tail_commit;
@@ -278,10 +278,10 @@ module kh_tx_db
       tail_new[8*b+:8] = s1_strb0_r[b] ? s1_word0_r[8*b+:8] : ptr_cur.tail[8*b+:8];
     end
     ring_size = 33'(1) << ctx_cur.log2;
-    ring_left = ring_size - 33'(s1_reads_out);
-    head_seen = ptr_cur.head - 32'(s1_reads_out);
+    ring_left = ring_size - 33'(s1_slots_busy);
+    head_seen = ptr_cur.head - 32'(s1_slots_busy);
     // TAIL - DB_HEAD over the ring, also a TAIL behind a descriptor still being fetched
-    tail_err = {1'b0, tail_new - ptr_cur.head} > ring_left || ring_size < 33'(s1_reads_out);
+    tail_err = {1'b0, tail_new - ptr_cur.head} > ring_left || ring_size < 33'(s1_slots_busy);
     tail_commit = s1_rb_tail && |s1_strb0_r[3:0] && !tail_err && !ctx_bad && !ptr_bad;
   end
 
@@ -479,9 +479,9 @@ module kh_tx_db
   logic [SLOT_W-1:0] land_slot;
 
   always_comb begin
-    s1_reads_out = '0;
+    s1_slots_busy = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      s1_reads_out += (SLOT_W + 1)'(slot_busy_r[slot] && slot_vi_r[slot] == s1_vi_r);
+      s1_slots_busy += (SLOT_W + 1)'(slot_busy_r[slot] && slot_vi_r[slot] == s1_vi_r);
     end
   end
 
@@ -561,7 +561,7 @@ module kh_tx_db
   a_dr_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dr_load_r |-> !dr_valid_r);
   // Enabling zeroes the pointer word, so no slot of the VI may still count against it
-  a_enable_no_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_rise |-> s1_reads_out == '0);
+  a_enable_no_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_rise |-> s1_slots_busy == '0);
 
 endmodule
