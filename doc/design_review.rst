@@ -1186,3 +1186,44 @@ lines that coverage left unhit, and S from synthesis.
      - Only an answer counts in ``STALE_ANSWER``. Any other event that finds
        its message record done or older is ignored without a count.
      - kh_rel ``stale_answers_only``, which fails on the RTL before the fix
+   * - P1
+     - A one-descriptor ring at 150 to 200 cycles of read latency. Software
+       saw ``DB_HEAD`` pass descriptor 0 at its CQ reservation, rewrote the
+       slot with descriptor 1 and wrote ``DB_TAIL`` = 2 while the read of
+       descriptor 0 was still out. The read returned descriptor 1, so
+       descriptor 0 never ran and descriptor 1 completed as index 0.
+     - high
+     - ``DB_HEAD`` as software reads it is the fetch pointer less the
+       descriptor slots of the VI not yet retired. Slots retire in fetch
+       order after their reads land, so ``DB_HEAD`` passes a slot once its
+       bytes and those of every earlier slot are held, also when reads
+       return out of order. The ``DB_TAIL`` range check uses that
+       ``DB_HEAD`` and also refuses a tail behind the fetch pointer. Fetch
+       order and the four reads in flight are unchanged.
+     - kh_tx ``ring_slot_rewrite`` and ``ring_reads_out_of_order``, which
+       fail on the RTL before the fix
+   * - P2
+     - READ A completes on its data after the ACK of its READ_REQ was lost,
+       and READ B takes A's message entry. The READ_REQ resend of A was
+       rebuilt from B's table word and left with A's tag and B's range. A
+       WRITE or READ_RESP resend of an entry's earlier occupant, and a
+       READ_REQ resend whose read-table index another READ had opened, were
+       rebuilt the same way.
+     - high
+     - A resend whose packet first left before its entry was allocated, or
+       a READ_REQ resend whose read-table index was last opened by another
+       message, is cancelled. The table word keeps its allocation cycle, and
+       ``kh_tx_sched`` the entry and generation of each index's opener. The
+       Reliability section says that a READ_REQ is not sent again once its
+       READ has completed.
+     - kh_tx ``read_req_resend_after_done``, ``write_resend_after_reuse``,
+       ``job_resend_after_reuse``, ``read_req_resend_after_chunk_reuse``,
+       which fail on the RTL before the fix
+   * - P3
+     - A descriptor read answered with a fault code. The SRC_FAULT record
+       carried the cookie, opcode and length of the faulted read's data.
+     - medium
+     - The entry of a faulted descriptor read keeps only its index, so the
+       record has a zero cookie, opcode and length. The Completion queue
+       section says so.
+     - kh_tx ``descriptor_read_fault``, which fails on the RTL before the fix

@@ -256,12 +256,19 @@ module kh_tx_db
   end
 
   // Doorbell register
-  logic        s1_rb_read;
-  logic        s1_rb_tail;
-  logic [31:0] tail_new;
-  logic [32:0] ring_size;
-  logic        tail_err;
-  logic        tail_commit;
+  // The pointer word holds the fetch pointer. DB_HEAD as software sees it stays behind it by the
+  // descriptor slots of the VI not yet retired. Reads can land out of order across IDs, and
+  // slots retire in fetch order, so DB_HEAD passes a descriptor only once it and every earlier
+  // one are held.
+  logic            s1_rb_read;
+  logic            s1_rb_tail;
+  logic [    31:0] tail_new;
+  logic [    32:0] ring_size;
+  logic [    32:0] ring_left;
+  logic [SLOT_W:0] s1_slots_busy;
+  logic [    31:0] head_seen;
+  logic            tail_err;
+  logic            tail_commit;
 
   assign s1_rb_read = s1_valid_r && s1_op_r == OP_RB_READ;
   assign s1_rb_tail = s1_valid_r && s1_op_r == OP_RB_TAIL;
@@ -271,7 +278,10 @@ module kh_tx_db
       tail_new[8*b+:8] = s1_strb0_r[b] ? s1_word0_r[8*b+:8] : ptr_cur.tail[8*b+:8];
     end
     ring_size = 33'(1) << ctx_cur.log2;
-    tail_err = {1'b0, tail_new - ptr_cur.head} > ring_size;
+    ring_left = ring_size - 33'(s1_slots_busy);
+    head_seen = ptr_cur.head - 32'(s1_slots_busy);
+    // TAIL - DB_HEAD over the ring, also a TAIL behind a descriptor still being fetched
+    tail_err = {1'b0, tail_new - ptr_cur.head} > ring_left || ring_size < 33'(s1_slots_busy);
     tail_commit = s1_rb_tail && |s1_strb0_r[3:0] && !tail_err && !ctx_bad && !ptr_bad;
   end
 
@@ -359,7 +369,7 @@ module kh_tx_db
       rsp_head_r <= '0;
       if (s1_rb_read && !ptr_bad) begin
         rsp_tail_r <= {32'd0, ptr_cur.tail};
-        rsp_head_r <= {32'd0, ptr_cur.head};
+        rsp_head_r <= {32'd0, head_seen};
       end
     end
   end
@@ -468,6 +478,13 @@ module kh_tx_db
   // Slot bookkeeping
   logic [SLOT_W-1:0] land_slot;
 
+  always_comb begin
+    s1_slots_busy = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      s1_slots_busy += (SLOT_W + 1)'(slot_busy_r[slot] && slot_vi_r[slot] == s1_vi_r);
+    end
+  end
+
   assign land_slot = SLOT_W'(i_r.tag);
   assign o_fetch_valid = slot_busy_r[retire_ptr_r] && slot_landed_r[retire_ptr_r] &&
       enable_r[slot_vi_r[retire_ptr_r]];
@@ -543,5 +560,8 @@ module kh_tx_db
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_done |-> s1_written);
   a_dr_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dr_load_r |-> !dr_valid_r);
+  // Enabling zeroes the pointer word, so no slot of the VI may still count against it
+  a_enable_no_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_rise |-> s1_slots_busy == '0);
 
 endmodule

@@ -59,7 +59,7 @@ module kh_tx_sched
     // Chunk opens, for READ_REQ resends
     input logic         i_event_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input kh_tx_event_t i_event,        // only the chunk fields are used
+    input kh_tx_event_t i_event,        // only the entry and chunk fields are used
     // verilator lint_on UNUSEDSIGNAL
 
     // Table word known bad one stage later
@@ -119,15 +119,36 @@ module kh_tx_sched
   // CHUNKS OPENED PER READ-TABLE INDEX
   logic [NUM_RCHUNK-1:0][     NUM_W-1:0] chunk_number_r;
   logic [NUM_RCHUNK-1:0][RTAG_GEN_W-1:0] chunk_gen_r;
+  logic [NUM_RCHUNK-1:0][     ENT_W-1:0] chunk_ent_r;  // message that opened it
+  logic [NUM_RCHUNK-1:0][          15:0] chunk_msg_gen_r;
+  logic [     ENT_W-1:0]                 event_ent;
+
+  // The launching entry is still allocated when its event comes, so its generation is the
+  // launcher's
+  assign event_ent = ENT_W'(i_event.entry);
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_RCHUNK; c++) begin
       if (i_event_valid && i_event.chunk && RC_W'(i_event.chunk_index) == RC_W'(c)) begin
-        chunk_number_r[c] <= i_event.number;
-        chunk_gen_r[c]    <= i_event.chunk_gen;
+        chunk_number_r[c]  <= i_event.number;
+        chunk_gen_r[c]     <= i_event.chunk_gen;
+        chunk_ent_r[c]     <= event_ent;
+        chunk_msg_gen_r[c] <= i_gen[event_ent];
       end
     end
   end
+
+  // A READ_REQ resend whose read-table index was last opened by another message, or by an
+  // earlier occupant of its entry, cannot be rebuilt, so it is cancelled. READ_REQs resend on
+  // VC0 only.
+  logic [ RC_W-1:0] head_chunk;
+  logic [ENT_W-1:0] head_ent;
+  logic             head_chunk_old;
+
+  assign head_chunk = RC_W'(rs_heads[0].resend.owner.number);
+  assign head_ent = ENT_W'(rs_heads[0].resend.owner.slot);
+  assign head_chunk_old = rs_heads[0].resend.owner.kind == OWN_CHUNK &&
+      (chunk_ent_r[head_chunk] != head_ent || chunk_msg_gen_r[head_chunk] != i_gen[head_ent]);
 
   // PICKS
   logic             work_valid;
@@ -168,6 +189,7 @@ module kh_tx_sched
   logic [      7:0] done_status;
   logic [ENT_W-1:0] rs_ent;
   logic             rs_alive;
+  logic             rs_vc;
   logic [ RC_W-1:0] rs_chunk;
   logic             house_ok;
   logic             house_td_free;
@@ -183,7 +205,7 @@ module kh_tx_sched
       i_fault_first[done_ent] ? ST_SRC_FAULT : i_msg_done.status;
   assign rs_ent = ENT_W'(rs_head.owner.slot);
   assign rs_alive = 32'(rs_head.owner.slot) < NUM_ENT && i_alloc[rs_ent] && !i_imm[rs_ent] &&
-      !i_halted[rs_ent];
+      !i_halted[rs_ent] && !(!rs_vc && head_chunk_old);
   assign rs_chunk = RC_W'(rs_head.owner.number);
   // A new final count waits for the register to empty, so that kh_rel's ready, which comes from
   // its issue select, does not reach the pick.
@@ -213,7 +235,6 @@ module kh_tx_sched
 
   logic        [NUM_VC-1:0] rs_ready;
   logic                     rs_go;
-  logic                     rs_vc;
   logic                     rs_turn_r;
 
   assign rs_ready = rs_valid & i_resend_credit_ok;
