@@ -127,7 +127,10 @@ RX path
 -------
 
 ``kh_net`` holds a 64-flit ingress buffer per VC and returns a credit when a
-flit leaves it towards ``kh_fmt``. ``kh_fmt`` parses each head flit as it
+flit leaves it towards ``kh_fmt``. The VC1 buffer keeps two queues in its 64
+slots, one for answers (ACK, NACK) and one for the other VC1 packets, so an
+answer passes a READ_RESP or READ_ERR whose consumer has no room. ``kh_fmt``
+checks answers in a pipeline of their own. ``kh_fmt`` parses each head flit as it
 arrives, drops malformed packets itself, and forwards each packet into its
 consumer's own packet buffer as its flits arrive (``kh_rx_head_t`` with the
 head flit, then ``kh_rx_flit_t`` payload flits), then a CRC verdict a fixed
