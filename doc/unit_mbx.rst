@@ -335,7 +335,14 @@ buffer slot is free, the pending table has an entry for every undecided
 packet plus one, and no context write holds the context RAM read port. So an
 accept never waits for a table entry, and a packet whose head has been taken
 is never refused. A slot is freed in order once its decision has no write,
-or once its AW and W have both been taken. The count of used table entries
+or once its AW and W have both been taken.
+
+kh_mbx_wr offers AW and W from two pointers. The AW pointer walks the
+decided slots ahead of the release pointer, so a slot's AW is offered as
+soon as its line address is known, while the W beats of earlier slots may
+still wait. The memory port sends W in AW order, so a slot's W can wait
+behind the beats of a long bulk write. The W beat is offered from the oldest
+slot, and that slot is released once its W has been taken. The count of used table entries
 is a register, loaded each cycle from the entries that stay plus the
 accept and less the rollback NACK of that cycle.
 
@@ -438,6 +445,9 @@ the behavioural array behind a ``kh_ram_ecc_1r1w``, and the tests check
    * - ``same_vi_back_to_back``
      - 40 back-to-back packets to one VI, slots in order, last flit to
        AWVALID on every packet (also run on the large build)
+   * - ``aw_ahead_of_held_w``
+     - three packets with ``i_w_ready`` held low, every AW taken within the
+       budget before any W beat, then data in AW order
    * - ``head_write_meets_accept``
      - an ``MBX_HEAD`` write that frees the slot a message needs, at eight
        cycles around its decision, the outcome against the q + 3 rule and
@@ -541,6 +551,11 @@ Known limits
 - A pending entry that is delivered counts as a dedup hit regardless of its
   age. It is held only until the lookups in flight have been decided, so this
   matters only when ``LIFETIME`` is shorter than a slot write's latency.
+- A slot is held until its W beat has left, and the buffer has four slots.
+  When the memory port sends the 16 W beats of a bulk write ahead of the
+  slot writes, a fifth mailbox packet waits for a slot, so its AWVALID can
+  come more than 10 cycles after its last flit (22 cycles for the fifth to
+  eighth packets behind a 1 KiB WRITE at the top level).
 - Before placement the dedup read address fails timing at the large build,
   because one unbuffered net drives the address pins of all 64 way macros.
   The logic in front of it is short, and the path passes once the net is

@@ -379,7 +379,7 @@ module kh_mbx
       .i_accept_tag (alloc_index),
       .i_accept_seq (cand_rtail_r),
       .i_slot_ctx   (slot_ctx_r),
-      .i_out_have   (used_r != undecided_r),
+      .i_decided    (used_r - undecided_r),
       .o_release    (release_slot),
       .o_aw_valid   (o_aw_valid),
       .i_aw_ready   (i_aw_ready),

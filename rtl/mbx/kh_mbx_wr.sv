@@ -5,51 +5,54 @@ module kh_mbx_wr
 #(
     parameter  int unsigned NUM_SLOT = MBX_NUM_SLOT,
     localparam int unsigned SLOT_W   = $clog2(NUM_SLOT),
+    localparam int unsigned COUNT_W  = $clog2(NUM_SLOT + 1),
     localparam int unsigned PEND_W   = $clog2(MBX_NUM_PEND)
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // Packet intake
-    input  logic                       i_head_take,
-    input  logic          [SLOT_W-1:0] i_head_slot,
-    input  logic          [       6:0] i_head_len,               // payload bytes, at most 64
-    input  logic                       i_beat_take,
-    input  logic          [SLOT_W-1:0] i_beat_slot,
-    input  logic          [DATA_W-1:0] i_beat,
+    input  logic                        i_head_take,
+    input  logic          [ SLOT_W-1:0] i_head_slot,
+    input  logic          [        6:0] i_head_len,               // payload bytes, at most 64
+    input  logic                        i_beat_take,
+    input  logic          [ SLOT_W-1:0] i_beat_slot,
+    input  logic          [ DATA_W-1:0] i_beat,
     // Accepted packet
-    input  logic                       i_accept,
-    input  logic          [SLOT_W-1:0] i_accept_slot,
-    input  logic          [PEND_W-1:0] i_accept_tag,
-    input  logic          [ PTR_W-1:0] i_accept_seq,
+    input  logic                        i_accept,
+    input  logic          [ SLOT_W-1:0] i_accept_slot,
+    input  logic          [ PEND_W-1:0] i_accept_tag,
+    input  logic          [  PTR_W-1:0] i_accept_seq,
     // Only the base, ring size and ASID are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kh_mbx_ctx_t                i_slot_ctx   [NUM_SLOT],
+    input  kh_mbx_ctx_t                 i_slot_ctx   [NUM_SLOT],
     /* verilator lint_on UNUSEDSIGNAL */
-    // Oldest decided slot, released in order
-    input  logic                       i_out_have,
-    output logic                       o_release,
+    // Decided slots, oldest first from the release pointer
+    input  logic          [COUNT_W-1:0] i_decided,
+    output logic                        o_release,
     // Memory port
-    output logic                       o_aw_valid,
-    input  logic                       i_aw_ready,
-    output kh_mem_req_t                o_aw,
-    output logic                       o_w_valid,
-    input  logic                       i_w_ready,
-    output kh_mem_wbeat_t              o_w
+    output logic                        o_aw_valid,
+    input  logic                        i_aw_ready,
+    output kh_mem_req_t                 o_aw,
+    output logic                        o_w_valid,
+    input  logic                        i_w_ready,
+    output kh_mem_wbeat_t               o_w
 );
 
   localparam int unsigned BASE_W = VA_W - 6;
 
   // SLOT STATE
-  logic [  DATA_W-1:0] payload_r [NUM_SLOT];
-  logic [         6:0] len_r     [NUM_SLOT];
-  logic [  PEND_W-1:0] tag_r     [NUM_SLOT];
-  logic [   PTR_W-1:0] seq_r     [NUM_SLOT];
-  logic [  BASE_W-1:0] line_r    [NUM_SLOT];  // slot address, 64-byte units
+  logic [  DATA_W-1:0] payload_r  [NUM_SLOT];
+  logic [         6:0] len_r      [NUM_SLOT];
+  logic [  PEND_W-1:0] tag_r      [NUM_SLOT];
+  logic [   PTR_W-1:0] seq_r      [NUM_SLOT];
+  logic [  BASE_W-1:0] line_r     [NUM_SLOT];  // slot address, 64-byte units
   logic [NUM_SLOT-1:0] accept_r;
   logic [NUM_SLOT-1:0] addr_ok_r;
   logic [NUM_SLOT-1:0] aw_done_r;
   logic [NUM_SLOT-1:0] w_done_r;
   logic [  SLOT_W-1:0] out_ptr_r;
+  logic [  SLOT_W-1:0] aw_ptr_r;
+  logic [ COUNT_W-1:0] aw_ahead_r;
 
   // Pad bytes past the length go out as zeros
   logic [  DATA_W-1:0] byte_mask;
@@ -78,26 +81,38 @@ module kh_mbx_wr
   end
 
   // WRITE OUT
+  // AWs run ahead of the W beats. The memory port sends W in AW order, so a slot's
+  // W can wait behind the beats of a long write while later slots' AWs still go out.
   logic [SLOT_W-1:0] out_slot;
+  logic [SLOT_W-1:0] aw_slot;
+  logic              out_have;
   logic              out_accept;
+  logic              aw_have;
+  logic              aw_accept;
+  logic              aw_step;
   logic              aw_fire;
   logic              w_fire;
 
   assign out_slot = out_ptr_r;
-  assign out_accept = i_out_have && accept_r[out_slot];
-  assign o_aw_valid = out_accept && addr_ok_r[out_slot] && !aw_done_r[out_slot];
+  assign aw_slot = aw_ptr_r;
+  assign out_have = i_decided != '0;
+  assign out_accept = out_have && accept_r[out_slot];
+  assign aw_have = aw_ahead_r < i_decided;
+  assign aw_accept = aw_have && accept_r[aw_slot];
+  assign o_aw_valid = aw_accept && addr_ok_r[aw_slot];
   assign o_w_valid = out_accept && addr_ok_r[out_slot] && !w_done_r[out_slot];
   assign aw_fire = o_aw_valid && i_aw_ready;
   assign w_fire = o_w_valid && i_w_ready;
-  assign o_release = i_out_have && (!accept_r[out_slot] ||
-      ((aw_done_r[out_slot] || aw_fire) && (w_done_r[out_slot] || w_fire)));
+  assign aw_step = aw_have && (!accept_r[aw_slot] || aw_fire);
+  assign o_release = out_have && (!accept_r[out_slot] ||
+      ((aw_done_r[out_slot] || (aw_fire && aw_ahead_r == '0)) && (w_done_r[out_slot] || w_fire)));
 
   always_comb begin
     o_aw = '0;
-    o_aw.addr = {line_r[out_slot], 6'b0};
+    o_aw.addr = {line_r[aw_slot], 6'b0};
     o_aw.len = '0;
-    o_aw.asid = i_slot_ctx[out_slot].asid;
-    o_aw.tag = MEM_CLIENT_TAG_W'(tag_r[out_slot]);
+    o_aw.asid = i_slot_ctx[aw_slot].asid;
+    o_aw.tag = MEM_CLIENT_TAG_W'(tag_r[aw_slot]);
     o_w.data = payload_r[out_slot];
     o_w.strb = '1;
     o_w.last = 1'b1;
@@ -106,11 +121,13 @@ module kh_mbx_wr
   // CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      accept_r  <= '0;
-      addr_ok_r <= '0;
-      aw_done_r <= '0;
-      w_done_r  <= '0;
-      out_ptr_r <= '0;
+      accept_r   <= '0;
+      addr_ok_r  <= '0;
+      aw_done_r  <= '0;
+      w_done_r   <= '0;
+      out_ptr_r  <= '0;
+      aw_ptr_r   <= '0;
+      aw_ahead_r <= '0;
     end else begin
       if (i_head_take) begin
         accept_r[i_head_slot]  <= 1'b0;
@@ -125,14 +142,18 @@ module kh_mbx_wr
         addr_ok_r[addr_slot_r] <= 1'b1;
       end
       if (aw_fire) begin
-        aw_done_r[out_slot] <= 1'b1;
+        aw_done_r[aw_slot] <= 1'b1;
       end
       if (w_fire) begin
         w_done_r[out_slot] <= 1'b1;
       end
+      if (aw_step) begin
+        aw_ptr_r <= aw_ptr_r + 1'b1;
+      end
       if (o_release) begin
         out_ptr_r <= out_ptr_r + 1'b1;
       end
+      aw_ahead_r <= aw_ahead_r + COUNT_W'(aw_step) - COUNT_W'(o_release);
     end
   end
 
@@ -165,6 +186,14 @@ module kh_mbx_wr
       o_w
   ));
   a_address_before_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> addr_ok_r[out_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> addr_ok_r[aw_slot]);
+  a_aw_within_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_ahead_r <= i_decided);
+  a_release_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release && accept_r[out_slot] |-> aw_done_r[out_slot] || aw_fire);
+  a_aw_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_ptr_r == SLOT_W'(out_ptr_r + SLOT_W'(aw_ahead_r)));
 
 endmodule

@@ -327,6 +327,30 @@ async def burst_latency(dut):
 
 
 @cocotb.test()
+async def aw_ahead_of_held_w(dut):
+    """With W held, as behind a long write at the memory port, each slot's AW still rises in time."""
+    bench, board = await bring_up(dut, log2=(6, 6, 6))
+    keys = Keys()
+    bench.w_ready_p = 0.0
+    sent = []
+    for n in range(3):
+        packet = keys.packet(1 + n % 2, src_node=5)
+        sent.append(packet)
+        bench.send(packet)
+    await bench.wait_for(lambda: len(bench.aw_fifo) == len(sent), 200, "every AW taken while W is held")
+    assert not bench.w_fifo, "a W beat was taken while W was held"
+    for packet, (_, aw) in zip(sent, bench.aw_fifo):
+        latency = aw["valid_cycle"] - packet.tail_cycle
+        assert latency <= RX_BUDGET, f"{packet.key}: tail to AW {latency} cycles with W held"
+    bench.w_ready_p = 1.0
+    await bench.drain()
+    assert len(bench.writes) == len(sent)
+    for packet, write in zip(sent, bench.writes):
+        assert key_of_slot(write["data"]) == packet.key, "slot data out of AW order"
+    board.check_done()
+
+
+@cocotb.test()
 async def hold_bound(dut):
     bench, board = await bring_up(dut)
     keys = Keys()
