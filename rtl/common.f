@@ -10,3 +10,4 @@ common/kh_prio_enc2.sv
 common/kh_first_set.sv
 common/kh_crc32_512.sv
 common/kh_deadline_sweep.sv
+common/kh_rst_stage.sv

@@ -113,6 +113,38 @@ module kh_nic
   localparam int unsigned NUM_LOG_SRC = 9;
   localparam int unsigned NUM_TD_SRC = 6;
 
+  // RESET STAGE
+  // i_rst_n is registered once per unit, so the port and each unit's reset tree are
+  // paths of one cycle. The units leave reset one cycle after the port.
+  localparam int unsigned RST_HOST_IF = 0;
+  localparam int unsigned RST_ERR = 1;
+  localparam int unsigned RST_PKT = 2;
+  localparam int unsigned RST_FMT = 3;
+  localparam int unsigned RST_NET = 4;
+  localparam int unsigned RST_REL = 5;
+  localparam int unsigned RST_RX = 6;
+  localparam int unsigned RST_MBX = 7;
+  localparam int unsigned RST_TX = 8;
+  localparam int unsigned RST_CQ = 9;
+  localparam int unsigned RST_AXI_M = 10;
+  localparam int unsigned NUM_RST = 11;
+
+  logic [NUM_RST-1:0] unit_rst_n;
+
+  kh_rst_stage #(
+      .NUM_COPY(NUM_RST)
+  ) u_rst (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(unit_rst_n)
+  );
+
+  // Valid and ready outputs of the units, gated below with the port
+  logic s_awready, s_wready, s_bvalid, s_arready, s_rvalid;
+  logic m_awvalid, m_wvalid, m_bready, m_arvalid, m_rready;
+  logic tx_valid;
+  logic [NUM_VC-1:0] rx_credit;
+
   // SHARED NETS
   kh_rb_req_t rb_req;
   kh_rb_rsp_t rsp_pkt, rsp_mbx, rsp_rx, rsp_cq, rsp_tx, rsp_err;
@@ -242,9 +274,9 @@ module kh_nic
       .NUM_DEDUP(NUM_DEDUP)
   ) u_host_if (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RST_HOST_IF]),
       .i_s_awvalid  (i_s_awvalid),
-      .o_s_awready  (o_s_awready),
+      .o_s_awready  (s_awready),
       .i_s_awid     (i_s_awid),
       .i_s_awaddr   (i_s_awaddr),
       .i_s_awlen    (i_s_awlen),
@@ -252,23 +284,23 @@ module kh_nic
       .i_s_awburst  (i_s_awburst),
       .i_s_awprot   (i_s_awprot),
       .i_s_wvalid   (i_s_wvalid),
-      .o_s_wready   (o_s_wready),
+      .o_s_wready   (s_wready),
       .i_s_wdata    (i_s_wdata),
       .i_s_wstrb    (i_s_wstrb),
       .i_s_wlast    (i_s_wlast),
-      .o_s_bvalid   (o_s_bvalid),
+      .o_s_bvalid   (s_bvalid),
       .i_s_bready   (i_s_bready),
       .o_s_bid      (o_s_bid),
       .o_s_bresp    (o_s_bresp),
       .i_s_arvalid  (i_s_arvalid),
-      .o_s_arready  (o_s_arready),
+      .o_s_arready  (s_arready),
       .i_s_arid     (i_s_arid),
       .i_s_araddr   (i_s_araddr),
       .i_s_arlen    (i_s_arlen),
       .i_s_arsize   (i_s_arsize),
       .i_s_arburst  (i_s_arburst),
       .i_s_arprot   (i_s_arprot),
-      .o_s_rvalid   (o_s_rvalid),
+      .o_s_rvalid   (s_rvalid),
       .i_s_rready   (i_s_rready),
       .o_s_rid      (o_s_rid),
       .o_s_rdata    (o_s_rdata),
@@ -297,7 +329,7 @@ module kh_nic
       .NUM_TD_SRC (NUM_TD_SRC)
   ) u_err (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n[RST_ERR]),
       .i_node_id(cfg.node_id),
       .i_rb_req(rb_req),
       .o_rb_rsp(rsp_err),
@@ -317,7 +349,7 @@ module kh_nic
       .NUM_VI(NUM_VI)
   ) u_pkt (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n[RST_PKT]),
       .i_rb_req      (rb_req),
       .o_rb_rsp      (rsp_pkt),
       .i_cfg         (cfg),
@@ -355,7 +387,7 @@ module kh_nic
       .NUM_PATH(NUM_PATH)
   ) u_fmt (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RST_FMT]),
       .i_cfg              (cfg),
       .i_time             (now),
       .o_ctr              (ctr_fmt),
@@ -434,7 +466,8 @@ module kh_nic
       .NUM_PATH(NUM_PATH)
   ) u_net (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (unit_rst_n[RST_NET]),
+      .i_rx_rst_n        (i_rst_n),
       .i_cfg             (cfg),
       .i_time            (now),
       .o_ctr             (ctr_net),
@@ -442,7 +475,7 @@ module kh_nic
       .i_log_ready       (log_ready[3]),
       .o_log             (log_rec[3]),
       .o_log_lost        (log_lost[3]),
-      .o_tx_valid        (o_tx_valid),
+      .o_tx_valid        (tx_valid),
       .o_tx_vc           (o_tx_vc),
       .o_tx_head         (o_tx_head),
       .o_tx_tail         (o_tx_tail),
@@ -453,7 +486,7 @@ module kh_nic
       .i_rx_head         (i_rx_head),
       .i_rx_tail         (i_rx_tail),
       .i_rx_data         (i_rx_data),
-      .o_rx_credit       (o_rx_credit),
+      .o_rx_credit       (rx_credit),
       .i_ans_valid       (ans_flit_valid),
       .o_ans_ready       (ans_flit_ready),
       .i_ans_flit        (ans_flit),
@@ -490,7 +523,7 @@ module kh_nic
       .NUM_SERVED(NUM_SERVED)
   ) u_rel (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RST_REL]),
       .i_cfg              (cfg),
       .i_time             (now),
       .i_teardown         (teardown),
@@ -553,7 +586,7 @@ module kh_nic
       .NUM_RCHUNK(NUM_RCHUNK)
   ) u_rx (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RST_RX]),
       .i_rb_req           (rb_req),
       .o_rb_rsp           (rsp_rx),
       .i_cfg              (cfg),
@@ -613,7 +646,7 @@ module kh_nic
       .NUM_DEDUP(NUM_DEDUP)
   ) u_mbx (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RST_MBX]),
       .i_rb_req       (rb_req),
       .o_rb_rsp       (rsp_mbx),
       .i_cfg          (cfg),
@@ -654,7 +687,7 @@ module kh_nic
       .NUM_RCHUNK(NUM_RCHUNK)
   ) u_tx (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RST_TX]),
       .i_rb_req        (rb_req),
       .o_rb_rsp        (rsp_tx),
       .i_cfg           (cfg),
@@ -726,7 +759,7 @@ module kh_nic
       .NUM_VI(NUM_VI)
   ) u_cq (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (unit_rst_n[RST_CQ]),
       .i_rb_req   (rb_req),
       .o_rb_rsp   (rsp_cq),
       .i_cfg      (cfg),
@@ -764,8 +797,8 @@ module kh_nic
       .WR_CONTROL(3'b011)
   ) u_axi_m (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_m_awvalid (o_m_awvalid),
+      .i_rst_n     (unit_rst_n[RST_AXI_M]),
+      .o_m_awvalid (m_awvalid),
       .i_m_awready (i_m_awready),
       .o_m_awid    (o_m_awid),
       .o_m_awaddr  (o_m_awaddr),
@@ -780,17 +813,17 @@ module kh_nic
       .o_m_awsnoop (o_m_awsnoop),
       .o_m_awbar   (o_m_awbar),
       .o_m_awuser  (o_m_awuser),
-      .o_m_wvalid  (o_m_wvalid),
+      .o_m_wvalid  (m_wvalid),
       .i_m_wready  (i_m_wready),
       .o_m_wdata   (o_m_wdata),
       .o_m_wstrb   (o_m_wstrb),
       .o_m_wlast   (o_m_wlast),
       .i_m_bvalid  (i_m_bvalid),
-      .o_m_bready  (o_m_bready),
+      .o_m_bready  (m_bready),
       .i_m_bid     (i_m_bid),
       .i_m_bresp   (i_m_bresp),
       .i_m_buser   (i_m_buser),
-      .o_m_arvalid (o_m_arvalid),
+      .o_m_arvalid (m_arvalid),
       .i_m_arready (i_m_arready),
       .o_m_arid    (o_m_arid),
       .o_m_araddr  (o_m_araddr),
@@ -806,7 +839,7 @@ module kh_nic
       .o_m_arbar   (o_m_arbar),
       .o_m_aruser  (o_m_aruser),
       .i_m_rvalid  (i_m_rvalid),
-      .o_m_rready  (o_m_rready),
+      .o_m_rready  (m_rready),
       .i_m_rid     (i_m_rid),
       .i_m_rdata   (i_m_rdata),
       .i_m_rresp   (i_m_rresp),
@@ -827,5 +860,49 @@ module kh_nic
       .o_b_valid   (b_valid),
       .o_b         (b_resp)
   );
+
+  // PORT GATING
+  // Valids and readys drop as the port falls, ahead of the first edge in reset, and the
+  // readys stay low until the units behind them have left reset.
+  assign o_s_awready = s_awready && i_rst_n;
+  assign o_s_wready  = s_wready && i_rst_n;
+  assign o_s_bvalid  = s_bvalid && i_rst_n;
+  assign o_s_arready = s_arready && i_rst_n;
+  assign o_s_rvalid = s_rvalid && i_rst_n;
+  assign o_m_awvalid = m_awvalid && i_rst_n;
+  assign o_m_wvalid = m_wvalid && i_rst_n;
+  assign o_m_bready = m_bready && i_rst_n;
+  assign o_m_arvalid = m_arvalid && i_rst_n;
+  assign o_m_rready = m_rready && i_rst_n;
+  assign o_tx_valid = tx_valid && i_rst_n;
+  assign o_rx_credit = rx_credit & {NUM_VC{i_rst_n}};
+
+  // ASSERTIONS
+  // Checked on both clock edges, so a valid left high by a fall of i_rst_n between
+  // edges is seen within half a cycle
+  a_rst_s_awready :
+  assert property (@(i_clk) !i_rst_n |-> !o_s_awready);
+  a_rst_s_wready :
+  assert property (@(i_clk) !i_rst_n |-> !o_s_wready);
+  a_rst_s_bvalid :
+  assert property (@(i_clk) !i_rst_n |-> !o_s_bvalid);
+  a_rst_s_arready :
+  assert property (@(i_clk) !i_rst_n |-> !o_s_arready);
+  a_rst_s_rvalid :
+  assert property (@(i_clk) !i_rst_n |-> !o_s_rvalid);
+  a_rst_m_awvalid :
+  assert property (@(i_clk) !i_rst_n |-> !o_m_awvalid);
+  a_rst_m_wvalid :
+  assert property (@(i_clk) !i_rst_n |-> !o_m_wvalid);
+  a_rst_m_bready :
+  assert property (@(i_clk) !i_rst_n |-> !o_m_bready);
+  a_rst_m_arvalid :
+  assert property (@(i_clk) !i_rst_n |-> !o_m_arvalid);
+  a_rst_m_rready :
+  assert property (@(i_clk) !i_rst_n |-> !o_m_rready);
+  a_rst_tx_valid :
+  assert property (@(i_clk) !i_rst_n |-> !o_tx_valid);
+  a_rst_rx_credit :
+  assert property (@(i_clk) !i_rst_n |-> o_rx_credit == '0);
 
 endmodule

@@ -4,7 +4,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from . import cover
@@ -237,11 +237,19 @@ class Harness:
 
     async def start(self, reset_cycles=8, watchdog=None):
         """Start the clock, reset every NIC, attach the models."""
-        # Inputs start from random values, and the clock's first edge is
-        # applied before scheduled writes, so reset is written at once
+        # Inputs start from random values. The clock is held low and reset is
+        # driven high and then low before the clock starts, because the NIC's
+        # reset stage clears on the falling edge of reset. Written at once, so
+        # no clock edge comes from a random start value first.
+        self.clock.value = Immediate(0)
+        for nic in self.nics:
+            if nic.reset is not None:
+                nic.reset.value = Immediate(1)
+        await Timer(1, unit="ps")
         for nic in self.nics:
             if nic.reset is not None:
                 nic.reset.value = Immediate(0)
+        await Timer(1, unit="ps")
         Clock(self.clock, PERIOD_PS, unit="ps").start(start_high=True)
         await RisingEdge(self.clock)
         for nic in self.nics:

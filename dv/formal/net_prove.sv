@@ -59,6 +59,7 @@ module net_prove
   kh_net u_dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_rx_rst_n        (i_rst_n),
       .i_cfg             (i_cfg),
       .i_time            (i_time),
       .o_ctr             (o_ctr),

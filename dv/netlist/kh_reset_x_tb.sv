@@ -161,9 +161,35 @@ module kh_reset_x_tb
     expect_known("o_rx_credit", rx_credit, cycle);
   endtask
 
+  // Every valid and ready output is low while reset is low, from X flops on
+  task automatic check_low(input int cycle);
+    logic [11:0] handshake;
+    handshake = {
+      s_awready,
+      s_wready,
+      s_bvalid,
+      s_arready,
+      s_rvalid,
+      m_awvalid,
+      m_wvalid,
+      m_bready,
+      m_arvalid,
+      m_rready,
+      tx_valid,
+      rx_credit != '0
+    };
+    if (handshake !== '0) begin
+      $display("not low in reset: handshake outputs %b, reset cycle %0d", handshake, cycle);
+      errors++;
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
+    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
+      #0.1 check_low(cycle);
+      @(posedge clk);
+    end
     #0.5 rst_n = 1'b1;
 
     // From the first edge without reset on
@@ -173,7 +199,9 @@ module kh_reset_x_tb
     end
 
     if (errors == 0) begin
-      $display("PASS: 15 control outputs known for %0d cycles after reset", CHECK_CYCLES);
+      $display(
+          "PASS: handshake outputs low in reset, 15 control outputs known for %0d cycles after",
+          CHECK_CYCLES);
     end else begin
       $display("FAIL: %0d unknown control output samples", errors);
     end

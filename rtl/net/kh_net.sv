@@ -6,6 +6,7 @@ module kh_net
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_rx_rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the path, retry stop and drain fields of the configuration are used here
     input  kh_cfg_t                   i_cfg,
@@ -545,8 +546,10 @@ module kh_net
     end
   end
 
+  // The capture flop is reset by the port, not by the unit's reset copy. It leaves reset a
+  // cycle before the unit, so a flit sent in the first cycle after reset is kept.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rx_rst_n) begin
       rx_valid_r <= 1'b0;
     end else begin
       rx_valid_r <= i_rx_valid;

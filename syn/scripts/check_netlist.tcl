@@ -73,7 +73,29 @@ foreach inst [$block getInsts] {
   }
 }
 
+# RESET STAGE
+# In kh_nic the port i_rst_n drives the D pins of one reset copy per unit. A
+# copy merged away by synthesis would leave one flop driving the reset trees
+# of several units.
+set reset_copies_expected 11
+set reset_copies 0
+set reset_loads 0
+set reset_term [$block findBTerm i_rst_n]
+if { $::env(DESIGN_NAME) == "kh_nic" && $reset_term != "NULL" } {
+  foreach iterm [[$reset_term getNet] getITerms] {
+    incr reset_loads
+    set master_name [[[$iterm getInst] getMaster] getName]
+    if { [string match "*DFF*" $master_name] && [[$iterm getMTerm] getName] == "D" } {
+      incr reset_copies
+    }
+  }
+} else {
+  set reset_copies_expected 0
+}
+
 puts $report "flops checked        $flops"
+puts $report "reset port loads     $reset_loads"
+puts $report "reset copies         $reset_copies (expected $reset_copies_expected)"
 puts $report "latches              [llength $latches]"
 puts $report "constant-driven flops [llength $constant_flops]"
 puts $report "self-held flops      [llength $held_flops]"
@@ -91,6 +113,10 @@ close $report
 set failures [expr { [llength $latches] + [llength $constant_flops] + [llength $held_flops] }]
 if { $failures > 0 } {
   puts "Error: netlist check found $failures latches or constant flops"
+  exit 1
+}
+if { $reset_copies != $reset_copies_expected } {
+  puts "Error: $reset_copies reset copies on i_rst_n, expected $reset_copies_expected"
   exit 1
 }
 puts "Netlist check passed: $flops flops, no latch, no constant flop"

@@ -3,15 +3,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# The reset net is one unbuffered net with a load on every flop until the flow
-# buffers it after placement, so its paths are left out here and timed in pnr.
-set_false_path -from [get_ports i_rst_n]
-
 # AS MAPPED
 # ABC sizes every gate without seeing its load, so a net with tens of macro
 # pins reads as a gate delay of nanoseconds. The flow buffers and sizes such
 # nets at placement with repair_design, and the same command runs here before
 # the figures below. The as-mapped setup figures are kept in the summary.
+# Each unit's reset copy is one such net, with a load on every flop of its
+# unit, so the figures time the reset trees as buffered here.
 set mapped_wns [sta::worst_slack -max]
 set mapped_tns [sta::total_negative_slack -max]
 set repair_count [llength [get_cells *]]

@@ -1,7 +1,8 @@
 import random
 
 import cocotb
-from cocotb.triggers import ReadWrite, RisingEdge
+from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge, Timer
+from env.harness import PERIOD_PS
 
 from top_tb import INCARNATIONS, NODES, PDID, PRIV, Bench, R, mailbox_payload, pk, write_va
 
@@ -112,7 +113,7 @@ def busy(bench, k, port):
 
 
 async def drive_first_cycle(bench, k):
-    """Release node k's reset and present a host write and a flit in its first cycle out of reset.
+    """Release node k's reset and present a host write and a flit in the first cycle with i_rst_n high.
 
     Returns the problems seen at the ports in that cycle.
     """
@@ -147,12 +148,15 @@ async def drive_first_cycle(bench, k):
 
     await RisingEdge(bench.h.clock)
     problems = []
-    # The slave may take W only after its AW, so the first cycle is judged on AW
-    if not int(pins("o_s_awready").value):
-        problems.append("o_s_awready low in the first cycle after reset")
-    for name in ("o_m_awvalid", "o_m_wvalid", "o_m_arvalid", "o_tx_valid"):
+    # The logic behind the slave is still in reset in the first cycle, so it takes nothing
+    for name in ("o_s_awready", "o_s_wready", "o_s_arready", "o_m_awvalid", "o_m_wvalid", "o_m_arvalid", "o_tx_valid"):
         if int(pins(name).value):
             problems.append(f"{name} high in the first cycle after reset")
+    await ReadWrite()
+    await RisingEdge(bench.h.clock)
+    # The slave may take W only after its AW, so the second cycle is judged on AW
+    if not int(pins("o_s_awready").value):
+        problems.append("o_s_awready low in the second cycle after reset")
     aw_done = bool(int(pins("o_s_awready").value))
     w_done = bool(int(pins("o_s_wready").value))
     await ReadWrite()
@@ -245,3 +249,85 @@ async def test_reset_memory_busy(dut):
 @cocotb.test()
 async def test_reset_fabric_busy(dut):
     await reset_port_busy(dut, 0, "fabric", 505)
+
+
+# A FALL OF I_RST_N BETWEEN CLOCK EDGES
+
+# Every valid and ready output of kh_nic, and the credit return
+HANDSHAKE_OUTPUTS = (
+    "o_s_awready",
+    "o_s_wready",
+    "o_s_bvalid",
+    "o_s_arready",
+    "o_s_rvalid",
+    "o_m_awvalid",
+    "o_m_wvalid",
+    "o_m_bready",
+    "o_m_arvalid",
+    "o_m_rready",
+    "o_tx_valid",
+    "o_rx_credit",
+)
+
+
+async def fall_between_edges(dut, victim, target, seed):
+    """Drop i_rst_n a quarter cycle after an edge at which target is high, and look at once."""
+    bench = Bench(dut, seed=seed, watchdog=90000)
+    await bench.setup()
+    rng = random.Random(seed)
+    stop = {}
+    tasks = [cocotb.start_soon(traffic(bench, k, vi, 16, rng, stop)) for k in range(2) for vi in (1, 2, 3)]
+    await bench.h.cycles(200)
+    pins = bench.h.nics[victim].pins
+    deadline = bench.cycle + 20000
+    while True:
+        await RisingEdge(bench.h.clock)
+        await ReadOnly()
+        if int(pins(target).value):
+            break
+        assert bench.cycle < deadline, f"node {victim} {target} never high"
+    stop[victim] = True
+    await Timer(PERIOD_PS // 4, unit="ps")
+    bench.h.nics[victim].reset.value = 0
+    await Timer(PERIOD_PS // 8, unit="ps")
+    high = [name for name in HANDSHAKE_OUTPUTS if int(pins(name).value)]
+    bench.log.info("node %d reset between edges with %s high: %s still high", victim, target, high or "nothing")
+    assert not high, f"high a few ps after i_rst_n fell: {', '.join(high)}"
+
+    await bench.h.cycles(8)
+    bench.models[victim].reset(bench.cycle)
+    bench.epoch[victim] += 1
+    bench.h.nics[victim].reset.value = 1
+    await bench.program(victim, wait_quiet=False, incarnation=INCARNATIONS[victim] ^ 0x2000)
+    for task in tasks:
+        await task
+    await bench.wait_quiet(victim)
+    for k in range(2):
+        await bench.launch(k, 5, 0, mailbox_payload(f"after{k}", 20), dst_vi=5, mailbox=True)
+        assert await bench.wait_channel(k, 5, 0) == (R.ACKED, R.ST_OK)
+    await bench.finish(timeout=30000)
+
+
+@cocotb.test()
+async def test_reset_fall_memory_w(dut):
+    await fall_between_edges(dut, 1, "o_m_wvalid", 506)
+
+
+@cocotb.test()
+async def test_reset_fall_memory_aw(dut):
+    await fall_between_edges(dut, 1, "o_m_awvalid", 507)
+
+
+@cocotb.test()
+async def test_reset_fall_fabric_tx(dut):
+    await fall_between_edges(dut, 0, "o_tx_valid", 508)
+
+
+@cocotb.test()
+async def test_reset_fall_rx_credit(dut):
+    await fall_between_edges(dut, 1, "o_rx_credit", 509)
+
+
+@cocotb.test()
+async def test_reset_fall_host_r(dut):
+    await fall_between_edges(dut, 0, "o_s_rvalid", 510)

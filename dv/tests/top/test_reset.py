@@ -14,6 +14,11 @@ TESTS = [
     "test_reset_host_busy",
     "test_reset_memory_busy",
     "test_reset_fabric_busy",
+    "test_reset_fall_memory_w",
+    "test_reset_fall_memory_aw",
+    "test_reset_fall_fabric_tx",
+    "test_reset_fall_rx_credit",
+    "test_reset_fall_host_r",
 ]
 
 

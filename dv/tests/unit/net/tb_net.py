@@ -203,6 +203,7 @@ class Tb:
     async def start(self):
         # The first clock edge comes before scheduled writes, so reset is written at once
         self.dut.i_rst_n.value = Immediate(0)
+        self.dut.i_rx_rst_n.value = Immediate(0)
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
         # The clock may also start high, so the reset checks wait for an edge in reset
         await RisingEdge(self.dut.i_clk)
@@ -211,6 +212,7 @@ class Tb:
     async def reset(self, cycles=3):
         # The link partner is reset with the NIC, so it drops its returns and flits
         self.dut.i_rst_n.value = 0
+        self.dut.i_rx_rst_n.value = 0
         self.after_quiet = False
         self.set_cfg(self.cfg)
         self.dut.i_tx_credit.value = 0
@@ -232,6 +234,7 @@ class Tb:
         for stream in self.streams.values():
             stream.index = 0
         self.dut.i_rst_n.value = 1
+        self.dut.i_rx_rst_n.value = 1
         self.release_cycle = self.cycle
 
     def check_reset_outputs(self):
