@@ -1909,3 +1909,48 @@ lines that coverage left unhit, and S from synthesis.
        carry limits (15 and 7) are asserted, not derived, because errors in
        nearly every word could keep more than seven a cycle coming.
      - kh_rel ``ecc_burst_corrected``, ``ecc_burst_uncorrected``
+   * - P1
+     - ``i_rst_n`` falls between clock edges while the NIC drives a W beat,
+       an AW, a flit or a credit. ``o_m_wvalid``, ``o_m_awvalid``,
+       ``o_m_arvalid``, ``o_tx_valid`` and ``o_rx_credit`` are flops with a
+       synchronous reset in kh_axi_m and kh_net, so they stayed as they were
+       until the next edge.
+     - medium
+     - kh_nic gates every valid and ready output and ``o_rx_credit`` with
+       the port, and asserts each low on both clock edges while ``i_rst_n``
+       is low. The netlist reset bench checks them low in reset.
+     - top ``test_reset_fall_memory_w``, ``test_reset_fall_memory_aw``,
+       ``test_reset_fall_fabric_tx``, ``test_reset_fall_rx_credit``, which
+       fail on the RTL before the fix
+   * - P2
+     - The reset net is timed nowhere. ``synth_timing.tcl`` false-paths every
+       path from ``i_rst_n``, and ``make pnr`` lays out units alone, so the
+       net from the port to every control flop and, through gates, to the
+       readys of the memory and host ports is never timed at the block.
+     - medium
+     - ``i_rst_n`` is registered once per unit in kh_nic (``u_rst``), and
+       each copy resets one unit. The copies clear as the port falls and are
+       released on an edge, so the units leave reset a cycle after the port.
+       The host readys stay low in that cycle, and kh_net's RX capture flop
+       is reset by the port so that a flit sent in it is kept. The false
+       path is gone, and the specification's Reset section says from which
+       cycle transfers are taken.
+     - top ``test_reset_host_busy``, ``test_reset_memory_busy``,
+       ``test_reset_fabric_busy`` (readys low in the first cycle, the
+       access taken in the second, the flit of the first cycle answered).
+       ``make synth`` has not been run with the stage.
+   * - P3
+     - A 1 KiB WRITE and then two mailbox packets on VC0, back to back. The
+       second slot's AWVALID rose 23 cycles after its last flit, because
+       kh_mbx_wr moved to the next slot only once both the AW and the W
+       beat of the current one were taken, and that W beat waited behind
+       the WRITE's 16 beats.
+     - high
+     - kh_mbx_wr offers AWs from a pointer that runs ahead of the oldest
+       slot's W beat. kh_axi_m already grants a client's AW while an earlier
+       W beat of the same client waits, and keeps W in AW order. A fifth
+       and later packet behind the WRITE still exceeds the bound, because the
+       four buffer slots are held until their W beats leave (known issue).
+     - top ``test_two_slots_behind_write``, ``test_four_slots_behind_write``
+       and kh_mbx ``aw_ahead_of_held_w``, which fail before the fix. Top
+       ``test_rx_latency_eight_behind_write`` is a strict expected failure.

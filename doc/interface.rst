@@ -167,7 +167,8 @@ Rules at this port:
   mailbox slots, CQ records) and 0 for bulk data.
 - W beats of a burst are sent on consecutive cycles once the first is
   accepted, unless ``wready`` is low. AW is never sent later than its first W
-  beat.
+  beat. W bursts are sent in AW order, and an AW can be sent while the W
+  beats of earlier bursts are still to come.
 - ``ruser`` and ``buser`` carry the SMMU's fault code: 0 none, 1 page fault,
   2 permission fault, 3 other. A response of SLVERR or DECERR with code 0 is
   taken as code 3. For a read, the code of any beat of a burst applies to the
@@ -239,9 +240,18 @@ Reset
 
 The whole NIC is one reset domain. While ``i_rst_n`` is low every valid and
 ready output is low, ``o_rx_credit`` is zero and every other output is at a
-known value. In the first cycle with ``i_rst_n`` high the NIC may accept a
+known value. The valid and ready outputs and ``o_rx_credit`` follow
+``i_rst_n`` itself, so they are low from the fall of ``i_rst_n``, also when
+it falls between clock edges.
+
+``i_rst_n`` is registered inside the NIC, so the logic behind every port
+leaves reset one cycle after ``i_rst_n`` rises. In the first cycle with
+``i_rst_n`` high every ready output of the host slave is low and no valid
+output is high, and a flit that the link partner sends in that cycle is
+taken. From the second cycle with ``i_rst_n`` high the NIC may accept a
 transfer on any port (AW, W or AR on the host slave, a flit on the fabric
-port). After reset:
+port). That second cycle is the first cycle after reset wherever this
+document counts cycles from reset. After reset:
 
 - every VI is disabled and every channel is IDLE,
 - global registers hold the reset values given below,

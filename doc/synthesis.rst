@@ -89,10 +89,8 @@ Settings
 Constraints
 -----------
 
-There is one clock and no timing exception in the constraints.
-``synth_timing.tcl`` leaves out paths from ``i_rst_n``, because before
-placement the reset is one unbuffered net with a load on every flop. Its
-paths are timed after placement by ``make pnr``.
+There is one clock and no timing exception, neither in the constraints nor
+in ``synth_timing.tcl``.
 
 .. list-table::
    :header-rows: 1
@@ -119,6 +117,25 @@ paths are timed after placement by ``make pnr``.
 The synchronous reset ``i_rst_n`` is timed as an ordinary input. Every
 input except ``i_clk`` gets both a minimum and a maximum input delay, and
 every output both output delays.
+
+We keep the reset port's load small. ``i_rst_n`` drives only these:
+
+- the reset stage ``u_rst`` of kh_nic, one flop per unit, which clears as
+  the port falls and is released on a clock edge (recovery and removal at
+  the clear pin, setup and hold at D),
+- the RX capture flop of kh_net, which leaves reset with the port so that a
+  flit in the first cycle after reset is kept,
+- the AND gates that hold the valid and ready outputs low, which are short
+  port-to-port paths.
+
+Each stage flop drives the reset tree of one unit, so no reset net spans the
+block. ``synth_timing.tcl`` times these trees as flop-to-flop paths once
+``repair_design`` has buffered them, and ``make pnr`` of a unit times its
+tree from the unit's ``i_rst_n`` port with the usual 500 ps input delay,
+which stands for the stage flop's clock-to-output and wire. ``check_netlist.tcl``
+fails when the synthesized kh_nic does not hold one stage flop per unit.
+``make synth`` and ``make pnr`` have not been run since the stage was added,
+so the results below were taken without it.
 
 The port delays are taken from the clock at one of the block's own flops
 (``-reference_pin``, the first edge-triggered register clock pin), because
@@ -1244,7 +1261,9 @@ RTL at the layout sizes in Verilator (about 1,800 cycles).
 
 ``make netlist_reset`` compiles ``kh_reset_x_tb.sv`` with the netlist. Every
 flop and macro word starts at X, every input is idle and known, and reset is
-held for 8 cycles. For 64 cycles after reset the bench checks that the
+held for 8 cycles. In those cycles the bench checks that every valid and
+ready output is 0 and ``o_rx_credit`` is zero. For 64 cycles after reset it
+checks that the
 host port's ``awready``, ``wready``, ``bvalid``, ``bresp``, ``arready``,
 ``rvalid`` and ``rresp``, the memory port's ``awvalid``, ``wvalid``,
 ``wlast``, ``bready``, ``arvalid`` and ``rready``, and the fabric port's

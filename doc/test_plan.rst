@@ -443,6 +443,13 @@ Tests
        from node 0, into one mailbox
      - Twelve slots, eight ACKs to the injecting node, RX latency
      - review finding 12
+   * - ``test_two_slots_behind_write``, ``test_four_slots_behind_write``,
+       ``test_eight_slots_behind_write``
+     - Injected on VC0 back to back: a 1 KiB WRITE, then two, four or eight
+       mailbox packets to two VIs (RX latency module)
+     - Slot contents, RX latency of every mailbox packet at most 10 cycles.
+       The eight-packet case is a strict expected failure
+     - RX latency target behind bulk writes
    * - ``test_slot_fault_out_of_order``
      - Ring placed so that slot 0 sits on a faulting page, slot 0's B
        response held back behind slots 1 and 2
@@ -504,13 +511,22 @@ Tests
        ``test_reset_fabric_busy``
      - Reset of one node in mid-traffic while a host read burst, memory
        writes, or a packet in each direction of its fabric port is in
-       progress. In the first cycle after reset, a host AW and W beat and a
-       READ_REQ flit for a disabled VI are presented
-     - Every valid and ready output low during reset, AW taken in the first
-       cycle, no memory or fabric request in it, the write takes effect, the
-       flit is answered NACK PROT with credits at their reset values, traffic
-       flows both ways after reprogramming
+       progress. In the first cycle with ``i_rst_n`` high, a host AW and W
+       beat and a READ_REQ flit for a disabled VI are presented
+     - Every valid and ready output low during reset, no ready and no memory
+       or fabric request in the first cycle with ``i_rst_n`` high, AW taken
+       in the second, the write takes effect, the flit is answered NACK PROT
+       with credits at their reset values, traffic flows both ways after
+       reprogramming
      - reset of one node, first access after reset
+   * - ``test_reset_fall_memory_w``, ``test_reset_fall_memory_aw``,
+       ``test_reset_fall_fabric_tx``, ``test_reset_fall_rx_credit``,
+       ``test_reset_fall_host_r``
+     - ``i_rst_n`` falls a quarter cycle after an edge at which the named
+       output is high, in mid-traffic
+     - Every valid and ready output and ``o_rx_credit`` low an eighth of a
+       cycle after the fall, traffic flows both ways after reprogramming
+     - reset rules
 
 Cover points
 ------------

@@ -74,7 +74,9 @@ its beats on consecutive cycles while ``o_w_ready`` is high. Granted bursts
 enter an order FIFO of eight entries, and the W stream takes bursts from it
 in grant order, staying on one client until ``wlast``. So W order equals AW
 order, and the AW register is loaded in the cycle of the grant while the
-first beat reaches ``o_m_wvalid`` one cycle later at the earliest.
+first beat reaches ``o_m_wvalid`` one cycle later at the earliest. The
+mailbox slot writer relies on this, and has up to four AWs granted while the
+W beat of its oldest slot waits behind a bulk burst.
 
 The W output has a skid register, so ``o_w_ready`` is a flop and a low
 ``wready`` never opens a gap inside a burst on the memory side.
@@ -97,6 +99,8 @@ Every burst is INCR of 64-byte beats, with cache ``4'b1111``, prot
 WriteLineUnique when ``i_aw_full`` is set and WriteUnique otherwise. Reads use
 ReadOnce. ``qos`` is 1 for the control class and 0 for bulk, and ``user``
 carries the request's ASID. ``rready`` and ``bready`` follow ``i_rst_n``.
+kh_nic also gates these and the three valids with its reset port, because
+the unit's ``i_rst_n`` is a registered copy that falls a cycle late.
 
 The fault code returned to a client is RUSER or BUSER, or 3 when it is zero
 with SLVERR or DECERR. A read burst keeps the first nonzero code it sees,
