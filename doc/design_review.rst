@@ -1946,11 +1946,13 @@ lines that coverage left unhit, and S from synthesis.
        beat of the current one were taken, and that W beat waited behind
        the WRITE's 16 beats.
      - high
-     - kh_mbx_wr offers AWs from a pointer that runs ahead of the oldest
-       slot's W beat. kh_axi_m already grants a client's AW while an earlier
-       W beat of the same client waits, and keeps W in AW order. A fifth
-       and later packet behind the WRITE still exceeds the bound, because the
-       four buffer slots are held until their W beats leave (known issue).
-     - top ``test_two_slots_behind_write``, ``test_four_slots_behind_write``
-       and kh_mbx ``aw_ahead_of_held_w``, which fail before the fix. Top
-       ``test_rx_latency_eight_behind_write`` is a strict expected failure.
+     - kh_mbx_wr copies each accepted slot's beat into a W queue of 16
+       beats and frees the slot once its AW has been taken, so AWs go out
+       and the buffer takes new packets while the beats wait. kh_axi_m
+       already grants a client's AW while an earlier W beat of the same
+       client waits, and keeps W in AW order. Its order FIFO of eight
+       bursts bounds the AWs ahead of their W.
+     - top ``test_two_slots_behind_write``, ``test_four_slots_behind_write``,
+       ``test_eight_slots_behind_write``,
+       ``test_twelve_slots_behind_two_writes`` and kh_mbx
+       ``aw_ahead_of_held_w``, which fail before the fix (the twelve-packet case was not run before it)

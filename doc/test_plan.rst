@@ -444,11 +444,12 @@ Tests
      - Twelve slots, eight ACKs to the injecting node, RX latency
      - review finding 12
    * - ``test_two_slots_behind_write``, ``test_four_slots_behind_write``,
-       ``test_eight_slots_behind_write``
-     - Injected on VC0 back to back: a 1 KiB WRITE, then two, four or eight
-       mailbox packets to two VIs (RX latency module)
-     - Slot contents, RX latency of every mailbox packet at most 10 cycles.
-       The eight-packet case is a strict expected failure
+       ``test_eight_slots_behind_write``,
+       ``test_twelve_slots_behind_two_writes``
+     - Injected on VC0 back to back: one 1 KiB WRITE and then two, four or
+       eight mailbox packets to two VIs, or two WRITEs and then twelve
+       (RX latency module)
+     - Slot contents, RX latency of every mailbox packet at most 10 cycles
      - RX latency target behind bulk writes
    * - ``test_slot_fault_out_of_order``
      - Ring placed so that slot 0 sits on a faulting page, slot 0's B

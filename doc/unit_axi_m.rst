@@ -75,8 +75,9 @@ enter an order FIFO of eight entries, and the W stream takes bursts from it
 in grant order, staying on one client until ``wlast``. So W order equals AW
 order, and the AW register is loaded in the cycle of the grant while the
 first beat reaches ``o_m_wvalid`` one cycle later at the earliest. The
-mailbox slot writer relies on this, and has up to four AWs granted while the
-W beat of its oldest slot waits behind a bulk burst.
+mailbox slot writer relies on this. Its AWs are granted while their beats
+wait in its W queue behind a bulk burst, up to the eight entries of the
+order FIFO.
 
 The W output has a skid register, so ``o_w_ready`` is a flop and a low
 ``wready`` never opens a gap inside a burst on the memory side.

@@ -30,7 +30,7 @@ written-since-reset bit per VI stay in flops, 512 flops in the large build.
      - 32-entry flop table of accepted messages: slot write state, in-order
        publication, rollback and the pending dedup entries
    * - ``kh_mbx_wr``
-     - payload per buffer slot, slot address stage, AW and W
+     - payload per buffer slot, slot address stage, AW, 16-beat W queue
    * - ``kh_mbx_ans``
      - answer FIFO and its sources, fault log FIFO, counters
    * - ``kh_mbx_quiet``
@@ -335,16 +335,15 @@ buffer slot is free, the pending table has an entry for every undecided
 packet plus one, and no context write holds the context RAM read port. So an
 accept never waits for a table entry, and a packet whose head has been taken
 is never refused. A slot is freed in order once its decision has no write,
-or once its AW and W have both been taken.
-
-kh_mbx_wr offers AW and W from two pointers. The AW pointer walks the
-decided slots ahead of the release pointer, so a slot's AW is offered as
-soon as its line address is known, while the W beats of earlier slots may
-still wait. The memory port sends W in AW order, so a slot's W can wait
-behind the beats of a long bulk write. The W beat is offered from the oldest
-slot, and that slot is released once its W has been taken. The count of used table entries
-is a register, loaded each cycle from the entries that stay plus the
+or once its beat has been queued and its AW taken. The count of used table
+entries is a register, loaded each cycle from the entries that stay plus the
 accept and less the rollback NACK of that cycle.
+
+kh_mbx_wr copies the beat of each accepted slot, in slot order, into a W
+queue of 16 beats. The oldest slot offers its AW once its beat is queued and
+its line address is known. The memory port sends W in AW order, so a beat can wait in the queue
+behind the beats of a long bulk write while the buffer takes new packets and
+their AWs go out.
 
 The pending table has 32 entries, one for each write the memory port can
 hold outstanding. An entry is made at accept and holds the message key, set,
@@ -446,7 +445,7 @@ the behavioural array behind a ``kh_ram_ecc_1r1w``, and the tests check
      - 40 back-to-back packets to one VI, slots in order, last flit to
        AWVALID on every packet (also run on the large build)
    * - ``aw_ahead_of_held_w``
-     - three packets with ``i_w_ready`` held low, every AW taken within the
+     - eight packets with ``i_w_ready`` held low, every AW taken within the
        budget before any W beat, then data in AW order
    * - ``head_write_meets_accept``
      - an ``MBX_HEAD`` write that frees the slot a message needs, at eight
@@ -551,11 +550,6 @@ Known limits
 - A pending entry that is delivered counts as a dedup hit regardless of its
   age. It is held only until the lookups in flight have been decided, so this
   matters only when ``LIFETIME`` is shorter than a slot write's latency.
-- A slot is held until its W beat has left, and the buffer has four slots.
-  When the memory port sends the 16 W beats of a bulk write ahead of the
-  slot writes, a fifth mailbox packet waits for a slot, so its AWVALID can
-  come more than 10 cycles after its last flit (22 cycles for the fifth to
-  eighth packets behind a 1 KiB WRITE at the top level).
 - Before placement the dedup read address fails timing at the large build,
   because one unbuffered net drives the address pins of all 64 way macros.
   The logic in front of it is short, and the path passes once the net is

@@ -186,6 +186,11 @@ cycles after it was on ``i_rx_*`` when its buffer is empty. A credit is
 returned one cycle after each flit leaves a buffer. An assertion checks that
 no flit arrives at a full buffer.
 
+The valid flag of the input register is reset by ``i_rx_rst_n``, which kh_nic
+ties to its reset port, while the rest of the unit takes kh_nic's registered
+copy. The register therefore leaves reset a cycle before the buffers and
+keeps a flit that arrives in the first cycle with the port's reset high.
+
 ``i_vc1_hold`` comes from ``kh_rel`` when its answer queue has room only for
 the answers already past ``kh_net``. While it is high no new VC1 flit is
 offered to ``kh_fmt``, so no VC1 credit returns and the fabric stops sending

@@ -115,7 +115,8 @@ module kh_nic
 
   // RESET STAGE
   // i_rst_n is registered once per unit, so the port and each unit's reset tree are
-  // paths of one cycle. The units leave reset one cycle after the port.
+  // separate timed paths. The units see reset as the port falls and leave it one cycle
+  // after the port rises.
   localparam int unsigned RST_HOST_IF = 0;
   localparam int unsigned RST_ERR = 1;
   localparam int unsigned RST_PKT = 2;
@@ -868,13 +869,13 @@ module kh_nic
   assign o_s_wready  = s_wready && i_rst_n;
   assign o_s_bvalid  = s_bvalid && i_rst_n;
   assign o_s_arready = s_arready && i_rst_n;
-  assign o_s_rvalid = s_rvalid && i_rst_n;
+  assign o_s_rvalid  = s_rvalid && i_rst_n;
   assign o_m_awvalid = m_awvalid && i_rst_n;
-  assign o_m_wvalid = m_wvalid && i_rst_n;
-  assign o_m_bready = m_bready && i_rst_n;
+  assign o_m_wvalid  = m_wvalid && i_rst_n;
+  assign o_m_bready  = m_bready && i_rst_n;
   assign o_m_arvalid = m_arvalid && i_rst_n;
-  assign o_m_rready = m_rready && i_rst_n;
-  assign o_tx_valid = tx_valid && i_rst_n;
+  assign o_m_rready  = m_rready && i_rst_n;
+  assign o_tx_valid  = tx_valid && i_rst_n;
   assign o_rx_credit = rx_credit & {NUM_VC{i_rst_n}};
 
   // ASSERTIONS

@@ -41,7 +41,8 @@ export SYNTH_MINIMUM_KEEP_SIZE = 2000
 
 # Some flop arrays are inferred as memories over the flow's 4,096-bit limit:
 # the per-VI ring pointers of kh_cq and kh_mbx (up to 256 x 43 in the large
-# build) and two FIFOs (u_host_if.u_r_fifo 8 x 523, u_pkt.u_data 4 x 1,025).
+# build) and three FIFOs (u_host_if.u_r_fifo 8 x 523, u_pkt.u_data 4 x 1,025,
+# u_mbx.u_wr.u_beats 16 x 512).
 # Every RAM over 4,096 bits already sits on macros through the wrappers, so
 # the limit is raised to let these map to flops as written.
 export SYNTH_MEMORY_MAX_BITS = 16384

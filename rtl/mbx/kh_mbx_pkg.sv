@@ -4,6 +4,7 @@ package kh_mbx_pkg;
 
   localparam int unsigned MBX_NUM_PEND = 32;  // one per memory write the port allows
   localparam int unsigned MBX_NUM_SLOT = 4;  // packet buffer
+  localparam int unsigned MBX_NUM_BEAT = 16;  // slot beats queued for W
   localparam int unsigned MBX_WAY_W = $clog2(DEDUP_WAYS);
   localparam int unsigned MBX_NUM_POISON = 4;  // poisoned dedup sets held at once
   localparam int unsigned PTR_W = 32;

@@ -1,4 +1,4 @@
-// Mailbox slot writes: payload per buffer slot, slot address stage and the AW and W beats.
+// Mailbox slot writes: payload per buffer slot, slot address stage, AW and the W beat queue.
 module kh_mbx_wr
   import kh_pkg::*;
   import kh_mbx_pkg::*;
@@ -41,18 +41,16 @@ module kh_mbx_wr
   localparam int unsigned BASE_W = VA_W - 6;
 
   // SLOT STATE
-  logic [  DATA_W-1:0] payload_r  [NUM_SLOT];
-  logic [         6:0] len_r      [NUM_SLOT];
-  logic [  PEND_W-1:0] tag_r      [NUM_SLOT];
-  logic [   PTR_W-1:0] seq_r      [NUM_SLOT];
-  logic [  BASE_W-1:0] line_r     [NUM_SLOT];  // slot address, 64-byte units
+  logic [  DATA_W-1:0] payload_r     [NUM_SLOT];
+  logic [         6:0] len_r         [NUM_SLOT];
+  logic [  PEND_W-1:0] tag_r         [NUM_SLOT];
+  logic [   PTR_W-1:0] seq_r         [NUM_SLOT];
+  logic [  BASE_W-1:0] line_r        [NUM_SLOT];  // slot address, 64-byte units
   logic [NUM_SLOT-1:0] accept_r;
   logic [NUM_SLOT-1:0] addr_ok_r;
-  logic [NUM_SLOT-1:0] aw_done_r;
-  logic [NUM_SLOT-1:0] w_done_r;
   logic [  SLOT_W-1:0] out_ptr_r;
-  logic [  SLOT_W-1:0] aw_ptr_r;
-  logic [ COUNT_W-1:0] aw_ahead_r;
+  logic [  SLOT_W-1:0] queue_ptr_r;
+  logic [ COUNT_W-1:0] queue_ahead_r;
 
   // Pad bytes past the length go out as zeros
   logic [  DATA_W-1:0] byte_mask;
@@ -80,40 +78,60 @@ module kh_mbx_wr
     end
   end
 
+  // W BEAT QUEUE
+  // Each accepted slot's beat is copied into the queue in slot order, and the slot is freed
+  // once its AW has been taken. The memory port sends W in AW order, so beats can wait here
+  // behind a long bulk write while the buffer slots take new packets and their AWs go out.
+  logic [SLOT_W-1:0] queue_slot;
+  logic              queue_have;
+  logic              queue_push;
+  logic              queue_ready;
+  logic              queue_step;
+  logic [DATA_W-1:0] queue_data;
+
+  assign queue_slot = queue_ptr_r;
+  assign queue_have = queue_ahead_r < i_decided;
+  assign queue_push = queue_have && accept_r[queue_slot] && queue_ready;
+  assign queue_step = queue_have && (!accept_r[queue_slot] || queue_ready);
+
+  kh_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(MBX_NUM_BEAT)
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(queue_push),
+      .o_ready(queue_ready),
+      .i_data (payload_r[queue_slot]),
+      .o_valid(o_w_valid),
+      .i_ready(i_w_ready),
+      .o_data (queue_data),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
   // WRITE OUT
-  // AWs run ahead of the W beats. The memory port sends W in AW order, so a slot's
-  // W can wait behind the beats of a long write while later slots' AWs still go out.
+  // The oldest slot offers its AW once its beat is queued and its line address is known
   logic [SLOT_W-1:0] out_slot;
-  logic [SLOT_W-1:0] aw_slot;
   logic              out_have;
-  logic              out_accept;
-  logic              aw_have;
-  logic              aw_accept;
-  logic              aw_step;
+  logic              out_queued;
   logic              aw_fire;
-  logic              w_fire;
 
   assign out_slot = out_ptr_r;
-  assign aw_slot = aw_ptr_r;
   assign out_have = i_decided != '0;
-  assign out_accept = out_have && accept_r[out_slot];
-  assign aw_have = aw_ahead_r < i_decided;
-  assign aw_accept = aw_have && accept_r[aw_slot];
-  assign o_aw_valid = aw_accept && addr_ok_r[aw_slot];
-  assign o_w_valid = out_accept && addr_ok_r[out_slot] && !w_done_r[out_slot];
+  assign out_queued = queue_ahead_r != '0;
+  assign o_aw_valid = out_have && out_queued && accept_r[out_slot] && addr_ok_r[out_slot];
   assign aw_fire = o_aw_valid && i_aw_ready;
-  assign w_fire = o_w_valid && i_w_ready;
-  assign aw_step = aw_have && (!accept_r[aw_slot] || aw_fire);
-  assign o_release = out_have && (!accept_r[out_slot] ||
-      ((aw_done_r[out_slot] || (aw_fire && aw_ahead_r == '0)) && (w_done_r[out_slot] || w_fire)));
+  assign o_release = out_have && out_queued && (!accept_r[out_slot] || aw_fire);
 
   always_comb begin
     o_aw = '0;
-    o_aw.addr = {line_r[aw_slot], 6'b0};
+    o_aw.addr = {line_r[out_slot], 6'b0};
     o_aw.len = '0;
-    o_aw.asid = i_slot_ctx[aw_slot].asid;
-    o_aw.tag = MEM_CLIENT_TAG_W'(tag_r[aw_slot]);
-    o_w.data = payload_r[out_slot];
+    o_aw.asid = i_slot_ctx[out_slot].asid;
+    o_aw.tag = MEM_CLIENT_TAG_W'(tag_r[out_slot]);
+    o_w.data = queue_data;
     o_w.strb = '1;
     o_w.last = 1'b1;
   end
@@ -121,19 +139,15 @@ module kh_mbx_wr
   // CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      accept_r   <= '0;
-      addr_ok_r  <= '0;
-      aw_done_r  <= '0;
-      w_done_r   <= '0;
-      out_ptr_r  <= '0;
-      aw_ptr_r   <= '0;
-      aw_ahead_r <= '0;
+      accept_r      <= '0;
+      addr_ok_r     <= '0;
+      out_ptr_r     <= '0;
+      queue_ptr_r   <= '0;
+      queue_ahead_r <= '0;
     end else begin
       if (i_head_take) begin
         accept_r[i_head_slot]  <= 1'b0;
         addr_ok_r[i_head_slot] <= 1'b0;
-        aw_done_r[i_head_slot] <= 1'b0;
-        w_done_r[i_head_slot]  <= 1'b0;
       end
       if (i_accept) begin
         accept_r[i_accept_slot] <= 1'b1;
@@ -141,19 +155,13 @@ module kh_mbx_wr
       if (addr_valid_r) begin
         addr_ok_r[addr_slot_r] <= 1'b1;
       end
-      if (aw_fire) begin
-        aw_done_r[aw_slot] <= 1'b1;
-      end
-      if (w_fire) begin
-        w_done_r[out_slot] <= 1'b1;
-      end
-      if (aw_step) begin
-        aw_ptr_r <= aw_ptr_r + 1'b1;
+      if (queue_step) begin
+        queue_ptr_r <= queue_ptr_r + 1'b1;
       end
       if (o_release) begin
         out_ptr_r <= out_ptr_r + 1'b1;
       end
-      aw_ahead_r <= aw_ahead_r + COUNT_W'(aw_step) - COUNT_W'(o_release);
+      queue_ahead_r <= queue_ahead_r + COUNT_W'(queue_step) - COUNT_W'(o_release);
     end
   end
 
@@ -186,14 +194,11 @@ module kh_mbx_wr
       o_w
   ));
   a_address_before_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> addr_ok_r[aw_slot]);
-  a_aw_within_decided :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_ahead_r <= i_decided);
-  a_release_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> addr_ok_r[out_slot]);
+  a_queue_within_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_ahead_r <= i_decided);
+  a_queue_pointer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_release && accept_r[out_slot] |-> aw_done_r[out_slot] || aw_fire);
-  a_aw_pointer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_ptr_r == SLOT_W'(out_ptr_r + SLOT_W'(aw_ahead_r)));
+      queue_ptr_r == SLOT_W'(out_ptr_r + SLOT_W'(queue_ahead_r)));
 
 endmodule

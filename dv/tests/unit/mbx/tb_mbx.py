@@ -333,7 +333,7 @@ async def aw_ahead_of_held_w(dut):
     keys = Keys()
     bench.w_ready_p = 0.0
     sent = []
-    for n in range(3):
+    for n in range(8):
         packet = keys.packet(1 + n % 2, src_node=5)
         sent.append(packet)
         bench.send(packet)
