@@ -30,7 +30,7 @@ written-since-reset bit per VI stay in flops, 512 flops in the large build.
      - 32-entry flop table of accepted messages: slot write state, in-order
        publication, rollback and the pending dedup entries
    * - ``kh_mbx_wr``
-     - payload per buffer slot, slot address stage, AW and W
+     - payload per buffer slot, slot address stage, AW, 16-beat W queue
    * - ``kh_mbx_ans``
      - answer FIFO and its sources, fault log FIFO, counters
    * - ``kh_mbx_quiet``
@@ -335,9 +335,15 @@ buffer slot is free, the pending table has an entry for every undecided
 packet plus one, and no context write holds the context RAM read port. So an
 accept never waits for a table entry, and a packet whose head has been taken
 is never refused. A slot is freed in order once its decision has no write,
-or once its AW and W have both been taken. The count of used table entries
-is a register, loaded each cycle from the entries that stay plus the
+or once its beat has been queued and its AW taken. The count of used table
+entries is a register, loaded each cycle from the entries that stay plus the
 accept and less the rollback NACK of that cycle.
+
+kh_mbx_wr copies the beat of each accepted slot, in slot order, into a W
+queue of 16 beats. The oldest slot offers its AW once its beat is queued and
+its line address is known. The memory port sends W in AW order, so a beat can wait in the queue
+behind the beats of a long bulk write while the buffer takes new packets and
+their AWs go out.
 
 The pending table has 32 entries, one for each write the memory port can
 hold outstanding. An entry is made at accept and holds the message key, set,
@@ -438,6 +444,9 @@ the behavioural array behind a ``kh_ram_ecc_1r1w``, and the tests check
    * - ``same_vi_back_to_back``
      - 40 back-to-back packets to one VI, slots in order, last flit to
        AWVALID on every packet (also run on the large build)
+   * - ``aw_ahead_of_held_w``
+     - eight packets with ``i_w_ready`` held low, every AW taken within the
+       budget before any W beat, then data in AW order
    * - ``head_write_meets_accept``
      - an ``MBX_HEAD`` write that frees the slot a message needs, at eight
        cycles around its decision, the outcome against the q + 3 rule and

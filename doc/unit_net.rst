@@ -212,6 +212,11 @@ in ``kh_fmt`` until the next VC1 data head closes it, because the answers no
 longer pass through its pipeline. It is then counted as ``RX_BAD_FRAMING``
 and gets verdict 0, as before.
 
+The valid flag of the input register is reset by ``i_rx_rst_n``, which kh_nic
+ties to its reset port, while the rest of the unit takes kh_nic's registered
+copy. The register therefore leaves reset a cycle before the buffers and
+keeps a flit that arrives in the first cycle with the port's reset high.
+
 ``i_vc1_hold`` comes from ``kh_rel`` when its answer queue has room only for
 the answers already past ``kh_net``. While it is high no new flit of either
 VC1 queue is offered to ``kh_fmt``, so no VC1 credit returns for a flit taken
