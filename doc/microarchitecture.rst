@@ -196,16 +196,17 @@ slots 0 to ``NUM_MSG - 1`` for its messages and ``NUM_MSG`` plus the job
 number for served read jobs. ``kh_tx`` reuses a slot only after it has taken
 that slot's ``o_msg_done``, and advances the slot's generation at each reuse.
 For a READ_REQ (``OWN_CHUNK``), ``owner.number`` is the chunk's read-table
-index, so a resend can rebuild its read tag.
+index with the low 16 bits of the chunk generation above it, so a resend can
+rebuild its read tag and is cancelled once the index has been opened again.
 
 ``kh_rx`` owns the read table. It offers free entries to ``kh_tx``
 (``kh_chunk_offer_t``), ``kh_tx`` opens one per chunk (``kh_chunk_open_t``),
 and ``kh_rx`` reports each closed chunk to ``kh_rel`` as one finished unit of
 its message (``kh_msg_done_t``). When a READ_REQ entry fails, ``kh_rel``
 sends ``kh_rx`` a chunk abort (``kh_chunk_abort_t``, valid/ready) with the
-read-table index, message slot, generation and status. ``kh_rx`` closes the
-entry like a READ_ERR if it is open for that message and generation, and
-ignores the abort otherwise. Served read jobs go from ``kh_rx`` to
+read-table index, chunk generation bits, message slot, generation and status.
+``kh_rx`` closes the entry like a READ_ERR if it is open under that chunk
+generation for that message and generation, and ignores the abort otherwise. Served read jobs go from ``kh_rx`` to
 ``kh_tx`` as ``kh_served_job_t``. A failed job sends one untracked READ_ERR,
 whose descriptor has ``va``, ``len``, ``tag`` and ``owner.number`` zero,
 ``owner`` kind ``OWN_SERVED`` with the job's record index, and the status in

@@ -88,8 +88,8 @@ Each RAM has exactly one writer, so no write port is shared.
      - generation, owner, message generation, mailbox, VI, epoch
    * - owner copy RAM
      - allocation
-     - generation, owner kind and slot, low 8 bits of the owner number,
-       message generation, mailbox, VI, epoch
+     - generation, owner kind, slot and number, message generation,
+       mailbox, VI, epoch
    * - dynamic RAM
      - pipeline write-back
      - state, attempt, ACK seen, resent, last copy answered, count of unsent
@@ -589,9 +589,12 @@ turns the packet into OK but does not clear the message's error, because
 
 An ``OWN_CHUNK`` entry that finishes with an error also posts a chunk abort
 (``o_chunk_abort``, ``kh_chunk_abort_t``) so that ``kh_rx`` closes the chunk
-without waiting for its read timeout. The abort carries ``owner.number`` as
-the read-table index, the entry's message slot and generation, and the
-failure status. A READ_REQ whose failure waits out a drain posts its abort at
+without waiting for its read timeout. The abort carries the read-table index
+and the low 16 bits of the chunk generation from ``owner.number`` (bits 7:0
+and 23:8), the entry's message slot and generation, and the failure status.
+``kh_rx`` closes the chunk only while that open of it lasts, so the abort of
+a READ_REQ whose chunk has closed does not touch a later chunk on the same
+index. A READ_REQ whose failure waits out a drain posts its abort at
 the end of the drain, not when the failure is decided. One that needs no
 drain posts it at once. No abort is posted for OK, for
 NACK STALE (which finishes OK) or for a fenced entry.

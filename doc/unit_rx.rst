@@ -222,8 +222,8 @@ other fields stay in flops:
 - the state, the outstanding count and the bitmap, because the offer, the
   report and the completion test look at every entry at once,
 - the VI, because a teardown compares it in every entry in its pulse cycle,
-- the generation, because the offer, the head check, the decision and the
-  timeout scan read it in one cycle,
+- the generation, because the offer, the head check, the decision, an abort
+  and the timeout scan read it in one cycle,
 - the message slot and generation, because the report and an abort read
   them for two entries in one cycle,
 - the status, because a teardown writes it in many entries at once,
@@ -260,12 +260,13 @@ answer.
 
 When a READ_REQ fails at the initiator (NACK PROT or its retry limit),
 ``kh_rel`` sends a chunk abort (``kh_chunk_abort_t``) with the read-table
-index, the message slot and generation, and the failure status. An abort
-whose entry is open and belongs to the same message slot and generation
-closes it with that status, exactly as a READ_ERR does, so the done record
-waits for the chunk's accepted writes. Any other abort is ignored, such as
-one for a chunk that has closed already, or for an entry that has been
-reopened for another message. ``o_chunk_abort_ready`` is high whenever the
+index, the low 16 bits of the chunk generation, the message slot and
+generation, and the failure status. An abort whose entry is open with those
+generation bits and belongs to the same message slot and generation closes
+it with that status, exactly as a READ_ERR does, so the done record waits
+for the chunk's accepted writes. Any other abort is ignored, such as one for
+a chunk that has closed already, or for an entry that has been reopened for
+another message or for a later chunk of the same READ. ``o_chunk_abort_ready`` is high whenever the
 unit is out of reset, because the abort is applied in the cycle it arrives.
 When a teardown, a READ_ERR, an abort, the timeout and completion meet on
 one entry in the same cycle, the first in that order sets the status.
@@ -424,6 +425,11 @@ reference.
        abort with writes outstanding closes only after they drain, aborts for
        another slot, generation or index are ignored, as are aborts after
        the close and after the entry is reopened for another message
+   * - ``chunk_abort_later_chunk``
+     - a chunk closes OK and its entry reopens for a later chunk of the same
+       READ: the closed chunk's abort, and one with a generation the later
+       chunk does not have, leave the later chunk open, and it closes OK on
+       its data
    * - ``abort_races_last_resp``
      - 23 chunks whose abort lands 2 cycles before to 86 cycles after the
        verdict of the last READ_RESP. A STALE piece gives the abort status,

@@ -581,8 +581,8 @@ Faults and resends
   source fault and its landing space is released.
 - A resend re-reads the packet from the table and packet number and leaves
   with ``i_resend.tag``, ``retransmit`` and the path to avoid. For
-  ``OWN_CHUNK`` the READ_REQ is rebuilt from the chunk's table index kept in
-  ``owner.number`` (see below). A resend of a stopped or free entry, or one
+  ``OWN_CHUNK`` the READ_REQ is rebuilt from the chunk's table index and the
+  low 16 bits of its generation, kept in ``owner.number`` (see below). A resend of a stopped or free entry, or one
   whose re-read fails, is answered with ``o_cancel``.
 - A resend of an earlier occupant of the entry is cancelled in the same way.
   ``kh_rel`` sends no message generation with a resend, but it sends the
@@ -595,9 +595,12 @@ Faults and resends
   ``kh_tx_sched`` keeps per read-table index from the newest open of the
   index. It also keeps the entry and generation of the message that made
   that open, and stage 0 cancels a READ_REQ resend when they are not those
-  of the resend's entry as it stands. A READ whose READ_REQ lost its ACK can
-  complete on its data. Its entry is then free or has a later occupant, so
-  its resend is always cancelled. Times compare modulo 2^32, and a word
+  of the resend's entry as it stands, or when the open's generation does not
+  end in the 16 bits of the resend's owner number. The index has then been
+  opened again since the resend's chunk, by another message or by a later
+  chunk of the same READ, and the chunk of the resend has closed. A READ
+  whose READ_REQ lost its ACK can complete on its data. Its entry is then
+  free or has a later occupant, so its resend is always cancelled. Times compare modulo 2^32, and a word
   known to be bad is not judged. When ``kh_rel`` has lost a packet's
   departure record, it sends an older cycle, so a live resend can then be
   cancelled, which ends the packet with TIMEOUT.
@@ -711,8 +714,12 @@ Deviations and open points
 --------------------------
 
 - For ``OWN_CHUNK`` packets ``owner.number`` carries the read-table index of
-  the chunk rather than the chunk number, so a READ_REQ resend can find its
-  read tag.
+  the chunk in bits 7:0 and the low 16 bits of the chunk generation in bits
+  23:8, rather than the chunk number, so a READ_REQ resend can find its read
+  tag and tell its own chunk from a later open of the index. ``kh_rel``
+  returns the same bits in its chunk abort. The generation is matched modulo
+  2^16, so a resend or abort would be taken for a later open only after
+  65,536 opens of one index within the life of one READ_REQ.
 - ``o_rsv_valid`` and ``o_rec_valid`` can fall without a transfer (a dropped
   pick, a record of a torn-down VI).
 - Every valid and ready output is low in reset. ``o_msg_stop_ready``,
@@ -998,6 +1005,11 @@ The bench's ``kh_rel`` gives a resend the first departure of its packet, as
        other read-table indexes and then chunk 0's again: the resend of
        chunk 0's READ_REQ is cancelled, and chunk 1's leaves with chunk 1's
        fields
+   * - ``read_req_resend_after_own_chunk_reuse``
+     - a READ of 17 chunks whose last chunk opens the first one's index
+       again: the resend of the first chunk's READ_REQ is cancelled instead
+       of leaving with the last chunk's range and read tag, and the last
+       chunk's leaves with its own fields
 
 Measured goodput: 1,024 payload beats in 1,089 cycles (94.0% of the data
 channel, which is 16 beats per 17 cycles). It was 1,087 cycles before the

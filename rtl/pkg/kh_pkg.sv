@@ -163,6 +163,8 @@ package kh_pkg;
   // Read tag {chunk generation, chunk index}
   localparam int unsigned RTAG_INDEX_W = 8;
   localparam int unsigned RTAG_GEN_W = 24;
+  // Low chunk generation bits kept beside the index in a READ_REQ's owner number
+  localparam int unsigned OWN_CHUNK_GEN_W = 24 - RTAG_INDEX_W;
 
   // Flit on the fabric port
   typedef struct packed {
@@ -429,7 +431,7 @@ package kh_pkg;
   typedef struct packed {
     kh_owner_kind_e kind;
     logic [7:0]     slot;    // {vi} for packets of a channel, message, job or chunk index
-    logic [23:0]    number;  // channel for kh_pkt, packet number otherwise
+    logic [23:0]    number;  // channel for kh_pkt, {chunk gen, index} for a READ_REQ, packet number
   } kh_owner_t;
 
   // TX PACKET DESCRIPTOR (kh_pkt, kh_tx into kh_fmt)
@@ -664,10 +666,11 @@ package kh_pkg;
 
   // RDMA: close a local read chunk whose READ_REQ failed (kh_rel to kh_rx)
   typedef struct packed {
-    logic [RTAG_INDEX_W-1:0] index;
-    logic [7:0]              msg_slot;
-    logic [15:0]             msg_gen;
-    kh_status_e              status;
+    logic [RTAG_INDEX_W-1:0]    index;
+    logic [OWN_CHUNK_GEN_W-1:0] gen;       // low bits of the chunk generation
+    logic [7:0]                 msg_slot;
+    logic [15:0]                msg_gen;
+    kh_status_e                 status;
   } kh_chunk_abort_t;
 
 endpackage

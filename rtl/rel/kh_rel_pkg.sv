@@ -50,14 +50,14 @@ package kh_rel_pkg;
 
   // Owner copy, written with the static word so that one bad word still names the owner
   typedef struct packed {
-    logic [TAG_GEN_W-1:0]    gen;
-    kh_owner_kind_e          kind;
-    logic [7:0]              slot;
-    logic [RTAG_INDEX_W-1:0] number;   // channel or read table index
-    logic [15:0]             msg_gen;
-    logic                    mbx;
-    logic [VI_W-1:0]         vi;
-    logic                    epoch;
+    logic [TAG_GEN_W-1:0] gen;
+    kh_owner_kind_e       kind;
+    logic [7:0]           slot;
+    logic [23:0]          number;   // as in the static word
+    logic [15:0]          msg_gen;
+    logic                 mbx;
+    logic [VI_W-1:0]      vi;
+    logic                 epoch;
   } kh_rel_owner_t;
 
   // Written by the read-modify-write pipeline

@@ -268,7 +268,7 @@ module kh_rel_read
     s1_from_owner.gen          = i_owner_rd.gen;
     s1_from_owner.owner.kind   = i_owner_rd.kind;
     s1_from_owner.owner.slot   = i_owner_rd.slot;
-    s1_from_owner.owner.number = 24'(i_owner_rd.number);
+    s1_from_owner.owner.number = i_owner_rd.number;
     s1_from_owner.msg_gen      = i_owner_rd.msg_gen;
     s1_from_owner.mbx          = i_owner_rd.mbx;
     s1_from_owner.vi           = i_owner_rd.vi;

@@ -127,7 +127,7 @@ module kh_rel_stages
           gen: i_wr_static.gen,
           kind: i_wr_static.owner.kind,
           slot: i_wr_static.owner.slot,
-          number: i_wr_static.owner.number[RTAG_INDEX_W-1:0],
+          number: i_wr_static.owner.number,
           msg_gen: i_wr_static.msg_gen,
           mbx: i_wr_static.mbx,
           vi: i_wr_static.vi,

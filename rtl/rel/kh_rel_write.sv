@@ -218,6 +218,7 @@ module kh_rel_write
   assign o_msg_done = '{slot: 8'(o_s3_rec_idx), gen: msg_gen_r, status: done_status_r};
   assign o_chunk_abort = '{
           index: o_s3_sta.owner.number[RTAG_INDEX_W-1:0],
+          gen: o_s3_sta.owner.number[RTAG_INDEX_W+:OWN_CHUNK_GEN_W],
           msg_slot: o_s3_sta.owner.slot,
           msg_gen: o_s3_sta.msg_gen,
           status: status_r

@@ -344,6 +344,7 @@ module kh_rx_rtab
   logic         [IDX_W-1:0] wdone_index;
   logic         [IDX_W-1:0] abort_index;
   logic                     abort_hit;
+  logic                     abort_same;
 
   // Finished writes are applied a cycle late, because the finish can come from a decision of
   // the same cycle and the bitmap and count updates then miss the clock. The count only stays
@@ -369,13 +370,15 @@ module kh_rx_rtab
 
   assign wdone_index = IDX_W'(wdone_cover_r.index);
 
-  // An abort names the entry by index and its message, so one for an entry that has since
-  // closed and reopened for another message is ignored
+  // An abort names the entry by index, the low bits of its generation and its message, so one
+  // for an entry that has since closed and reopened, for another message or for a later chunk
+  // of the same READ, is ignored
   assign abort_index = IDX_W'(i_abort.index);
+  assign abort_same = gen_r[abort_index][OWN_CHUNK_GEN_W-1:0] == i_abort.gen &&
+      msg_slot_r[abort_index] == i_abort.msg_slot && msg_gen_r[abort_index] == i_abort.msg_gen;
   assign abort_hit = i_abort_valid && tag_in_table(
       i_abort.index
-  ) && state_r[abort_index] == RT_OPEN && msg_slot_r[abort_index] == i_abort.msg_slot &&
-      msg_gen_r[abort_index] == i_abort.msg_gen;
+  ) && state_r[abort_index] == RT_OPEN && abort_same;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

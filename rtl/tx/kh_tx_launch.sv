@@ -230,7 +230,7 @@ module kh_tx_launch
     end
     if (h_plan.kind == IT_NEW && h_read_req) begin
       desc_in.read_tag = {i_chunk.gen, i_chunk.index};
-      desc_in.owner.number = 24'(i_chunk.index);
+      desc_in.owner.number = {i_chunk.gen[OWN_CHUNK_GEN_W-1:0], i_chunk.index};
     end
   end
 

@@ -138,17 +138,23 @@ module kh_tx_sched
     end
   end
 
-  // A READ_REQ resend whose read-table index was last opened by another message, or by an
-  // earlier occupant of its entry, cannot be rebuilt, so it is cancelled. READ_REQs resend on
-  // VC0 only.
-  logic [ RC_W-1:0] head_chunk;
-  logic [ENT_W-1:0] head_ent;
-  logic             head_chunk_old;
+  // A READ_REQ resend whose read-table index has been opened again since its own chunk, by
+  // another message, by an earlier occupant of its entry or by a later chunk of the same READ,
+  // cannot be rebuilt, so it is cancelled. The owner number carries the low generation bits of
+  // the chunk it opened. READ_REQs resend on VC0 only.
+  kh_owner_t                       head_owner;
+  logic      [           RC_W-1:0] head_chunk;
+  logic      [OWN_CHUNK_GEN_W-1:0] head_chunk_gen;
+  logic      [          ENT_W-1:0] head_ent;
+  logic                            head_chunk_old;
 
-  assign head_chunk = RC_W'(rs_heads[0].resend.owner.number);
-  assign head_ent = ENT_W'(rs_heads[0].resend.owner.slot);
-  assign head_chunk_old = rs_heads[0].resend.owner.kind == OWN_CHUNK &&
-      (chunk_ent_r[head_chunk] != head_ent || chunk_msg_gen_r[head_chunk] != i_gen[head_ent]);
+  assign head_owner = rs_heads[0].resend.owner;
+  assign head_chunk = RC_W'(head_owner.number);
+  assign head_chunk_gen = head_owner.number[RTAG_INDEX_W+:OWN_CHUNK_GEN_W];
+  assign head_ent = ENT_W'(head_owner.slot);
+  assign head_chunk_old = head_owner.kind == OWN_CHUNK &&
+      (chunk_ent_r[head_chunk] != head_ent || chunk_msg_gen_r[head_chunk] != i_gen[head_ent] ||
+       chunk_gen_r[head_chunk][OWN_CHUNK_GEN_W-1:0] != head_chunk_gen);
 
   // PICKS
   logic             work_valid;

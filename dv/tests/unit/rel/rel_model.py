@@ -45,7 +45,7 @@ PATH_RPT = [("timeout", 1), ("path", 4)]
 FINAL = [("slot", 8), ("gen", 16), ("count", 24)]
 MSG_REF = [("slot", 8), ("gen", 16), ("dead", 1)]
 MSG_DONE = [("slot", 8), ("gen", 16), ("status", 8)]
-CHUNK_ABORT = [("index", 8), ("msg_slot", 8), ("msg_gen", 16), ("status", 8)]
+CHUNK_ABORT = [("index", 8), ("gen", 16), ("msg_slot", 8), ("msg_gen", 16), ("status", 8)]
 TEARDOWN = [("ecc", 1), ("valid", 1), ("vi", 8)]
 ECC_RPT = [("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1)]
 ECC_RAM_REL_TRACK, ECC_RAM_REL_DEPART, ECC_RAM_REL_MSG, ECC_RAM_REL_VI = 0x10, 0x11, 0x14, 0x15
@@ -116,7 +116,7 @@ class RelModel:
         self.errors = []
         self.messages = {}  # (slot, gen) -> dict
         self.max_late = 0
-        self.aborts = []  # (index, msg slot, msg gen, status) owed by failed READ_REQs
+        self.aborts = []  # (index, chunk gen, msg slot, msg gen, status) owed by failed READ_REQs
         self.path_rpt_missing = 0  # timeouts whose path could not be read
         self.src_faults = [0, 0]  # source fault cancels backed off, and failed with SRC_FAULT
 
@@ -576,7 +576,7 @@ class RelModel:
         if not entry.fenced:
             self.completions.append(entry)
             if entry.kind == OWN_CHUNK and status != ST_OK:
-                self.aborts.append((entry.chan & 0xFF, entry.msg[0], entry.msg[1], status))
+                self.aborts.append((entry.chan & 0xFF, entry.chan >> 8, entry.msg[0], entry.msg[1], status))
             if entry.msg is not None and self.messages[entry.msg].get("dead"):
                 # Only an answer that completes the packet at once finds the dead record as a
                 # stale answer. The end of a drain is a timer pop.

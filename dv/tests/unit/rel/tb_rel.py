@@ -107,7 +107,7 @@ class Env:
         # Chunk aborts get their own ready stream, so the other ports see the same stimulus
         self.abort_rng = random.Random(seed + 1000)
         self.hold_abort = False
-        self.aborts = []  # (cycle, index, msg slot, msg gen, status)
+        self.aborts = []  # (cycle, index, chunk gen, msg slot, msg gen, status)
         self.on_abort = None
 
     def live_summary(self):
@@ -310,9 +310,9 @@ class Env:
     def observe_abort(self, abort):
         """An abort names a READ_REQ entry of its message that has failed or is failing."""
         model = self.model
-        key = (abort["index"], abort["msg_slot"], abort["msg_gen"])
+        key = (abort["index"], abort["gen"], abort["msg_slot"], abort["msg_gen"])
         candidates = [e for e in list(model.live.values()) + model.completions
-                      if e.kind == OWN_CHUNK and (e.chan & 0xFF, *e.msg) == key]
+                      if e.kind == OWN_CHUNK and (e.chan & 0xFF, e.chan >> 8, *e.msg) == key]
         model.check(candidates, f"chunk abort {abort} names no READ_REQ entry")
         model.check(abort["status"] != ST_OK, f"chunk abort with OK: {abort}")
         self.aborts.append((self.cycle, *key, abort["status"]))
@@ -942,7 +942,11 @@ class Messages:
                 msg["issued"] += 1
                 msg["launched"] += 1
                 kind = OWN_CHUNK if msg["kind"] == "read" else msg["kind"]
-                env.launch(index, gen, kind, 1, msg["issued"], 0, (msg["slot"], msg["gen"]))
+                # A READ_REQ's owner number carries the low bits of its chunk's generation
+                number = msg["issued"]
+                if kind == OWN_CHUNK:
+                    number |= ((msg["gen"] << 4 | msg["issued"]) & 0xFFFF) << 8
+                env.launch(index, gen, kind, 1, number, 0, (msg["slot"], msg["gen"]))
             env.tag_want["tx"].append(take)
         done = {(slot, gen) for slot, gen, _ in env.msg_done}
         self.active[:] = [m for m in self.active if (m["slot"], m["gen"]) not in done]
@@ -1169,7 +1173,7 @@ async def chunk_abort(dut):
     runner = AbortReads(env)
     await abort_run(env, runner, 40)
     await drain_all(env)
-    statuses = {item[4] for item in env.aborts}
+    statuses = {item[-1] for item in env.aborts}
     assert {ST_PROT, ST_FAULT, ST_TIMEOUT} <= statuses, f"abort statuses {statuses}"
     assert runner.late and max(runner.late) <= AbortReads.ABORT_BOUND, runner.late
     dut._log.info("aborts %d, NACK PROT to abort at most %d cycles", len(env.aborts),

@@ -47,7 +47,7 @@ DONE_FIELDS = (("slot", 8), ("gen", 16), ("status", 8))
 ECC_FIELDS = (("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1))
 RB_FIELDS = (("valid", 1), ("write", 1), ("priv", 1), ("region", 4), ("vi", 8), ("chan", 2), ("line", 6),
              ("wdata", 512), ("wstrb", 64))
-ABORT_FIELDS = (("index", 8), ("msg_slot", 8), ("msg_gen", 16), ("status", 8))
+ABORT_FIELDS = (("index", 8), ("gen", 16), ("msg_slot", 8), ("msg_gen", 16), ("status", 8))
 CHUNK_BYTES = 0x10000
 BLOCK_BYTES = 0x400
 
@@ -368,7 +368,8 @@ class Bench:
 
     def abort(self, chunk, status, delay=0, model=True, **override):
         """kh_rel reports the chunk's READ_REQ as failed; fields can be overridden to miss."""
-        fields = {"index": chunk.index, "msg_slot": chunk.slot, "msg_gen": chunk.msg_gen, "status": int(status)}
+        fields = {"index": chunk.index, "gen": chunk.gen & 0xFFFF, "msg_slot": chunk.slot, "msg_gen": chunk.msg_gen,
+                  "status": int(status)}
         fields.update(override)
         self.aborts.append([self.cycle + delay, fields, model])
         self.aborts.sort(key=lambda item: item[0])
@@ -377,7 +378,7 @@ class Bench:
         """An abort closes the open chunk it names, exactly as a READ_ERR does."""
         chunk = self.chunks.get(fields["index"])
         if chunk is not None and chunk.state == "open" and chunk.slot == fields["msg_slot"] \
-                and chunk.msg_gen == fields["msg_gen"]:
+                and chunk.msg_gen == fields["msg_gen"] and chunk.gen & 0xFFFF == fields["gen"]:
             chunk.state, chunk.status = "closing", fields["status"]
             chunk.settle()
 
@@ -651,8 +652,9 @@ class Bench:
         if int(d.o_chunk_done_valid.value) and done_ready:
             done = unpack(DONE_FIELDS, int(d.o_chunk_done.value))
             self.chunk_dones.append(done)
+            # Chunks of one READ share the message, so a done goes to the oldest one not yet reported
             chunk = next((c for c in self.all_chunks if c.slot == done["slot"] and c.msg_gen == done["gen"]
-                          and c.state != "lost"), None)
+                          and c.state != "lost" and not c.reported), None)
             if chunk is None:
                 self.error(f"chunk done for no open chunk: {done}")
             else:

@@ -451,6 +451,40 @@ async def chunk_abort(dut):
 
 
 @cocotb.test()
+async def chunk_abort_later_chunk(dut):
+    """A chunk closes OK and its entry reopens for a later chunk of the same READ, with the same
+    message slot and generation. An abort of the closed chunk's READ_REQ then changes nothing,
+    nor does one with a generation that the later chunk does not have, and the later chunk
+    closes OK on its data."""
+    bench = await bring_up(dut, b_latency=(20, 60))
+    bench.limit = 20000
+    await wait_for(bench, lambda: len(bench.offers) >= 2, 100, "no offers")
+    slot, msg_gen = 7, 0x2468
+    first = bench.open_chunk(1, chunk_va(bench, 1, 30, 0x80), 0x900, slot=slot, msg_gen=msg_gen)
+    await bench.run(2)
+    await send_chunk(bench, first)
+    await bench.drain(2000)
+    await wait_for(bench, lambda: first.reported, 200, "first chunk not reported")
+
+    await wait_for(bench, lambda: any(i == first.index for i, _ in bench.offers), 2000, "entry not offered again")
+    while bench.offers[0][0] != first.index:
+        bench.offers.rotate(-1)
+    later = bench.open_chunk(1, chunk_va(bench, 1, 31, 0x40), 0xA00, slot=slot, msg_gen=msg_gen)
+    await bench.run(2)
+    assert later.index == first.index and later.gen != first.gen
+    bench.abort(first, Status.TIMEOUT)
+    bench.abort(later, Status.TIMEOUT, delay=1, gen=(later.gen + 1) & 0xFFFF)
+    await bench.run(10)
+    await send_chunk(bench, later)
+    await bench.drain(3000)
+    await wait_for(bench, lambda: later.reported, 200, "later chunk not reported")
+    bench.finish()
+    assert first.reported == 1 and first.reported_status == Status.OK
+    assert later.reported == 1 and later.reported_status == Status.OK, \
+        f"later chunk closed with {later.reported_status} by the closed chunk's abort"
+
+
+@cocotb.test()
 async def abort_races_last_resp(dut):
     """An abort lands from before to after the verdict of a chunk's last READ_RESP. The chunk
     closes once, with OK only when every piece was ACKed, and with the abort status whenever

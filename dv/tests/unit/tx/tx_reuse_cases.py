@@ -248,3 +248,32 @@ async def read_req_resend_after_chunk_reuse(dut):
         release(bench, pkt)
     await bench.wait(lambda: len(bench.recs) == 16, 5000, "records of the READs")
     check_records(bench, ring.posted)
+
+
+@cocotb.test()
+async def read_req_resend_after_own_chunk_reuse(dut):
+    """READ A of 17 chunks opens its last chunk on the read-table index of its first, once the
+    first has closed. A resend of the first chunk's READ_REQ is cancelled instead of carrying the
+    last chunk's range and read tag, and a resend of the last chunk's READ_REQ leaves with its
+    own fields."""
+    bench = await setup(dut, seed=78)
+    bench.auto_done = False
+    ring = Ring(bench, 0)
+    ring.post(2, 17 * 65536, 0x100_0000, 0x4000_0000)
+    await bench.wait(lambda: len(bench.packets) == 17, 8000, "READ_REQs of A")
+    reqs = sorted(bench.packets, key=lambda p: p.desc["aux_va"])
+    index = lambda p: p.desc["read_tag"] & 0xFF
+    first, last = reqs[0], reqs[-1]
+    assert index(first) == index(last) and first.desc["read_tag"] != last.desc["read_tag"]
+    assert first.owner["slot"] == last.owner["slot"] and first.desc["msg_gen"] == last.desc["msg_gen"]
+
+    await expect_cancel(bench, first, "READ_REQ of A's first chunk")
+    resend(bench, last, 1)
+    await bench.wait(lambda: any(p.desc["retransmit"] for p in bench.packets), 2000, "last chunk resend")
+    copy = next(p for p in bench.packets if p.desc["retransmit"])
+    assert copy.tag == dict(last.tag, attempt=1)
+    for name in ("va", "aux_va", "len", "read_tag", "dst_node", "dst_vi", "pdid", "owner", "msg_gen"):
+        assert copy.desc[name] == last.desc[name], f"resend {name} {copy.desc[name]:#x} vs {last.desc[name]:#x}"
+    release(bench, first)
+    await bench.wait(lambda: len(bench.recs) == 1, 5000, "record of A")
+    check_records(bench, ring.posted)
