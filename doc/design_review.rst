@@ -1227,3 +1227,22 @@ lines that coverage left unhit, and S from synthesis.
        record has a zero cookie, opcode and length. The Completion queue
        section says so.
      - kh_tx ``descriptor_read_fault``, which fails on the RTL before the fix
+   * - P4
+     - READ A's first READ_REQ loses its ACK, its chunk closes on its data,
+       and a later chunk of A opens the same read-table index. The first
+       READ_REQ's resend was rebuilt from the newest open of the index and
+       left with the later chunk's range and read tag under the first one's
+       tag. Cancelling it would have closed the later chunk with TIMEOUT
+       through the chunk abort, and failed A through the message error.
+     - high
+     - The owner number of a READ_REQ carries the low 16 bits of its chunk
+       generation beside the index, and ``kh_rel`` keeps them in the owner
+       copy and returns them in the chunk abort. ``kh_tx_sched`` cancels a
+       READ_REQ resend whose index has been opened again since its chunk,
+       ``kh_rx`` applies an abort only to the open it names, and a READ_REQ
+       that ends by a cancel gives its message no error. The Reliability
+       section says that every copy of a READ_REQ carries its own chunk's
+       fields.
+     - kh_tx ``read_req_resend_after_own_chunk_reuse``, kh_rx
+       ``chunk_abort_later_chunk`` and kh_rel ``read_req_cancel_quiet``,
+       which fail on the RTL before the fix

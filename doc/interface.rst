@@ -1105,10 +1105,12 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
 - Retransmission is selective. Only the packet that timed out or was NACKed is
   sent again, with the same index and generation and the next attempt, on
   another healthy path when there is one. A READ_REQ is not sent again once
-  its READ has completed. Its resend is cancelled, and its tracking entry
-  then ends as after any cancel (TIMEOUT unless an ACK of an earlier copy
-  has come, freed by the drain rule) without changing the READ's
-  completion.
+  its READ has completed, nor once its chunk has closed and its chunk index
+  has been opened again, by the same READ or another one. Its resend is
+  cancelled, and its tracking entry then ends as after any cancel (TIMEOUT
+  unless an ACK of an earlier copy has come, freed by the drain rule)
+  without changing the READ's completion or any other chunk. Every copy of a
+  READ_REQ carries the fields and read tag of its own chunk.
 - A packet with no answer is sent again ``TIMEOUT`` cycles after its last
   copy left. After NACK FAULT, FULL or BUSY it is sent again after
   ``BACKOFF_BASE * 2^n`` cycles, where n is the number of such NACKs before

@@ -573,7 +573,12 @@ completion, stop and done ports carry the same index. Entries with owner
 they complete, with their status. A chunk
 completion from ``kh_rx`` counts one unit. ``OWN_CHUNK`` entries (READ_REQ)
 record an error in the message of ``owner.slot`` but count no unit, because
-the chunk completes through ``kh_rx``. The final count event sets the final
+the chunk completes through ``kh_rx``. A READ_REQ that ends with TIMEOUT
+because ``kh_tx`` cancelled its resend records no error. ``kh_tx`` cancels a
+READ_REQ resend only when the message has stopped or ended, or when the chunk
+has closed and its read-table index has been opened again. In the last case
+the READ may still be running on later chunks and must not fail. The abort is
+still posted. The final count event sets the final
 count. ``o_msg_done`` is posted once, when the final count is known and
 equals the finished count, with the first error or OK.
 
@@ -1422,6 +1427,12 @@ cycles at these settings.
        fails it with TIMEOUT and finds the record done, and a second chunk
        of the closed read finds it done too. ``STALE_ANSWER`` stays at zero,
        and an ACK of an older generation of the entry then counts once
+   * - ``read_req_cancel_quiet``
+     - a READ_REQ loses its ACK, its chunk closes, and a second READ_REQ of
+       the read opens a later chunk. The first one's resend is cancelled:
+       it ends TIMEOUT after the drain with an abort that names its own
+       chunk generation, the read is not stopped, and it completes OK once
+       the second chunk closes
 
 The testbench stands in for ``kh_net`` and ``kh_fmt`` on the answer path. An
 answer leaves the VC1 buffer two cycles before it is due while

@@ -275,7 +275,8 @@ A READ_RESP decided after the abort gets NACK STALE. One accepted before it
 is written and ACKed, and the chunk then closes with the abort status once
 that write drains. An abort that arrives after the chunk has closed OK
 changes nothing, and the message still ends with the READ_REQ's error
-because ``kh_rel`` records it there as well.
+because ``kh_rel`` records it there as well. A READ_REQ whose resend
+``kh_tx`` cancelled is the exception, as it gives its message no error.
 
 A closing entry is loaded into the ``o_chunk_done`` register with
 ``{msg slot, msg gen, status}``. In that cycle the entry advances its

@@ -538,6 +538,15 @@ module kh_rel_decide
       msg_err = ST_OK;
     end
 
+    // CANCELLED READ_REQ
+    // kh_tx cancels a READ_REQ resend only once its message has stopped or ended or its chunk
+    // has closed and its index opened again, so the TIMEOUT of the cancel is not the message's
+    // error. The abort still goes, and closes the chunk only while this READ_REQ's open lasts.
+    if (i_s2_ev.kind == EV_CANCEL && i_s2_sta.owner.kind == OWN_CHUNK && !i_s2_track_fail &&
+        fin_status == ST_TIMEOUT) begin
+      msg_err = ST_OK;
+    end
+
     // A lost departure word is replaced for good by the time in the dynamic word
     if (i_s2_depart_lost) begin
       d_dyn.first_lost = 1'b1;

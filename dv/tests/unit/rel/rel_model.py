@@ -93,6 +93,7 @@ class Entry:
         self.ownerless = False  # static word and owner copy both lost: fenced, any generation
         self.lost = None  # "static" or "dynamic": a tracking word of the entry cannot be read
         self.ecc_wait = False  # failed with ECC, waits for its resend to leave
+        self.quiet = False  # a cancelled READ_REQ: its failure is not its message's error
         self.path_lost = False  # the path word cannot be read, so the resend avoids any path
         self.done = False
         self.done_time = None
@@ -309,6 +310,9 @@ class RelModel:
             else:
                 self.back_off(entry, ST_SRC_FAULT, time)
             return
+        # kh_tx cancels a READ_REQ only once its message has stopped or ended or its chunk has
+        # closed, so its TIMEOUT gives the message no error
+        entry.quiet = entry.kind == OWN_CHUNK and not entry.ack_seen
         self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
 
     def answer(self, index, gen, attempt, nack, code, inc, time):
@@ -453,7 +457,7 @@ class RelModel:
         # A failure stops the message when it is decided, even if it waits out DRAIN. A READ_REQ
         # can fail after its chunk closed and its message completed. Its record then ignores it,
         # and only an answer counts as stale.
-        if entry.msg is not None and status != ST_OK:
+        if entry.msg is not None and status != ST_OK and not entry.quiet:
             rec = self.messages[entry.msg]
             if self.msg_complete(rec):
                 if answer:
@@ -586,7 +590,7 @@ class RelModel:
                 rec = self.messages[entry.msg]
                 if entry.kind in (OWN_MSG, OWN_SERVED):
                     rec["statuses"].append(status)
-                if status != ST_OK and rec["first_err"] is None:
+                if status != ST_OK and rec["first_err"] is None and not entry.quiet:
                     rec["first_err"] = status
                     rec["stop_time"] = time
                     rec["stop_at"] = decided

@@ -1061,3 +1061,40 @@ async def stale_answers_only(dut):
     assert env.ctr.get(CTR_STALE_ANSWER, 0) == 1, env.ctr
     await env.collect_all_tags()
     env.check_counters()
+
+
+# CANCELLED READ_REQ
+@cocotb.test()
+async def read_req_cancel_quiet(dut):
+    """READ_REQ A0 of a live read loses its ACK while its chunk closes OK, and the read's second
+    READ_REQ A1 opens a later chunk on the same read-table index. kh_tx cancels A0's resend. The
+    entry ends with TIMEOUT after the drain and posts an abort naming its own chunk generation,
+    but the read is neither stopped nor failed: A1 is ACKed, its chunk closes OK and the read
+    completes OK."""
+    env = directed_env(dut, 64)
+    await env.start()
+    slot, drain = 11, env.cfg["drain"]
+    first_gen, later_gen = 0x1234, 0x1235
+    (a0, a0_gen), = await take_tags(env, 1, "tx")
+    env.launch(a0, a0_gen, OWN_CHUNK, 1, first_gen << 8 | 3, 0, (slot, 1))
+    depart, = await wait_departed(env, [(a0, a0_gen, 0)])
+    env.push(env.chunk_q, 5, {"slot": slot, "gen": 1, "status": ST_OK})
+    (a1, a1_gen), = await take_tags(env, 1, "tx")
+    env.launch(a1, a1_gen, OWN_CHUNK, 1, later_gen << 8 | 3, 0, (slot, 1))
+    await wait_departed(env, [(a1, a1_gen, 0)])
+    env.answer(10, a1, a1_gen, 0)
+    env.push(env.final_q, 2, {"slot": slot, "gen": 1, "count": 2})
+
+    await env.run_until(lambda: any(key[0] == a0 for _, key, _, _ in env.resends), env.cfg["timeout"] + 200)
+    item = next(item for item in env.resends if item[1][0] == a0)
+    cancel_copy(env, item, 3)
+    await env.run_until(lambda: env.aborts or env.msg_stop, drain + 500)
+    assert not env.msg_stop, f"the cancel stopped the read: {env.msg_stop}"
+    assert depart + drain <= env.aborts[0][0], f"abort at {env.aborts[0][0]} before the drain end"
+    assert [item[1:] for item in env.aborts] == [(3, first_gen, slot, 1, ST_TIMEOUT)], env.aborts
+    env.push(env.chunk_q, 5, {"slot": slot, "gen": 1, "status": ST_OK})
+    await env.run_until(lambda: (slot, 1) in env.msg_done_at, 300)
+    assert env.msg_done == [(slot, 1, ST_OK)], env.msg_done
+    await env.run(100)
+    await env.collect_all_tags()
+    env.check_counters()
