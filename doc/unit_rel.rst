@@ -88,8 +88,8 @@ Each RAM has exactly one writer, so no write port is shared.
      - generation, owner, message generation, mailbox, VI, epoch
    * - owner copy RAM
      - allocation
-     - generation, owner kind and slot, low 8 bits of the owner number,
-       message generation, mailbox, VI, epoch
+     - generation, owner kind, slot and number, message generation,
+       mailbox, VI, epoch
    * - dynamic RAM
      - pipeline write-back
      - state, attempt, ACK seen, resent, last copy answered, count of unsent
@@ -573,7 +573,12 @@ completion, stop and done ports carry the same index. Entries with owner
 they complete, with their status. A chunk
 completion from ``kh_rx`` counts one unit. ``OWN_CHUNK`` entries (READ_REQ)
 record an error in the message of ``owner.slot`` but count no unit, because
-the chunk completes through ``kh_rx``. The final count event sets the final
+the chunk completes through ``kh_rx``. A READ_REQ that ends with TIMEOUT
+because ``kh_tx`` cancelled its resend records no error. ``kh_tx`` cancels a
+READ_REQ resend only when the message has stopped or ended, or when the chunk
+has closed and its read-table index has been opened again. In the last case
+the READ may still be running on later chunks and must not fail. The abort is
+still posted. The final count event sets the final
 count. ``o_msg_done`` is posted once, when the final count is known and
 equals the finished count, with the first error or OK.
 
@@ -589,9 +594,12 @@ turns the packet into OK but does not clear the message's error, because
 
 An ``OWN_CHUNK`` entry that finishes with an error also posts a chunk abort
 (``o_chunk_abort``, ``kh_chunk_abort_t``) so that ``kh_rx`` closes the chunk
-without waiting for its read timeout. The abort carries ``owner.number`` as
-the read-table index, the entry's message slot and generation, and the
-failure status. A READ_REQ whose failure waits out a drain posts its abort at
+without waiting for its read timeout. The abort carries the read-table index
+and the low 16 bits of the chunk generation from ``owner.number`` (bits 7:0
+and 23:8), the entry's message slot and generation, and the failure status.
+``kh_rx`` closes the chunk only while that open of it lasts, so the abort of
+a READ_REQ whose chunk has closed does not touch a later chunk on the same
+index. A READ_REQ whose failure waits out a drain posts its abort at
 the end of the drain, not when the failure is decided. One that needs no
 drain posts it at once. No abort is posted for OK, for
 NACK STALE (which finishes OK) or for a fenced entry.
@@ -1419,6 +1427,12 @@ cycles at these settings.
        fails it with TIMEOUT and finds the record done, and a second chunk
        of the closed read finds it done too. ``STALE_ANSWER`` stays at zero,
        and an ACK of an older generation of the entry then counts once
+   * - ``read_req_cancel_quiet``
+     - a READ_REQ loses its ACK, its chunk closes, and a second READ_REQ of
+       the read opens a later chunk. The first one's resend is cancelled:
+       it ends TIMEOUT after the drain with an abort that names its own
+       chunk generation, the read is not stopped, and it completes OK once
+       the second chunk closes
 
 The testbench stands in for ``kh_net`` and ``kh_fmt`` on the answer path. An
 answer leaves the VC1 buffer two cycles before it is due while

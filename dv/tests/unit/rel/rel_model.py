@@ -45,7 +45,7 @@ PATH_RPT = [("timeout", 1), ("path", 4)]
 FINAL = [("slot", 8), ("gen", 16), ("count", 24)]
 MSG_REF = [("slot", 8), ("gen", 16), ("dead", 1)]
 MSG_DONE = [("slot", 8), ("gen", 16), ("status", 8)]
-CHUNK_ABORT = [("index", 8), ("msg_slot", 8), ("msg_gen", 16), ("status", 8)]
+CHUNK_ABORT = [("index", 8), ("gen", 16), ("msg_slot", 8), ("msg_gen", 16), ("status", 8)]
 TEARDOWN = [("ecc", 1), ("valid", 1), ("vi", 8)]
 ECC_RPT = [("corrected", 3), ("uncorrected", 3), ("ram", 8), ("index", 16), ("disable_vi", 1)]
 ECC_RAM_REL_TRACK, ECC_RAM_REL_DEPART, ECC_RAM_REL_MSG, ECC_RAM_REL_VI = 0x10, 0x11, 0x14, 0x15
@@ -93,6 +93,7 @@ class Entry:
         self.ownerless = False  # static word and owner copy both lost: fenced, any generation
         self.lost = None  # "static" or "dynamic": a tracking word of the entry cannot be read
         self.ecc_wait = False  # failed with ECC, waits for its resend to leave
+        self.quiet = False  # a cancelled READ_REQ: its failure is not its message's error
         self.path_lost = False  # the path word cannot be read, so the resend avoids any path
         self.done = False
         self.done_time = None
@@ -116,7 +117,7 @@ class RelModel:
         self.errors = []
         self.messages = {}  # (slot, gen) -> dict
         self.max_late = 0
-        self.aborts = []  # (index, msg slot, msg gen, status) owed by failed READ_REQs
+        self.aborts = []  # (index, chunk gen, msg slot, msg gen, status) owed by failed READ_REQs
         self.path_rpt_missing = 0  # timeouts whose path could not be read
         self.src_faults = [0, 0]  # source fault cancels backed off, and failed with SRC_FAULT
 
@@ -309,6 +310,9 @@ class RelModel:
             else:
                 self.back_off(entry, ST_SRC_FAULT, time)
             return
+        # kh_tx cancels a READ_REQ only once its message has stopped or ended or its chunk has
+        # closed, so its TIMEOUT gives the message no error
+        entry.quiet = entry.kind == OWN_CHUNK and not entry.ack_seen
         self.finish(entry, ST_OK if entry.ack_seen else ST_TIMEOUT, time)
 
     def answer(self, index, gen, attempt, nack, code, inc, time):
@@ -453,7 +457,7 @@ class RelModel:
         # A failure stops the message when it is decided, even if it waits out DRAIN. A READ_REQ
         # can fail after its chunk closed and its message completed. Its record then ignores it,
         # and only an answer counts as stale.
-        if entry.msg is not None and status != ST_OK:
+        if entry.msg is not None and status != ST_OK and not entry.quiet:
             rec = self.messages[entry.msg]
             if self.msg_complete(rec):
                 if answer:
@@ -576,7 +580,7 @@ class RelModel:
         if not entry.fenced:
             self.completions.append(entry)
             if entry.kind == OWN_CHUNK and status != ST_OK:
-                self.aborts.append((entry.chan & 0xFF, entry.msg[0], entry.msg[1], status))
+                self.aborts.append((entry.chan & 0xFF, entry.chan >> 8, entry.msg[0], entry.msg[1], status))
             if entry.msg is not None and self.messages[entry.msg].get("dead"):
                 # Only an answer that completes the packet at once finds the dead record as a
                 # stale answer. The end of a drain is a timer pop.
@@ -586,7 +590,7 @@ class RelModel:
                 rec = self.messages[entry.msg]
                 if entry.kind in (OWN_MSG, OWN_SERVED):
                     rec["statuses"].append(status)
-                if status != ST_OK and rec["first_err"] is None:
+                if status != ST_OK and rec["first_err"] is None and not entry.quiet:
                     rec["first_err"] = status
                     rec["stop_time"] = time
                     rec["stop_at"] = decided
