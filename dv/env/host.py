@@ -1,4 +1,5 @@
 import logging
+from collections import deque
 from dataclasses import dataclass
 
 import cocotb
@@ -9,7 +10,6 @@ from cocotbext.axi import AxiBus, AxiMaster, AxiProt
 from cocotbext.axi.axi_channels import AxiARBus, AxiAWBus, AxiBBus, AxiRBus, AxiWBus
 
 from .fabric import ProtocolError
-from .packet import FLIT_BYTES
 
 OKAY = 0
 SLVERR = 2
@@ -107,11 +107,14 @@ class HostPort:
         self.log = logging.getLogger(f"cocotb.{name}")
         self.bus = host_bus(pins, name)
         self.axi = AxiMaster(self.bus, clock, reset, reset_active_level=False)
-        self._wvalid = pins("i_s_wvalid")
-        self._wready = pins("o_s_wready")
-        self._w_issued = 0  # beats handed to the master
-        self._w_cycles = []  # acceptance cycle of each beat since reset
-        self._epoch = 0
+        self._aw = [pins(name) for name in ("i_s_awvalid", "o_s_awready", "i_s_awid")]
+        self._w = [pins(name) for name in ("i_s_wvalid", "o_s_wready", "i_s_wlast")]
+        self._id_count = 1 << len(self._aw[2])
+        self._next_id = 0
+        self._ids_busy = set()  # AWIDs of stores not yet answered
+        self._aw_ids = deque()  # accepted AWs not yet matched to a WLAST
+        self._w_lasts = deque()  # WLAST acceptance cycles not yet matched to an AW
+        self._w_last_cycle = {}  # AWID -> acceptance of its last WLAST
         self._task = None
 
     def start(self):
@@ -125,9 +128,8 @@ class HostPort:
 
     async def write(self, addr, data, prot=0):
         """Store bytes. Returns OKAY, SLVERR, or None when a reset flushed the store."""
-        self._w_issued += self._beats(addr, len(data))
-        result = await self.axi.write(addr, bytes(data), prot=self._prot(prot))
-        return None if result is None else int(result.resp)
+        resp, _ = await self._store(addr, data, prot)
+        return resp
 
     async def read(self, addr, size, prot=0):
         """Load bytes. Returns (data, resp), data None when a reset flushed the load."""
@@ -145,12 +147,8 @@ class HostPort:
 
     async def launch(self, addr, data, prot=0):
         """Store and report the cycle in which its last W beat was accepted."""
-        last_beat = self._w_issued + self._beats(addr, len(data)) - 1
-        epoch = self._epoch
-        resp = await self.write(addr, data, prot)
-        w_cycle = None
-        if epoch == self._epoch and last_beat < len(self._w_cycles):
-            w_cycle = self._w_cycles[last_beat]
+        resp, awid = await self._store(addr, data, prot)
+        w_cycle = None if resp is None else self._w_last_cycle.get(awid)
         return Launch(resp, w_cycle)
 
     def idle(self):
@@ -158,9 +156,22 @@ class HostPort:
 
     # INTERNALS
 
-    @staticmethod
-    def _beats(addr, size):
-        return (addr % FLIT_BYTES + max(size, 1) + FLIT_BYTES - 1) // FLIT_BYTES
+    async def _store(self, addr, data, prot):
+        # Every store in flight holds an AWID of its own, so that its WLAST can be
+        # told from those of overlapping stores
+        while len(self._ids_busy) == self._id_count:
+            await RisingEdge(self.clock)
+        while self._next_id in self._ids_busy:
+            self._next_id = (self._next_id + 1) % self._id_count
+        awid = self._next_id
+        self._next_id = (awid + 1) % self._id_count
+        self._ids_busy.add(awid)
+        self._w_last_cycle.pop(awid, None)
+        try:
+            result = await self.axi.write(addr, bytes(data), awid=awid, prot=self._prot(prot))
+        finally:
+            self._ids_busy.discard(awid)
+        return (None if result is None else int(result.resp)), awid
 
     @staticmethod
     def _prot(prot):
@@ -185,10 +196,19 @@ class HostPort:
                     if in_reset and int(self.pins(name).value):
                         self._violation(f"{name} high during reset")
                 in_reset = True
-                self._w_issued = 0
-                self._w_cycles = []
-                self._epoch += 1
+                self._next_id = 0
+                self._aw_ids.clear()
+                self._w_lasts.clear()
+                self._w_last_cycle.clear()
                 continue
             in_reset = False
-            if int(self._wvalid.value) and int(self._wready.value):
-                self._w_cycles.append(self.cycle())
+
+            # AXI4 W bursts follow AW order, so the n-th WLAST closes the n-th AW
+            awvalid, awready, awid = self._aw
+            if int(awvalid.value) and int(awready.value):
+                self._aw_ids.append(int(awid.value))
+            wvalid, wready, wlast = self._w
+            if int(wvalid.value) and int(wready.value) and int(wlast.value):
+                self._w_lasts.append(self.cycle())
+            while self._aw_ids and self._w_lasts:
+                self._w_last_cycle[self._aw_ids.popleft()] = self._w_lasts.popleft()

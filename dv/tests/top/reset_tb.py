@@ -125,7 +125,6 @@ async def drive_first_cycle(bench, k):
     # After every model has driven for this edge, so these values stand for the whole cycle
     await ReadWrite()
     host.axi.write_if.active_id[RAW_ID] += 1
-    host._w_issued += 1
     line = bytearray(64)
     line[0x10:0x18] = FIRST_TIMEOUT.to_bytes(8, "little")
     values = {

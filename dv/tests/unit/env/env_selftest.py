@@ -3,7 +3,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import NullTrigger, RisingEdge
 from cocotbext.axi import AxiRam
 
 from env.fabric import NUM_VC, Fabric
@@ -726,3 +726,66 @@ async def host_store_load_and_launch(dut):
     assert (await host.read64(0x2000))[0] == 0x1122334455667788
     launch = await host.launch(0x3040, bytes(64))
     assert launch.resp == 0 and launch.w_cycle == w_seen[-1], (launch, w_seen[-3:])
+
+
+@cocotb.test()
+async def host_launch_overlapping_stores(dut):
+    """Launches from several tasks at once, the first in the cycle reset is released, each get the W cycle of their own last beat."""
+    cocotb.start_soon(watchdog(dut, WATCHDOG))
+    await setup(dut, resets=(0,))
+
+    def slave_pin(name):
+        return stim(dut, 0, name) if name.startswith("o_") else getattr(dut, f"nic0_{name}")
+
+    ram = AxiRam(host_bus(slave_pin, "ram"), dut.i_clk, dut.nic0_i_rst_n, reset_active_level=False, size=1 << 17)
+    rng = random.Random(11)
+    ram.write_if.w_channel.set_pause_generator(iter(lambda: rng.random() < 0.5, None))
+    ram.write_if.aw_channel.set_pause_generator(iter(lambda: rng.random() < 0.3, None))
+    host = HostPort(dut.i_clk, loop_pins(dut, 0), dut.nic0_i_rst_n, strict=False).start()
+
+    # Pair the W bursts at the pins with their AWs in AW order
+    aw_addrs, last_beats, w_last_at = deque(), deque(), {}
+
+    async def watch_pins():
+        while True:
+            await RisingEdge(dut.i_clk)
+            if int(dut.nic0_i_s_awvalid.value) and int(dut.nic0_o_s_awready.value):
+                aw_addrs.append(int(dut.nic0_i_s_awaddr.value))
+            if int(dut.nic0_i_s_wvalid.value) and int(dut.nic0_o_s_wready.value) and int(dut.nic0_i_s_wlast.value):
+                last_beats.append(cycle_now())
+            while aw_addrs and last_beats:
+                w_last_at[aw_addrs.popleft()] = last_beats.popleft()
+
+    cocotb.start_soon(watch_pins())
+
+    # Stores of 1 to 12 beats from six tasks, each store in its own 1 KiB slot
+    results = []
+    in_flight = [0, 0]
+
+    async def storer(index):
+        for n in range(12):
+            addr = 0x400 * (12 * index + n) + rng.randrange(64)
+            data = rng.randbytes(rng.randint(1, 12 * 64 - 63))
+            in_flight[0] += 1
+            in_flight[1] = max(in_flight)
+            launch = await host.launch(addr, data)
+            in_flight[0] -= 1
+            results.append((addr, launch))
+            assert launch.resp == 0 and ram.read(addr, len(data)) == data
+            for _ in range(rng.choice((0, 0, 1, 3))):
+                await RisingEdge(dut.i_clk)
+            for _ in range(rng.randrange(4)):
+                await NullTrigger()
+
+    # The host port still sees reset in this cycle, while the master already takes the first store
+    for _ in range(4):
+        await RisingEdge(dut.i_clk)
+    dut.nic0_i_rst_n.value = 1
+    tasks = [cocotb.start_soon(storer(index)) for index in range(1, 6)]
+    await storer(0)
+    for task in tasks:
+        await task
+
+    assert in_flight[1] >= 4, f"only {in_flight[1]} stores overlapped"
+    wrong = [(hex(addr), launch.w_cycle, w_last_at.get(addr)) for addr, launch in results if launch.w_cycle != w_last_at.get(addr)]
+    assert not wrong, f"{len(wrong)} of {len(results)} launches timed from another store, first {wrong[:3]}"
