@@ -34,6 +34,8 @@ class Beat:
     addr: int
     reason: int = 0  # SLVERR reason, 0 for OKAY
     launch: object = None
+    open_reason: int = 0  # a reason that applies or not depending on NIC timing
+    pending: tuple = None  # (vi, ring, value) that the beat sets if it was taken
 
 
 @dataclass
@@ -112,7 +114,9 @@ class Context:
     cq_base: int = 0
     enabled: bool = False
     db_tail: int = 0
-    db_head: int = 0
+    db_head: int = 0  # DB_HEAD is at least this
+    db_returned: int = 0  # descriptors whose reads have returned, so DB_HEAD is at most this
+    db_started: int = 0  # descriptors whose fetch has started
     mbx_head: int = 0
     mbx_tail: int = 0
     cq_head: int = 0
@@ -281,8 +285,27 @@ class NicModel:
             beats.append(self.write_beat(line, bytes(buf), strobe, privileged, now))
             pos += take
             cursor += take
-        resp = 2 if any(b.reason for b in beats) else 0
+        if any(b.reason for b in beats):
+            resp = 2
+        elif any(b.open_reason for b in beats):
+            resp = None
+        else:
+            resp = 0
         return resp, beats
+
+    def resolve(self, beats, resp):
+        """Settle the beats of a store whose outcome write() left open, from the response seen."""
+        for beat in beats:
+            if not beat.open_reason:
+                continue
+            if resp == 0:
+                vi, ring, value = beat.pending
+                self.set_ring(vi, ring, value)
+            else:
+                # SLVERR covers the whole store, so the open beat is taken as refused
+                beat.reason = beat.open_reason
+                self.refuse(beat.pending[0], beat.open_reason)
+            beat.open_reason = 0
 
     def write_beat(self, line, data, strobe, privileged, now):
         reason, kind, vi, chan, line = self.decode(line, True, privileged, strobe)
@@ -340,7 +363,12 @@ class NicModel:
         merge(raw, 0, data[:8], word)
         new = int.from_bytes(raw, "little") & M32
         if ring == "db":
-            ok = (new - ctx.db_head) & M32 <= 1 << ctx.log2(0)
+            # DB_HEAD lies between the descriptors known passed and those whose reads returned
+            ok = self.tail_fits(ctx, new, ctx.db_head)
+            if not ok and self.tail_fits(ctx, new, ctx.db_returned):
+                beat.open_reason = R.R_RING_RANGE
+                beat.pending = (vi, ring, new)
+                return
         elif ring == "mbx":
             ok = (new - ctx.mbx_head) & M32 <= (ctx.mbx_tail - ctx.mbx_head) & M32
         else:
@@ -349,12 +377,21 @@ class NicModel:
             beat.reason = R.R_RING_RANGE
             self.refuse(vi, R.R_RING_RANGE)
             return
+        self.set_ring(vi, ring, new)
+
+    @staticmethod
+    def tail_fits(ctx, tail, head):
+        ahead = (tail - head) & M32
+        return (ctx.db_started - head) & M32 <= ahead <= 1 << ctx.log2(0)
+
+    def set_ring(self, vi, ring, value):
+        ctx = self.ctx[vi]
         if ring == "db":
-            ctx.db_tail = new
+            ctx.db_tail = value
         elif ring == "mbx":
-            ctx.mbx_head = new
+            ctx.mbx_head = value
         else:
-            ctx.cq_head = new
+            ctx.cq_head = value
 
     def ctx_write(self, vi, data, strobe, now):
         ctx = self.ctx[vi]
@@ -366,6 +403,7 @@ class NicModel:
         if ctx.ctrl & 1:
             ctx.enabled = True
             ctx.db_tail = ctx.db_head = ctx.mbx_head = ctx.mbx_tail = ctx.cq_head = ctx.cq_tail = 0
+            ctx.db_returned = ctx.db_started = 0
             self.mbx[vi] = Mailbox()
             for channel in self.chan[vi]:
                 channel.state, channel.code, channel.count, channel.count_known = R.IDLE, 0, 0, True
@@ -465,6 +503,8 @@ class NicModel:
             return channel.state | channel.code << 8 | channel.count << 16, 0
         ctx = self.ctx[vi] if vi is not None else None
         if kind == "db":
+            if off == 8 and ctx.db_head != ctx.db_returned:
+                return None, 0
             return {0: ctx.db_tail, 8: ctx.db_head}.get(off, 0), 0
         if kind == "mbx":
             return {0: ctx.mbx_head, 8: ctx.mbx_tail}.get(off, 0), 0
@@ -490,6 +530,35 @@ class NicModel:
                 return 0, 0
             return self.counters[index], 0
         return None, 0
+
+    # DESCRIPTOR FETCH
+    # Counts are free-running modulo 2^32. A count at or behind the one held
+    # is old news and changes nothing.
+
+    def _advance(self, vi, held, count, limit, what):
+        ctx = self.ctx[vi]
+        count &= M32
+        if (held - count) & M32 <= 1 << ctx.log2(0):
+            return held
+        if (count - held) & M32 > (limit - held) & M32:
+            self.error(f"VI {vi}: {what} {count} is past {limit}")
+            return held
+        return count
+
+    def on_desc_read(self, vi, count):
+        """The fetch of descriptors below count has started (the AR of descriptor count - 1 was seen)."""
+        ctx = self.ctx[vi]
+        ctx.db_started = self._advance(vi, ctx.db_started, count, ctx.db_tail, "fetch started up to DB_TAIL")
+
+    def on_desc_returned(self, vi, count):
+        """The reads of descriptors below count have all returned."""
+        ctx = self.ctx[vi]
+        ctx.db_returned = self._advance(vi, ctx.db_returned, count, ctx.db_started, "reads returned up to fetch started")
+
+    def on_db_head(self, vi, count):
+        """DB_HEAD is known to be at least count, from a read of it or from a descriptor seen executed."""
+        ctx = self.ctx[vi]
+        ctx.db_head = self._advance(vi, ctx.db_head, count, ctx.db_returned, "DB_HEAD up to reads returned")
 
     # SENDER SIDE
 

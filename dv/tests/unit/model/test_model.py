@@ -15,7 +15,7 @@ NODE_A = 0x0A
 NODE_B = 0x0B
 
 
-def bring_up(model, node, vi=1, pdid=0x77, asid=5, mbx_log2=2, mbx_base=0x40000):
+def bring_up(model, node, vi=1, pdid=0x77, asid=5, mbx_log2=2, mbx_base=0x40000, desc_log2=0):
     model.write(R.global_addr("NODE_ID"), node.to_bytes(8, "little"), privileged=True)
     model.write(R.global_addr("INCARNATION"), (0x100 + node).to_bytes(8, "little"), privileged=True)
     for name, value in (("TIMEOUT", 1024), ("BACKOFF_BASE", 512), ("FABRIC_LAT", 256), ("RX_HOLD", 256)):
@@ -23,7 +23,7 @@ def bring_up(model, node, vi=1, pdid=0x77, asid=5, mbx_log2=2, mbx_base=0x40000)
     model.write(R.global_addr("LIFETIME"), (5000).to_bytes(8, "little"), privileged=True, now=0)
     line = bytearray(64)
     line[0:8] = (1 | pdid << 16 | asid << 32).to_bytes(8, "little")
-    line[0x10:0x18] = (mbx_log2 << 8).to_bytes(8, "little")
+    line[0x10:0x18] = (desc_log2 | mbx_log2 << 8).to_bytes(8, "little")
     line[0x18:0x20] = mbx_base.to_bytes(8, "little")
     resp, _ = model.write(R.ctx_addr(vi), bytes(line), privileged=True)
     assert resp == 0
@@ -158,6 +158,48 @@ def test_slverr_reasons():
     assert user_write(R.chan_addr(1, 3, R.CH_COMMAND)) == R.R_ONGOING
     assert m.counters[R.COUNTER_INDEX["HOST_SLVERR"]] == 15
     assert [record[1] for record in m.log] == [1, 2, 2, 3, 3, 3, 4, 4, 6, 7, 8, 9, 9, 5, 5]
+
+
+def test_db_tail_range_follows_db_head():
+    m = bring_up(NicModel(name="a"), NODE_A, desc_log2=2)
+    tail = R.user_addr(1, R.DB_TAIL)
+    head = R.user_addr(1, R.DB_HEAD)
+
+    def post(count):
+        return m.write(tail, count.to_bytes(8, "little"))
+
+    # Four descriptors fit a ring of four while nothing is fetched
+    assert post(4)[0] == 0
+    assert post(5)[0] == 2
+
+    # Two descriptors fetched and passed make room for two more
+    m.on_desc_read(1, 2)
+    m.on_desc_returned(1, 2)
+    m.on_db_head(1, 2)
+    assert m.read_word(head)[0] == 2
+    assert post(6)[0] == 0
+    assert post(7)[0] == 2
+    assert m.read_word(tail)[0] == 6
+
+    # A tail behind a descriptor whose fetch has started
+    m.on_desc_read(1, 5)
+    assert post(4)[0] == 2
+
+    # Reads of descriptor 2 returned, DB_HEAD not yet seen past it
+    m.on_desc_returned(1, 3)
+    assert m.read_word(head)[0] is None
+    resp, beats = post(7)
+    assert resp is None and beats[0].open_reason == R.R_RING_RANGE
+    assert m.read_word(tail)[0] == 6
+    m.resolve(beats, 0)
+    assert m.read_word(tail)[0] == 7
+    assert post(8)[0] == 2
+
+    # DB_HEAD can never pass a descriptor whose reads are still out
+    assert not m.errors
+    m.on_db_head(1, 4)
+    assert m.errors and "DB_HEAD" in m.errors[-1]
+    assert m.ctx[1].db_head == 2
 
 
 def test_dst_va_alone_does_not_launch_and_reads():
