@@ -36,6 +36,18 @@ attempt that was never sent is an error. Only the first ACK of a tag proves
 that a WRITE packet's data is visible, so a late or duplicate ACK never moves
 the time by which a CQ record may be written.
 
+We hold ``DB_HEAD`` between two bounds, because the NIC moves it some
+cycles after the descriptor reads return. The lower bound moves on evidence
+that the NIC has passed a descriptor (a ``DB_HEAD`` read, or the descriptor
+seen executed), and the upper bound when the reads of a descriptor and of
+every one before it have returned. A ``DB_TAIL`` write is taken when it fits
+the ring from the lower bound. It is refused when it does not fit from the
+upper bound or lies behind a descriptor whose fetch has started. Otherwise
+its outcome is left open and settled by the response seen. A ``DB_HEAD``
+read is checked only when the two bounds meet. The top-level benches do not
+yet report descriptor fetches to the model, so there both bounds stay at
+zero.
+
 The fabric model also holds every retransmission of every top-level test to
 the bound in the Reliability section of the interface specification (see
 Resend bound below).
@@ -267,6 +279,14 @@ the fabric is empty, then checks every channel state, the memory written by
 each WRITE, every mailbox ring and ``MBX_TAIL``, every event counter of both
 instances, and the protocol checkers of the fabric, memory and host models.
 Every test has a cycle watchdog.
+
+The host model times a launching store by the cycle in which its last W beat
+was accepted. Every store in flight holds an AWID of its own, and the host
+model pairs each WLAST with an AW in AW order, so a store is timed from its
+own beat while other stores overlap it, or when it was issued in the edge
+that releases reset. ``host_launch_overlapping_stores`` in the environment
+self-test (``dv/tests/unit/env``) checks this with six tasks storing at once
+into an AXI RAM, the first store in the releasing edge.
 
 Software rules
 ~~~~~~~~~~~~~~
@@ -974,7 +994,8 @@ Launches held in the sender, register load and descriptor fetch
 These tests drive cases at the ports that meet on one resource inside the
 sender: a launch that waits for VC0 credits when its VI is torn down, a
 resend that register accesses compete with, a descriptor slot that software
-rewrites, and a READ_REQ that times out after its READ has completed. Each
+rewrites, a READ_REQ that times out after its READ has completed, and one
+that times out while a later chunk of its own READ is open. Each
 test builds its case from the interface specification alone and logs the
 condition that shows the case was reached.
 
@@ -1044,6 +1065,16 @@ condition that shows the case was reached.
      - as above without READ B
      - ``STALE_ANSWER`` rises by no more than the answers that reached the
        node across A's READ_REQ timeout, and the checks above
+   * - ``test_read_req_resend_in_later_chunk``
+     - ``TIMEOUT`` 2,048. One READ of 1,115,235 bytes in 19 chunks: 704
+       bytes up to a 64 KiB boundary of the local VA, 17 whole chunks and
+       419 bytes. That is more chunks than ``NUM_RCHUNK``, so later chunks
+       wait for entries that earlier ones free. The ACK of the first
+       chunk's READ_REQ is dropped, and the chunk completes on its data
+     - the checks of tracked copies above, the first copy of each chunk's
+       READ_REQ carries the ``va``, ``aux_va`` and ``len`` of its cut, and
+       the READ completes ``OK`` with its data. The first READ_REQ must
+       leave again within the resend window while a later chunk is open
 
 On this tree every test of the table fails except
 ``test_teardown_held_rdma``:
@@ -1067,6 +1098,11 @@ On this tree every test of the table fails except
   and ``len`` under A's tag and read tag.
 - ``test_read_req_timeout_not_stale``: ``STALE_ANSWER`` rose by one at A's
   READ_REQ timeout with no answer at the node.
+- ``test_read_req_resend_in_later_chunk``: chunk 17 took read tag
+  ``0x100`` once the first chunk had closed. Every resend of the first
+  chunk's READ_REQ (tag 1, attempts 1 to 3) carried chunk 17's ``va``,
+  ``aux_va``, ``len`` of 65,536 and read tag. Chunks 18 and 19 were never
+  requested, and the READ completed with ``BUSY``.
 
 Recovery time by cause
 ~~~~~~~~~~~~~~~~~~~~~~
