@@ -115,6 +115,7 @@ class HostPort:
         self._aw_ids = deque()  # accepted AWs not yet matched to a WLAST
         self._w_lasts = deque()  # WLAST acceptance cycles not yet matched to an AW
         self._w_last_cycle = {}  # AWID -> acceptance of its last WLAST
+        self._claim = None  # list that takes the AWID of the next store
         self._task = None
 
     def start(self):
@@ -128,8 +129,24 @@ class HostPort:
 
     async def write(self, addr, data, prot=0):
         """Store bytes. Returns OKAY, SLVERR, or None when a reset flushed the store."""
-        resp, _ = await self._store(addr, data, prot)
-        return resp
+        # Every store in flight holds an AWID of its own, so that its WLAST can be
+        # told from those of overlapping stores
+        claim, self._claim = self._claim, None
+        while len(self._ids_busy) == self._id_count:
+            await RisingEdge(self.clock)
+        while self._next_id in self._ids_busy:
+            self._next_id = (self._next_id + 1) % self._id_count
+        awid = self._next_id
+        self._next_id = (awid + 1) % self._id_count
+        self._ids_busy.add(awid)
+        self._w_last_cycle.pop(awid, None)
+        if claim is not None:
+            claim.append(awid)
+        try:
+            result = await self.axi.write(addr, bytes(data), awid=awid, prot=self._prot(prot))
+        finally:
+            self._ids_busy.discard(awid)
+        return None if result is None else int(result.resp)
 
     async def read(self, addr, size, prot=0):
         """Load bytes. Returns (data, resp), data None when a reset flushed the load."""
@@ -147,31 +164,18 @@ class HostPort:
 
     async def launch(self, addr, data, prot=0):
         """Store and report the cycle in which its last W beat was accepted."""
-        resp, awid = await self._store(addr, data, prot)
-        w_cycle = None if resp is None else self._w_last_cycle.get(awid)
+        # The store goes through write(), which a subclass may extend, so its AWID
+        # comes back through a claim that write() takes before its first wait
+        claim = []
+        self._claim = claim
+        resp = await self.write(addr, data, prot)
+        w_cycle = self._w_last_cycle.get(claim[0]) if resp is not None and claim else None
         return Launch(resp, w_cycle)
 
     def idle(self):
         return self.axi.idle()
 
     # INTERNALS
-
-    async def _store(self, addr, data, prot):
-        # Every store in flight holds an AWID of its own, so that its WLAST can be
-        # told from those of overlapping stores
-        while len(self._ids_busy) == self._id_count:
-            await RisingEdge(self.clock)
-        while self._next_id in self._ids_busy:
-            self._next_id = (self._next_id + 1) % self._id_count
-        awid = self._next_id
-        self._next_id = (awid + 1) % self._id_count
-        self._ids_busy.add(awid)
-        self._w_last_cycle.pop(awid, None)
-        try:
-            result = await self.axi.write(addr, bytes(data), awid=awid, prot=self._prot(prot))
-        finally:
-            self._ids_busy.discard(awid)
-        return (None if result is None else int(result.resp)), awid
 
     @staticmethod
     def _prot(prot):
