@@ -302,7 +302,7 @@ class NicModel:
                 vi, ring, value = beat.pending
                 self.set_ring(vi, ring, value)
             else:
-                # SLVERR covers the whole store, so the open beat is taken as refused
+                # No other beat of the store was refused, so the SLVERR is this beat's
                 beat.reason = beat.open_reason
                 self.refuse(beat.pending[0], beat.open_reason)
             beat.open_reason = 0
