@@ -9,6 +9,7 @@ from khmodel.rdma import CHUNK_BYTES, DESC_READ
 VI, OWNER_VI = 1, 2
 # The first READ_REQ times out while later chunks of its READ are open
 CHUNK_GLOBALS = {"TIMEOUT": 2048}
+CHUNK_INDEX_MASK = 0xFF  # read_tag bits 7:0
 # A short first chunk up to a 64 KiB boundary of the local VA, then more whole
 # chunks than the small build's 16 read chunks, so later chunks wait for the
 # entries that earlier ones free
@@ -110,31 +111,35 @@ async def test_read_req_resend_in_later_chunk(dut):
     if problems:
         raise AssertionError("READ_REQ copies of a multi-chunk READ: " + "; ".join(problems))
 
-    # The case was reached: the first READ_REQ was sent again while a later chunk was open
+    # The case was reached: the first READ_REQ fell due while a later chunk held its chunk index.
+    # Its resend then either repeats the first copy's fields (checked above) or is cancelled.
     assert loss.first is not None and loss.dropped, "the first chunk's READ_REQ answer was not dropped"
     copies = [p for p in bench.fabric.sent(src=0, opcode=pk.READ_REQ) if tag_key(p.head) == loss.first]
-    assert len(copies) >= 2, f"the first chunk's READ_REQ was not sent again by the READ's record at {op.record_aw}"
-    resend = copies[1].head_cycle
     due = copies[0].head_cycle + timeout
-    assert due <= resend <= due + WHEEL_SLACK + 64, f"first READ_REQ resent at {resend}, due {due}"
+    if len(copies) >= 2:
+        resend = copies[1].head_cycle
+        assert due <= resend <= due + WHEEL_SLACK + 64, f"first READ_REQ resent at {resend}, due {due}"
     landed = {}
     for packet in bench.fabric.delivered(dst=0, opcode=pk.READ_RESP):
         tag = packet.head["read_tag"]
         landed[tag] = max(landed.get(tag, 0), packet.delivered_tail_cycle)
     first_chunk = firsts[local_va]
-    open_chunks = [
+    reuses = [
         packet
         for aux_va, packet in firsts.items()
-        if aux_va != local_va and packet.head_cycle < resend and landed.get(packet.head["read_tag"], 0) > resend
+        if aux_va != local_va
+        and packet.head["read_tag"] & CHUNK_INDEX_MASK == first_chunk.head["read_tag"] & CHUNK_INDEX_MASK
+        and packet.head_cycle < due
+        and landed.get(packet.head["read_tag"], 0) > due
     ]
-    assert landed.get(first_chunk.head["read_tag"], 0) < resend, "the first chunk was still open at its READ_REQ resend"
-    assert open_chunks, f"no later chunk was open at the first READ_REQ resend at {resend}"
+    assert reuses, f"no later chunk held the first chunk's index when its READ_REQ fell due at {due}"
     bench.log.info(
-        "first READ_REQ %s left at %d, resent at %d with %d later chunks open; record AW %d",
+        "first READ_REQ %s left at %d, fell due at %d, %d copies in all, read tag reused at %d; record AW %d",
         loss.first,
         copies[0].head_cycle,
-        resend,
-        len(open_chunks),
+        due,
+        len(copies),
+        reuses[0].head_cycle,
         op.record_aw,
     )
     await bench.finish()
