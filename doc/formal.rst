@@ -158,9 +158,12 @@ as assumptions at the submodule's ports:
 - the ``kh_rx`` answer rule on ``kh_rx_wr``, which holds the in-flight
   packet table, the burst split and the B responses,
 - the ``kh_mbx`` publication rules on ``kh_mbx_pend``, which holds the
-  pending table, publication and rollback, at 4 entries and 4 sets.
+  pending table, publication and rollback, at 4 entries and 4 sets,
+- the ``kh_net`` credit rule on ``kh_net_vc1_ingress``, which holds the VC1
+  slot queues and the free mask, at 4 slots.
 
-``kh_net`` and ``kh_axi_m`` are proved whole, ``kh_net`` at ``NUM_PATH`` 4.
+``kh_net`` and ``kh_axi_m`` are proved whole, ``kh_net`` at ``NUM_PATH`` 4
+and 64 credits per VC.
 The block RAMs are read through their behavioural models, and no property
 depends on their data.
 
@@ -182,10 +185,18 @@ depends on their data.
        answer, so a drop takes no credit and gives none back
      - ``kh_net``
      - ``net_prove``, ``tx_credit``
-   * - Credits returned never exceed flits taken from the ingress buffers,
-       and a partner that sends only on a credit never finds a buffer full
+   * - Credits returned never exceed flits taken from the ingress queues
+       (VC0, VC1 data and VC1 answers), a credit is returned in every cycle
+       in which one is owed, and a partner that sends only on a credit never
+       finds VC0 full or VC1 holding 64 flits
      - ``kh_net``
      - ``net_prove``, ``rx_credit``
+   * - A VC1 flit is written only to a free slot and read only from a held
+       one. Every slot is free or named by exactly one entry of the two slot
+       queues, and the held slots, the RAM reads in flight and the two
+       output buffers add up to the flit count
+     - ``kh_net_vc1_ingress``
+     - ``net_prove``, ``vc1_slots``
    * - A VC1 flit that may go by VC1's own state (credits for its packet,
        no answer first, no quiet time) loses at most one cycle, to a VC0 flit
        or a dropped VC0 copy taking its turn
@@ -251,6 +262,30 @@ and the proof then failed at step 10 on a VC1 head with credits that had
 lost two cycles. The rules forbid that stream, so the task now assumes them as
 ``tx_credit`` does.
 
+VC1 ingress
+~~~~~~~~~~~
+
+``kh_net_vc1_ingress`` keeps VC1 flits in two queues of slot numbers over one
+64-slot RAM, and a VC1 credit is returned as a flit leaves either output
+buffer. When both queues give up a flit in one cycle the second credit is
+owed and returned a cycle later. ``rx_credit`` therefore counts both queues
+as flits taken and states the return exactly: ``o_rx_credit`` is high in
+every cycle in which a flit taken earlier has no credit yet, and never
+otherwise. On VC0 this is the previous bound of one owed credit. On VC1
+the old rule that no flit finds its buffer full becomes a rule on the count.
+A flit reaches the buffer only while it holds fewer than 64 flits, and
+``vc1_slots`` assumes exactly that.
+
+``vc1_slots`` proves the slot bookkeeping on the submodule at 4 slots. Two
+larger runs did not finish and are not part of ``make formal``:
+
+- 8 slots with ``abc pdr``, stopped after 15 minutes.
+- 8 slots with ``smtbmc yices`` and the lemmas of the 4-slot harness, whose
+  induction step was stopped after 6 minutes.
+
+At 64 slots the rule is covered by ``kh_chk_net_vc1_ingress`` in every
+Verilator build.
+
 Control grant bound
 ~~~~~~~~~~~~~~~~~~~
 
@@ -287,8 +322,14 @@ harness state is reset with the block. The other assumptions are:
   in every cycle, which covers every age and every write of the register.
 - ``kh_net``, ``tx_credit``: the link partner returns a credit only for a
   flit of that VC that it holds, so the unit never holds more than 64.
+- ``kh_net``, every task: ``i_rx_rst_n`` is the port reset and ``i_rst_n``
+  is it registered, so the unit leaves reset one cycle after the capture
+  flop, as in ``kh_nic``.
 - ``kh_net``, ``rx_credit``: the link partner sends a flit only with a credit
-  of its VC, starting from 64.
+  of its VC, starting from 64 when the port reset ends. A flit sent in the
+  last cycle of the unit's reset is therefore counted.
+- ``kh_net_vc1_ingress``: a flit arrives only while fewer than 4 flits are
+  held, which ``rx_credit`` proves for ``kh_net`` at 64.
 - ``kh_mbx_pend``: an accept comes only with a free entry and never for a VI
   that is torn down or killed in the same cycle, and each slot write gets
   exactly one B response, for an entry that is waiting for it. These are the
@@ -312,6 +353,10 @@ Bound checkers
      - ``kh_net``
      - ``a_tx_flit_has_credit``, ``a_rx_credit_freed``, ``a_drop_no_flit``,
        ``a_drop_no_credit``, ``a_vc1_not_held_by_vc0``
+   * - ``kh_chk_net_vc1_ingress``
+     - ``kh_net_vc1_ingress``
+     - ``a_slot_taken_free``, ``a_slot_read_held``, ``a_free_mask``,
+       ``a_held_queued``, ``a_flits_counted``
    * - ``kh_chk_mbx_pend``
      - ``kh_mbx_pend``
      - ``a_publish_after_response``, ``a_publish_in_order``,
@@ -328,7 +373,10 @@ Bound checkers
 
 The ``kh_chk_net`` and ``kh_chk_rx_wr`` checkers as they stand ran in the
 unit tests of ``kh_net`` and ``kh_rx`` and in the top-level test
-``test_packetizer``. The ``kh_mbx_pend`` and ``kh_axi_m`` checkers ran in the
+``test_packetizer``. ``kh_chk_net_vc1_ingress`` ran in the ``kh_net`` unit
+tests at ``NUM_PATH`` 4. ``a_rx_credit_freed`` checks only that no credit
+is returned without a flit taken. That a credit is returned in every cycle
+in which one is owed is proved by ``rx_credit`` but has no SVA yet. The ``kh_mbx_pend`` and ``kh_axi_m`` checkers ran in the
 unit tests of ``kh_mbx`` and ``kh_axi_m`` and in the top-level tests
 ``test_slot_fault_out_of_order``, ``test_burst_two_senders`` and
 ``test_reset_receiver_in_traffic``. None of these runs had an assertion
@@ -337,9 +385,9 @@ fails.
 
 Each unit proof was also run once with an added assertion that a checked
 event never happens: a VC1 payload flit, a VC1 credit, a lost VC1 turn, a
-rollback with another slot live, a settled table with answered slots, an ACK
-of a split packet, a held W beat, an AW while a write is outstanding and a
-control client that lost its turn. Each such run failed within ten cycles,
+VC1 slot read, a rollback with another slot live, a settled table with
+answered slots, an ACK of a split packet, a held W beat, an AW while a write
+is outstanding and a control client that lost its turn. Each such run failed within ten cycles,
 so the assumptions leave the checked events reachable. These runs are not
 part of the ``.sby`` files.
 
@@ -352,10 +400,10 @@ same SMT export.
 Results
 -------
 
-One run of ``make formal`` (``time make formal``, 2 parallel jobs) gave the
-results below. It took 122 s of wall time, and every time is the wall time
-of one proof as ``scripts/formal.sh`` reports it, including the Yosys read.
-A ``smtbmc`` proof is listed with the k of its induction.
+One run of ``make formal`` (``FORMAL_JOBS=4 make formal``) gave the results
+below. It took 39 s of wall time, and every time is the wall time of one
+proof as ``scripts/formal.sh`` reports it, including the Yosys read. A
+``smtbmc`` proof is listed with the k of its induction.
 
 .. list-table::
    :header-rows: 1
@@ -374,12 +422,12 @@ A ``smtbmc`` proof is listed with the k of its induction.
      - unbounded
      - abc pdr
      - PASS
-     - 2
+     - 1
    * - ``fifo_ram_depth3``
      - unbounded
      - abc pdr
      - PASS
-     - 1
+     - 0
    * - ``fifo_ram_depth4``
      - unbounded
      - abc pdr
@@ -389,27 +437,27 @@ A ``smtbmc`` proof is listed with the k of its induction.
      - unbounded
      - abc pdr
      - PASS
-     - 8
+     - 7
    * - ``fifo_ram_ecc_depth4``
      - unbounded
      - abc pdr
      - PASS
-     - 53
+     - 28
    * - ``rel_free``
      - unbounded
      - abc pdr
      - PASS
-     - 58
+     - 24
    * - ``host_if_mutant1``
      - unbounded (induction, depth 5)
      - eqy, sat
      - PASS
-     - 43
+     - 14
    * - ``net_prove_tx_credit``
      - unbounded (k = 4)
      - smtbmc yices
      - PASS
-     - 17
+     - 6
    * - ``net_prove_rx_credit``
      - unbounded (k = 4)
      - smtbmc yices
@@ -419,31 +467,36 @@ A ``smtbmc`` proof is listed with the k of its induction.
      - unbounded
      - abc pdr
      - PASS
-     - 5
+     - 3
+   * - ``net_prove_vc1_slots``
+     - unbounded, 4 slots
+     - abc pdr
+     - PASS
+     - 2
    * - ``mbx_prove_publish``
      - unbounded
      - abc pdr
      - PASS
-     - 18
+     - 11
    * - ``rx_prove_answer``
      - unbounded
      - abc pdr
      - PASS
-     - 11
+     - 4
    * - ``axi_m_prove_stable``
      - unbounded (k = 2)
      - smtbmc yices
      - PASS
-     - 5
+     - 2
    * - ``axi_m_prove_outstanding``
      - unbounded (k = 2)
      - smtbmc yices
      - PASS
-     - 2
+     - 1
    * - ``axi_m_prove_control``
      - unbounded (k = 2)
      - smtbmc yices
      - PASS
-     - 12
+     - 11
 
-``scripts/formal.sh`` reported 16 of 16 proofs passed in 121 s.
+``scripts/formal.sh`` reported 17 of 17 proofs passed in 39 s.

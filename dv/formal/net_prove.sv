@@ -4,6 +4,7 @@ module net_prove
 (
     input logic                      i_clk,
     input logic                      i_rst_n,
+    input logic                      i_rx_rst_n,
     input kh_cfg_t                   i_cfg,
     input logic         [TIME_W-1:0] i_time,
     input logic                      i_log_ready,
@@ -28,6 +29,7 @@ module net_prove
     input logic                      i_path_rpt_valid,
     input kh_path_rpt_t              i_path_rpt,
     input logic         [NUM_VC-1:0] i_rx_ready,
+    input logic                      i_rx_answer_ready,
     input logic                      i_vc1_hold
 );
 
@@ -55,11 +57,13 @@ module net_prove
   logic        [       NUM_VC-1:0] o_rx_valid;
   kh_rx_flit_t [       NUM_VC-1:0] o_rx_flit;
   logic        [NUM_VC*TIME_W-1:0] o_rx_arrival;
+  logic                            o_rx_answer_valid;
+  kh_rx_flit_t                     o_rx_answer_flit;
 
   kh_net u_dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_rx_rst_n        (i_rst_n),
+      .i_rx_rst_n        (i_rx_rst_n),
       .i_cfg             (i_cfg),
       .i_time            (i_time),
       .o_ctr             (o_ctr),
@@ -104,20 +108,28 @@ module net_prove
       .i_rx_ready        (i_rx_ready),
       .o_rx_flit         (o_rx_flit),
       .o_rx_arrival      (o_rx_arrival),
+      .o_rx_answer_valid (o_rx_answer_valid),
+      .i_rx_answer_ready (i_rx_answer_ready),
+      .o_rx_answer_flit  (o_rx_answer_flit),
       .i_vc1_hold        (i_vc1_hold)
   );
 
   // RESET
+  // The unit reset is the port reset registered, so the unit leaves reset one cycle after the
+  // port and enters it with the port.
   logic started_r = 1'b0;
+  logic rx_rst_n_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
+    started_r  <= 1'b1;
+    rx_rst_n_r <= i_rx_rst_n;
   end
 
   always_comb begin
     if (!started_r) begin
-      assume (!i_rst_n);
+      assume (!i_rx_rst_n);
     end
+    assume (i_rst_n == (i_rx_rst_n && rx_rst_n_r));
   end
 
 `ifdef STREAM_RULES
@@ -383,87 +395,125 @@ module net_prove
 `endif
 
 `ifdef CHECK_RX_CREDIT
-  // CREDITS RETURNED NEVER EXCEED BUFFERS FREED
-  // Owed counts flits taken from a buffer less credits returned. The partner sends a flit only
-  // with a credit, and then no flit finds its buffer full.
+  // CREDITS RETURNED NEVER EXCEED FLITS TAKEN
+  // Owed counts flits taken from an ingress queue less credits returned. A credit is returned in
+  // every cycle in which one is owed, and a partner that sends only on a credit never finds VC0
+  // full or VC1 without room. The partner is reset by the port reset, as the capture flop is.
   logic [CREDIT_W:0] owed_r[NUM_VC];
   logic [CREDIT_W-1:0] sender_r[NUM_VC];
-  wire [NUM_VC-1:0] probe_rx_push_ready;
-  wire probe_rx_valid_r;
-  wire probe_rx_vc_r;
+  logic [1:0] taken[NUM_VC];
+
+  assign taken[0] = 2'(o_rx_valid[0] && i_rx_ready[0]);
+  assign taken[1] = 2'(o_rx_valid[1] && i_rx_ready[1]) + 2'(o_rx_answer_valid && i_rx_answer_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        owed_r[vc]   <= '0;
-        sender_r[vc] <= CREDIT_W'(RX_CREDITS);
+        owed_r[vc] <= '0;
       end
     end else begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        owed_r[vc] <= owed_r[vc] + (CREDIT_W + 1)'(o_rx_valid[vc] && i_rx_ready[vc])
-            - (CREDIT_W + 1)'(o_rx_credit[vc]);
+        owed_r[vc] <= owed_r[vc] + (CREDIT_W + 1)'(taken[vc]) - (CREDIT_W + 1)'(o_rx_credit[vc]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (!i_rx_rst_n) begin
+        sender_r[vc] <= CREDIT_W'(RX_CREDITS);
+      end else begin
         sender_r[vc] <= sender_r[vc] - CREDIT_W'(i_rx_valid && i_rx_vc == 1'(vc))
-            + CREDIT_W'(o_rx_credit[vc]);
+            + CREDIT_W'(o_rx_credit[vc] && i_rst_n);
       end
     end
   end
 
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if (started_r && i_rx_rst_n) begin
       if (i_rx_valid) begin
         assume (sender_r[i_rx_vc] != '0);
       end
     end
   end
 
-  // Buffer state of each VC, for the lemmas
+  // Ingress state of each VC, for the lemmas
   localparam int unsigned COUNT_W = $clog2(RX_CREDITS + 1);
 
-  wire  [COUNT_W-1:0] probe_count_0;
-  wire  [COUNT_W-1:0] probe_count_1;
-  wire  [COUNT_W-1:0] probe_ram_count_0;
-  wire  [COUNT_W-1:0] probe_ram_count_1;
-  wire  [        1:0] probe_buf_count_0;
-  wire  [        1:0] probe_buf_count_1;
-  wire                probe_inflight_0;
-  wire                probe_inflight_1;
-  wire                probe_full_0;
-  wire                probe_full_1;
-  logic [COUNT_W-1:0] count             [NUM_VC];
-  logic [COUNT_W-1:0] ram_count         [NUM_VC];
-  logic [        1:0] buf_count         [NUM_VC];
-  logic [ NUM_VC-1:0] inflight;
-  logic [ NUM_VC-1:0] full;
+  wire                probe_vc0_push_ready;
+  wire                probe_rx_valid_r;
+  wire                probe_rx_vc_r;
+  wire  [COUNT_W-1:0] probe_vc0_count;
+  wire  [COUNT_W-1:0] probe_vc0_ram_count;
+  wire  [        1:0] probe_vc0_buf_count;
+  wire                probe_vc0_inflight;
+  wire                probe_vc0_full;
+  wire  [COUNT_W-1:0] probe_vc1_count;
+  wire  [COUNT_W-1:0] probe_data_queue_count;
+  wire  [COUNT_W-1:0] probe_answer_queue_count;
+  wire                probe_data_queue_valid;
+  wire                probe_answer_queue_valid;
+  wire                probe_data_queue_full;
+  wire                probe_answer_queue_full;
+  wire  [        1:0] probe_data_buf_count;
+  wire  [        1:0] probe_answer_buf_count;
+  wire  [        1:0] probe_vc1_inflight;  // answer class in bit 1
+  wire  [COUNT_W-1:0] probe_vc1_owed;
+  logic [COUNT_W-1:0] count                                        [NUM_VC];
+  logic               capture                                      [NUM_VC];
 
-  assign count = '{probe_count_0, probe_count_1};
-  assign ram_count = '{probe_ram_count_0, probe_ram_count_1};
-  assign buf_count = '{probe_buf_count_0, probe_buf_count_1};
-  assign inflight = {probe_inflight_1, probe_inflight_0};
-  assign full = {probe_full_1, probe_full_0};
+  assign count = '{probe_vc0_count, probe_vc1_count};
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_capture
+    assign capture[vc] = probe_rx_valid_r && probe_rx_vc_r == 1'(vc);
+  end
 
   always_comb begin
     if (started_r && i_rst_n) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        if (o_rx_credit[vc]) begin
-          assert (owed_r[vc] != '0);
-        end
-        assert (32'(owed_r[vc]) <= 1);
+        assert (o_rx_credit[vc] == (owed_r[vc] != '0));
+        assert (32'(count[vc]) <= RX_CREDITS);
       end
-      if (probe_rx_valid_r) begin
-        assert (probe_rx_push_ready[probe_rx_vc_r]);
+      if (capture[0]) begin
+        assert (probe_vc0_push_ready);
+      end
+      if (capture[1]) begin
+        assert (32'(probe_vc1_count) < RX_CREDITS);
       end
 
-      // Lemmas: every credit is with the sender, in the input register, in the buffer or on its
-      // way back, and the buffer's counts agree
+      // Lemmas: every credit is with the sender, in the capture flop, in the buffer or owed back
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        assert (owed_r[vc] == (CREDIT_W + 1)'(o_rx_credit[vc]));
-        assert (32'(sender_r[vc]) + 32'(count[vc]) + 32'(probe_rx_valid_r && probe_rx_vc_r == 1'(vc))
-            + 32'(o_rx_credit[vc]) == RX_CREDITS);
-        assert (32'(count[vc]) == 32'(ram_count[vc]) + 32'(inflight[vc]) + 32'(buf_count[vc]));
-        assert (32'(count[vc]) <= RX_CREDITS);
-        assert (32'(buf_count[vc]) + 32'(inflight[vc]) <= 2);
-        assert (full[vc] == (32'(count[vc]) == RX_CREDITS));
-        assert (o_rx_valid[vc] -> buf_count[vc] != '0);
+        assert (32'(sender_r[vc]) + 32'(count[vc]) + 32'(capture[vc]) + 32'(owed_r[vc])
+            == RX_CREDITS);
+      end
+      assert (owed_r[0] == (CREDIT_W + 1)'(o_rx_credit[0]));
+      assert (32'(owed_r[1]) == 32'(probe_vc1_owed) + 32'(o_rx_credit[1]));
+
+      // Lemmas: the VC0 buffer counts agree
+      assert (32'(probe_vc0_count) == 32'(probe_vc0_ram_count) + 32'(probe_vc0_inflight)
+          + 32'(probe_vc0_buf_count));
+      assert (32'(probe_vc0_buf_count) + 32'(probe_vc0_inflight) <= 2);
+      assert (probe_vc0_full == (32'(probe_vc0_count) == RX_CREDITS));
+      if (o_rx_valid[0]) begin
+        assert (probe_vc0_buf_count != '0);
+      end
+
+      // Lemmas: the VC1 flits are in the slot queues, on their way from the RAM or in an output
+      // buffer
+      assert (32'(probe_vc1_count) == 32'(probe_data_queue_count)
+          + 32'(probe_answer_queue_count) + 32'(probe_vc1_inflight[0])
+          + 32'(probe_vc1_inflight[1]) + 32'(probe_data_buf_count)
+          + 32'(probe_answer_buf_count));
+      assert (32'(probe_data_buf_count) + 32'(probe_vc1_inflight[0]) <= 2);
+      assert (32'(probe_answer_buf_count) + 32'(probe_vc1_inflight[1]) <= 2);
+      assert (probe_data_queue_valid == (probe_data_queue_count != '0));
+      assert (probe_answer_queue_valid == (probe_answer_queue_count != '0));
+      assert (probe_data_queue_full == (32'(probe_data_queue_count) == RX_CREDITS));
+      assert (probe_answer_queue_full == (32'(probe_answer_queue_count) == RX_CREDITS));
+      if (o_rx_valid[1]) begin
+        assert (probe_data_buf_count != '0);
+      end
+      if (o_rx_answer_valid) begin
+        assert (probe_answer_buf_count != '0);
       end
     end
   end
@@ -517,5 +567,166 @@ module net_prove
     end
   end
 `endif
+
+endmodule
+
+// VC1 ingress slots, proved on kh_net_vc1_ingress at a small depth.
+module net_vc1_prove
+  import kh_pkg::*;
+(
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_valid,
+    input logic              i_head,
+    input logic              i_tail,
+    input logic [DATA_W-1:0] i_data,
+    input logic [TIME_W-1:0] i_arrival,
+    input logic [       1:0] i_ready
+);
+
+  localparam int unsigned DEPTH = 4;  // the probes below name four entries per queue
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  // DUT
+  logic [                      1:0] o_valid;
+  logic [2*$bits(kh_rx_flit_t)-1:0] o_flit;
+  logic [             2*TIME_W-1:0] o_arrival;
+  logic [              COUNT_W-1:0] o_count;
+
+  kh_net_vc1_ingress u_dut (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_head   (i_head),
+      .i_tail   (i_tail),
+      .i_data   (i_data),
+      .i_arrival(i_arrival),
+      .o_valid  (o_valid),
+      .i_ready  (i_ready),
+      .o_flit   (o_flit),
+      .o_arrival(o_arrival),
+      .o_count  (o_count)
+  );
+
+  // RESET
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // A flit arrives only while the buffer holds fewer than DEPTH flits, as the rx_credit task
+  // proves for kh_net at 64
+  always_comb begin
+    if (started_r && i_rst_n && i_valid) begin
+      assume (32'(o_count) < DEPTH);
+    end
+  end
+
+  // NO SLOT IS LOST OR USED TWICE
+  // Every slot is either free or named by exactly one entry of the two slot queues, a write
+  // takes a free slot and a read names a held one. The held slots and the flits on their way
+  // from the RAM or in the output buffers make up the flit count.
+  wire  [  DEPTH-1:0] probe_free;
+  wire                probe_free_any;
+  wire  [ SLOT_W-1:0] probe_free_slot;
+  wire                probe_ram_push;
+  wire                probe_ram_read;
+  wire  [ SLOT_W-1:0] probe_read_slot;
+  wire  [COUNT_W-1:0] probe_count;
+  wire  [        1:0] probe_inflight;
+  wire  [        1:0] probe_buf_count_0;
+  wire  [        1:0] probe_buf_count_1;
+  wire  [COUNT_W-1:0] probe_queue_count_0;
+  wire  [COUNT_W-1:0] probe_queue_count_1;
+  wire  [ SLOT_W-1:0] probe_queue_rd_ptr_0;
+  wire  [ SLOT_W-1:0] probe_queue_rd_ptr_1;
+  wire  [ SLOT_W-1:0] probe_queue_wr_ptr_0;
+  wire  [ SLOT_W-1:0] probe_queue_wr_ptr_1;
+  wire                probe_queue_valid_0;
+  wire                probe_queue_valid_1;
+  wire                probe_queue_full_0;
+  wire                probe_queue_full_1;
+  wire  [ SLOT_W-1:0] probe_data_slot_0;
+  wire  [ SLOT_W-1:0] probe_data_slot_1;
+  wire  [ SLOT_W-1:0] probe_data_slot_2;
+  wire  [ SLOT_W-1:0] probe_data_slot_3;
+  wire  [ SLOT_W-1:0] probe_answer_slot_0;
+  wire  [ SLOT_W-1:0] probe_answer_slot_1;
+  wire  [ SLOT_W-1:0] probe_answer_slot_2;
+  wire  [ SLOT_W-1:0] probe_answer_slot_3;
+  logic [ SLOT_W-1:0] probe_queue_0        [DEPTH];
+  logic [ SLOT_W-1:0] probe_queue_1        [DEPTH];
+  logic [COUNT_W-1:0] holders              [DEPTH];
+  logic [COUNT_W-1:0] held;
+
+  assign probe_queue_0 = '{
+          probe_data_slot_0,
+          probe_data_slot_1,
+          probe_data_slot_2,
+          probe_data_slot_3
+      };
+  assign probe_queue_1 = '{
+          probe_answer_slot_0,
+          probe_answer_slot_1,
+          probe_answer_slot_2,
+          probe_answer_slot_3
+      };
+
+  function automatic logic queued(input logic [SLOT_W-1:0] position,
+                                  input logic [SLOT_W-1:0] rd_ptr, input logic [COUNT_W-1:0] count);
+    return COUNT_W'(SLOT_W'(position - rd_ptr)) < count;
+  endfunction
+
+  always_comb begin
+    held = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      holders[slot] = '0;
+      for (int position = 0; position < DEPTH; position++) begin
+        holders[slot] += COUNT_W'(queued(
+            SLOT_W'(position), probe_queue_rd_ptr_0, probe_queue_count_0
+        ) && probe_queue_0[position] == SLOT_W'(slot));
+        holders[slot] += COUNT_W'(queued(
+            SLOT_W'(position), probe_queue_rd_ptr_1, probe_queue_count_1
+        ) && probe_queue_1[position] == SLOT_W'(slot));
+      end
+      held += COUNT_W'(!probe_free[slot]);
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      if (probe_ram_push) begin
+        assert (probe_free_any && probe_free[probe_free_slot]);
+      end
+      if (probe_ram_read) begin
+        assert (!probe_free[probe_read_slot]);
+      end
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        assert (holders[slot] == COUNT_W'(!probe_free[slot]));
+      end
+      assert (32'(held) == 32'(probe_queue_count_0) + 32'(probe_queue_count_1));
+      assert (32'(probe_count) == 32'(held) + 32'(probe_inflight[0]) + 32'(probe_inflight[1])
+          + 32'(probe_buf_count_0) + 32'(probe_buf_count_1));
+
+      // Lemmas: queue pointers and flags, output buffer room
+      assert (32'(probe_count) <= DEPTH);
+      assert (probe_queue_wr_ptr_0 == probe_queue_rd_ptr_0 + SLOT_W'(probe_queue_count_0));
+      assert (probe_queue_wr_ptr_1 == probe_queue_rd_ptr_1 + SLOT_W'(probe_queue_count_1));
+      assert (probe_queue_valid_0 == (probe_queue_count_0 != '0));
+      assert (probe_queue_valid_1 == (probe_queue_count_1 != '0));
+      assert (probe_queue_full_0 == (32'(probe_queue_count_0) == DEPTH));
+      assert (probe_queue_full_1 == (32'(probe_queue_count_1) == DEPTH));
+      assert (32'(probe_buf_count_0) + 32'(probe_inflight[0]) <= 2);
+      assert (32'(probe_buf_count_1) + 32'(probe_inflight[1]) <= 2);
+    end
+  end
 
 endmodule
