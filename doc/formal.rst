@@ -351,8 +351,8 @@ Bound checkers
      - Assertions
    * - ``kh_chk_net``
      - ``kh_net``
-     - ``a_tx_flit_has_credit``, ``a_rx_credit_freed``, ``a_drop_no_flit``,
-       ``a_drop_no_credit``, ``a_vc1_not_held_by_vc0``
+     - ``a_tx_flit_has_credit``, ``a_rx_credit_freed``, ``a_rx_credit_owed``,
+       ``a_drop_no_flit``, ``a_drop_no_credit``, ``a_vc1_not_held_by_vc0``
    * - ``kh_chk_net_vc1_ingress``
      - ``kh_net_vc1_ingress``
      - ``a_slot_taken_free``, ``a_slot_read_held``, ``a_free_mask``,
@@ -374,9 +374,10 @@ Bound checkers
 The ``kh_chk_net`` and ``kh_chk_rx_wr`` checkers as they stand ran in the
 unit tests of ``kh_net`` and ``kh_rx`` and in the top-level test
 ``test_packetizer``. ``kh_chk_net_vc1_ingress`` ran in the ``kh_net`` unit
-tests at ``NUM_PATH`` 4. ``a_rx_credit_freed`` checks only that no credit
-is returned without a flit taken. That a credit is returned in every cycle
-in which one is owed is proved by ``rx_credit`` but has no SVA yet. The ``kh_mbx_pend`` and ``kh_axi_m`` checkers ran in the
+tests at ``NUM_PATH`` 4. ``a_rx_credit_freed`` checks that no credit is
+returned without a flit taken, and ``a_rx_credit_owed`` that a credit is
+returned in every cycle in which one is owed, the two halves of
+``rx_credit``. The ``kh_mbx_pend`` and ``kh_axi_m`` checkers ran in the
 unit tests of ``kh_mbx`` and ``kh_axi_m`` and in the top-level tests
 ``test_slot_fault_out_of_order``, ``test_burst_two_senders`` and
 ``test_reset_receiver_in_traffic``. None of these runs had an assertion

@@ -104,6 +104,8 @@ module kh_chk_net
         o_tx_valid && o_tx_vc == 1'(vc) |-> partner_r[vc] != '0);
     a_rx_credit_freed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_credit[vc] |-> owed_r[vc] != '0);
+    a_rx_credit_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[vc] != '0 |-> o_rx_credit[vc]);
     a_drop_no_flit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         discard_r[vc] && o_tx_valid && o_tx_vc == 1'(vc) |-> vc == 1 && ans_pop_r);
