@@ -596,10 +596,10 @@ log holds 32 records.
 
 Every event is counted. Events of one counter that meet in a cycle can be
 added over the following cycles, so a counter read can miss events of the
-last 130 cycles for counters 5 to 11 (``RX_PACKETS`` to
+last 131 cycles for counters 5 to 11 (``RX_PACKETS`` to
 ``RX_BAD_FRAMING``) and of the last five cycles for ``ECC_CORRECTED`` and
 ``ECC_UNCORRECTED``. A clear removes the events added before it. Events of
-the last 130 cycles for counters 5 to 11, of the last five cycles for
+the last 131 cycles for counters 5 to 11, of the last five cycles for
 ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``, and of the clear's own cycle for
 every other counter may still be added after it.
 

@@ -794,6 +794,14 @@ under Software rules gives.
        ``NACK_RX`` up by one 64 cycles after the arrival, the channel
        ``ACKED`` or ``NACKED`` ``PROT`` within ``min(TIMEOUT,
        BACKOFF_BASE) + 64`` of it, and no second copy of the packet
+   * - ``test_answer_behind_held_read_resp``
+     - AWREADY of node 0 held low while it reads 6 KiB from node 1, so the
+       READ_RESPs are accepted and wait for their writes. Node 0 then sends
+       an RDMA WRITE that node 1 ACKs and one to a VI of another PDID that
+       node 1 NACKs PROT. Both answers arrive on VC1 behind READ_RESP flits,
+       well before the WRITEs' ``TIMEOUT`` and while AWREADY is still low
+     - neither WRITE sent again, the first ends ``OK``, the second
+       ``PROT``, and the READ ``OK``
    * - ``test_vc1_resend_vc0_held``
      - 16 packetizer writes and two 16 KiB RDMA WRITEs from node 0 whose
        first copies are all lost, then the link partner keeps every VC0
@@ -1927,6 +1935,10 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - ``c_teardown_under_traffic``, ``kh_err``
      - 4,844
      - ``test_teardown_under_traffic``, the ECC teardown tests, ``test_err``
+   * - An answer passing VC1 data: an answer taken while a VC1 data flit waits for ``kh_fmt``
+     - ``c_answer_passes_vc1_data``, ``kh_net``
+     - CI_HITS
+     - ``test_answer_behind_held_read_resp``, ``test_answers_behind_stalled_reads``
    * - Both VCs out of credit: on each VC, what waits needs more flits than the link credits left
      - ``c_both_vcs_out_of_credit``, ``kh_net``
      - 336

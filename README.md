@@ -41,20 +41,26 @@ one 400 MHz clock on ASAP7.
 - Mailbox delivery with a 4-way dedup table, ordered tail publication and
   slot-fault rollback, so a message is enqueued once or reported failed.
 - Reliability in hardware: tags with generation and attempt, selective
-  retransmission from a work-conserving resend lane with a side for each VC,
-  ahead of new packets, that launches resends out of order by age and VC
-  room, exponential backoff
-  on NACK and on a resend's source page fault, retry limit, a drain wait after the last copy
-  without an answer, an age bound on every copy at the port, multipath spray
-  with path failure and probes, and incarnation checks across resets.
-- VI teardown that fences in-flight packets: done is reported only once no
-  copy of the VI can still land.
+  retransmission from a work-conserving resend lane with a side and a cap for
+  each VC, ahead of new packets, that launches resends out of order by age and
+  VC room, exponential backoff on NACK and on a resend's source page fault,
+  retry limit, a drain wait after the last copy without an answer, an age
+  bound on every copy at the port, multipath spray with path failure and
+  probes, and incarnation checks across resets.
+- VI teardown that fences in-flight packets, also launches still queued for
+  the port when it starts: done is reported only once no copy of the VI can
+  still land.
 - An operation deadline (`OP_DEADLINE`) kept by the owner of every channel,
   RDMA message and served read job, which ends an operation with status
   `ECC` when two uncorrectable errors have destroyed both copies of its
   tracking state.
-- Answers taken one per cycle, none dropped inside the NIC: VC1 ingress is
-  held, and its credits with it, while the answer queue could fill.
+- Answers taken one per cycle, none dropped inside the NIC: they have a queue
+  of their own in the VC1 ingress buffer, so they pass READ_RESPs whose memory
+  writes wait, and VC1 ingress is held, with its credits, while the answer
+  queue could fill.
+- One reset port, registered once for each unit so that every reset tree is a
+  timed path, with every valid and ready output gated low from the fall of
+  `i_rst_n`.
 - Per-VI context copies and ring pointers in 1R1W RAMs with their own
   read-modify-write paths, and SECDED on every RAM that holds control state.
   A corrected error is counted, and an uncorrectable one is logged with its
@@ -112,16 +118,16 @@ round trip. Every simulation starts from random flop and RAM values.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| TX latency, launching store to head flit | at most 12 cycles | 12 cycles worst over 354 launches on an idle port | `test_sizes_alignments` |
-| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also directly behind a 1 KiB write | `test_rx_latency`, mailbox tests |
+| TX latency, launching store to head flit | at most 12 cycles | 11 cycles worst over 354 launches on an idle port | `test_sizes_alignments` |
+| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also for trains of up to 12 mailbox packets directly behind 1 KiB writes | `test_rx_latency`, `test_mailbox_behind`, mailbox tests |
 | Goodput, 64 KiB RDMA writes one way | at least 85% | 94.1% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
-| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.71 of clean (56.0% against 79.1%, 9,147 cycles against 6,474) | `test_recovery` |
-| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.86 of clean (73.4% against 85.1%, 29,289 cycles against 25,266) | `test_recovery_sustained` |
+| Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.71 of clean (56.1% against 79.1%, 9,125 cycles against 6,474) | `test_recovery` |
+| Recovery, sustained run of 42 operations | at least 60% of clean goodput | 0.86 of clean (73.5% against 85.1%, 29,253 cycles against 25,278) | `test_recovery_sustained` |
 
 Both recovery runs set `DRAIN` to 3,072, within the specification's software
 rule `D > 2 * (W + H + M)`, and pass the fabric model's check of every
-resend against the bound of the specification (51 and 163 resends, none
+resend against the bound of the specification (51 and 159 resends, none
 late). At the earlier `DRAIN` of 1,536, which broke the rule, the short run
 measured 0.81. The difference is the drain after the last packet's lost
 first copy (see the test plan, Recovery time by cause).
@@ -129,23 +135,27 @@ first copy (see the test plan, Recovery time by cause).
 | Check | Result |
 |---|---|
 | `make lint` | clean on both builds |
-| `make test` | 166 passed, 2 strict expected failures (`test_rel_cap`, `test_rel_cap_answer_stream`, listed below) |
+| `make test` | CI_TEST |
 | `make elab` | clean on both builds |
-| `make coverage` | 99.97% of lines (5,764 of 5,766), 99.9% of branches (2,342 of 2,344), every bound cover point and every test-level cover point hit |
-| `make formal` | 16 of 16 proofs pass, each unbounded (depths and engines in the formal notes) |
-| `make mutants` | 29 of 30 killed and row 1 proved equivalent by eqy under `make formal`, no waiver (row 11 left the table when its line was rewritten, and row 38 replaced it) |
+| `make coverage` | CI_COV |
+| `make formal` | 17 of 17 proofs pass, each unbounded (depths and engines in the formal notes) |
+| `make mutants` | 29 of 30 killed, and row 1 is a listed survivor proved equivalent by eqy under `make formal`, no waiver. The target fails on any survivor that is not listed |
 
-`.ci/run` ran on a clean clone of the final tree with an empty HOME, on 8
-cores shared with two layouts, and its test step took 31 minutes.
+`.ci/run` ran on a clean clone of the final RTL with an empty HOME, on 8
+cores shared with one layout, and its test step took CI_MIN minutes.
 `make model` was not run in this release, and `make flops` was not run
 again.
 
 Synthesis (`make synth`, before placement, after `repair_design`, slow corner
-for setup, hold with ideal clocks):
+for setup, hold with ideal clocks). None of these runs is of this release's
+RTL, and every one of them false-pathed all paths from `i_rst_n`, so the
+reset net is in none of the figures. The RTL now registers `i_rst_n` once for
+each unit and the timing script no longer false-paths it, but `make synth`
+has not been run since.
 
 | Figure | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build | Large build |
 |---|---|---|---|---|
-| RTL | tree at the start of the previous release's review | the same with the new RAM threshold | previous release's final tree | this release before the per-VC resend lane and the kh_net fix |
+| RTL | tree at the start of an earlier review | the same with the new RAM threshold | an earlier release's final tree | the previous release before its per-VC resend lane and kh_net fix |
 | cells | 1,030,757 | 868,794 | 1,255,222 | 1,256,015 |
 | flops | 164,412 | 133,534 | 166,064 | 165,769 |
 | area | 167,842 um2 | 147,811 um2 | 283,599 um2 | 283,652 um2 |
@@ -155,65 +165,97 @@ for setup, hold with ideal clocks):
 | netlist check | passed | passed | passed | passed |
 
 The synthesis notes give flops per unit, the 20 largest flop groups and the
-paths. Arrays between 2,048 and 4,096 bits now sit on fakeregfile tiles
-(the RAM wrapper's threshold was 4,096 bits), which took 30,878 flops and
-12% of the area out of the small build.
+paths.
 
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
-paths, WC and BC corners at 400 MHz): kh_axi_m (18,240 cells), kh_err
-(27,069 cells), kh_net (43,082 cells), kh_mbx_wr (15,203 cells), kh_mbx_ptr
-(16,224 cells), kh_rx_vc1 (17,967 cells), kh_rel_wheel (18,712 cells),
-kh_tx_db (26,651 cells) and kh_rel_issue (24,288 cells, second attempt) are
-routed with no DRC violation and no negative setup or hold slack. The other
-units and large submodules were not laid out.
+paths, WC and BC corners at 400 MHz). The units below were routed with no
+DRC violation and no negative setup or hold slack, and their RTL is unchanged
+since: kh_axi_m (18,240 cells), kh_err (27,069 cells), kh_mbx_ptr (16,224
+cells), kh_rx_vc1 (17,967 cells) and kh_rel_wheel (18,712 cells). kh_net,
+kh_mbx_wr, kh_tx_db and kh_rel_issue passed on an earlier tree and have
+changed since, so their results no longer stand. kh_cq (56,088 cells,
+unchanged RTL) routed with no DRC violation and met setup at both corners
+(+77.8 ps WC) and hold at WC, but failed hold at BC by 3.3 ps (TNS -40.7 ps)
+on its first attempt. LAYOUT_DEDUP The other units and large submodules were
+not laid out.
 
 ## Known issues
 
-This release is not 1.0: the large build was last timed before a fix and
-failed setup by 48.2 ps on one path, most units have not been through
-layout, the netlist simulations have not run on the final tree, and a VC
-held without credits can still hold back the other VC's resends in kh_rel.
+This release is not 1.0. The whole block has not been synthesized with this
+release's RTL, the units changed by its fixes and most others have not been
+laid out, and the netlist simulations have not run on the final tree.
 
-- Timing: `make synth` of the large build on the tree before this release's
-  per-VC resend lane fails setup by 48.2 ps (17 endpoints, TNS -372.6 ps) on
-  one path from a kh_tx_src register through kh_fmt's transmit side, kh_net
-  and back into the CRC data term of a kh_fmt transmit ring. The same path
-  had +112.0 ps on the previous release's tree. kh_net now picks paths from
-  registered state, which takes about 475 ps off the path (kh_net alone at
-  the large build), but the whole block was not synthesized again.
-  The small build was last synthesized on the tree at the start of the
-  previous release's review (+188.4 ps). The per-VC resend lane was timed
-  only with kh_tx_src and kh_tx_sched alone (+128.7 and +531.8 ps). Hold is
-  negative at the fast corner before clock tree synthesis (-2.0 ps, into a
-  macro's write data).
-- `make pnr` has passed for kh_axi_m, kh_err, kh_net, kh_mbx_wr, kh_mbx_ptr,
-  kh_rx_vc1, kh_rel_wheel, kh_tx_db and kh_rel_issue (the synthesis notes
-  say from which tree). kh_rel_issue failed fast-corner hold by 2.2 ps on
-  its first attempt and passed on its second, with hold now repaired with
-  20 ps of margin. On the first attempt of kh_rx_wr the detailed router
-  was killed by the kernel at 11.1 GB while a test run shared the machine,
-  so it has no result.
-  A layout of kh_host_if reached detailed routing and its router process
-  ended without a report (first attempt). The other units and large
-  submodules were not laid out.
-  The layout set cannot go below 16 VIs, because kh_tx picks VIs and message
-  slots in groups of 16. At that set the whole block is still about 850,000
-  cells, so five units are laid out as their submodules.
-- The netlist simulations have not run on a netlist of the final tree (the
-  layout synthesis takes about 70 minutes and the two-NIC Icarus run 15 GB).
-  On a layout netlist of the tree at the start of the previous release, the
-  two-NIC test of `make netlist_test` passed in Icarus from X, and
-  `make netlist_reset` passed with kh_axi_m's netlist from its fixed RTL.
-- kh_rel's cap of 24 resends out is shared by both VCs. With one VC held and
-  more than 24 of its packets due, resends of the other VC are not offered
-  until the hold ends (`test_rel_cap` and `test_rel_cap_answer_stream`,
-  strict expected failures). A cap per VC with a relinked capped pop passed
-  them but let later-due resends of the capped VC leave first, so it was
-  taken out. A parked list per VC in due order is needed.
-- In `test_landing_ack_blackout` the source read of one READ_RESP resend
-  started 393 cycles after its due time while six new READ_RESPs left. The
-  copy met the bound because VC1 was short of credits, but the check does
-  not bound when a source read starts, and the wait is not traced.
+- Timing: `make synth` has not been run on this release's RTL, on either
+  build. The last large-build run, on the tree before the previous
+  release's per-VC resend lane, failed setup by 48.2 ps on one path from a
+  kh_tx_src register through kh_fmt's transmit side, kh_net and back into
+  the CRC data term of a kh_fmt transmit ring, and kh_net has since been
+  changed to take about 475 ps off that path (kh_net alone at the large
+  build). New logic of this release is untimed: kh_rel's parked lists and
+  the pop choice among rescue, parked head, rescan and wheel (the pop index
+  path once failed by 18.5 ps in a large-build run), kh_net's VC1 ingress
+  queues and the third receive pipeline in kh_fmt, kh_pkt_engine's register
+  hold, kh_tx_db's retire count, kh_tx_sched's record of each read-table
+  index's opener, and the reset stage. Hold is negative at the fast corner
+  before clock tree synthesis in every earlier run (-2.0 ps, into a macro's
+  write data).
+- Reset net: `i_rst_n` is registered once per unit (`kh_rst_stage`, with
+  `keep` on each copy). Whether the flow keeps the 11 copies and maps their
+  asynchronous clear onto ASAP7 cells has not been checked, because
+  `make synth` and its netlist check have not run.
+- Layout: see above. The layouts of kh_net, kh_mbx_wr, kh_tx_db and
+  kh_rel_issue are of earlier RTL, kh_cq failed BC hold by 3.3 ps on its
+  first attempt, and kh_host_if, kh_fmt, kh_rx_wr, kh_pkt_engine,
+  kh_pkt_cmd, kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend have no
+  passing layout. Hold at BC after detailed routing came out below the 20 ps
+  hold margin of repair in kh_cq and in an earlier kh_rel_issue run, and the
+  margin doubled kh_rel_issue's cell count. The layout set cannot go below
+  16 VIs, because kh_tx picks VIs and message slots in groups of 16, and at
+  that set the whole block is still about 850,000 cells, so five units are
+  laid out as their submodules.
+- The netlist simulations have not run on a netlist of this release. On a
+  layout netlist of an earlier tree the two-NIC test of `make netlist_test`
+  passed in Icarus from X, and `make netlist_reset` passed with kh_axi_m's
+  netlist from its fixed RTL.
+- kh_rel's parked resend lists: a parked entry that has since been freed is
+  not dropped at issue and takes a pipeline slot, a teardown or stop starts
+  a scan of `NUM_TRACK` cycles that costs a slot per parked entry, an entry
+  that still has an old node in a list is relinked one wheel slot later and
+  can land behind later-due resends of its VC, and after a lost list word
+  entries are parked again in index order. The delay of RAM code 0x17 is
+  worked out from the design, not measured, and the ECC cover has no bin
+  for it.
+- kh_tx cancels a resend whose packet first left before its entry was
+  allocated, from the departure time kh_rel returns. If kh_rel has lost
+  that time to an uncorrectable error it sends an older one, a live resend
+  can be cancelled, and the packet ends with `TIMEOUT`. Times are compared
+  modulo 2^32, and a READ_REQ's chunk generation on 16 bits, so a resend
+  could be judged wrongly only after 65,536 opens of one read-table index
+  in its life. Out-of-order descriptor reads are tested at unit level only.
+- The VC1 ingress: a truncated VC1 data packet followed only by answers
+  stays open in kh_fmt until the next VC1 data head closes it, and a VC1
+  credit can trail its flit by several cycles after a run of two pops in a
+  cycle. The slot rules of the VC1 ingress are proved at 4 slots only (the
+  checker runs at 64 in simulation). The kh_net unit case of the VC1 hold
+  allows one held flit per VC1 queue, two in all, because the buffer now
+  has two queues.
+- kh_axi_m's order FIFO of eight bursts bounds how many control AWs can go
+  ahead of their W beats. Mailbox latency was measured with up to twelve
+  packets behind two 1 KiB WRITEs, not with more bulk W queued than that.
+- The register hold of kh_pkt_engine: a resend whose turn went to a backlog
+  head waiting for a tag waits until a tag comes back. Under a store on
+  every cycle, the host valids were high on 97 to 98% of cycles once holds
+  came, and the test accepts 97%.
+- The reference model takes no descriptor fetch events from the top-level
+  benches, so its `DB_HEAD` bounds stay at zero there, and the DB_TAIL range
+  rule is checked against `DB_HEAD` only in the model's own test.
+- At the reset values the quiet time after reset and the drain of every
+  tracked packet are 20,480 cycles, so throughput with the reset values is
+  low. Every test writes its own values. The reset-value rule test reads the
+  small build only.
+- A READ_RESP resend's source read started 393 cycles after its due time in
+  `test_landing_ack_blackout` while new READ_RESPs left. The copy met its
+  bound, but the check does not bound when a source read starts.
 - A new packet without room at the head of kh_tx's main queue holds new
   packets of the other VC behind it. The specification bounds only resends.
 - A completion from kh_rel carries no launch bits, so with an `OP_DEADLINE`
@@ -235,15 +277,12 @@ held without credits can still hold back the other VC's resends in kh_rel.
 - Verilator 5.052 gives every word of an array the same random start value,
   and only the first cocotb test of a simulation starts from random state,
   so a fault that needs two unwritten words to differ is not found.
-- Coverage leaves two lines and two branches unhit. The arms of
-  `source_lines` in kh_tx_src are reached, but Verilator does not count a
-  `return` inside an `if`. The VC turn of kh_tx_sched's stage 0, where
-  resends of both VCs can go in one cycle, is not reached by any test.
+- CI_COVHOLES
 - Three coverage tests reach their branch only with today's timing
   (`teardown_before_done`, `ecc_scan_meets_error`, `ecc_corrected_pileup`),
   and the first two do not check that they still reach it.
 - Several top modules pass 600 lines with their port lists and instance
-  wiring (`kh_rx.sv`, `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`).
+  wiring (`kh_nic.sv`, `kh_rx.sv`, `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`).
 - A corrected ECC error is not written back, so a word with a stuck bit is
   counted at every read until it is rewritten.
 - While answers arrive on every cycle, kh_rel gives timer pops one issue
