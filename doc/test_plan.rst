@@ -1831,15 +1831,15 @@ excess instead of saturating (their tests pass). These holes are left:
 
 - ``source_lines`` in ``kh_tx_src``, whose ``return`` inside an ``if`` is
   reached but not counted by Verilator 5.052.
-- The VC turn at stage 0 of ``kh_tx_sched``, taken when resends of both VCs
-  can go in one cycle. No test reaches it.
+- The relink in ``kh_rel_decide`` of a due resend whose entry still has a
+  node in a parked list, or whose VC's list is full. No test reaches it.
 
 Figures
 ~~~~~~~
 
 These are the figures that ``make coverage`` reported in ``.ci/run`` on the
-final tree (``make test`` with ``KH_COVERAGE=1``: 166 tests passed, 2 strict
-expected failures), with the waivers above. Every cover point below was hit.
+final tree (``make test`` with ``KH_COVERAGE=1``: 202 tests passed), with
+the waivers above. Every cover point below was hit.
 
 .. list-table::
    :header-rows: 1
@@ -1851,8 +1851,8 @@ expected failures), with the waivers above. Every cover point below was hit.
      - 154 of 154 (100.0%)
      - 86 of 86 (100.0%)
    * - ``common``
-     - 299 of 299 (100.0%)
-     - 143 of 143 (100.0%)
+     - 305 of 305 (100.0%)
+     - 145 of 145 (100.0%)
    * - ``cq``
      - 380 of 380 (100.0%)
      - 151 of 151 (100.0%)
@@ -1860,35 +1860,35 @@ expected failures), with the waivers above. Every cover point below was hit.
      - 178 of 178 (100.0%)
      - 57 of 57 (100.0%)
    * - ``fmt``
-     - 328 of 328 (100.0%)
-     - 112 of 112 (100.0%)
+     - 329 of 329 (100.0%)
+     - 114 of 114 (100.0%)
    * - ``host_if``
      - 380 of 380 (100.0%)
      - 122 of 122 (100.0%)
    * - ``mbx``
-     - 646 of 646 (100.0%)
-     - 268 of 268 (100.0%)
+     - 643 of 643 (100.0%)
+     - 266 of 266 (100.0%)
    * - ``net``
-     - 207 of 207 (100.0%)
-     - 87 of 87 (100.0%)
+     - 253 of 253 (100.0%)
+     - 117 of 117 (100.0%)
    * - ``pkg``
      - 6 of 6 (100.0%)
      - none
    * - ``pkt``
-     - 328 of 328 (100.0%)
-     - 139 of 139 (100.0%)
+     - 341 of 341 (100.0%)
+     - 144 of 144 (100.0%)
    * - ``rel``
-     - 1,238 of 1,238 (100.0%)
-     - 450 of 450 (100.0%)
+     - 1,332 of 1,335 (99.8%)
+     - 503 of 504 (99.8%)
    * - ``rx``
      - 609 of 609 (100.0%)
      - 269 of 269 (100.0%)
    * - ``tx``
-     - 1,011 of 1,013 (99.8%)
-     - 458 of 460 (99.6%)
+     - 1,039 of 1,041 (99.8%)
+     - 463 of 464 (99.8%)
    * - whole RTL
-     - 5,764 of 5,766 (99.97%)
-     - 2,342 of 2,344 (99.9%)
+     - 5,949 of 5,954 (99.9%)
+     - 2,437 of 2,439 (99.9%)
 
 Cover points
 ~~~~~~~~~~~~
@@ -1937,8 +1937,9 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - ``test_teardown_under_traffic``, the ECC teardown tests, ``test_err``
    * - An answer passing VC1 data: an answer taken while a VC1 data flit waits for ``kh_fmt``
      - ``c_answer_passes_vc1_data``, ``kh_net``
-     - CI_HITS
-     - ``test_answer_behind_held_read_resp``, ``test_answers_behind_stalled_reads``
+     - 53
+     - ``test_net``, ``test_answer_behind_held_read_resp``,
+       ``test_answers_behind_stalled_reads``, ``test_b_hold_reads_both_ways``
    * - Both VCs out of credit: on each VC, what waits needs more flits than the link credits left
      - ``c_both_vcs_out_of_credit``, ``kh_net``
      - 336

@@ -135,14 +135,14 @@ first copy (see the test plan, Recovery time by cause).
 | Check | Result |
 |---|---|
 | `make lint` | clean on both builds |
-| `make test` | CI_TEST |
+| `make test` | 202 passed, no expected failure |
 | `make elab` | clean on both builds |
-| `make coverage` | CI_COV |
+| `make coverage` | 99.9% of lines (5,949 of 5,954), 99.9% of branches (2,437 of 2,439), every bound cover point and every test-level cover point hit |
 | `make formal` | 17 of 17 proofs pass, each unbounded (depths and engines in the formal notes) |
 | `make mutants` | 29 of 30 killed, and row 1 is a listed survivor proved equivalent by eqy under `make formal`, no waiver. The target fails on any survivor that is not listed |
 
 `.ci/run` ran on a clean clone of the final RTL with an empty HOME, on 8
-cores shared with one layout, and its test step took CI_MIN minutes.
+cores shared with one layout, in 14 minutes (its test step 9.4 minutes).
 `make model` was not run in this release, and `make flops` was not run
 again.
 
@@ -176,7 +176,8 @@ kh_mbx_wr, kh_tx_db and kh_rel_issue passed on an earlier tree and have
 changed since, so their results no longer stand. kh_cq (56,088 cells,
 unchanged RTL) routed with no DRC violation and met setup at both corners
 (+77.8 ps WC) and hold at WC, but failed hold at BC by 3.3 ps (TNS -40.7 ps)
-on its first attempt. LAYOUT_DEDUP The other units and large submodules were
+on its first attempt. kh_mbx_dedup (44,573 cells, unchanged RTL) passed on
+its first attempt (+100.0 ps setup at WC, +44.3 ps hold at BC). The other units and large submodules were
 not laid out.
 
 ## Known issues
@@ -277,7 +278,11 @@ laid out, and the netlist simulations have not run on the final tree.
 - Verilator 5.052 gives every word of an array the same random start value,
   and only the first cocotb test of a simulation starts from random state,
   so a fault that needs two unwritten words to differ is not found.
-- CI_COVHOLES
+- Coverage leaves five lines and two branches unhit. The arms of
+  `source_lines` in kh_tx_src are reached, but Verilator does not count a
+  `return` inside an `if`. kh_rel_decide's relink of a due resend whose
+  entry still has a node in a parked list, or whose list is full, is reached
+  by no test.
 - Three coverage tests reach their branch only with today's timing
   (`teardown_before_done`, `ecc_scan_meets_error`, `ecc_corrected_pileup`),
   and the first two do not check that they still reach it.
