@@ -1909,11 +1909,11 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - Hit by
    * - A full answer queue holding VC1: the VC1 hold on while answers still arrive
      - ``c_answer_queue_holds_vc1``, ``kh_rel``
-     - 630
+     - 631
      - ``test_rel``, ``test_rel_ecc``, ``test_b_hold_ack_burst``
    * - A resend requested while its packet's ACK arrives: an ACK of the entry within 16 cycles of its resend request
      - ``c_resend_meets_ack``, ``kh_rel``
-     - 97
+     - 137
      - ``test_rel``, ``test_rel_cases``, ``test_rel_race``
    * - A mailbox ring full: NACK FULL decided
      - ``c_ring_full``, ``kh_mbx``
@@ -1921,7 +1921,7 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - ``test_mbx_small``, ``test_ring_full``
    * - A dedup set busy: every way of the set taken, NACK BUSY decided
      - ``c_dedup_set_busy``, ``kh_mbx``
-     - 7
+     - 5
      - ``test_mbx_small``
    * - A page fault on a middle beat: a B response with a page fault for a packet whose other burst was written
      - ``c_fault_mid_packet``, ``kh_rx_wr``
@@ -1929,11 +1929,11 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - ``test_rx_small``, ``test_page_straddle_fault``
    * - A path failing with packets on it: a path marked failed less than ``TIMEOUT`` after a packet was given it
      - ``c_path_fails_loaded``, ``kh_net``
-     - 20
+     - 86
      - ``test_path_fails_loaded``, ``test_recovery``, ``test_recovery_sustained``, four reset tests
    * - Teardown under traffic: the teardown waits on a unit that still holds work of the VI
      - ``c_teardown_under_traffic``, ``kh_err``
-     - 4,844
+     - 46,770
      - ``test_teardown_under_traffic``, the ECC teardown tests, ``test_err``
    * - An answer passing VC1 data: an answer taken while a VC1 data flit waits for ``kh_fmt``
      - ``c_answer_passes_vc1_data``, ``kh_net``
@@ -1942,7 +1942,7 @@ every test and both NICs. A point with no hit fails ``make coverage``.
        ``test_answers_behind_stalled_reads``, ``test_b_hold_reads_both_ways``
    * - Both VCs out of credit: on each VC, what waits needs more flits than the link credits left
      - ``c_both_vcs_out_of_credit``, ``kh_net``
-     - 336
+     - 1,338
      - ``test_both_vcs_out_of_credit``
    * - 32 reads outstanding on the memory port
      - ``c_reads_outstanding_32``, ``kh_axi_m``
