@@ -1155,6 +1155,24 @@ repair. Peak memory is the largest of any flow step (detailed routing).
      - 0
      - 2 h 7 min
      - 7.7 GB
+   * - kh_cq
+     - 56,088
+     - 7,551
+     - +77.8 / 0
+     - +1,171.4 / 0
+     - +26.8 / -3.3 (TNS -40.7)
+     - 0
+     - 1 h 16 min
+     - 16.4 GB
+   * - kh_mbx_dedup
+     - 44,573
+     - 6,152
+     - +100.0 / 0
+     - +968.6 / 0
+     - +83.8 / +44.3
+     - 0
+     - 1 h 10 min
+     - 13.3 GB
 
 kh_mbx_wr, kh_mbx_ptr and kh_rx_vc1 were laid out from the tree at the
 start of the release review, while the machine also ran two syntheses and
@@ -1169,6 +1187,14 @@ Clock tree synthesis found no setup or hold violation in either unit. kh_err
 alone takes its own defaults for the number of log and teardown sources (8
 and 10, against 9 and 6 inside ``kh_nic``), because the top sets them as
 local parameters.
+
+kh_cq and kh_mbx_dedup were laid out with ``PNR_CORES=2`` from the tree
+at the start of the current release's fixes, which leave both modules as
+they are, while simulations and builds shared the machine. kh_mbx_dedup passes. kh_cq routed with no violation and met setup
+at both corners and hold at the slow corner, but ended 3.3 ps short of hold
+at the fast corner (TNS -40.7 ps), after hold repair with the 20 ps margin. That is its first attempt. The fixes of the current
+release changed kh_net, kh_mbx_wr, kh_tx_db and kh_rel_issue, so their rows
+above are of earlier RTL and they need a new layout.
 
 kh_rel_wheel and kh_tx_db were laid out from the tree at the start of the
 last changes of this release, which leave both modules as they are, so their
