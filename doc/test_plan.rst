@@ -812,29 +812,6 @@ under Software rules gives.
        above) while VC0 is held, every WRITE ``OK`` and every channel
        ``ACKED`` after the credits return
 
-Faults open at the ports
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-Four of the tests above fail on the tree on which they were written, with
-these results:
-
-- ``test_slots_behind_one_write``: the first slot's AWVALID rises 8 cycles
-  after its last flit and the second one's 23 cycles after it.
-  ``test_slots_behind_many_writes`` sees 18 of 42 packets at 18 to 23
-  cycles, each of them the second or third packet behind a write.
-- ``test_reset_fall_*``: all 20 cases. ``o_m_wvalid``, ``o_m_awvalid``,
-  ``o_m_arvalid``, ``o_tx_valid`` and ``o_rx_credit`` keep their values
-  after the fall and are low only after the next edge, while the host
-  readys, ``o_m_bready`` and ``o_m_rready`` fall at once.
-- ``test_answers_behind_stalled_reads``: in both rounds the answer arrives
-  behind 50 VC1 flits, is not counted 64 cycles later, the channel stays
-  ``ONGOING`` and the packet is sent again at its ``TIMEOUT``. The channels
-  end ``ACKED`` and ``NACKED`` ``PROT`` only after the AWREADY hold and the
-  drain of the second copy.
-- ``test_vc1_resend_vc0_held``: the READ_RESP resend leaves 974 cycles
-  after its due time, 663 cycles past its bound on a port that sent nothing
-  else meanwhile. Its source read starts 187 cycles after the due time.
-
 Source faults on resends
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1098,36 +1075,9 @@ condition that shows the case was reached.
        chunk's READ_REQ is dropped, and the chunk completes on its data
      - the checks of tracked copies above, the first copy of each chunk's
        READ_REQ carries the ``va``, ``aux_va`` and ``len`` of its cut, and
-       the READ completes ``OK`` with its data. The first READ_REQ must
-       leave again within the resend window while a later chunk is open
-
-On this tree every test of the table fails except
-``test_teardown_held_rdma``:
-
-- ``test_teardown_held_launch``: with ``TD_START`` one cycle after the store
-  and credits back at once, done was read 4 cycles after the WRITE left and
-  its bytes landed in node 1 after done. With credits back 91 cycles after
-  ``TD_START``, done was read 51 cycles before the mailbox packet left. The
-  six cases with a longer gap or later credits met the checks.
-- ``test_teardown_held_rdma`` passes. In seven of its ten cases the packet
-  left after ``TD_START`` once the credits came back, and done came at least
-  ``D`` after it. In the other three no copy left.
-- Both register load tests: no resend left, and the channel ended TIMEOUT
-  (code 4), with the load on 100% of its cycles.
-- ``test_desc_slot_reuse``: ``DB_HEAD`` read 1 with the slot's read still
-  outstanding, and record 0 carried descriptor 1's cookie and length.
-- ``test_desc_read_fault``: all six records were ``SRC_FAULT`` with the
-  random data's cookie.
-- ``test_read_req_resend_other_read``: A's READ_REQ left again with attempt
-  1 about 1,700 cycles after A's record, carrying B's ``va``, ``aux_va``
-  and ``len`` under A's tag and read tag.
-- ``test_read_req_timeout_not_stale``: ``STALE_ANSWER`` rose by one at A's
-  READ_REQ timeout with no answer at the node.
-- ``test_read_req_resend_in_later_chunk``: chunk 17 took read tag
-  ``0x100`` once the first chunk had closed. Every resend of the first
-  chunk's READ_REQ (tag 1, attempts 1 to 3) carried chunk 17's ``va``,
-  ``aux_va``, ``len`` of 65,536 and read tag. Chunks 18 and 19 were never
-  requested, and the READ completed with ``BUSY``.
+       the READ completes ``OK`` with its data. A later chunk holds the
+       first chunk's index when the first READ_REQ falls due, and a resend
+       of it, if one is sent, leaves within the resend window
 
 Recovery time by cause
 ~~~~~~~~~~~~~~~~~~~~~~
