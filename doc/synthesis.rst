@@ -129,13 +129,15 @@ We keep the reset port's load small. ``i_rst_n`` drives only these:
   port-to-port paths.
 
 Each stage flop drives the reset tree of one unit, so no reset net spans the
-block. ``synth_timing.tcl`` times these trees as flop-to-flop paths once
-``repair_design`` has buffered them, and ``make pnr`` of a unit times its
-tree from the unit's ``i_rst_n`` port with the usual 500 ps input delay,
-which stands for the stage flop's clock-to-output and wire. ``check_netlist.tcl``
-fails when the synthesized kh_nic does not hold one stage flop per unit.
-``make synth`` and ``make pnr`` have not been run since the stage was added,
-so the results below were taken without it.
+block. ``repair_design`` buffers nothing before placement, so
+``synth_timing.tcl`` times each tree as one unbuffered net from its stage
+flop, and the summary also gives setup with the paths from the stage flops
+left out. ``make pnr`` of a unit times its buffered tree from the unit's
+``i_rst_n`` port with the usual 500 ps input delay, which stands for the
+stage flop's clock-to-output and wire. ``check_netlist.tcl`` fails when the
+synthesized kh_nic does not hold one stage flop per unit. Only the first
+results below (Small build of the current release) were taken with the
+stage.
 
 The port delays are taken from the clock at one of the block's own flops
 (``-reference_pin``, the first edge-triggered register clock pin), because
@@ -165,6 +167,38 @@ by hand.
 
 Results
 -------
+
+Small build of the current release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYN_BUILD=small`` on the RTL of the current release took about
+20 minutes for Yosys and ABC. The netlist check passed with 11 reset stage
+flops, each an ASAP7 flop with an asynchronous clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells, flops, macros
+     - 1,052,936, 162,302, 194
+   * - area
+     - 183,360 um2
+   * - setup WNS / TNS
+     - -402.0 ps / -267,838 ps, 1,165 endpoints, every one on an unbuffered
+       reset tree (1,164 in kh_rx, one in kh_fmt)
+   * - setup WNS / TNS without the reset trees
+     - -7.9 ps / -70.2 ps
+   * - ``i_rst_n`` to the stage flops
+     - +2,007.2 ps (recovery)
+   * - hold WNS, WC / BC
+     - +21.8 / -2.0 ps
+
+The failing data path starts at the room flag of a kh_fmt transmit ring and
+runs through kh_tx_src's resend and launch choice, a chain of ten fanout
+buffers in kh_tx_launch, the chunk-end add of kh_rx_rtab's open and its
+SECDED encoder into the read table RAM (bit 86 of every word). It is the
+first run of this tree, and no change has been made for it yet.
 
 Large build before the per-VC resend lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -8,8 +8,10 @@ load_design 1_synth.odb 1_synth.sdc
 # pins reads as a gate delay of nanoseconds. The flow buffers and sizes such
 # nets at placement with repair_design, and the same command runs here before
 # the figures below. The as-mapped setup figures are kept in the summary.
-# Each unit's reset copy is one such net, with a load on every flop of its
-# unit, so the figures time the reset trees as buffered here.
+# Each unit's reset copy drives its unit through one such net, but
+# repair_design buffers nothing before placement, so those nets keep their
+# unbuffered delay here. The summary also gives setup with the paths from the
+# reset copies left out, and the unit layouts time the buffered trees.
 set mapped_wns [sta::worst_slack -max]
 set mapped_tns [sta::total_negative_slack -max]
 set repair_count [llength [get_cells *]]
@@ -166,3 +168,21 @@ report_checks -path_delay max -group_path_count $path_limit \
   > $out_dir/synth_paths.txt
 report_checks -path_delay min -group_path_count 5 \
   -endpoint_path_count 1 -digits 1 > $out_dir/synth_hold.txt
+
+# DATA PATHS WITHOUT THE RESET TREES
+# Last, because the false path changes the constraints
+set reset_copies [get_cells -quiet u_rst*]
+if { [llength $reset_copies] == 0 } {
+  puts "Error: no reset copies (u_rst) in the netlist"
+  exit 1
+}
+set_false_path -from $reset_copies
+set summary [open $out_dir/synth_timing.txt a]
+puts $summary ""
+puts $summary "without the paths from the [llength $reset_copies] reset copies"
+puts $summary "setup WNS         [format %.1f [sta::worst_slack -max]] ps"
+puts $summary "setup TNS         [format %.1f [sta::total_negative_slack -max]] ps"
+close $summary
+report_checks -path_delay max -group_path_count $path_limit \
+  -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
+  > $out_dir/synth_paths_data.txt
