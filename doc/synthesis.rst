@@ -1207,6 +1207,15 @@ repair. Peak memory is the largest of any flow step (detailed routing).
      - 0
      - 1 h 10 min
      - 13.3 GB
+   * - kh_rx_wr
+     - 32,088
+     - 4,185
+     - +422.2 / 0
+     - +975.3 / 0
+     - +59.3 / -1.7 (TNS -1.7)
+     - 0
+     - 21 min
+     - 12.7 GB
 
 kh_mbx_wr, kh_mbx_ptr and kh_rx_vc1 were laid out from the tree at the
 start of the release review, while the machine also ran two syntheses and
@@ -1228,7 +1237,11 @@ they are, while simulations and builds shared the machine. kh_mbx_dedup passes. 
 at both corners and hold at the slow corner, but ended 3.3 ps short of hold
 at the fast corner (TNS -40.7 ps), after hold repair with the 20 ps margin. That is its first attempt. The fixes of the current
 release changed kh_net, kh_mbx_wr, kh_tx_db and kh_rel_issue, so their rows
-above are of earlier RTL and they need a new layout.
+above are of earlier RTL and they need a new layout. kh_rx_wr was laid out
+from the RTL of the current release (unchanged since its first attempt, which
+the kernel killed for memory) with ``PNR_CORES=6`` on an otherwise quiet
+machine. It routed with no violation and met setup, but one endpoint ended
+1.7 ps short of hold at the fast corner. That is its second attempt.
 
 kh_rel_wheel and kh_tx_db were laid out from the tree at the start of the
 last changes of this release, which leave both modules as they are, so their

@@ -180,7 +180,10 @@ changed since, so their results no longer stand. kh_cq (56,088 cells,
 unchanged RTL) routed with no DRC violation and met setup at both corners
 (+77.8 ps WC) and hold at WC, but failed hold at BC by 3.3 ps (TNS -40.7 ps)
 on its first attempt. kh_mbx_dedup (44,573 cells, unchanged RTL) passed on
-its first attempt (+100.0 ps setup at WC, +44.3 ps hold at BC). The other units and large submodules were
+its first attempt (+100.0 ps setup at WC, +44.3 ps hold at BC). kh_rx_wr
+(32,088 cells, unchanged RTL) routed with no DRC violation on its second
+attempt (the first was killed for memory) and met setup (+422.2 ps WC), but
+failed hold at BC by 1.7 ps on one endpoint. The other units and large submodules were
 not laid out.
 
 ## Known issues
@@ -212,11 +215,13 @@ laid out, and the netlist simulations have not run on the final tree.
   top, and none of the changed units has been laid out yet.
 - Layout: see above. The layouts of kh_net, kh_mbx_wr, kh_tx_db and
   kh_rel_issue are of earlier RTL, kh_cq failed BC hold by 3.3 ps on its
-  first attempt, and kh_host_if, kh_fmt, kh_rx_wr, kh_pkt_engine,
+  first attempt, kh_rx_wr failed BC hold by 1.7 ps on its second (its best
+  figure, listed here as a miss), and kh_host_if, kh_fmt, kh_pkt_engine,
   kh_pkt_cmd, kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend have no
   passing layout. Hold at BC after detailed routing came out below the 20 ps
-  hold margin of repair in kh_cq and in an earlier kh_rel_issue run, and the
-  margin doubled kh_rel_issue's cell count. The layout set cannot go below
+  hold margin of repair in kh_cq, kh_rx_wr and an earlier kh_rel_issue run,
+  because nothing repairs hold after detailed routing, and the margin
+  doubled kh_rel_issue's cell count. The layout set cannot go below
   16 VIs, because kh_tx picks VIs and message slots in groups of 16, and at
   that set the whole block is still about 850,000 cells, so five units are
   laid out as their submodules.
