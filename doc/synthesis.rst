@@ -200,6 +200,14 @@ buffers in kh_tx_launch, the chunk-end add of kh_rx_rtab's open and its
 SECDED encoder into the read table RAM (bit 86 of every word). It is the
 first run of this tree, and no change has been made for it yet.
 
+``make synth`` of the large build on the same RTL took about 40 minutes and
+gave 1,403,514 cells, 187,519 flops, 495 macros and 312,713 um2. Setup is
+-437.3 ps (TNS -1,606,118 ps, 4,087 endpoints) on the reset trees, and
+-48.9 ps (TNS -51,933 ps) without them, on the same path as the small
+build's, from kh_fmt's transmit turn into kh_rx_rtab's read table RAM and
+bitmap. Hold is +21.8 / -2.0 ps, and the netlist check passed with the 11
+stage flops.
+
 Large build before the per-VC resend lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

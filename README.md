@@ -147,7 +147,7 @@ cores shared with one layout, in 14 minutes (its test step 9.4 minutes).
 again.
 
 Synthesis (`make synth`, before placement, after `repair_design`, slow corner
-for setup, hold with ideal clocks). The first column is this release's RTL.
+for setup, hold with ideal clocks). The first two columns are this release's RTL.
 `i_rst_n` is now registered once for each unit, and the timing script times
 every path from the port. Before placement `repair_design` adds no buffer,
 so each unit's reset copy drives its whole unit through one unbuffered net,
@@ -155,17 +155,17 @@ and those nets make the setup figure. The row below it gives setup with the
 paths from the 11 reset copies left out. The earlier columns are of earlier
 trees, on which every path from `i_rst_n` was false-pathed.
 
-| Figure | Small build | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build | Large build |
-|---|---|---|---|---|---|
-| RTL | this release | tree at the start of an earlier review | the same with the new RAM threshold | an earlier release's final tree | the previous release before its per-VC resend lane and kh_net fix |
-| cells | 1,052,936 | 1,030,757 | 868,794 | 1,255,222 | 1,256,015 |
-| flops | 162,302 | 164,412 | 133,534 | 166,064 | 165,769 |
-| area | 183,360 um2 | 167,842 um2 | 147,811 um2 | 283,599 um2 | 283,652 um2 |
-| macros | 194 | 123 | 149 | 461 | 461 |
-| setup WNS / TNS | -402.0 ps / -267,838 ps (reset trees, 1,165 endpoints) | +233.6 ps / 0 | +188.4 ps / 0 | +112.0 ps / 0 | -48.2 ps / -372.6 ps |
-| setup WNS / TNS without the reset copies | -7.9 ps / -70.2 ps | as above | as above | as above | as above |
-| hold WNS, slow / fast corner | 21.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
-| netlist check | passed, 11 reset copies | passed | passed | passed | passed |
+| Figure | Small build | Large build | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build | Large build |
+|---|---|---|---|---|---|---|
+| RTL | this release | this release | tree at the start of an earlier review | the same with the new RAM threshold | an earlier release's final tree | the previous release before its per-VC resend lane and kh_net fix |
+| cells | 1,052,936 | 1,403,514 | 1,030,757 | 868,794 | 1,255,222 | 1,256,015 |
+| flops | 162,302 | 187,519 | 164,412 | 133,534 | 166,064 | 165,769 |
+| area | 183,360 um2 | 312,713 um2 | 167,842 um2 | 147,811 um2 | 283,599 um2 | 283,652 um2 |
+| macros | 194 | 495 | 123 | 149 | 461 | 461 |
+| setup WNS / TNS | -402.0 ps / -267,838 ps (reset trees, 1,165 endpoints) | -437.3 ps / -1,606,118 ps (reset trees, 4,087 endpoints) | +233.6 ps / 0 | +188.4 ps / 0 | +112.0 ps / 0 | -48.2 ps / -372.6 ps |
+| setup WNS / TNS without the reset copies | -7.9 ps / -70.2 ps | -48.9 ps / -51,933 ps | as above | as above | as above | as above |
+| hold WNS, slow / fast corner | 21.8 / -2.0 ps | 21.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
+| netlist check | passed, 11 reset copies | passed, 11 reset copies | passed | passed | passed | passed |
 
 The synthesis notes give flops per unit, the 20 largest flop groups and the
 paths.
@@ -188,29 +188,28 @@ not laid out.
 
 ## Known issues
 
-This release is not 1.0. The small build fails setup in synthesis by 7.9 ps
-on one data path, the large build has not been synthesized with this
-release's RTL, the units changed by its fixes and most others have not been
+This release is not 1.0. Synthesis fails setup on one data path (by 7.9 ps
+in the small build and 48.9 ps in the large build), the units changed by its fixes and most others have not been
 laid out, and the netlist simulations have not run on the final tree.
 
-- Timing: `make synth` of the small build on this release's RTL fails
-  setup. Leaving out the reset trees, one data path fails by 7.9 ps (TNS
-  -70.2 ps): from a kh_fmt transmit ring's room flag through kh_tx_src's
-  resend and launch choice, a chain of ten fanout buffers in kh_tx_launch,
-  the chunk-end add of kh_rx_rtab's open and its SECDED encoder into the
-  read table RAM. That is the first run of this tree. The large build has
-  not been synthesized on it. The last large-build run, on the tree before
-  the previous release's per-VC resend lane, failed by 48.2 ps on another
-  path (kh_tx_src through kh_fmt and kh_net into a CRC data term), which
-  kh_net's later path pick shortens by about 475 ps (kh_net alone). Hold is
-  -2.0 ps at the fast corner before clock tree synthesis, into a macro's
-  write data, as in every earlier run.
+- Timing: `make synth` of this release's RTL fails setup on both builds.
+  Leaving out the reset trees, one data path fails, by 7.9 ps (TNS
+  -70.2 ps) in the small build and by 48.9 ps (TNS -51,933 ps) in the
+  large build: from kh_fmt's transmit turn and ring room through kh_tx_src's
+  resend and launch choice, a chain of fanout buffers in kh_tx_launch, the
+  chunk-end add of kh_rx_rtab's open and its SECDED encoder into the read
+  table RAM and bitmap. That is the first run of this tree, and the path
+  has not been changed yet. The earlier large-build path through kh_net
+  into a CRC data term no longer fails. Hold is -2.0 ps at the fast corner
+  before clock tree synthesis, into a macro's write data, as in every
+  earlier run.
 - Reset net: `i_rst_n` is registered once per unit (`kh_rst_stage`), and
   the small build keeps the 11 copies as ASAP7 flops with an asynchronous
   clear (`make synth` netlist check). The port to the copies has 2,007 ps
   of slack, but each copy's net to its unit is unbuffered before placement
-  and fails by up to 402 ps there (1,165 endpoints, all in kh_rx but one in
-  kh_fmt). These nets are buffered and timed only in the unit layouts,
+  and fails by up to 402 ps (small build) and 437 ps (large build) there.
+  The timing report names the stage flops in an order that does not follow
+  the RTL's unit index, which was not looked into. These nets are buffered and timed only in the unit layouts,
   where each unit's reset port carries the input delay of a flop at the
   top, and none of the changed units has been laid out yet.
 - Layout: see above. The layouts of kh_net, kh_mbx_wr, kh_tx_db and
