@@ -199,8 +199,8 @@ laid out, and the netlist simulations have not run on the final tree.
   resend and launch choice, a chain of fanout buffers in kh_tx_launch, the
   chunk-end add of kh_rx_rtab's open and its SECDED encoder into the read
   table RAM and bitmap. That is the first run of this tree, and the path
-  has not been changed yet. The earlier large-build path through kh_net
-  into a CRC data term no longer fails. Hold is -2.0 ps at the fast corner
+  has not been changed yet. The 20 worst data paths of the large build all
+  end in kh_rx_rtab, and the other failing endpoints were not listed. Hold is -2.0 ps at the fast corner
   before clock tree synthesis, into a macro's write data, as in every
   earlier run.
 - Reset net: `i_rst_n` is registered once per unit (`kh_rst_stage`), and
