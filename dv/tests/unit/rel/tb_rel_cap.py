@@ -27,6 +27,24 @@ def vc1_late(env, served):
     return late
 
 
+async def release_hold(env, finished):
+    """Send a copy of each resend as it is requested and ACK it once it has left, until finished(acked)."""
+    sent = set()
+    acked = set()
+    while not finished(acked):
+        for item in env.resends:
+            key = item[1]
+            if key not in sent:
+                sent.add(key)
+                send_copy(env, item, 5)
+        for key in list(sent):
+            if key in env.depart_time and key[:2] not in acked:
+                acked.add(key[:2])
+                env.answer(10, *key)
+        assert env.cycle < 20_000, f"packets left unfinished: {len(env.chan_done)} channels done"
+        await env.step()
+
+
 async def cap_env(dut, seed):
     """A started directed bench that records the time of each first resend request."""
     env = directed_env(dut, seed)
@@ -75,21 +93,8 @@ async def resend_cap_per_vc(dut):
         f"with {vc0_out} VC0 resends out"
 
     # Hold ends
-    sent = set()
-    acked = set()
     keys = set(held + served)
-    while len(env.chan_done) < HELD or len(acked) < len(keys):
-        for item in env.resends:
-            key = item[1]
-            if key not in sent:
-                sent.add(key)
-                send_copy(env, item, 5)
-        for key in list(sent):
-            if key in env.depart_time and key[:2] not in acked:
-                acked.add(key[:2])
-                env.answer(10, *key)
-        assert env.cycle < 20_000, f"packets left unfinished: {len(env.chan_done)} channels done"
-        await env.step()
+    await release_hold(env, lambda acked: len(env.chan_done) >= HELD and len(acked) >= len(keys))
     codes = {code for _, code, _ in env.chan_done}
     assert codes == {ST_OK}, env.chan_done
     assert all(unpack(TAG, item[2]["tag"])["attempt"] == 1 for item in env.resends)
@@ -182,20 +187,7 @@ async def park_ecc_double(dut):
     word.value = int(word.value) ^ (1 << 1) ^ (1 << 7)
 
     # Hold ends
-    sent = set()
-    acked = set()
-    while len(env.chan_done) < HELD:
-        for item in env.resends:
-            key = item[1]
-            if key not in sent:
-                sent.add(key)
-                send_copy(env, item, 5)
-        for key in list(sent):
-            if key in env.depart_time and key[:2] not in acked:
-                acked.add(key[:2])
-                env.answer(10, *key)
-        assert env.cycle < 20_000, f"packets left unfinished: {len(env.chan_done)} channels done"
-        await env.step()
+    await release_hold(env, lambda acked: len(env.chan_done) >= HELD)
     assert lost == [(ECC_RAM_REL_PARK, slot, 1)], lost
     keys = sorted(item[1] for item in env.resends)
     assert keys == sorted((index, gen, 1) for index, gen in held), keys
@@ -235,20 +227,7 @@ async def park_teardown(dut):
     assert not {item[1][:2] for item in env.resends} & set(torn), "a fenced entry was resent"
 
     # Hold ends
-    sent = set()
-    acked = set()
-    while len(env.chan_done) < HELD - len(torn):
-        for item in env.resends:
-            key = item[1]
-            if key not in sent:
-                sent.add(key)
-                send_copy(env, item, 5)
-        for key in list(sent):
-            if key in env.depart_time and key[:2] not in acked:
-                acked.add(key[:2])
-                env.answer(10, *key)
-        assert env.cycle < 20_000, f"packets left unfinished: {len(env.chan_done)} channels done"
-        await env.step()
+    await release_hold(env, lambda acked: len(env.chan_done) >= HELD - len(torn))
     codes = {code for _, code, _ in env.chan_done}
     assert codes == {ST_OK}, env.chan_done
     await env.run(100)
