@@ -1078,6 +1078,54 @@ condition that shows the case was reached.
        the READ completes ``OK`` with its data. A later chunk holds the
        first chunk's index when the first READ_REQ falls due, and a resend
        of it, if one is sent, leaves within the resend window
+   * - ``test_teardown_meets_read_open``
+     - the timers of the teardown tests. A READ of 64 to 2,048 unaligned
+       bytes on a fresh victim VI and one on VI 1, their doorbells in
+       adjacent beats, then ``TD_START`` of the victim timed against the
+       launch that an undisturbed READ shows. It lands 24, 20 and 16
+       cycles before the victim's READ_REQ head (around the return of its
+       descriptor read) and at every cycle from 12 before to 8 after, one
+       VI per case. VI 1's READ_REQ follows the victim's by a few cycles,
+       so the same ``TD_START`` meets it from 28 cycles before to 4 after
+     - ``TD_STATUS`` shows done for the victim without bit 2, and the
+       victim's READ gets no CQ record. No copy of the victim leaves or
+       arrives after done, none is sent again, and one without an answer
+       holds done for ``D``. ``STALE_ANSWER`` rises by the answers for the
+       victim after ``TD_START``, every READ_RESP for the victim gets NACK
+       PROT, and no memory access or response of the victim comes after
+       done. These checks are made again once ``READ_TIMEOUT`` has passed
+       since the last ``TD_START``, so a victim chunk that the teardown left
+       open would show. VI 1's READ completes ``OK`` with its data, and the
+       test fails when an offset of the sweep was not reached
+   * - ``test_back_to_back_read_opens``
+     - 48 READs of 64 to 2,048 bytes at random local and remote offsets,
+       four per VI on VIs 1 to 6, in two rounds whose doorbells are written
+       together. The second round is rung once the first round's data
+       arrives, so chunks open while others close, and three times
+       ``NUM_RCHUNK`` READs reuse chunk indices
+     - every READ completes once with ``OK`` and its data, and every copy
+       repeats its first copy's fields. The test fails unless a chunk index
+       is opened twice and a READ_REQ leaves within 4 cycles of another
+       READ's last data write
+   * - ``test_refused_read_closes_early``
+     - a READ to a VI of another PDID, or to a VI that was never enabled,
+       with a good READ of another VI rung with it, and a third READ aimed
+       so that its READ_REQ leaves at every cycle from 8 before to 8 after
+       the NACK PROT's arrival. One case per offset
+     - the refused READ completes once with ``PROT`` within 2,000 cycles of
+       the NACK, its READ_REQ is sent once, and the other two complete
+       ``OK`` with their data
+   * - ``test_read_timeout_among_opens``
+     - ``READ_TIMEOUT`` 8,192. The fabric model drops every READ_RESP and
+       READ_ERR of a READ on VI 1. A first such READ gives the time from
+       its READ_REQ to its record. Three more follow, and for each, single
+       READs of VIs 2 to 5 are aimed so that their READ_REQs leave from 46
+       cycles before the predicted record to 2 before, 4 cycles apart over
+       the three rounds
+     - every dropped READ completes once with ``TIMEOUT`` and none of its
+       bytes lands, and the other READs complete ``OK`` with their data. The
+       test fails unless an opener's READ_REQ leaves in the 64 cycles before
+       a dropped READ's record
 
 Recovery time by cause
 ~~~~~~~~~~~~~~~~~~~~~~
