@@ -125,6 +125,83 @@ module kh_rx_rtab
   end
 
   // ====================================================================
+  // OPEN
+  // ====================================================================
+  // An open is captured as it arrives and applied in the next cycle, because the chunk-end add,
+  // the RAM word's ECC and the bitmap behind kh_tx's launch choice missed the clock. The entry
+  // stays offered for that cycle, so nothing else can take it or find it open.
+  typedef struct packed {
+    logic [IDX_W-1:0]      index;
+    logic [RTAG_GEN_W-1:0] gen;
+    logic [VA_W-1:0]       va;
+    logic [RX_LEN_W-1:0]   len;
+    logic [VI_W-1:0]       vi;
+    logic [ASID_W-1:0]     asid;
+    logic [7:0]            msg_slot;
+    logic [15:0]           msg_gen;
+    logic [TIME_W-1:0]     time_stamp;
+    logic                  enable;      // VI enabled at the open
+    logic                  fence;       // teardown of the VI at the open
+  } open_stage_t;
+
+  logic                          open_fire;
+  logic                          open_pend_r;
+  open_stage_t                   open_r;
+  logic        [      IDX_W-1:0] open_index;
+  logic        [CHUNK_OFS_W-1:0] open_start;
+  logic        [  CHUNK_OFS_W:0] open_end;
+  logic        [  NUM_BLOCK-1:0] open_bitmap;  // blocks outside the chunk count as done
+  logic                          open_teardown;
+  logic                          open_write;
+  chunk_word_t                   open_word;
+
+  assign o_open_ready = i_rst_n;
+  assign open_fire = i_open_valid && o_open_ready;
+
+  // Capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_pend_r <= 1'b0;
+    end else begin
+      open_pend_r <= open_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (open_fire) begin
+      open_r.index      <= IDX_W'(i_open.index);
+      open_r.gen        <= i_open.gen;
+      open_r.va         <= i_open.va;
+      open_r.len        <= RX_LEN_W'(i_open.len);
+      open_r.vi         <= i_open.vi;
+      open_r.asid       <= i_open.asid;
+      open_r.msg_slot   <= i_open.msg_slot;
+      open_r.msg_gen    <= i_open.msg_gen;
+      open_r.time_stamp <= i_time;
+      open_r.enable     <= i_open_enable;
+      open_r.fence      <= i_teardown.valid && i_teardown.vi == i_open.vi;
+    end
+  end
+
+  // Apply
+  assign open_index = open_r.index;
+  assign open_start = open_r.va[CHUNK_OFS_W-1:0];
+  assign open_end = (CHUNK_OFS_W + 1)'(open_start) + (CHUNK_OFS_W + 1)'(open_r.len);
+  assign open_teardown = i_teardown.valid && i_teardown.vi == open_r.vi;
+  assign open_write = open_pend_r && state_r[open_index] == RT_OFFERED;
+  assign open_word.asid = open_r.asid;
+  assign open_word.va_hi = open_r.va[VA_W-1:CHUNK_OFS_W];
+  assign open_word.start = open_start;
+  assign open_word.stop = open_end;
+
+  always_comb begin
+    for (int block = 0; block < NUM_BLOCK; block++) begin
+      open_bitmap[block] = BLOCK_W'(block) < open_start[CHUNK_OFS_W-1-:BLOCK_W]
+          || BLOCK_W'(block) > last_block(open_start, open_r.len);
+    end
+  end
+
+  // ====================================================================
   // OFFER AND REPORT REGISTERS
   // ====================================================================
   logic             offer_load;
@@ -171,7 +248,8 @@ module kh_rx_rtab
     end
   end
 
-  assign o_td_busy = (fenced_r & ~free_mask) != '0 || (o_chunk_done_valid && report_fenced_r);
+  assign o_td_busy = (fenced_r & ~free_mask) != '0 || (o_chunk_done_valid && report_fenced_r)
+      || (open_pend_r && open_r.fence);
 
   // ====================================================================
   // TIMEOUT SCAN
@@ -205,39 +283,10 @@ module kh_rx_rtab
       && state_r[scan_index_r] == RT_OPEN && gen_r[scan_index_r] == scan_gen_r;
 
   // ====================================================================
-  // OPEN
-  // ====================================================================
-  logic        [      IDX_W-1:0] open_index;
-  logic        [CHUNK_OFS_W-1:0] open_start;
-  logic        [  CHUNK_OFS_W:0] open_end;
-  logic        [  NUM_BLOCK-1:0] open_bitmap;  // blocks outside the chunk count as done
-  logic                          open_fire;
-  logic                          open_write;
-  chunk_word_t                   open_word;
-
-  assign o_open_ready = i_rst_n;
-  assign open_fire = i_open_valid && o_open_ready;
-  assign open_index = IDX_W'(i_open.index);
-  assign open_start = i_open.va[CHUNK_OFS_W-1:0];
-  assign open_end = (CHUNK_OFS_W + 1)'(open_start) + (CHUNK_OFS_W + 1)'(i_open.len);
-  assign open_write = open_fire && state_r[open_index] == RT_OFFERED;
-  assign open_word.asid = i_open.asid;
-  assign open_word.va_hi = i_open.va[VA_W-1:CHUNK_OFS_W];
-  assign open_word.start = open_start;
-  assign open_word.stop = open_end;
-
-  always_comb begin
-    for (int block = 0; block < NUM_BLOCK; block++) begin
-      open_bitmap[block] = BLOCK_W'(block) < open_start[CHUNK_OFS_W-1-:BLOCK_W]
-          || BLOCK_W'(block) > last_block(open_start, RX_LEN_W'(i_open.len));
-    end
-  end
-
-  // ====================================================================
   // LOOKUPS
   // ====================================================================
-  // The chunk RAM is read at the head. An open of the same entry in that
-  // cycle is not yet in the read, so its word is forwarded.
+  // The chunk RAM is read at the head. An open applied to the same entry in
+  // that cycle is not yet in the read, so its word is forwarded.
   logic                          look_valid_r;
   logic        [           31:0] look_tag_r;
   logic        [       VA_W-1:0] look_va_r;
@@ -407,10 +456,20 @@ module kh_rx_rtab
             end
           end
           RT_OFFERED: begin
-            if (open_fire && open_index == IDX_W'(entry)) begin
-              state_r[entry]  <= i_open_enable ? RT_OPEN : RT_CLOSING;
-              status_r[entry] <= ST_FLUSHED;
-              fenced_r[entry] <= i_teardown.valid && i_teardown.vi == i_open.vi;
+            if (open_pend_r && open_index == IDX_W'(entry)) begin
+              if (!open_r.enable) begin
+                state_r[entry]  <= RT_CLOSING;
+                status_r[entry] <= ST_FLUSHED;
+                fenced_r[entry] <= open_r.fence || open_teardown;
+              end else if (open_teardown) begin
+                state_r[entry]  <= RT_CLOSING;
+                status_r[entry] <= i_teardown.ecc ? ST_ECC : ST_FLUSHED;
+                fenced_r[entry] <= 1'b1;
+              end else begin
+                state_r[entry]  <= RT_OPEN;
+                status_r[entry] <= ST_FLUSHED;
+                fenced_r[entry] <= 1'b0;
+              end
             end
           end
           RT_OPEN: begin
@@ -452,12 +511,12 @@ module kh_rx_rtab
   // Chunk fields, written at the open and by READ_RESP completions
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < NUM_RCHUNK; entry++) begin
-      if (open_fire && open_index == IDX_W'(entry) && state_r[entry] == RT_OFFERED) begin
-        vi_r[entry]        <= i_open.vi;
+      if (open_pend_r && open_index == IDX_W'(entry) && state_r[entry] == RT_OFFERED) begin
+        vi_r[entry]        <= open_r.vi;
         bitmap_r[entry]    <= open_bitmap;
-        open_time_r[entry] <= i_time;
-        msg_slot_r[entry]  <= i_open.msg_slot;
-        msg_gen_r[entry]   <= i_open.msg_gen;
+        open_time_r[entry] <= open_r.time_stamp;
+        msg_slot_r[entry]  <= open_r.msg_slot;
+        msg_gen_r[entry]   <= open_r.msg_gen;
       end else if (wdone_valid_r && wdone_ok_r && wdone_index == IDX_W'(entry)) begin
         bitmap_r[entry][wdone_cover_r.first] <= 1'b1;
         bitmap_r[entry][wdone_cover_r.last]  <= 1'b1;
@@ -471,10 +530,28 @@ module kh_rx_rtab
   a_open_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_fire |-> tag_in_table(
       i_open.index
-  ) && state_r[open_index] == RT_OFFERED && gen_r[open_index] == i_open.gen);
+  ) && state_r[IDX_W'(i_open.index)] == RT_OFFERED && gen_r[IDX_W'(i_open.index)] == i_open.gen);
   a_open_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_fire |-> i_open.len != '0
+      && 33'(i_open.va[CHUNK_OFS_W-1:0]) + 33'(i_open.len) <= 33'(1 << CHUNK_OFS_W));
+  a_open_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_fire |-> i_open.len != '0 && open_end <= (CHUNK_OFS_W + 1)'(1 << CHUNK_OFS_W));
+      open_pend_r |-> state_r[open_index] == RT_OFFERED && gen_r[open_index] == open_r.gen);
+  a_open_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_fire && open_pend_r |-> IDX_W'(i_open.index) != open_index);
+  a_fence_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_pend_r && open_r.fence |-> !open_r.enable);
+  // Nothing can answer an opening before its READ_REQ has left, so the capture cycle needs no
+  // look-up of it and the pending cycle no abort
+  a_look_not_opening :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_fire && i_look_valid |-> i_look_tag != {i_open.gen, i_open.index});
+  a_abort_not_opening :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_pend_r && i_abort_valid |-> !(IDX_W'(i_abort.index) == open_index
+      && i_abort.gen == open_r.gen[OWN_CHUNK_GEN_W-1:0] && i_abort.msg_slot == open_r.msg_slot
+      && i_abort.msg_gen == open_r.msg_gen));
   a_accept_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> o_dec_open);
   a_err_open :
