@@ -1293,3 +1293,22 @@ lines that coverage left unhit, and S from synthesis.
      - kh_tx ``read_req_resend_after_own_chunk_reuse``, kh_rx
        ``chunk_abort_later_chunk`` and kh_rel ``read_req_cancel_quiet``,
        which fail on the RTL before the fix
+   * - S2
+     - Both builds at 2,500 ps, slow corner, before placement. An open from
+       ``kh_tx_launch``, behind ``kh_fmt``'s transmit turn and ring room and
+       ``kh_tx_src``'s resend and launch choice, went through
+       ``kh_rx_rtab``'s offered check, the chunk-end add, the SECDED encoder
+       of the chunk RAM word and the bitmap in the same cycle. Setup failed
+       by 7.9 ps in the small build (TNS -70.2 ps) and by 48.9 ps in the
+       large build (TNS -51,933 ps, the 20 worst paths all ending in
+       ``kh_rx_rtab``).
+     - high
+     - ``kh_rx_rtab`` registers the open with its time, the VI's enable bit
+       and whether the VI is torn down in that cycle, and applies it in the
+       next cycle. The entry stays offered in between, so nothing finds it
+       open, and a teardown in either cycle fences and closes it as before.
+       ``o_open_ready`` is unchanged, and so is the open's timing at the
+       ports of kh_nic.
+     - kh_rx ``teardown_after_open`` and ``open_pairs_meet_scan``, which
+       also pass on the RTL before the fix, and the stage's assertions.
+       ``make synth`` has not been run with the stage

@@ -216,8 +216,8 @@ The ASID, the VA bits above the 64 KiB block, the start offset and the end
 offset (81 bits) are read only by the READ_RESP head check, so they sit in a
 ``kh_ram_ecc_1r1w`` (``OUT_REG`` 0) written at the open. The RAM is read at
 the VC1 head and checked in the next cycle, as the flops were before. An
-open of the same entry in the head cycle is forwarded from a register. The
-other fields stay in flops:
+open applied to the same entry in the head cycle is forwarded from a
+register. The other fields stay in flops:
 
 - the state, the outstanding count and the bitmap, because the offer, the
   report and the completion test look at every entry at once,
@@ -232,6 +232,29 @@ other fields stay in flops:
 The RAM needs no written bits, because a word is looked at only while its
 entry is open, and the open wrote it.
 
+An open is registered as it arrives and applied to the table in the next
+cycle. The stage keeps the chunk-end add, the ECC of the RAM word and the
+bitmap off ``kh_tx``'s launch choice, which is already a long path at the
+slow corner. ``o_open_ready`` is still high whenever the unit is out of
+reset, and an open can arrive in every cycle, also for another entry right
+behind a pending one. The register keeps the open's fields, its time, the
+VI's enable bit and whether the VI is torn down in that cycle.
+
+The entry stays offered while its open is pending, so it cannot be offered
+again and no look-up, decision, abort or timeout scan finds it open. Nothing
+can answer the chunk that early, because its READ_REQ leaves after the open.
+Assertions check that no look-up of the chunk's tag comes in the cycle of
+its open and no abort of it in the next cycle. A teardown of the chunk's VI
+meets an open as follows:
+
+- in the open's cycle, the entry closes ``FLUSHED`` and is fenced, and
+  ``o_td_busy`` covers the pending cycle,
+- in the next cycle, the entry closes ``FLUSHED``, or ``ECC`` when the
+  teardown has ``ecc`` set, and is fenced.
+
+The open time that the scan compares is the cycle of the open. An entry
+opened for a disabled VI is closing from the second cycle after its open.
+
 .. list-table::
    :header-rows: 1
 
@@ -242,8 +265,9 @@ entry is open, and the open wrote it.
      - idle
      - loaded into the offer register
    * - offered
-     - in ``o_chunk`` or held by ``kh_tx``
-     - ``i_open`` (open, or closing FLUSHED if the VI is disabled)
+     - in ``o_chunk``, held by ``kh_tx`` or its open pending
+     - the cycle after ``i_open`` (open, or closing if the VI is disabled or
+       torn down)
    * - open
      - takes READ_RESP
      - complete, READ_ERR, chunk abort, timeout or teardown
@@ -457,6 +481,18 @@ reference.
    * - ``read_reset``
      - reset with reads in flight, a VC1 head taken in the first cycle after
        reset, answers of the old incarnation dropped
+   * - ``teardown_after_open``
+     - teardowns of other VIs in the cycle of an open and in the cycle after
+       the next open leave both chunks open without busy, and they close OK.
+       Teardowns of the chunk's own VI in the cycle of its open, in the
+       cycle after it, and in the cycle after it with ``ecc`` close the
+       chunk ``FLUSHED``, ``FLUSHED`` and ``ECC``, with busy from the cycle
+       after the pulse until the held done record is taken
+   * - ``open_pairs_meet_scan``
+     - two opens in consecutive cycles at every phase of the timeout scan,
+       on reused entries. The chunk without data closes ``TIMEOUT`` no
+       earlier than ``READ_TIMEOUT`` after its open and at most
+       ``NUM_RCHUNK + 4`` cycles after that, and the other closes OK
 
 In ``abort_races_last_resp`` the testbench cannot tell in advance whether the
 abort or the last READ_RESP reaches the table first, so that piece may be
