@@ -182,6 +182,28 @@ puts $summary ""
 puts $summary "without the paths from the [llength $reset_copies] reset copies"
 puts $summary "setup WNS         [format %.1f [sta::worst_slack -max]] ps"
 puts $summary "setup TNS         [format %.1f [sta::total_negative_slack -max]] ps"
+
+# Endpoints by unit within 50 ps of failing, so the next path in line shows
+set near [find_timing_paths -path_delay max -sort_by_slack \
+  -group_path_count $endpoint_limit -endpoint_path_count 1 -slack_max 50]
+array set near_count {}
+array set near_worst {}
+foreach path $near {
+  set slack [get_property $path slack]
+  set unit [unit_of [pin_name [get_property $path endpoint]]]
+  if { ![info exists near_count($unit)] } {
+    set near_count($unit) 0
+    set near_worst($unit) [list $slack [pin_name [get_property $path startpoint]] \
+      [pin_name [get_property $path endpoint]]]
+  }
+  incr near_count($unit)
+}
+puts $summary ""
+puts $summary "unit       endpoints_below_50ps  worst_ps  worst_start -> worst_end"
+foreach unit [lsort [array names near_count]] {
+  lassign $near_worst($unit) slack start end
+  puts $summary [format "%-10s %20d %9.1f  %s -> %s" $unit $near_count($unit) $slack $start $end]
+}
 close $summary
 report_checks -path_delay max -group_path_count $path_limit \
   -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
