@@ -1312,3 +1312,24 @@ lines that coverage left unhit, and S from synthesis.
      - kh_rx ``teardown_after_open`` and ``open_pairs_meet_scan``, which
        also pass on the RTL before the fix, and the stage's assertions.
        ``make synth`` has not been run with the stage
+   * - S3
+     - Large build at 2,500 ps, slow corner, before placement. The path of
+       S2 ran through ``kh_tx_launch``'s resend and launch choice and the
+       wide mux of the chosen plan, which took about ten fanout buffers.
+       Every decode of that plan sat behind the same mux in series, among
+       them the stop bit over all 192 entries, the backoff shift and the
+       32-bit add of the retry due time. They drive the pops, the push
+       strobes, ``o_open_valid``, ``o_chunk_ready`` and ``o_tag_ready``.
+       These paths were not reported on their own, because S2's end failed
+       first.
+     - medium
+     - ``kh_tx_launch`` decodes the queue head and the staged resend in
+       full, each from its own plan and landed state, and the choice only
+       selects the results. Ports and behaviour are unchanged. A staged
+       resend is never a new packet, but its copy of the retry due time is
+       kept so that ``o_retry`` stays the same in every cycle.
+     - ``tx_launch_equiv`` (eqy against the single-decode version at the
+       small build, which also passed once at the large build's 192
+       entries), the kh_tx unit tests and top ``test_rdma``,
+       ``test_read_resend``, ``test_resend_vc`` and ``test_src_fault``.
+       ``make synth`` has not been run with the change
