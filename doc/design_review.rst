@@ -1328,8 +1328,9 @@ lines that coverage left unhit, and S from synthesis.
        selects the results. Ports and behaviour are unchanged. A staged
        resend is never a new packet, but its copy of the retry due time is
        kept so that ``o_retry`` stays the same in every cycle.
-     - ``tx_launch_equiv`` (eqy against the single-decode version at the
-       small build, which also passed once at the large build's 192
-       entries), the kh_tx unit tests and top ``test_rdma``,
+     - An eqy check of the new module against the single-decode module
+       before the change passed at the small build and at the large build's
+       192 entries. It was run once and is not kept, because it needs the
+       old module beside the new one. Also the kh_tx unit tests and top ``test_rdma``,
        ``test_read_resend``, ``test_resend_vc`` and ``test_src_fault``.
        ``make synth`` has not been run with the change

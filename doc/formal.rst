@@ -109,10 +109,6 @@ its two output entries. The free list RAM has no faults in this proof.
    * - ``host_if_mutant1``
      - ``kh_host_if``, small build
      - mutant row 1 equals the original (see Mutation check)
-   * - ``tx_launch_equiv``
-     - ``kh_tx_launch``, small build (``NUM_ENT`` 48)
-     - equals the single-decode version kept in ``tx_launch_equiv_gold.sv``,
-       every output and flop
 
 The checkers under ``dv/bind`` are ``kh_chk_fifo``, ``kh_chk_fifo_ram`` and
 ``kh_chk_rel_free``. The FIFO checker cannot name a dropped word from the
