@@ -135,9 +135,7 @@ flop, and the summary also gives setup with the paths from the stage flops
 left out. ``make pnr`` of a unit times its buffered tree from the unit's
 ``i_rst_n`` port with the usual 500 ps input delay, which stands for the
 stage flop's clock-to-output and wire. ``check_netlist.tcl`` fails when the
-synthesized kh_nic does not hold one stage flop per unit. Only the first
-results below (Small build of the current release) were taken with the
-stage.
+synthesized kh_nic does not hold one stage flop per unit.
 
 The port delays are taken from the clock at one of the block's own flops
 (``-reference_pin``, the first edge-triggered register clock pin), because
@@ -168,859 +166,169 @@ by hand.
 Results
 -------
 
-Small build of the current release
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Both builds of this release meet the clock before placement. The figures
+come from ``make synth`` and ``make synth SYN_BUILD=small`` on the final RTL,
+each run in a worktree of its own on a machine shared with one layout.
 
-``make synth SYN_BUILD=small`` on the RTL of the current release took about
-20 minutes for Yosys and ABC. The netlist check passed with 11 reset stage
-flops, each an ASAP7 flop with an asynchronous clear.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - cells, flops, macros
-     - 1,052,936, 162,302, 194
-   * - area
-     - 183,360 um2
-   * - setup WNS / TNS
-     - -402.0 ps / -267,838 ps, 1,165 endpoints, every one on an unbuffered
-       reset tree (1,164 in kh_rx, one in kh_fmt)
-   * - setup WNS / TNS without the reset trees
-     - -7.9 ps / -70.2 ps
-   * - ``i_rst_n`` to the stage flops
-     - +2,007.2 ps (recovery)
-   * - hold WNS, WC / BC
-     - +21.8 / -2.0 ps
-
-The failing data path starts at the room flag of a kh_fmt transmit ring and
-runs through kh_tx_src's resend and launch choice, a chain of ten fanout
-buffers in kh_tx_launch, the chunk-end add of kh_rx_rtab's open and its
-SECDED encoder into the read table RAM (bit 86 of every word). It is the
-first run of this tree, and no change has been made for it yet.
-
-``make synth`` of the large build on the same RTL took about 40 minutes and
-gave 1,403,514 cells, 187,519 flops, 495 macros and 312,713 um2. Setup is
--437.3 ps (TNS -1,606,118 ps, 4,087 endpoints) on the reset trees, and
--48.9 ps (TNS -51,933 ps) without them, on the same path as the small
-build's, from kh_fmt's transmit turn into kh_rx_rtab's read table RAM and
-bitmap. Hold is +21.8 / -2.0 ps, and the netlist check passed with the 11
-stage flops.
-
-Large build before the per-VC resend lane
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth`` was run on the tree with the landing regions, the page-fault
-cancel, the launch by ring room and the out-of-order resend slots, before
-the resend lane got a side for each VC and before the kh_net fix below.
-Yosys and ABC took about 2 hours on a machine shared with three layouts and
-the unit tests, and the timing and netlist checks 12 minutes more. The
-netlist check passed (165,769 flops, no latch, no constant-driven or
-self-held flop).
-
-.. list-table:: Large build (``make synth``), tree before the per-VC resend lane
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - cells
-     - 1,256,015
-   * - flops
-     - 165,769
-   * - area
-     - 283,652 um2
-   * - macros
-     - 461
-   * - setup WNS / TNS, slow corner
-     - -48.2 ps / -372.6 ps, 17 failing endpoints (as mapped -196.1 ps)
-   * - hold WNS, slow / fast corner, ideal clocks
-     - 47.8 / -2.0 ps
-
-Every failing endpoint is a CRC data-term flop of a kh_fmt transmit ring, at
-the end of one path. It starts at the read pointer of kh_tx_src's
-descriptor FIFO, passes kh_fmt's ring grant (about 500 ps with the buffer
-tree of the grant index), the avoided path of a resend into kh_net's 16-path
-round robin (about 1,080 ps), and returns as the path ID into the head flit
-and the CRC terms. The same path had +112.0 ps on the previous release's
-tree. kh_net now finds the first two usable paths from registered state, so
-the late avoided path only selects between them. Alone at the large build,
-kh_net's logic from the avoid input to ``o_path_id`` went from 964.6 to
-489.4 ps, and its worst port path is now from ``i_cfg`` (+564.3 ps). Taking
-the 475 ps saved off the failing path gives about +400 ps, an estimate only,
-because the whole block was not synthesized again.
-
-Large build with the stage-1 lookup fix
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth`` was run on the tree with random initial state, the resend lane
-of 24, the operation deadlines, the teardown fence and kh_rel's stage-1
-lookups taken off the allocation wait path, but before the landing regions,
-the page-fault cancel, the launch by ring room and the out-of-order resend
-slots. It meets the clock before placement, and the kh_rel path that failed
-by 18.5 ps before now has +120.3 ps. The netlist check passed (166,064 flops,
-no latch, no constant-driven or self-held flop). Yosys and ABC took 3 hours
-38 minutes on a machine shared with layouts and simulations, at 3.2 GB peak.
-
-.. list-table:: Large build (``make synth``)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - cells
-     - 1,255,222
-   * - flops
-     - 166,064
-   * - area
-     - 283,599 um2
-   * - macros
-     - 461 (fakeregfile 128x64: 374, 64x64: 54, 32x46: 33)
-   * - setup WNS / TNS, slow corner
-     - +112.0 ps / 0, no failing endpoint (as mapped, before
-       ``repair_design``: -192.4 ps)
-   * - hold WNS, slow / fast corner, ideal clocks
-     - 47.8 / -2.0 ps
-   * - worst paths
-     - kh_tx_src into the CRC data term of kh_fmt's VC1 ring (+112.0 ps),
-       kh_rel's allocation index into stage 1 (+120.3 ps), kh_tx_db's ring
-       pointer RAM read into its write data (+123.7 ps)
-
-The largest units are kh_tx (377,617 cells, 52,637 flops), kh_rel (211,401,
-26,796) and kh_rx (158,337, 23,714). The final tree of this release was not
-synthesized.
-
-Small build after the fixes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth SYN_BUILD=small`` was run again on this release with the two
-fixes at the end of this section. It meets the clock before placement, and
-its netlist check passed (156,914 flops, no latch, no constant-driven or
-self-held flop). ``constant_flops.sh`` lists the same six kh_tx_plan bits as
-before.
-
-.. list-table:: Small build (``make synth SYN_BUILD=small``)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - cells
-     - 995,608
-   * - flops
-     - 156,914
-   * - area (um2)
-     - 162,377
-   * - macros
-     - fakeregfile 128x64: 40, 64x64: 58, 32x46: 24
-   * - setup WNS (ps)
-     - 151.5
-   * - setup TNS (ps)
-     - 0
-   * - failing endpoints
-     - 0
-   * - hold WNS, WC / BC (ps)
-     - 47.8 / -2.0
-   * - Yosys and ABC wall time
-     - 23 min 46 s, 2.0 GB peak
-
-The worst hold path is the one described below, a flop into the write data
-pin of a fakeregfile macro (here in kh_cq's record store), with ideal
-clocks. The 20 worst setup endpoints share one path, from kh_mbx_pend's
-valid register to kh_mbx_ptr's published-tail RAM, whose 32 entries sit
-below the macro size and are flops.
-
-.. list-table:: Small build after the fixes, 20 worst endpoints
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-   * - ``u_mbx/u_pend/valid_r[18]``
-     - ``u_mbx/u_ptr/u_ptail_ram`` entries 10 to 29, bit 38
-     - 151.5 each
-
-.. list-table:: Cells and flops per unit, small build after the fixes
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Area (um2)
-   * - top level
-     - 2,948
-     - 2
-     - 265
-   * - kh_axi_m
-     - 14,393
-     - 2,637
-     - 2,069
-   * - kh_cq
-     - 81,855
-     - 13,568
-     - 11,560
-   * - kh_err
-     - 26,371
-     - 4,346
-     - 3,609
-   * - kh_fmt
-     - 56,047
-     - 6,619
-     - 12,526
-   * - kh_host_if
-     - 38,802
-     - 7,587
-     - 6,491
-   * - kh_mbx
-     - 155,119
-     - 20,804
-     - 22,381
-   * - kh_net
-     - 35,209
-     - 6,995
-     - 9,429
-   * - kh_pkt
-     - 144,211
-     - 23,856
-     - 21,723
-   * - kh_rel
-     - 138,918
-     - 22,392
-     - 21,043
-   * - kh_rx
-     - 102,620
-     - 16,716
-     - 17,586
-   * - kh_tx
-     - 199,115
-     - 31,392
-     - 33,696
-
-Large build after the fixes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth`` of the large build was run twice in this release. The first
-run took the RTL of the small run above with the kh_rel allocation register
-added (the allocation words written a cycle after the launch). The second
-took a later tree that also has the drain counted from the last unanswered
-copy, the resend lane of kh_tx and kh_pkt, and kh_net's copy age bound, but
-not the kh_rel review fixes that followed. Yosys and ABC took 41 minutes in
-the first run, at 3.2 GB peak.
-
-.. list-table:: Large build (``make synth``)
-   :header-rows: 1
-
-   * - Figure
-     - First run
-     - Second run
-   * - cells
-     - 1,179,747
-     - 1,212,137
-   * - flops
-     - 155,906
-     - 163,057
-   * - area (um2)
-     - 262,832
-     - 270,270
-   * - macros
-     - 414
-     - 422
-   * - setup WNS (ps), after ``repair_design``
-     - 23.8
-     - -18.5
-   * - setup WNS (ps), as mapped
-     - -944.8
-     - -1,108.6
-   * - failing endpoints
-     - 0
-     - 1
-   * - hold WNS, WC / BC (ps)
-     - 47.8 / -2.0
-     - 47.8 / -2.0
-   * - netlist check
-     - passed
-     - one constant flop
-
-In both runs the worst endpoints start at kh_rel's registered allocation
-index (``u_rel/u_pipe/o_alloc_link_index``), which the issue select compares
-so that an event of the entry being written waits a cycle, and end at the
-stage-1 live, fresh and departed bits that are looked up by the issued index
-(``s1_live`` 23.8 ps and -18.5 ps, ``s1_fresh`` 65.6 ps and 23.4 ps). The next
-path runs from a kh_tx_src flop into kh_fmt's VC1 CRC terms (105.3 ps and
-59.2 ps). The second run grew kh_tx by 5,600 flops for the resend lane and
-queues. Its netlist check found bit 2 of kh_rel's count of uncorrectable
-tracking words tied low, because at most three words of an entry can be
-lost in one read. That count is now two bits wide. The kh_rel path is not
-fixed, and neither build was synthesized on the final tree.
-
-Largest flop groups
-~~~~~~~~~~~~~~~~~~~
-
-``flop_groups.py`` groups the flops of the small-build netlist by register.
-The 20 largest groups hold 61,028 of the 156,914 flops. Eleven of them are
-RAM wrappers (one under a FIFO) whose arrays sit just below the 4,096-bit
-macro threshold, so the wrapper builds them from flops, and one more is the
-32-entry error log FIFO. These twelve hold 35,616 flops and are marked
-below, because a fakeregfile tile holds them in a fraction of the area (a
-64x64 tile is 234 um2 for 4,096 bits). The shallow wide FIFOs and staging
-registers are read and written in the same cycle at full rate, and the
-pending-message table is searched by key in every entry, so they stay in
-flops.
-
-.. list-table:: 20 largest flop groups, small build
-   :header-rows: 1
-
-   * - Register
-     - Flops
-     - Module
-     - Purpose
-     - RAM cheaper
-   * - ``u_host_if.u_r_fifo``
-     - 4,184
-     - kh_fifo
-     - host read-data FIFO, 8 x 523
-     - no
-   * - ``u_pkt.u_engine.u_send.u_data``
-     - 4,100
-     - kh_fifo
-     - packetizer payload FIFO, 4 x 1,025
-     - no
-   * - ``u_rel.u_pipe.u_store.u_msg_ram``
-     - 4,032
-     - kh_ram_ecc_1r1w
-     - message records, 48 x 84 with ECC (table)
-     - yes
-   * - ``u_mbx.u_pend.msg_r``
-     - 3,712
-     - kh_mbx_pend
-     - pending mailbox messages, 32 entries searched by key (table)
-     - no
-   * - ``u_tx.u_msg.u_plan.u_plan_fifo``
-     - 3,704
-     - kh_fifo
-     - planned packets, 8 x 463 (pipeline staging)
-     - no
-   * - ``u_pkt.u_cmd.g_chan[0..3].u_ram``
-     - 4 x 3,328
-     - kh_ram_ecc_1r1w
-     - per-VI command lines of each channel, 32 x 104 (table)
-     - yes
-   * - ``u_rel.u_wheel.g_next.u_next``
-     - 3,328
-     - kh_ram_ecc_1r1w
-     - timer wheel links, 128 x 26 (table)
-     - yes
-   * - ``u_net.g_stream.u_stream``
-     - 3,304
-     - kh_fifo
-     - transmit stream skid buffer, 2 x 1,652
-     - no
-   * - ``u_mbx.u_ctx.u_ram``
-     - 2,784
-     - kh_ram_ecc_1r1w
-     - mailbox context per VI, 32 x 87 (table)
-     - yes
-   * - ``u_tx.u_db.u_ctx_ram``
-     - 2,784
-     - kh_ram_ecc_1r1w
-     - descriptor ring context per VI, 32 x 87 (table)
-     - yes
-   * - ``u_rel.u_pipe.u_issue.u_ans_fifo``
-     - 2,464
-     - kh_fifo_ram
-     - answers waiting to issue, 32 x 77 (FIFO on a RAM wrapper)
-     - yes
-   * - ``u_rx.u_wr.u_w``
-     - 2,308
-     - kh_fifo
-     - memory write beats, 4 x 577
-     - no
-   * - ``u_err.u_log_fifo``
-     - 2,304
-     - kh_fifo
-     - error log records, 32 x 72 (FIFO)
-     - yes
-   * - ``u_cq.u_ctx.u_ctx_ram``
-     - 2,304
-     - kh_ram_ecc_1r1w
-     - completion queue context per VI, 32 x 72 (table)
-     - yes
-   * - ``u_tx.u_db.u_ptr_ram``
-     - 2,304
-     - kh_ram_ecc_1r1w
-     - doorbell pointers per VI, 32 x 72 (table)
-     - yes
-   * - ``u_tx.u_src.u_beat_fifo``
-     - 2,052
-     - kh_fifo
-     - source read beats, 4 x 513
-     - no
-   * - ``u_mbx.u_wr.payload_r``
-     - 2,048
-     - kh_mbx_wr
-     - mailbox slot payloads, 4 x 512 (staging)
-     - no
-
-
-Small RAMs on macros
-~~~~~~~~~~~~~~~~~~~~
-
-Eleven of the twelve storage groups above are RAM wrappers whose arrays lie
-between 2,048 and 4,096 bits. ``kh_ram_1r1w`` now places every array over
-2,048 bits on fakeregfile tiles instead of 4,096, because from that size two
-32x46 tiles take about a third of the area of the same bits in flops. The
-error log FIFO is a ``kh_fifo`` and stays in flops. Simulation is not
-affected, since the wrapper builds its behavioural array outside
-``SYNTHESIS``.
-
-We ran ``make synth SYN_BUILD=small`` twice on the same tree (this release
-before the changes of the release review), once with each threshold. Both
-runs meet setup. Units that did not change are left out of the table.
-
-.. list-table:: Small build, macro threshold 4,096 and 2,048 bits (``make synth SYN_BUILD=small``)
-   :header-rows: 1
-
-   * - Unit
-     - Cells, 4,096
-     - Cells, 2,048
-     - Flops, 4,096
-     - Flops, 2,048
-     - Area um2, 4,096
-     - Area um2, 2,048
-   * - kh_axi_m
-     - 14,306
-     - 14,303
-     - 2,637
-     - 2,637
-     - 2,066
-     - 2,018
-   * - kh_cq
-     - 82,086
-     - 69,950
-     - 13,568
-     - 11,192
-     - 11,573
-     - 10,048
-   * - kh_err
-     - 26,371
-     - 26,394
-     - 4,346
-     - 4,346
-     - 3,609
-     - 3,606
-   * - kh_fmt
-     - 56,145
-     - 56,123
-     - 6,919
-     - 6,919
-     - 12,618
-     - 12,615
-   * - kh_host_if
-     - 38,813
-     - 38,723
-     - 7,587
-     - 7,587
-     - 6,492
-     - 6,486
-   * - kh_mbx
-     - 154,708
-     - 140,047
-     - 20,804
-     - 17,933
-     - 22,344
-     - 20,463
-   * - kh_pkt
-     - 149,532
-     - 78,228
-     - 25,012
-     - 11,284
-     - 22,478
-     - 13,709
-   * - kh_rel
-     - 141,059
-     - 103,922
-     - 22,683
-     - 16,027
-     - 21,629
-     - 17,222
-   * - kh_tx
-     - 227,311
-     - 200,678
-     - 36,990
-     - 31,743
-     - 37,830
-     - 34,440
-   * - whole block
-     - 1,030,757
-     - 868,794
-     - 164,412
-     - 133,534
-     - 167,842
-     - 147,811
-
-The block loses 30,878 flops (19%) and 12% of its area, and the macros go
-from 123 to 149 (26 more 32x46 tiles). Setup WNS is +233.6 ps with the old
-threshold and +188.4 ps with the new one, and hold is 47.8 ps (WC) and
--2.0 ps (BC) in both, into a macro's write data pin with ideal clocks. The
-worst path of the new run goes from kh_mbx_pend's delivered flags into the
-published-tail RAM of kh_mbx_ptr, whose 32 words stay below the threshold
-and in flops.
-The netlist check passed on the new run (133,534 flops, no latch, no
-constant flop). The large build was not synthesized with the new threshold.
-
-The earlier runs below came before the fixes.
-
-
-All figures are before placement, after ``repair_design``, at the slow corner
-(``WC``) for setup and at both corners for hold, with ideal clocks and no wire
-load. Both builds were synthesized whole by ``make synth`` from the same
-tree, which is this release without the two fixes at the end of this
-section.
-
-.. list-table:: Full-chip synthesis (``make synth``)
+.. list-table:: ``make synth`` of the final RTL
    :header-rows: 1
 
    * - Figure
      - Small build
      - Large build
    * - cells
-     - 995,371
-     - 1,176,625
+     - 1,051,702
+     - 1,406,064
    * - flops
-     - 156,915
-     - 155,816
-   * - area (um2)
-     - 162,346
-     - 262,641
-   * - macros
-     - fakeregfile 128x64: 40, 64x64: 58, 32x46: 24
-     - fakeregfile 128x64: 340, fakeregfile 32x46: 20, fakeregfile 64x64: 54
-   * - setup WNS (ps)
-     - -389.3
-     - -271.0
-   * - setup TNS (ps)
-     - -35,050
-     - -8,091
-   * - failing endpoints
-     - 114
-     - 127
-   * - setup WNS as mapped (ps)
-     - -389.3
-     - -783.9
-   * - hold WNS, WC / BC (ps)
-     - 47.8 / -2.0
-     - 47.8 / -2.0
-   * - Yosys and ABC wall time
-     - 56 min
-     - 1 h 41 min
+     - 162,458
+     - 187,679
+   * - area
+     - 183,274 um2
+     - 312,987 um2
+   * - macros (fakeregfile 128x64, 64x64, 32x46)
+     - 194 (74, 59, 61)
+     - 495 (408, 54, 33)
+   * - setup WNS / TNS, slow corner, after ``repair_design``
+     - +119.7 ps / 0
+     - +97.8 ps / 0
+   * - setup WNS as mapped
+     - +119.7 ps
+     - -192.3 ps
+   * - setup WNS without the paths from the reset stage flops
+     - +119.7 ps
+     - +127.3 ps
+   * - ``i_rst_n`` to the stage flops (recovery)
+     - +2,007.2 ps
+     - +2,007.2 ps
+   * - hold WNS, slow / fast corner, ideal clocks
+     - +21.8 / -2.0 ps
+     - +21.8 / -2.0 ps
+   * - data endpoints within 50 ps of failing
+     - none
+     - none
+   * - Yosys and ABC
+     - 15 min, 2.2 GB peak
+     - 28 min, 3.5 GB peak
 
-The flops per unit come from the summary of ``synth_timing.tcl`` in this
-release, run again on the two ``make synth`` netlists.
-
-.. list-table:: Cells and flops per unit (``make synth``)
+.. list-table:: Cells and flops per unit (``make synth`` of the final RTL)
    :header-rows: 1
 
    * - Unit
-     - Small cells
-     - Small flops
-     - Large cells
-     - Large flops
-   * - top level
-     - 2,948
+     - Cells, small
+     - Flops, small
+     - Cells, large
+     - Flops, large
+   * - kh_nic glue
+     - 3,586
      - 2
-     - 2,948
+     - 3,586
      - 2
    * - kh_axi_m
-     - 14,393
+     - 15,475
      - 2,637
-     - 14,425
+     - 15,019
      - 2,637
    * - kh_cq
-     - 81,855
-     - 13,568
-     - 49,448
+     - 70,065
+     - 11,192
+     - 49,988
      - 5,666
    * - kh_err
-     - 26,371
+     - 26,620
      - 4,346
-     - 32,655
+     - 32,823
      - 4,702
    * - kh_fmt
-     - 56,047
-     - 6,619
-     - 56,021
-     - 6,613
+     - 63,122
+     - 7,982
+     - 62,967
+     - 7,973
    * - kh_host_if
-     - 38,802
-     - 7,587
-     - 44,260
-     - 8,045
+     - 39,455
+     - 7,633
+     - 44,777
+     - 8,091
    * - kh_mbx
-     - 155,184
-     - 20,804
-     - 124,895
-     - 13,381
+     - 185,903
+     - 26,148
+     - 172,418
+     - 21,596
    * - kh_net
-     - 35,209
-     - 6,995
-     - 37,198
-     - 7,411
+     - 48,576
+     - 9,118
+     - 50,220
+     - 9,534
    * - kh_pkt
-     - 143,973
-     - 23,857
-     - 119,644
-     - 10,671
+     - 91,485
+     - 13,411
+     - 147,586
+     - 13,966
    * - kh_rel
-     - 138,839
-     - 22,392
-     - 212,845
-     - 27,757
+     - 144,119
+     - 22,850
+     - 238,939
+     - 30,430
+   * - kh_rst_stage
+     - 11
+     - 11
+     - 11
+     - 11
    * - kh_rx
-     - 102,620
-     - 16,716
-     - 156,137
-     - 23,714
+     - 103,917
+     - 16,872
+     - 158,664
+     - 23,874
    * - kh_tx
-     - 199,130
-     - 31,392
-     - 326,149
-     - 45,217
+     - 259,368
+     - 40,256
+     - 429,066
+     - 59,197
 
-Failing paths
-~~~~~~~~~~~~~
+The small build's 20 worst endpoints share one path, from kh_mbx_pend's
+valid register into kh_mbx_ptr's published-tail array, whose 32 entries are
+below the RAM threshold and sit in flops. In the large build the four worst
+start at kh_fmt's reset stage flop. ``o_tx_room`` of kh_fmt is gated with the
+unit's reset, so that flop starts a data path through the ring room into
+kh_fmt's ring reservation registers. The next paths are kh_rel's stage RAM
+read into the backoff deadline (+127.3 ps).
 
-In the small build all 114 failing endpoints sit at the end of one path that
-crosses four units. It starts at a kh_tx_src flop, passes kh_fmt's transmit
-handshake, kh_rel's launch count and issue select (the ready of the final
-count), and then kh_tx_sched's housekeeping pick, and ends at kh_tx's
-READ_ERR count (``err_left_r``) and the read data register of the served-job
-reply RAM. The 20 worst endpoints are:
+The fast-corner hold figure is a flop into the write data pin of a
+fakeregfile macro before clock tree synthesis, with ideal clocks, as in
+every earlier run. Hold is repaired and signed off in layout.
 
-.. list-table:: Small build, 20 worst endpoints
-   :header-rows: 1
+The netlist check passed on both builds with the 11 stage flops, no latch
+and no constant-driven or self-held flop. ``constant_flops.sh`` lists the
+upper bits of three fields that are sized for the large build, which the
+small build's sizes never set (kh_tx_plan's read tag and entry, and the path
+of kh_rel's launch write register), and two read-tag bits in the large
+build. No flop is left for them.
 
-   * - Start
-     - End
-     - Slack (ps)
-   * - ``u_tx.u_src`` flop
-     - ``u_tx.err_left_r`` bits 4, 2, 7, 1, 5, 6, 3
-     - -389.3, -382.8, -381.8, -373.5, -369.3, -369.3, -366.1
-   * - ``u_tx.u_src`` flop
-     - ``u_tx.u_msg/u_job.u_reply/u_ram.o_rd_data`` bits 45 to 57
-     - -348.9 each
+The first run of this RTL, before the two changes below, failed setup by
+48.9 ps in the large build and by 7.9 ps in the small build. The path started
+at kh_fmt's transmit turn and ring room and ran through kh_tx_src's resend
+and launch choice, a chain of fanout buffers on the chosen plan in
+kh_tx_launch, the chunk-end add of kh_rx_rtab's open and its SECDED encoder,
+into the read table RAM and completion bitmaps. The same path, started at
+kh_fmt's reset stage flop through the reset gate of ``o_tx_room``, made the
+setup figures of that run that were put down to the reset trees (-402.0 ps
+small, -437.3 ps large). With the path fixed no reset net fails before
+placement.
 
-The run before the kh_tx and kh_rel changes of this release met the clock
-with 180.1 ps of slack in the small build, so the path grew with the
-scheduler split and the issue boost.
+- kh_rx_rtab applies a chunk open one cycle after it arrives (unit notes of
+  kh_rx, Read table).
+- kh_tx_launch decodes the queue head and the staged resend each in full and
+  selects only the results.
 
-In the large build the 127 failing endpoints start at the same kh_tx_src
-flop. 79 are in kh_tx, on the same path as in the small build (worst -271.0
-ps at ``err_left_r``), and also end at the work pick register and the read
-enable of the message table's tiles, which follow the same pick. 48 are in
-kh_rel (worst -118.3 ps). They leave kh_fmt's transmit handshake for kh_rel's
-allocation and end at the write data of the static tracking RAM tiles. The
-20 worst endpoints are:
+Arrays over 2,048 bits sit on fakeregfile tiles through ``kh_ram_1r1w``,
+because from that size two 32x46 tiles take about a third of the area of the
+same bits in flops.
 
-.. list-table:: Large build, 20 worst endpoints (all from one ``u_tx.u_src`` flop)
-   :header-rows: 1
-
-   * - End
-     - Slack (ps)
-   * - ``u_tx.err_left_r`` bits 4, 2, 7, 1, 5, 6, 3, 0
-     - -271.0, -264.5, -263.7, -255.3, -251.0, -251.0, -247.9, -164.9
-   * - ``u_tx.u_msg/u_sched/u_work_pick/o_index`` bits 0 to 3
-     - -140.5, -140.5, -140.5, -138.8
-   * - read enable of message table tiles 0 to 5
-     - -125.0 each
-   * - ``u_tx.u_msg/u_sched/u_work_pick/first_r[41]``
-     - -119.7
-   * - ``u_rel/u_pipe/u_store/u_static_ram`` tile write data bit 14
-     - -118.3
-
-The kh_tx part is cut by the final-count change below. The kh_rel part,
-from kh_tx_src through kh_fmt into the allocation write, is not fixed yet.
-
-The worst hold path at the fast corner runs from a kh_rel flop into the write
-data pin of a fakeregfile macro, whose hold time is 50 ps. With ideal clocks
-no hold is fixed yet, and the flow repairs hold after clock tree synthesis.
-
-Netlist check
-~~~~~~~~~~~~~
-
-The large build's netlist check passed (155,816 flops, no latch, no
-constant-driven or self-held flop). The small build's found no latch and no
-self-held flop, and
-one flop fed by a tie cell: bit 2 of the corrected count in kh_pkt's ECC
-report, which sums three reads and so never reaches 4. kh_pkt now holds each
-count in a two-bit register. ``constant_flops.sh`` lists six bits in the
-small build and two in the large one, the entry and read-tag bits of
-kh_tx_plan's stage register above their widths. The RTL sets them to zero before the register so that Yosys
-removes them, and no flop is left for them.
-
-Fixes after the runs
-~~~~~~~~~~~~~~~~~~~~
-
-Two changes came after these runs and were checked by the unit and
-top-level tests. The small build was synthesized again with both (see the
-start of this section), but the large build was not:
-
-- ``kh_tx_sched`` loads a new final count only into an empty register, so
-  kh_rel's ready reaches nothing but that register's valid bit. This cuts
-  the failing small-build path above.
-- kh_pkt's ECC report counts are two-bit registers.
-
-Units alone at the large build
-------------------------------
-
-Each unit was also synthesized alone at the large build, from the same
-configuration and constraints (``KH_UNIT``, ``KH_BUILD=large``), to find its
-failing paths before the whole chip finished. Every port of a unit then
-carries the 500 ps input or output delay, which is harsher than inside the
-block for a port fed from a register, such as the teardown pulse from kh_err.
-The setup figures are after ``repair_design``, except for kh_tx, which was
-timed as mapped. The runs were made on the RTL of this release, except that
-kh_tx was timed before the last kh_rel change, which does not touch it.
-
-.. list-table:: Units alone, large build
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Area (um2)
-     - Setup WNS (ps)
-     - Wall time
-   * - kh_tx
-     - 330,073
-     - 45,217
-     - 53,904
-     - 255.1
-     - 35 min
-   * - kh_rel
-     - 214,040
-     - 27,757
-     - 55,874
-     - 136.3
-     - 15 min
-   * - kh_rx
-     - 155,600
-     - 23,714
-     - 25,372
-     - 428.0
-     - 20 min
-   * - kh_mbx
-     - 127,316
-     - 13,381
-     - 37,067
-     - 216.5
-     - 17 min
-   * - kh_pkt
-     - 120,769
-     - 10,671
-     - 41,631
-     - 504.3
-     - 9 min
-   * - kh_fmt
-     - 57,921
-     - 6,615
-     - 12,692
-     - 864.8
-     - 6 min
-   * - kh_cq
-     - 49,678
-     - 5,666
-     - 10,579
-     - 279.0
-     - 12 min
-   * - kh_host_if
-     - 44,241
-     - 8,045
-     - 9,654
-     - 569.2
-     - 3 min
-   * - kh_net
-     - 37,237
-     - 7,411
-     - 9,767
-     - 499.7
-     - 3 min
-   * - kh_err
-     - 32,669
-     - 4,702
-     - 4,307
-     - 635.0
-     - 3 min
-   * - kh_axi_m
-     - 14,221
-     - 2,637
-     - 2,031
-     - 1,147.8
-     - 1 min
-
-Five units failed at first and were fixed in the RTL:
-
-- kh_pkt took about 50 minutes in ABC inside the whole chip, because its
-  1,024 channel states had eleven indexed writers in one flat block. The
-  states now sit in ``kh_pkt_state`` with one write decode per writer, and
-  the unit maps in 9 minutes. As mapped, its payload RAM read address drives
-  64 tile pins from one gate and reads -285.6 ps. ``repair_design`` sizes
-  that driver.
-- kh_tx was still in ABC after more than half an hour. The entry state,
-  counts and scheduler picks of ``kh_tx_msg`` moved into ``kh_tx_ent``,
-  ``kh_tx_count`` and ``kh_tx_sched``, with one read per picked entry. ABC
-  still spends 18 of its 28 minutes on ``kh_tx_count``.
-- kh_rx failed at -151.8 ps from the teardown input into the write engine.
-  The teardown is now compared with each VC1 slot's copy of its VI (+18.7
-  ps), and the VC1 decision reads a per-slot ``ENABLE`` copy kept a cycle
-  ahead (+428.0 ps).
-- kh_mbx failed at -215.8 ps, from the 256-way ``ENABLE`` and written
-  selects of the context merge into the pointer zeroing. Those bits are now
-  registered in the read cycle, the pending count that feeds ``o_rx_ready``
-  is a register, and the dedup read address selects on an offered head
-  flit. As mapped, that address still drives the 64 way macros from one net
-  (-239.7 ps), which ``repair_design`` sizes.
-- kh_rel failed at -510.6 ps after its issue boost was added, from the
-  rescue candidate through the live lookup and the boost into the stage-1
-  lookups. The pop offered to issue, its rescue flag and its live bit now
-  come from flops (+136.3 ps). Its worst path runs from the cancel input
-  through the issue select and an index net of 65 loads into the stage-1
-  live lookup.
-
-The resend lane with a side for each VC (28 resend slots, a 716-line
-landing buffer and a second resend queue in the scheduler) came after the
-whole-chip runs. We synthesized its two changed modules alone at the large
-build, with the same configuration and port delays, on the tree that has
-it:
-
-.. list-table:: Resend lane modules alone, large build
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Flops
-     - Macros
-     - Area (um2)
-     - Setup WNS (ps)
-     - Worst path
-   * - kh_tx_src
-     - 74,671
-     - 10,528
-     - 70
-     - 25,613
-     - +128.7
-     - room input ``i_vc_room[1]`` through the launch pick into the slot
-       allocation register of ``kh_tx_resend``
-   * - kh_tx_sched
-     - 77,037
-     - 9,504
-     - 0
-     - 9,396
-     - +531.8
-     - final-count input into the item output
-
-Hold at the fast corner is +2.0 ps (kh_tx_src) and +23.6 ps (kh_tx_sched)
-with ideal clocks. Inside ``kh_nic`` the room input comes from kh_fmt's ring
-room and, for VC0, kh_pkt's descriptor valid through the VC0 turn. The unit
-run stands for that part of the path only with the 500 ps input delay of
-the constraints, and no whole-chip run was made on this tree.
+We also tried ``repair_design -pre_placement -buffer_gain 4.0`` in the timing
+script on the large build of the first run, to buffer the reset nets before
+placement. It added 140,017 buffers and made setup worse (-824.0 ps, and
+-445.7 ps without the reset stage flops), because the buffers add delay on
+paths that have no wires yet, so the script keeps the plain
+``repair_design``.
 
 Layout
 ------

@@ -550,9 +550,5 @@ Known limits
 - A pending entry that is delivered counts as a dedup hit regardless of its
   age. It is held only until the lookups in flight have been decided, so this
   matters only when ``LIFETIME`` is shorter than a slot write's latency.
-- Before placement the dedup read address fails timing at the large build,
-  because one unbuffered net drives the address pins of all 64 way macros.
-  The logic in front of it is short, and the path passes once the net is
-  buffered. The synthesis notes give the figures.
 - A context merge read that cannot be read and a full-strobe write report the
   error although the old line is not used.

@@ -147,28 +147,24 @@ cores shared with one layout, in 14 minutes (its test step 9.4 minutes).
 again.
 
 Synthesis (`make synth`, before placement, after `repair_design`, slow corner
-for setup, hold with ideal clocks). The first two columns are this release's RTL.
-`i_rst_n` is now registered once for each unit, and the timing script times
-every path from the port. Before placement `repair_design` adds no buffer,
-so each unit's reset copy drives its whole unit through one unbuffered net,
-and those nets make the setup figure. The row below it gives setup with the
-paths from the 11 reset copies left out. The earlier columns are of earlier
-trees, on which every path from `i_rst_n` was false-pathed.
+for setup, hold with ideal clocks), on the final RTL. `i_rst_n` is registered
+once for each unit, and every path from the port is timed.
 
-| Figure | Small build | Large build | Small build, macros over 4,096 bits | Small build, macros over 2,048 bits | Large build | Large build |
-|---|---|---|---|---|---|---|
-| RTL | this release | this release | tree at the start of an earlier review | the same with the new RAM threshold | an earlier release's final tree | the previous release before its per-VC resend lane and kh_net fix |
-| cells | 1,052,936 | 1,403,514 | 1,030,757 | 868,794 | 1,255,222 | 1,256,015 |
-| flops | 162,302 | 187,519 | 164,412 | 133,534 | 166,064 | 165,769 |
-| area | 183,360 um2 | 312,713 um2 | 167,842 um2 | 147,811 um2 | 283,599 um2 | 283,652 um2 |
-| macros | 194 | 495 | 123 | 149 | 461 | 461 |
-| setup WNS / TNS | -402.0 ps / -267,838 ps (reset trees, 1,165 endpoints) | -437.3 ps / -1,606,118 ps (reset trees, 4,087 endpoints) | +233.6 ps / 0 | +188.4 ps / 0 | +112.0 ps / 0 | -48.2 ps / -372.6 ps |
-| setup WNS / TNS without the reset copies | -7.9 ps / -70.2 ps | -48.9 ps / -51,933 ps | as above | as above | as above | as above |
-| hold WNS, slow / fast corner | 21.8 / -2.0 ps | 21.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps | 47.8 / -2.0 ps |
-| netlist check | passed, 11 reset copies | passed, 11 reset copies | passed | passed | passed | passed |
+| Figure | Small build | Large build |
+|---|---|---|
+| cells | 1,051,702 | 1,406,064 |
+| flops | 162,458 | 187,679 |
+| area | 183,274 um2 | 312,987 um2 |
+| macros | 194 | 495 |
+| setup WNS / TNS | +119.7 ps / 0 | +97.8 ps / 0 |
+| setup WNS without the paths from the reset stage flops | +119.7 ps | +127.3 ps |
+| hold WNS, slow / fast corner | +21.8 / -2.0 ps | +21.8 / -2.0 ps |
+| netlist check | passed, 11 reset stage flops | passed, 11 reset stage flops |
 
-The synthesis notes give flops per unit, the 20 largest flop groups and the
-paths.
+The fast-corner hold figure is a flop into a macro's write data pin with
+ideal clocks, repaired in layout. The synthesis notes give the paths, the
+first run of this RTL (which failed by 48.9 ps on a path into the read table
+that two RTL changes then cut) and the per-unit figures.
 
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
 paths, WC and BC corners at 400 MHz). The units below were routed with no
