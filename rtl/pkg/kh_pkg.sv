@@ -79,9 +79,10 @@ package kh_pkg;
     OP_NACK      = 8'd7
   } kh_opcode_e;
 
-  // Read data and answers travel on VC1, requests on VC0
+  // Read data and answers travel on VC1, requests on VC0. Written without inside, because the
+  // netlist benches compile this package in Icarus, which does not support it.
   function automatic logic opcode_vc(kh_opcode_e opcode);
-    return opcode inside {OP_READ_RESP, OP_READ_ERR, OP_ACK, OP_NACK};
+    return opcode == OP_READ_RESP || opcode == OP_READ_ERR || opcode == OP_ACK || opcode == OP_NACK;
   endfunction
 
   typedef enum logic [7:0] {
