@@ -102,8 +102,12 @@ Rows that left the table
      - its line in ``kh_fmt_rx_vc.sv`` was rewritten when the length check
        took a result variable
      - 38
+   * - 36
+     - its line in ``kh_rx_rtab.sv`` was rewritten when the open got its
+       register stage
+     - 39
 
 Rows 7, 8, 22, 29 and 30 kept their text when their lines moved into
 ``kh_pkt_engine.sv``, ``kh_rx_intake.sv`` and ``kh_tx_plan.sv``, and their file
-column follows them. Row 36 survived its first run, and the kh_rx unit test
-``open_meets_teardown`` was added for it.
+column follows them. The kh_rx unit test ``open_meets_teardown`` was added for
+row 36, which survived its first run.
