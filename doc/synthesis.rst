@@ -391,6 +391,9 @@ The settings that only layout uses are:
   layer pair holds along the edge of a die sized by its cells (kh_axi_m has
   4,011 pins against 2,988 places on M4 and M5). Pins go on M4 and M6
   across and M5 and M7 up and down.
+- Hold is repaired after clock tree synthesis and after global routing with
+  a 20 ps margin (``HOLD_SLACK_MARGIN``), because detailed routing's
+  parasitics take some picoseconds off the fast corner.
 - ``pnr_corners.tcl`` runs after the flow's final report
   (``POST_FINAL_REPORT_TCL``) and writes ``6_corners.rpt`` with the clock
   period, whether every net is routed, and the worst slack and TNS for setup
@@ -407,177 +410,181 @@ summed run time of the flow steps and the largest peak memory of any step.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every run used ``PNR_CORES=4`` on a shared machine whose load average stayed
-near 40, so the run times are long for the cell counts. Cells and area are
-the final standard-cell figures, after clock tree, buffering and hold
-repair. Peak memory is the largest of any flow step (detailed routing).
+Every unit below was laid out from RTL whose logic in that unit is the same
+as the final tree's. kh_cq, kh_mbx_dedup and kh_rx_wr ran on earlier trees
+of this release, and the only later changes to the files they read are
+package constants and types that they do not use. Most ran with
+``PNR_CORES`` of 4 or 5 while other layouts or simulations shared the
+machine, so the run times say little about the flow. Cells and area are the
+final standard-cell figures, after clock tree, buffering and hold repair.
+Peak memory is the largest of any flow step, which is detailed routing.
+Every net is routed and the router left no DRC violation in any unit.
 
-.. list-table:: ``make pnr`` at the layout set
+.. list-table:: ``make pnr`` of the final RTL at the layout set
    :header-rows: 1
 
    * - Unit
      - Cells
      - Area (um2)
-     - Setup WNS / TNS, WC (ps)
-     - Setup WNS / TNS, BC (ps)
+     - Setup WNS, WC / BC (ps)
      - Hold WNS, WC / BC (ps)
      - DRC
      - Run time
      - Peak memory
+     - Result
    * - kh_axi_m
-     - 18,240
-     - 2,360
-     - +934.0 / 0
-     - +1,290.2 / 0
-     - +80.2 / +34.1
+     - 18,309
+     - 2,349
+     - +853.3 / +1,122.7
+     - +76.0 / +35.0
      - 0
-     - 49 min
-     - 6.1 GB
+     - 15 min
+     - 6.0 GB
+     - pass
    * - kh_err
-     - 27,069
-     - 3,708
-     - +265.2 / 0
-     - +1,137.0 / 0
-     - +29.5 / +31.1
+     - 27,185
+     - 3,717
+     - +265.0 / +1,137.9
+     - +29.6 / +35.8
      - 0
-     - 51 min
-     - 8.8 GB
-   * - kh_net
-     - 43,082
-     - 5,818
-     - +622.3 / 0
-     - +1,230.2 / 0
-     - +55.2 / +22.9
+     - 22 min
+     - 8.5 GB
+     - pass
+   * - kh_host_if
+     - 41,778
+     - 5,958
+     - +146.9 / +1,230.4
+     - +41.4 / +20.4
      - 0
-     - 51 min
-     - 15.9 GB
-   * - kh_mbx_wr
-     - 15,203
-     - 1,983
-     - +1,123.9 / 0
-     - +1,370.5 / 0
-     - +82.6 / +51.5
-     - 0
-     - 2 h 16 min
-     - 5.1 GB
-   * - kh_mbx_ptr
-     - 16,224
-     - 2,133
-     - +430.0 / 0
-     - +1,189.6 / 0
-     - +65.3 / +36.1
-     - 0
-     - 65 min
-     - 5.8 GB
-   * - kh_rx_vc1
-     - 17,967
-     - 2,373
-     - +734.5 / 0
-     - +1,212.8 / 0
-     - +30.0 / +30.0
-     - 0
-     - 48 min
-     - 6.1 GB
-   * - kh_rel_wheel
-     - 18,712
-     - 2,490
-     - +245.9 / 0
-     - +1,084.6 / 0
-     - +29.3 / +39.5
-     - 0
-     - 2 h 23 min
-     - 6.5 GB
-   * - kh_tx_db
-     - 26,651
-     - 3,685
-     - +217.9 / 0
-     - +1,265.0 / 0
-     - +30.5 / +27.0
-     - 0
-     - 1 h 59 min
-     - 8.3 GB
-   * - kh_rel_issue
-     - 24,288
-     - 3,323
-     - +94.8 / 0
-     - +856.7 / 0
-     - +17.5 / +6.5
-     - 0
-     - 2 h 7 min
-     - 7.7 GB
+     - 27 min
+     - 14.3 GB
+     - pass
    * - kh_cq
      - 56,088
      - 7,551
-     - +77.8 / 0
-     - +1,171.4 / 0
+     - +77.8 / +1,171.4
      - +26.8 / -3.3 (TNS -40.7)
      - 0
-     - 1 h 16 min
+     - 76 min
      - 16.4 GB
+     - fail, BC hold
+   * - kh_mbx_wr
+     - 59,636
+     - 8,304
+     - +756.9 / +1,400.3
+     - +68.6 / +51.4
+     - 0
+     - 37 min
+     - 18.4 GB
+     - pass
+   * - kh_mbx_ptr
+     - 16,402
+     - 2,137
+     - +441.8 / +1,187.2
+     - +63.1 / +38.2
+     - 0
+     - 13 min
+     - 5.9 GB
+     - pass
    * - kh_mbx_dedup
      - 44,573
      - 6,152
-     - +100.0 / 0
-     - +968.6 / 0
+     - +100.0 / +968.6
      - +83.8 / +44.3
      - 0
-     - 1 h 10 min
+     - 70 min
      - 13.3 GB
+     - pass
+   * - kh_rel_wheel
+     - 18,712
+     - 2,490
+     - +245.9 / +1,084.6
+     - +29.3 / +39.5
+     - 0
+     - 33 min
+     - 6.8 GB
+     - pass
+   * - kh_rel_issue
+     - 27,788
+     - 3,859
+     - +110.6 / +867.2
+     - +25.1 / +5.6
+     - 0
+     - 20 min
+     - 9.3 GB
+     - pass
+   * - kh_rx_vc1
+     - 17,967
+     - 2,373
+     - +734.5 / +1,212.8
+     - +30.0 / +30.0
+     - 0
+     - 16 min
+     - 6.1 GB
+     - pass
    * - kh_rx_wr
      - 32,088
      - 4,185
-     - +422.2 / 0
-     - +975.3 / 0
+     - +422.2 / +975.3
      - +59.3 / -1.7 (TNS -1.7)
      - 0
      - 21 min
      - 12.7 GB
+     - fail, BC hold (second attempt)
+   * - kh_tx_db
+     - 27,233
+     - 3,740
+     - +151.3 / +1,211.1
+     - +34.7 / +31.1
+     - 0
+     - 17 min
+     - 8.8 GB
+     - pass
+   * - kh_pkt_engine
+     - 40,227
+     - 5,232
+     - +468.4 / +1,137.6
+     - +77.5 / +42.9
+     - 0
+     - 28 min
+     - 13.4 GB
+     - pass
 
-kh_mbx_wr, kh_mbx_ptr and kh_rx_vc1 were laid out from the tree at the
-start of the release review, while the machine also ran two syntheses and
-seven simulation jobs (load average 30 to 70), so their run times say
-little about the flow. Since then kh_mbx_wr and kh_rx_vc1 are unchanged,
-and the SECDED RAMs of kh_mbx_ptr gate their ports with reset (two AND
-gates each), which was not laid out. kh_axi_m and kh_err were laid out from the tree before the copy age bound,
-and kh_net from the final tree, with the machine less loaded. Every net of
-the three units is routed, and the detailed router went from 3,505
-(kh_axi_m) and 5,720 (kh_err) violations after its first iteration to none.
-Clock tree synthesis found no setup or hold violation in either unit. kh_err
-alone takes its own defaults for the number of log and teardown sources (8
-and 10, against 9 and 6 inside ``kh_nic``), because the top sets them as
-local parameters.
+kh_cq and kh_rx_wr meet setup at both corners and hold at the slow corner,
+but one or a few endpoints miss hold at the fast corner. Each is a write
+data pin of a fakeregfile macro. The macro's leaf clock net has 58 ps
+(kh_cq) and 80 ps (kh_rx_wr) of wire delay after detailed routing, about
+20 ps more than the estimate from global routing that hold repair used, so
+the repair's 20 ps margin ends a few picoseconds short. The flow repairs
+nothing after detailed routing. kh_rx_wr ran twice, and its figure is the
+better of the two (the first was stopped for memory). kh_cq ran once. Its
+second attempt needs a change to the flow, because the same flow gives the
+same result.
 
-kh_cq and kh_mbx_dedup were laid out with ``PNR_CORES=2`` from the tree
-at the start of the current release's fixes, which leave both modules as
-they are, while simulations and builds shared the machine. kh_mbx_dedup passes. kh_cq routed with no violation and met setup
-at both corners and hold at the slow corner, but ended 3.3 ps short of hold
-at the fast corner (TNS -40.7 ps), after hold repair with the 20 ps margin. That is its first attempt. The fixes of the current
-release changed kh_net, kh_mbx_wr, kh_tx_db and kh_rel_issue, so their rows
-above are of earlier RTL and they need a new layout. kh_rx_wr was laid out
-from the RTL of the current release (unchanged since its first attempt, which
-the kernel killed for memory) with ``PNR_CORES=6`` on an otherwise quiet
-machine. It routed with no violation and met setup, but one endpoint ended
-1.7 ps short of hold at the fast corner. That is its second attempt.
+We wrote a hook for ``POST_DETAIL_ROUTE_TCL`` that extracts the routed
+wires in a second ``openroad`` process, and where hold fails, repairs it
+with a 5 ps margin, legalizes the new cells, gives their nets guides and
+runs detailed routing again. On kh_rx_wr's routed database it found the
+same -1.7 ps endpoint and inserted two hold buffers (+6.4 ps estimated), but
+the second routing pass needs about 12 GB beside the first and was stopped
+for memory each time before it finished. The hook is therefore not part of
+the flow. Extracting in the routing process itself changed the routes, because
+``extract_parasitics`` drops the router's patch shapes, so the hook must
+extract on a copy.
 
-kh_rel_wheel and kh_tx_db were laid out from the tree at the start of the
-last changes of this release, which leave both modules as they are, so their
-results stand for the final RTL. Three runs shared the machine with a
-whole-chip synthesis and up to four simulation jobs. kh_rel_issue ran from
-the same tree in the same batch. It routed with no violation (13,538 cells,
-1,841 um2) and met setup at both corners (+198.9 and +908.6 ps) and hold at
-the slow corner (+14.8 ps), but ended at -2.2 ps of hold at the fast corner
-(TNS -5.9 ps), in 85 minutes at 4.7 GB. That is its first attempt. Hold is
-now repaired with 20 ps of margin (``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``), because the parasitics of detailed routing took the last
-picoseconds off the fast corner. The second attempt, on the final RTL with
-that margin, passed (the row in the table). Its cell count grew from 13,538
-to 24,288 and its area from 1,841 to 3,323 um2, mostly hold buffers, which
-is the cost of the margin.
+kh_rel_issue's first attempt on an earlier tree ended at -2.2 ps of fast
+corner hold. The 20 ps hold margin (``HOLD_SLACK_MARGIN``) was set for it,
+and it roughly doubles the cell count of that unit with hold buffers.
+
+These units and submodules have no layout of the final RTL: kh_net, kh_fmt,
+kh_pkt_cmd, kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend. Nor has the
+logic of kh_rx, kh_tx, kh_rel, kh_mbx and kh_pkt outside the listed
+submodules (among it kh_rx_rtab). Their timing rests on ``make synth``. A
+run of kh_net was started and stopped in detailed routing, because it and
+kh_err's run together would have run out of memory.
 
 The cell counts of the units at the layout set decide which go whole. They
-come from the Yosys statistics of the flow's synthesis of ``kh_nic`` at that
-set (the synthesis step of ``make synth SYN_BUILD=layout``, run without its
-timing and netlist checks):
+come from ``make synth SYN_BUILD=layout`` of the final RTL:
 
 .. list-table:: Units at the layout set
    :header-rows: 1
@@ -586,44 +593,42 @@ timing and netlist checks):
      - Cells
      - Laid out as
    * - kh_mbx
-     - 166,807
-     - ``mbx_pend`` (66,174), ``mbx_dedup`` (44,633), ``mbx_ptr``
-       (15,894), ``mbx_wr`` (13,793)
+     - 214,207
+     - ``mbx_pend``, ``mbx_dedup``, ``mbx_ptr``, ``mbx_wr``
    * - kh_tx
-     - 144,102
-     - ``tx_msg`` (59,810), ``tx_src`` (58,460), ``tx_db`` (25,832)
+     - 219,968
+     - ``tx_msg``, ``tx_src``, ``tx_db``
    * - kh_rel
-     - 134,055
-     - ``rel_store`` (62,303), ``rel_issue`` (17,996), ``rel_wheel``
-       (17,828)
+     - 103,784
+     - ``rel_store``, ``rel_issue``, ``rel_wheel``
    * - kh_pkt
-     - 98,359
-     - ``pkt_cmd`` (40,436), ``pkt_engine`` (34,338)
+     - 129,472
+     - ``pkt_cmd``, ``pkt_engine``
    * - kh_rx
-     - 74,308
-     - ``rx_wr`` (25,630), ``rx_vc1`` (18,733)
+     - 76,709
+     - ``rx_wr``, ``rx_vc1``
    * - kh_fmt
-     - 55,713
+     - 63,226
      - whole
    * - kh_cq
-     - 55,102
-     - whole
-   * - kh_host_if
-     - 38,173
+     - 54,460
      - whole
    * - kh_net
-     - 33,762
+     - 48,075
+     - whole
+   * - kh_host_if
+     - 38,962
      - whole
    * - kh_err
-     - 26,094
+     - 26,110
      - whole
    * - kh_axi_m
-     - 14,232
+     - 14,917
      - whole
 
 Reducing the sizes removes little, because most of the logic is 512-bit
-datapath that no size parameter scales (the whole block is 845,890 cells at
-the layout set against 995,608 in the small build). A submodule laid out
+datapath that no size parameter scales (the whole block is 995,406 cells at
+the layout set against 1,051,702 in the small build). A submodule laid out
 alone gets ``NUM_SETS``, ``NUM_REC`` and ``NUM_ENT`` from the layout file
 list, the sizes that its parent derives at the layout set.
 
@@ -634,7 +639,7 @@ Both netlist simulations run the ``kh_nic`` netlist that ``make synth
 SYN_BUILD=layout`` writes (``1_2_yosys.v``) in Icarus, with the platform's
 RVT cell models and ``empty.v`` read from the flow's platform folder, and
 the fakeregfile models of ``rtl/common/asap7_macros``. The layout netlist
-has 878,843 cells. ``dv/netlist/netlist.py`` copies it into
+has 995,406 cells. ``dv/netlist/netlist.py`` copies it into
 ``build/netlist`` with the seven size parameters added to its top module, so
 that the testbench top can pass them, and elaboration stops if any differs
 from the layout set.
@@ -658,89 +663,47 @@ host port's ``awready``, ``wready``, ``bvalid``, ``bresp``, ``arready``,
 ``wlast``, ``bready``, ``arvalid`` and ``rready``, and the fabric port's
 ``o_tx_valid`` and ``o_rx_credit`` are known.
 
-Icarus needs about 15 GB to compile the two-NIC netlist testbench, and
-about 8 GB for the reset bench with one NIC. Verilator reads the cell
+Icarus needs about 18 GB for the two-NIC netlist testbench, and about
+10 GB for the reset bench with one NIC. Verilator reads the cell
 models too (it skips their specify blocks), but it ran out of 10 GB on the
 two-NIC testbench.
 
 Results
 ~~~~~~~
 
-The netlist came from ``make synth SYN_BUILD=layout`` of the tree without
-the source page-fault bit of the launcher cancel (a change to ``kh_pkg``,
-kh_pkt_engine, kh_rel_issue and kh_tx_src that leaves kh_axi_m alone). Yosys and
-ABC took 69 minutes on a loaded machine, and the timing and netlist check
-steps that follow were stopped, so they have no result. For the runs with
-the kh_axi_m fix below, kh_axi_m was synthesized alone at the layout set
-from the same configuration and its module replaced the one in that
-netlist.
+The netlist came from ``make synth SYN_BUILD=layout`` of the final RTL:
+995,406 cells, 158,176 flops and 161 macros, setup +158.0 ps before
+placement, and a passing netlist check. Both simulations ran on it alone on
+the machine, except that one unit layout ran beside the reset bench.
 
 .. list-table:: Netlist simulation results
    :header-rows: 1
 
    * - Target
-     - Netlist
      - Result
-   * - ``make netlist_test``
-     - Layout netlist as synthesized
-     - Passes (4,507.5 ns, 16 minutes of simulation after 12 minutes of
-       compile). This run used ``netlist_tb.py`` with the same sources and
-       seed, with a waveform dump module added. A later run of the make
-       target itself was stopped by the out-of-memory killer during
-       compile.
-   * - ``make netlist_test``
-     - With the kh_axi_m fix
-     - Not run, for lack of memory and time
+     - Wall time and peak memory
    * - ``make netlist_reset``
-     - With the kh_axi_m fix
-     - Passes: all 15 control outputs are known for the 64 cycles after
-       reset
-   * - ``make netlist_reset``
-     - Layout netlist as synthesized
-     - Fails on ``o_m_wlast`` alone, which is X in 63 of the 64 cycles
-       from the first cycle after reset on. The other 14 outputs are
-       known.
+     - Passes. Every handshake output is low in reset, and all 15 control
+       outputs are known for the 64 cycles after it.
+     - 2 min 26 s, 9.7 GB
+   * - ``make netlist_test``
+     - Passes (one test)
+     - 13 min 31 s with about 5 minutes of compile, 17.8 GB
 
-An earlier run of ``make netlist_reset`` failed because ``o_s_bresp[1]``
-and both bits of ``o_s_rresp`` stayed X. They came from the head entries
-of kh_host_if's B and R FIFOs, whose storage is not reset, and kh_host_if
-now drives them to zero while no beat is offered.
+The bench compiles ``kh_pkg`` in Icarus, which has no ``inside`` operator,
+so the package's functions avoid it.
 
-Unknown W beat on an idle memory port
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-An earlier layout netlist failed ``make netlist_test`` at 3,437.5 ns, when
-one NIC's ``o_m_awvalid`` went X during the first packets. The fresh
-netlist above passes the same test, so that failure no longer reproduces. Its netlist was not kept, and the RAM wrappers and the RAM
-ports in reset have changed since, so its cause was not found.
-
-We then checked kh_axi_m alone, because the unknown had appeared on its
-port. The memory-port arbiter's module was cut out of the layout netlist
-and run in Icarus from X, driven cycle by cycle with the inputs of both
-NICs' kh_axi_m recorded from the Verilator RTL run of the same test, and
-its outputs were compared with the recorded RTL outputs. Every client
-payload, B and R field was also driven to X whenever its valid was low.
-The handshake outputs matched the RTL in all 1,849 cycles after reset
-and were never X. However, ``o_m_wlast`` and ``o_m_wstrb`` were X in 1,844
-of those cycles. While the W channel was idle, the W output register
-loaded the beat of ``w_client`` in every cycle, and with no burst granted
-``w_client`` is the head of the W order FIFO, whose storage is not reset
-and is written only when a burst is granted.
-
-The fix is in kh_axi_m. The W output register now loads only a beat that
-is taken (a push or the skid entry) and holds its value otherwise. The
-port is unchanged whenever ``o_m_wvalid`` is high. The same replay on
-kh_axi_m synthesized alone with the fix shows no X on ``o_m_wlast`` or
-``o_m_wstrb`` and no difference from the RTL. ``make netlist_reset`` now
-checks ``o_m_wlast`` too, and fails on the netlist without the fix.
+The W output register of kh_axi_m loads only a beat that is taken and holds
+its value otherwise. An earlier netlist showed ``o_m_wlast`` and
+``o_m_wstrb`` unknown while the W channel was idle, because the register
+loaded the head of the W order FIFO, whose storage is not reset, in every
+cycle. ``make netlist_reset`` checks ``o_m_wlast`` for that reason.
 
 Word-level forms of the RTL are not a substitute for the gates. Yosys can
 write the layout build back as Verilog after ``proc`` for Icarus (which
 cannot compile the RTL itself), but the word-level form fails 17 cycles
 after reset, because a shift by an unwritten index gives X where the gates
-give zero. The same design with flop arrays, shifts and case statements
-written as mux trees, and then with every mux as AND-OR gates, passes
-``netlist_tb.py`` from X.
+give zero.
 
 Per-VI flops
 ------------

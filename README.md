@@ -135,14 +135,14 @@ first copy (see the test plan, Recovery time by cause).
 | Check | Result |
 |---|---|
 | `make lint` | clean on both builds |
-| `make test` | 202 passed, no expected failure |
+| `make test` | 206 passed, no expected failure |
 | `make elab` | clean on both builds |
-| `make coverage` | 99.9% of lines (5,949 of 5,954), 99.9% of branches (2,437 of 2,439), every bound cover point and every test-level cover point hit |
+| `make coverage` | 99.9% of lines (5,973 of 5,978), 99.9% of branches (2,438 of 2,440), every bound cover point and every test-level cover point hit |
 | `make formal` | 17 of 17 proofs pass, each unbounded (depths and engines in the formal notes) |
 | `make mutants` | 29 of 30 killed, and row 1 is a listed survivor proved equivalent by eqy under `make formal`, no waiver. The target fails on any survivor that is not listed |
 
 `.ci/run` ran on a clean clone of the final RTL with an empty HOME, on 8
-cores shared with one layout, in 14 minutes (its test step 9.4 minutes).
+cores shared with two layouts, in 26 minutes (its test step 16 minutes).
 `make model` was not run in this release, and `make flops` was not run
 again.
 
@@ -167,63 +167,55 @@ first run of this RTL (which failed by 48.9 ps on a path into the read table
 that two RTL changes then cut) and the per-unit figures.
 
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
-paths, WC and BC corners at 400 MHz). The units below were routed with no
-DRC violation and no negative setup or hold slack, and their RTL is unchanged
-since: kh_axi_m (18,240 cells), kh_err (27,069 cells), kh_mbx_ptr (16,224
-cells), kh_rx_vc1 (17,967 cells) and kh_rel_wheel (18,712 cells). kh_net,
-kh_mbx_wr, kh_tx_db and kh_rel_issue passed on an earlier tree and have
-changed since, so their results no longer stand. kh_cq (56,088 cells,
-unchanged RTL) routed with no DRC violation and met setup at both corners
-(+77.8 ps WC) and hold at WC, but failed hold at BC by 3.3 ps (TNS -40.7 ps)
-on its first attempt. kh_mbx_dedup (44,573 cells, unchanged RTL) passed on
-its first attempt (+100.0 ps setup at WC, +44.3 ps hold at BC). kh_rx_wr
-(32,088 cells, unchanged RTL) routed with no DRC violation on its second
-attempt (the first was killed for memory) and met setup (+422.2 ps WC), but
-failed hold at BC by 1.7 ps on one endpoint. The other units and large submodules were
-not laid out.
+paths, WC and BC corners at 400 MHz), each unit from RTL whose logic in that
+unit is the same as the final tree's. These routed with no DRC violation and no negative setup or
+hold slack: kh_axi_m, kh_err, kh_host_if, kh_mbx_wr, kh_mbx_ptr,
+kh_mbx_dedup, kh_rel_wheel, kh_rel_issue, kh_rx_vc1, kh_tx_db and
+kh_pkt_engine. kh_rx_wr and kh_cq routed clean and met setup but miss
+fast-corner hold by 1.7 ps and 3.3 ps. The synthesis notes give each
+unit's figures. The netlist of `make synth SYN_BUILD=layout` of the final
+RTL passes `make netlist_reset` and `make netlist_test` in Icarus from X.
 
 ## Known issues
 
-This release is not 1.0. Synthesis fails setup on one data path (by 7.9 ps
-in the small build and 48.9 ps in the large build), the units changed by its fixes and most others have not been
-laid out, and the netlist simulations have not run on the final tree.
+This release is not 1.0. Both builds meet the clock in synthesis and the
+netlist simulations pass, but seven units and large submodules have no
+layout of the final RTL, and two fail hold at the fast corner after routing.
 
-- Timing: `make synth` of this release's RTL fails setup on both builds.
-  Leaving out the reset trees, one data path fails, by 7.9 ps (TNS
-  -70.2 ps) in the small build and by 48.9 ps (TNS -51,933 ps) in the
-  large build: from kh_fmt's transmit turn and ring room through kh_tx_src's
-  resend and launch choice, a chain of fanout buffers in kh_tx_launch, the
-  chunk-end add of kh_rx_rtab's open and its SECDED encoder into the read
-  table RAM and bitmap. That is the first run of this tree, and the path
-  has not been changed yet. The 20 worst data paths of the large build all
-  end in kh_rx_rtab, and the other failing endpoints were not listed. Hold is -2.0 ps at the fast corner
-  before clock tree synthesis, into a macro's write data, as in every
-  earlier run.
-- Reset net: `i_rst_n` is registered once per unit (`kh_rst_stage`), and
-  the small build keeps the 11 copies as ASAP7 flops with an asynchronous
-  clear (`make synth` netlist check). The port to the copies has 2,007 ps
-  of slack, but each copy's net to its unit is unbuffered before placement
-  and fails by up to 402 ps (small build) and 437 ps (large build) there.
-  The timing report names the stage flops in an order that does not follow
-  the RTL's unit index, which was not looked into. These nets are buffered and timed only in the unit layouts,
-  where each unit's reset port carries the input delay of a flop at the
-  top, and none of the changed units has been laid out yet.
-- Layout: see above. The layouts of kh_net, kh_mbx_wr, kh_tx_db and
-  kh_rel_issue are of earlier RTL, kh_cq failed BC hold by 3.3 ps on its
-  first attempt, kh_rx_wr failed BC hold by 1.7 ps on its second (its best
-  figure, listed here as a miss), and kh_host_if, kh_fmt, kh_pkt_engine,
-  kh_pkt_cmd, kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend have no
-  passing layout. Hold at BC after detailed routing came out below the 20 ps
-  hold margin of repair in kh_cq, kh_rx_wr and an earlier kh_rel_issue run,
-  because nothing repairs hold after detailed routing, and the margin
-  doubled kh_rel_issue's cell count. The layout set cannot go below
-  16 VIs, because kh_tx picks VIs and message slots in groups of 16, and at
-  that set the whole block is still about 850,000 cells, so five units are
-  laid out as their submodules.
-- The netlist simulations have not run on a netlist of this release. On a
-  layout netlist of an earlier tree the two-NIC test of `make netlist_test`
-  passed in Icarus from X, and `make netlist_reset` passed with kh_axi_m's
-  netlist from its fixed RTL.
+- Layout: kh_net, kh_fmt, kh_pkt_cmd, kh_tx_src, kh_tx_msg, kh_rel_store
+  and kh_mbx_pend have not been laid out from the final RTL, for lack of
+  machine time (units of 40,000 to 60,000 cells peaked at 13 to 18 GB in
+  detailed routing, so they run one at a time). Nor has the logic of kh_rx,
+  kh_tx, kh_rel, kh_mbx and kh_pkt outside their listed submodules, among
+  it kh_rx_rtab. Their timing rests on `make synth` alone.
+- Layout hold: kh_rx_wr fails fast-corner hold by 1.7 ps after two attempts,
+  the best figure, listed here as a miss, and kh_cq by 3.3 ps on its one
+  attempt. Both endpoints are macro write-data pins whose clock leaf net
+  has about 20 ps more wire delay after detailed routing than global
+  routing estimated, so the hold repair with a 20 ps margin falls just
+  short, and the flow repairs nothing after detailed routing. A hook that
+  extracts the routed wires, repairs hold and routes again was written and
+  run up to its second routing pass on kh_rx_wr (two hold buffers, +6.4 ps
+  estimated), but that pass was never completed for memory, so it is not in
+  the flow. A second attempt at kh_cq without a flow change would give the
+  same result and was not run.
+- The pre-placement hold figure of synthesis (-2.0 ps at the fast corner,
+  ideal clocks, into a macro's write data) is repaired in layout only.
+- Pre-placement setup times each reset tree as one unbuffered net from its
+  stage flop. Both builds meet the clock that way, and the unit layouts
+  time the buffered trees from each unit's reset port.
+- A READ_ERR decided for a read-table entry in the cycle between its open
+  and the open's apply is dropped by kh_rx_rtab. At kh_nic it cannot
+  happen, because the READ_REQ leaves after the open, but only the READ_RESP
+  look-up has an assertion for it.
+- With several descriptors rung on each of six VIs at once, each VI's
+  READ_REQs left 3 to 5 cycles apart but consecutive VIs' groups about 200
+  cycles (one memory read latency) apart. The specification sets no rate
+  for that case, and the cause was not looked into.
+- The specification does not say when a read chunk's timeout starts, so
+  the read-timeout test checks only the status. It also does not say when
+  a READ counts as launched for a teardown: a READ_REQ whose descriptor
+  read returned up to 8 cycles before `TD_START` still leaves, fenced.
 - kh_rel's parked resend lists: a parked entry that has since been freed is
   not dropped at issue and takes a pipeline slot, a teardown or stop starts
   a scan of `NUM_TRACK` cycles that costs a slot per parked entry, an entry
