@@ -273,7 +273,9 @@ Software must write a new ``INCARNATION`` after each reset of the NIC, before
 enabling a VI. Mailbox packets that arrive after reset are dropped without an
 answer until ``LIFETIME`` cycles after the first write of ``LIFETIME`` since
 reset (counter ``MBX_QUIET_DROP``), so a retry of a message that was delivered
-before the reset is never enqueued again.
+before the reset is never enqueued again. The period is counted with the value
+that this first write leaves in ``LIFETIME``, and a later write of
+``LIFETIME`` does not move its end.
 
 Host window
 -----------
@@ -348,7 +350,10 @@ User page
    * - ``0x400``
      - ``DB_TAIL``
      - read and write
-     - descriptor ring tail, 32-bit free-running count
+     - descriptor ring tail, 32-bit free-running count. A write below the
+       last value withdraws the descriptors past it whose fetch has not
+       started, with no CQ record. A later write past them fetches them as
+       they then stand
    * - ``0x408``
      - ``DB_HEAD``
      - read only
@@ -610,8 +615,10 @@ An access is privileged when ``AxPROT[0]`` is set. Each beat is checked
 alone. A refused beat gets SLVERR, has no effect, increments
 ``HOST_SLVERR`` and logs a ``HOST_SLVERR`` record with the VI and the reason
 as its code. The record's VI is the page's VI for a user page, the line's VI
-for a privileged context-line access, the target VI for ``TD_START``, and 0
-for every other access, including a user access to the privileged area.
+for a privileged context-line access, bits 7:0 of the written data for a
+privileged write with byte 0 of its line strobed anywhere in the teardown page
+at ``0x109000``, and 0 for every other access, including a user access to the
+privileged area.
 
 .. list-table::
    :header-rows: 1
@@ -754,25 +761,41 @@ responses without a fault. A message becomes delivered, with the time of its
 head arrival as its timestamp, and is ACKed only when ``MBX_TAIL`` has passed
 its slot. So no ACK leaves for a message that is not visible.
 
-If a slot write faults, the mailbox takes no new message (NACK BUSY) until
-every outstanding slot write of that mailbox has its B response. Then every
-message past ``MBX_TAIL``, whether its write completed or not, is NACKed with
-FAULT, its pending dedup entry is removed, and the reserved tail returns to
-``MBX_TAIL``. Nothing past ``MBX_TAIL`` is ever visible, and no slot is
-written by two messages at once.
+From a faulted B response on, ``MBX_TAIL`` of that mailbox does not advance,
+and every message not yet published is NACKed FAULT, also one whose own write
+later completes without a fault. A message whose B response came before the
+fault can still be published in the cycle after the faulted B response. The
+NACKs are sent once every outstanding slot write of the mailbox has its B
+response. Each removes its pending dedup entry, and the reserved tail then
+returns to ``MBX_TAIL``. The mailbox answers NACK BUSY until the last of these
+NACKs and takes new messages after it. Nothing past ``MBX_TAIL`` is ever
+visible, and no slot is written by two messages at once.
 
 The dedup table has ``NUM_DEDUP / 4`` sets of 4 ways. The set of a message is
 ``(tag.index ^ tag.gen ^ src_node ^ inc) mod (NUM_DEDUP / 4)``, each term
 taken as a 16-bit value. A delivered entry whose age is over ``L`` no longer
 hits, but its way becomes free only when its age is over ``L + H``, both in
-the full-set check and for the write at delivery. The hit age is taken at
-the packet's head arrival, and the way age at the set read. Otherwise a new message
-could take the way while a duplicate of the old one is still held in the
-receiver. A pending entry keeps its way until it is delivered or removed,
-and a delivered entry stays visible to every lookup that started before it
-was written to the table. The RX latency from the cycle the last flit of a mailbox packet is on
-``i_rx_*`` to the cycle the slot write's AWVALID rises is at most 10 cycles,
-on every packet, whatever other traffic is in the NIC.
+the full-set check and for the write at delivery. The hit age is taken at the
+packet's head arrival. The way age is taken when the set is read, 4 cycles
+after the head arrival when VC0 input does not wait, later by the time the
+packet waits behind earlier VC0 packets, and no later than ``H`` after the
+head arrival for a packet that is not dropped. A way is therefore free for
+every message whose head arrives ``L + H - 3`` or more cycles after the
+entry's timestamp. Otherwise a new message could take the way while a
+duplicate of the old one is still held in the receiver. A pending entry keeps
+its way until it is delivered or removed, and a delivered entry stays visible
+to every lookup that started before it was written to the table.
+
+The RX latency from the cycle the last flit of a mailbox packet is on
+``i_rx_*`` to the cycle the slot write's AWVALID rises is at most 10 cycles
+while the NIC takes every VC0 packet ahead of it as it arrives, that is while
+the memory takes the receive writes ahead of it as fast as their flits arrive
+and takes the slot write's AW at once. VC0 packets are taken in arrival
+order. The NIC holds at most four received WRITEs whose beats have not yet
+gone to the memory port and at most 12 WRITEs waiting for B responses, so
+beyond that a mailbox packet first waits for the memory to take the beats and
+return the B responses of the WRITEs ahead of it. Its latency grows by that
+wait, up to the hold bound ``H`` at which it is dropped.
 
 RDMA
 ----
@@ -853,8 +876,9 @@ Record ``i`` is at ``CTX_CQ_BASE + (i mod 2^CQ_LOG2) * 32``.
 
 Bytes 15 and 20 to 31 are zero. A record is written only after all of the operation's data is visible: every
 packet ACKed for a WRITE, every local write's B response for a READ. Records
-are written in completion order, so operations of one VI can complete out of
-order. ``CQ_TAIL`` advances over a contiguous run of records whose writes
+take their indices in completion order, and their writes may reach memory in
+any order. Operations of one VI can complete out of descriptor order.
+``CQ_TAIL`` advances over a contiguous run of records whose writes
 have their B responses.
 
 A record write that returns a page fault is tried again after
@@ -1101,31 +1125,47 @@ each time the entry is allocated, and the attempt advances on each
 retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
 
 - An ACK matches an entry on index, generation and incarnation, so the ACK of
-  any attempt proves delivery. A NACK must also carry the latest attempt. A
-  NACK of an older attempt is dropped and counted as stale, because the newer
-  attempt answers for itself. An answer that matches no live entry is dropped
-  and counted. A late ACK after a retransmission, followed by a duplicate ACK,
-  therefore finishes the packet once.
+  any attempt proves delivery. A NACK acts on the outcome only when it carries
+  the latest attempt, which advances when a resend is requested. A NACK of an
+  older attempt is counted as stale and changes no backoff count or outcome,
+  because the newer attempt answers for itself. This includes a NACK of the
+  newest copy that has left when it arrives after that copy's resend was
+  requested, and such a NACK still answers that copy for the drain below. An
+  answer that matches no live entry is dropped and counted. A late ACK after a
+  retransmission, followed by a duplicate ACK, therefore finishes the packet
+  once.
 - A receiver answers a WRITE or READ_RESP, with an ACK or a NACK, only after
   every memory write of the packet that it issued has its B response, and it
   ACKs only when none of them returned a fault. A page fault on any write of
   the packet, including one after earlier beats were written, gets NACK FAULT.
   A permission or other fault gets NACK PROT. No write of a packet can
-  therefore land after its answer has left.
+  therefore land after its answer has left. On an idle port, with no other
+  answer queued, the answer's head flit is on ``o_tx_*`` 8 cycles after the
+  packet's last B response, and 7 cycles after it for a mailbox packet,
+  counted from the last B response of its own slot and of the older
+  unpublished slots of its mailbox. While both VCs are busy with data the
+  answer can also wait for a VC1 data packet that has started, up to 32 cycles
+  more.
 - Retransmission is selective. Only the packet that timed out or was NACKed is
   sent again, with the same index and generation and the next attempt, on
-  another healthy path when there is one. A READ_REQ is not sent again once
-  its READ has completed, nor once its chunk has closed and its chunk index
-  has been opened again, by the same READ or another one. Its resend is
-  cancelled, and its tracking entry then ends as after any cancel (TIMEOUT
-  unless an ACK of an earlier copy has come, freed by the drain rule)
-  without changing the READ's completion or any other chunk. Every copy of a
+  another healthy path when there is one. A READ_REQ resend requested after
+  its READ has completed, or after its chunk has closed and its chunk index
+  has been opened again by the same READ or another one, is cancelled. One
+  requested earlier can still leave after the READ's completion, within
+  ``D / 2`` of its request, and a READ_RESP that it draws gets NACK STALE. A
+  cancelled resend's tracking entry ends as after any cancel (TIMEOUT unless
+  an ACK of an earlier copy has come, freed by the drain rule) without
+  changing the READ's completion or any other chunk. Every copy of a
   READ_REQ carries the fields and read tag of its own chunk.
 - A packet with no answer is sent again ``TIMEOUT`` cycles after its last
   copy left. After NACK FAULT, FULL or BUSY it is sent again after
   ``BACKOFF_BASE * 2^n`` cycles, where n is the number of such NACKs before
   this one, capped at ``BACKOFF_MAX``. A retransmission leaves no earlier than
   these times. Its resend is normally requested within 64 cycles after them.
+  An answer whose head flit arrives at least 5 cycles before that time
+  prevents the resend. The margin grows by one cycle for each answer ahead of
+  it in the NIC and for each timer event let ahead of the answers, and an
+  answer that arrives later may lose to the timer.
   A WRITE or READ_RESP copy then reads its payload from memory again and is
   held whole for its CRC before its head flit leaves (Packet format), so it
   leaves one source read and one cycle for each of its own flits later (17
@@ -1155,28 +1195,30 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   that time however long it waited inside the sender (counter
   ``MBX_EXPIRED``).
 - A copy of any tracked packet leaves no later than ``D / 2`` cycles (rounded
-  down) after it was requested, which is its launch for a first copy and its
-  resend request for a later one, so the age of a WRITE or READ_RESP resend
-  includes its source read. A copy that would leave later is dropped as
-  its head flit is about to leave, also while it waits for credits. A dropped
-  copy counts as sent and lost, so the packet times out and is sent again
-  within ``RETRY_LIMIT``. A first copy
-  held by the quiet time after reset counts its age from the end of the quiet
-  time. Register accesses to the packetizer's lines go ahead of its resends
-  and queued launches, but once such work has waited 8 cycles behind them
-  the host port takes no beat until the work has read its line. A
-  packetizer resend therefore waits for register accesses at most 16 cycles
-  for itself and for each packetizer resend or queued launch ahead of it,
-  whatever the register load, and register beats keep at least two thirds
-  of the cycles meanwhile. An ACK that has reached ``kh_rel`` before a
-  cancel of its packet is always applied first, also while it waits in the
-  answer queue. A lost tracking word ends its packet ``D`` cycles after a time later
-  than every request of it, so with ``D > 2 * (W + H + M)`` a copy that
-  leaves has landed before that completion. The age is kept modulo ``2^25``
-  cycles, so a copy held upstream of the port for more than ``2^24`` cycles
-  (a resend whose source read backs off that long) can leave past the bound.
-  Such a packet's completion still waits until its resend has left or been
-  cancelled, also after its tracking word is lost.
+  down) after it was requested. For a first copy that is the cycle in which it
+  is staged for the fabric port, which is also the cycle its tracking entry is
+  taken, so a launch's wait before that (in the packetizer backlog for a free
+  entry, or for staging room behind packets that wait for credits) is not
+  counted. For a later copy it is its resend request, so the age of a WRITE or
+  READ_RESP resend includes its source read. A copy that would leave later is
+  dropped as its head flit is about to leave, also while it waits for credits.
+  A dropped copy counts as sent and lost, so the packet times out and is sent
+  again within ``RETRY_LIMIT``. A first copy held by the quiet time after
+  reset counts its age from the end of the quiet time. Register accesses to
+  the packetizer's lines go ahead of its resends and queued launches, but once
+  such work has waited 8 cycles behind them the host port takes no beat until
+  the work has read its line. A packetizer resend therefore waits for register
+  accesses at most 16 cycles for itself and for each packetizer resend or
+  queued launch ahead of it, whatever the register load, and register beats
+  keep at least two thirds of the cycles meanwhile. An ACK that has reached
+  ``kh_rel`` before a cancel of its packet is always applied first, also while
+  it waits in the answer queue. A lost tracking word ends its packet ``D``
+  cycles after a time later than every request of it, so with ``D > 2 * (W + H
+  + M)`` a copy that leaves has landed before that completion. The age is kept
+  modulo ``2^25`` cycles, so a copy held upstream of the port for more than
+  ``2^24`` cycles (a resend whose source read backs off that long) can leave
+  past the bound. Such a packet's completion still waits until its resend has
+  left or been cancelled, also after its tracking word is lost.
 - A receiver drops without an answer a WRITE, MBX or READ_RESP packet whose
   accept decision comes more than ``H`` cycles after its head flit arrived
   (``RX_HOLD_DROP`` or ``MBX_HOLD_DROP``).
@@ -1187,16 +1229,23 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   of its last copy that has had no answer, so no delayed copy can land or be
   enqueued after the operation's completion is reported. An ACK that arrives
   during the wait turns the packet's failure into OK.
-- The NIC counts a copy as answered only by an answer that carries the
-  attempt of the newest copy whose departure has been recorded, and answers
-  to older copies are ignored. The wait therefore ends ``D`` cycles after the
-  later of two departures: the newest copy that has left, unless it has been
-  answered, and the newest of the older copies that still had no answer when
-  the next copy left. A copy that never left (cancelled, or dropped as expired) does
-  not count. An answer to the newest copy during the wait moves its end
-  earlier. While the timers keep up, the completion comes at most
-  ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles after the later of the end of
-  the wait and the decision of the packet's outcome.
+- For the drain, a copy counts as answered by an ACK or NACK that carries its
+  attempt while it is the newest copy whose departure has been recorded, also
+  one that is stale for the outcome, and answers to older copies are ignored.
+  The wait therefore ends ``D`` cycles after the later of two departures: the
+  newest copy that has left, unless it has been answered, and the newest of
+  the older copies that still had no answer when the next copy left. A copy
+  that never left (cancelled, or dropped as expired) does not count. An answer
+  to the newest copy during the wait moves its end earlier. The completion
+  comes at most ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles after the later of
+  the end of the wait and the decision of the packet's outcome, and at most
+  ``min(TIMEOUT, BACKOFF_BASE) + 100`` while answers arrive on every cycle and
+  the timers keep up. Under such a stream the timers take two packets in 32
+  cycles, and every tracked packet in flight takes one of them about once per
+  ``min(TIMEOUT, BACKOFF_BASE, 4096)`` cycles, so they keep up with up to
+  ``min(TIMEOUT, BACKOFF_BASE, 4096) / 16 - 2`` packets in flight. Beyond that
+  the timers fall behind, by 16 cycles for each visit over two in 32 cycles,
+  for as long as the stream lasts.
 - A packet failure of an RDMA message stops the message when the failure is
   decided, also when the packet still waits out ``D``. From then no further
   packet of the message is launched, beyond at most three already staged
@@ -1220,10 +1269,19 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   copy leaves, is cancelled or is dropped at the mailbox retry stop, so a
   payload or source buffer is never read after its completion is reported.
   Having had the ACK, it finishes with OK in each case.
-- An answer can overtake the departure report of its own copy inside the NIC.
-  A NACK that carries the attempt of a requested copy whose departure has not
-  been recorded yet is kept, and takes effect when the departure is recorded,
-  as if it had arrived just after it.
+- The departure of a first copy is recorded in the cycle its head flit leaves.
+  The departure of a later copy is queued behind answers. With no answer
+  waiting it is recorded one cycle after its head flit, plus a cycle for each
+  departure queued ahead of it and up to 3 cycles while another event of the
+  same packet is being processed. While answers arrive on every cycle it is
+  recorded within 16 cycles for itself, for each departure queued ahead of it
+  (at most 47) and for each timer pop that waits meanwhile. An answer can
+  therefore overtake the record of its own copy. A NACK that carries the
+  attempt of a requested copy whose departure has not been recorded yet is
+  kept, and takes effect when the departure is recorded, as if it had arrived
+  just after it. An ACK taken before the record finishes the packet with OK
+  when the departure is recorded, but it is not that copy's answer for the
+  drain, so the completion still waits ``D`` after that copy.
 
 Timers
 ~~~~~~
@@ -1317,14 +1375,15 @@ later but never early.
 Paths
 ~~~~~
 
-New packets are sprayed round-robin over the paths that are enabled in
-``PATH_ENABLE`` and not failed. A retransmission avoids the path of the attempt
-that failed when another usable path exists. A path whose packets time out
-``PATH_FAIL_CNT`` times in a row, with no answer received on it in between,
-is failed and shows in ``PATH_STATUS`` (counter ``PATH_FAILED``). After
-``PATH_HOLDDOWN`` cycles it gets one packet as a probe. An answer on that path
-returns it to use, a timeout fails it again. If every enabled path is failed,
-all enabled paths are used.
+New packets and resends take paths from one round-robin pointer over the paths
+that are enabled in ``PATH_ENABLE`` and not failed, and each pick moves the
+pointer past the path it takes. A resend takes the next usable path instead of
+the path of its last copy when another usable path exists. A path whose
+packets time out ``PATH_FAIL_CNT`` times in a row, with no answer received on
+it in between, is failed and shows in ``PATH_STATUS`` (counter
+``PATH_FAILED``). After ``PATH_HOLDDOWN`` cycles it gets one packet as a
+probe. An answer on that path returns it to use, a timeout fails it again. If
+every enabled path is failed, all enabled paths are used.
 
 Where requests meet
 -------------------
@@ -1349,7 +1408,8 @@ Where requests meet
      - bytes written by operations that are in flight together may land in
        any order. An operation posted after another's completion lands after it
    * - completions of one VI
-     - CQ records in completion order, which may differ from descriptor order
+     - CQ record indices in completion order, which may differ from descriptor
+       order. The record writes may reach memory in any order
    * - ``MBX_HEAD`` write and an arriving message
      - the full check uses ``MBX_HEAD`` as it stands at the accept decision
    * - teardown and traffic of the VI
@@ -1384,8 +1444,11 @@ cancelled. An answer to its newest copy counts for that rule as for any
 entry, so an entry whose copies were all answered is freed within a few
 cycles of the last answer. Once its copies have left, a fenced entry is
 freed within ``min(TIMEOUT, BACKOFF_BASE) + 64`` cycles after the later of
-the teardown and the end of its drain, and the teardown stays busy until
-then.
+the teardown and the end of its drain. ``TD_STATUS`` shows done 6 cycles
+after the last fenced entry of the VI is freed (7 after an uncorrectable
+error in the VI's launched and freed counts or in a tracking word with its
+owner copy), unless a memory access, mailbox NACK or CQ record write of the
+VI ends later, and then it follows the last of them.
 
 A mailbox message of the VI that was accepted but whose slot is not yet
 published gets NACK PROT once every slot write of the VI has its B response.
@@ -1630,8 +1693,10 @@ Event counters, at ``0x10B000 + 8 * N``:
      -
    * - 12
      - ``ACK_RX``
-     - ACKs that finish a packet, or that turn a failure into OK during its
-       drain
+     - ACKs that finish a packet, that turn a failure into OK during its
+       drain, or that arrive while a requested resend of the packet has
+       neither been recorded as departed nor been cancelled. In that last
+       case the ACKs of the earlier copy and of the resend both count
    * - 13
      - ``NACK_RX``
      - NACKs matched

@@ -59,9 +59,10 @@ and command lines and reason 9 for the ring lines.
   the teardown line without it has no effect.
 - An error from this unit's own answer (a context read that met an
   uncorrectable word) is logged with reason 10.
-- A ``HOST_SLVERR`` record carries the VI (the target VI for ``TD_START``),
-  node zero, the beat's window offset (address bits 20:0) as its tag and the
-  reason as its code. The unit keeps a four-record queue and drops into
+- A ``HOST_SLVERR`` record carries the VI (bits 7:0 of the written data for a
+  privileged write with byte 0 strobed in the teardown page), node zero, the
+  beat's window offset (address bits 20:0) as its tag and the reason as its
+  code. The unit keeps a four-record queue and drops into
   ``o_log_lost`` when it is full.
 - A refused read beat returns zero data with SLVERR. A write burst gets
   SLVERR in B when any beat was refused, and its other beats take effect.

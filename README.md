@@ -119,7 +119,7 @@ round trip. Every simulation starts from random flop and RAM values.
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | TX latency, launching store to head flit | at most 12 cycles | 11 cycles worst over 354 launches on an idle port | `test_sizes_alignments` |
-| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet, also for trains of up to 12 mailbox packets directly behind 1 KiB writes | `test_rx_latency`, `test_mailbox_behind`, mailbox tests |
+| RX latency, last flit of a mailbox packet to its AWVALID | at most 10 cycles | 8 cycles worst on every packet while the memory takes the receive writes as they come, also for trains of up to 12 mailbox packets directly behind 1 KiB writes | `test_rx_latency`, `test_mailbox_behind`, mailbox tests |
 | Goodput, 64 KiB RDMA writes one way | at least 85% | 94.1% | `test_goodput_one_way` |
 | Goodput, both directions at once | reported | 88.9% each way | `test_goodput_both_ways` |
 | Recovery: 1% drops, 0.1% corruption, one path lost, 0.5% receive page faults | at least 60% of clean goodput | 0.71 of clean (56.1% against 79.1%, 9,125 cycles against 6,474) | `test_recovery` |
