@@ -742,7 +742,9 @@ A mailbox packet whose CRC checks is taken through these steps in order:
 
 #. Dropped without an answer while the post-reset quiet period runs
    (``MBX_QUIET_DROP``), or when its accept decision comes more than ``H``
-   cycles after its head flit arrived (``MBX_HOLD_DROP``).
+   cycles after its head flit arrived (``MBX_HOLD_DROP``). The decision
+   comes 6 cycles after the head arrival at the earliest, so with ``RX_HOLD``
+   below 6 every mailbox packet is dropped.
 #. NACK PROT when the destination VI is disabled or the packet's PDID differs
    from the VI's ``PDID``.
 #. Dedup lookup on {source node, incarnation, tag index, tag generation}. A

@@ -252,6 +252,18 @@ layout of the final RTL, and two fail hold at the fast corner after routing.
   tracked packet are 20,480 cycles, so throughput with the reset values is
   low. Every test writes its own values. The reset-value rule test reads the
   small build only.
+- The reference model counts a delivered dedup way as held while the
+  packet's tail arrival is within `L + H` of its stamp, while the design
+  frees it for a head that arrives `L + H - 3` or more cycles after the
+  stamp (the age is taken at the set read, 4 cycles after the head when
+  nothing waits). A top-level message that landed in that window of about
+  three cycles would be judged BUSY by the model and accepted by the design.
+  No test has hit it.
+- The kh_mbx unit bench checks that its outputs are low from the first
+  falling edge of reset, before a clock edge has applied the reset, so from
+  some initial states (seeds 2 and 3 tried) it fails at once. The per-test
+  seeds of the suite pass. The reset checks of the other unit benches were
+  not looked at for this.
 - A READ_RESP resend's source read started 393 cycles after its due time in
   `test_landing_ack_blackout` while new READ_RESPs left. The copy met its
   bound, but the check does not bound when a source read starts.
