@@ -1145,9 +1145,9 @@ retransmission. The incarnation in ``inc`` is the sender's ``INCARNATION``.
   answer queued, the answer's head flit is on ``o_tx_*`` 8 cycles after the
   packet's last B response, and 7 cycles after it for a mailbox packet,
   counted from the last B response of its own slot and of the older
-  unpublished slots of its mailbox. While both VCs are busy with data the
-  answer can also wait for a VC1 data packet that has started, up to 32 cycles
-  more.
+  unpublished slots of its mailbox. Slots published in one cycle are answered
+  one per cycle in slot order. While both VCs are busy with data the answer
+  can also wait for a VC1 data packet that has started, up to 32 cycles more.
 - Retransmission is selective. Only the packet that timed out or was NACKed is
   sent again, with the same index and generation and the next attempt, on
   another healthy path when there is one. A READ_REQ resend requested after
