@@ -393,7 +393,8 @@ The settings that only layout uses are:
   across and M5 and M7 up and down.
 - Hold is repaired after clock tree synthesis and after global routing with
   a 20 ps margin (``HOLD_SLACK_MARGIN``), because detailed routing's
-  parasitics take some picoseconds off the fast corner.
+  parasitics take some picoseconds off the fast corner. kh_cq and kh_rx_wr
+  get 35 ps (see Layout results).
 - ``pnr_corners.tcl`` runs after the flow's final report
   (``POST_FINAL_REPORT_TCL``) and writes ``6_corners.rpt`` with the clock
   period, whether every net is routed, and the worst slack and TNS for setup
@@ -549,6 +550,29 @@ Every net is routed and the router left no DRC violation in any unit.
      - 28 min
      - 13.4 GB
      - pass
+   * - kh_net
+     - 56,122
+     - 7,524
+     - +540.5 / +1,232.3
+     - +48.1 / +21.0
+     - 0
+     - 123 min
+     - 20.9 GB
+     - pass
+   * - kh_pkt_cmd
+     - 42,616
+     - 5,936
+     - +364.0 / +1,237.5
+     - +102.1 / +45.8
+     - 0
+     - 86 min
+     - 14.8 GB
+     - pass
+
+kh_net and kh_pkt_cmd ran with ``PNR_CORES`` of 8 for routing while the
+placement of the next units shared the machine, which is why kh_net took two
+hours. Its peak of 20.9 GB is the most of any unit so
+far, so two detailed routings never run together here.
 
 kh_cq and kh_rx_wr meet setup at both corners and hold at the slow corner,
 but one or a few endpoints miss hold at the fast corner. Each is a write
@@ -557,31 +581,28 @@ data pin of a fakeregfile macro. The macro's leaf clock net has 58 ps
 20 ps more than the estimate from global routing that hold repair used, so
 the repair's 20 ps margin ends a few picoseconds short. The flow repairs
 nothing after detailed routing. kh_rx_wr ran twice, and its figure is the
-better of the two (the first was stopped for memory). kh_cq ran once. Its
-second attempt needs a change to the flow, because the same flow gives the
-same result.
+better of the two (the first was stopped for memory). kh_cq ran once.
 
-We wrote a hook for ``POST_DETAIL_ROUTE_TCL`` that extracts the routed
-wires in a second ``openroad`` process, and where hold fails, repairs it
-with a 5 ps margin, legalizes the new cells, gives their nets guides and
-runs detailed routing again. On kh_rx_wr's routed database it found the
-same -1.7 ps endpoint and inserted two hold buffers (+6.4 ps estimated), but
-the second routing pass needs about 12 GB beside the first and was stopped
-for memory each time before it finished. The hook is therefore not part of
-the flow. Extracting in the routing process itself changed the routes, because
-``extract_parasitics`` drops the router's patch shapes, so the hook must
-extract on a copy.
+For the next run of these two units ``syn/config.mk`` sets
+``HOLD_SLACK_MARGIN`` to 35 ps for them alone, which covers the 23 ps that
+detailed routing took from kh_cq's endpoint. That run has not been made, so
+the figures above are from the 20 ps margin, and ``make pnr`` of these two
+units no longer repeats them. A hook that repairs hold after detailed
+routing was tried on kh_rx_wr's routed database (two hold buffers, +6.4 ps
+estimated), but its second routing pass needed about 12 GB beside the first
+and never finished, so it is not in the flow.
 
 kh_rel_issue's first attempt on an earlier tree ended at -2.2 ps of fast
 corner hold. The 20 ps hold margin (``HOLD_SLACK_MARGIN``) was set for it,
 and it roughly doubles the cell count of that unit with hold buffers.
 
-These units and submodules have no layout of the final RTL: kh_net, kh_fmt,
-kh_pkt_cmd, kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend. Nor has the
-logic of kh_rx, kh_tx, kh_rel, kh_mbx and kh_pkt outside the listed
-submodules (among it kh_rx_rtab). Their timing rests on ``make synth``. A
-run of kh_net was started and stopped in detailed routing, because it and
-kh_err's run together would have run out of memory.
+These units and submodules have no layout of the final RTL: kh_fmt,
+kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend. Nor has the logic of
+kh_rx, kh_tx, kh_rel, kh_mbx and kh_pkt outside the listed submodules (among
+it kh_rx_rtab). Their timing rests on ``make synth``. kh_fmt and
+kh_rel_store were placed and globally routed and kh_mbx_pend reached clock
+tree synthesis, but the runs were stopped for lack of time (kh_fmt in
+detailed routing), so none of the three has a result.
 
 The cell counts of the units at the layout set decide which go whole. They
 come from ``make synth SYN_BUILD=layout`` of the final RTL:

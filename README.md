@@ -169,9 +169,9 @@ that two RTL changes then cut) and the per-unit figures.
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
 paths, WC and BC corners at 400 MHz), each unit from RTL whose logic in that
 unit is the same as the final tree's. These routed with no DRC violation and no negative setup or
-hold slack: kh_axi_m, kh_err, kh_host_if, kh_mbx_wr, kh_mbx_ptr,
-kh_mbx_dedup, kh_rel_wheel, kh_rel_issue, kh_rx_vc1, kh_tx_db and
-kh_pkt_engine. kh_rx_wr and kh_cq routed clean and met setup but miss
+hold slack: kh_axi_m, kh_err, kh_host_if, kh_net, kh_mbx_wr, kh_mbx_ptr,
+kh_mbx_dedup, kh_rel_wheel, kh_rel_issue, kh_rx_vc1, kh_tx_db,
+kh_pkt_engine and kh_pkt_cmd. kh_rx_wr and kh_cq routed clean and met setup but miss
 fast-corner hold by 1.7 ps and 3.3 ps. The synthesis notes give each
 unit's figures. The netlist of `make synth SYN_BUILD=layout` of the final
 RTL passes `make netlist_reset` and `make netlist_test` in Icarus from X.
@@ -179,15 +179,15 @@ RTL passes `make netlist_reset` and `make netlist_test` in Icarus from X.
 ## Known issues
 
 This release is not 1.0. Both builds meet the clock in synthesis and the
-netlist simulations pass, but seven units and large submodules have no
+netlist simulations pass, but five units and large submodules have no
 layout of the final RTL, and two fail hold at the fast corner after routing.
 
-- Layout: kh_net, kh_fmt, kh_pkt_cmd, kh_tx_src, kh_tx_msg, kh_rel_store
-  and kh_mbx_pend have not been laid out from the final RTL, for lack of
-  machine time (units of 40,000 to 60,000 cells peaked at 13 to 18 GB in
-  detailed routing, so they run one at a time). Nor has the logic of kh_rx,
-  kh_tx, kh_rel, kh_mbx and kh_pkt outside their listed submodules, among
-  it kh_rx_rtab. Their timing rests on `make synth` alone.
+- Layout: kh_fmt, kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend have
+  not been laid out from the final RTL, for lack of machine time (units of
+  40,000 to 60,000 cells peak at 13 to 21 GB in detailed routing, so they
+  route one at a time, and kh_net's routing took two hours). Nor has the
+  logic of kh_rx, kh_tx, kh_rel, kh_mbx and kh_pkt outside their listed
+  submodules, among it kh_rx_rtab. Their timing rests on `make synth` alone.
 - Layout hold: kh_rx_wr fails fast-corner hold by 1.7 ps after two attempts,
   the best figure, listed here as a miss, and kh_cq by 3.3 ps on its one
   attempt. Both endpoints are macro write-data pins whose clock leaf net
@@ -197,8 +197,8 @@ layout of the final RTL, and two fail hold at the fast corner after routing.
   extracts the routed wires, repairs hold and routes again was written and
   run up to its second routing pass on kh_rx_wr (two hold buffers, +6.4 ps
   estimated), but that pass was never completed for memory, so it is not in
-  the flow. A second attempt at kh_cq without a flow change would give the
-  same result and was not run.
+  the flow. The layout configuration now gives these two units a 35 ps hold
+  margin for their next run, which has not been made.
 - The pre-placement hold figure of synthesis (-2.0 ps at the fast corner,
   ideal clocks, into a macro's write data) is repaired in layout only.
 - Pre-placement setup times each reset tree as one unbuffered net from its
