@@ -571,8 +571,8 @@ Every net is routed and the router left no DRC violation in any unit.
 
 kh_net and kh_pkt_cmd ran with ``PNR_CORES`` of 8 for routing while the
 placement of the next units shared the machine, which is why kh_net took two
-hours. Its peak of 20.9 GB is the most of any unit so
-far, so two detailed routings never run together here.
+hours. kh_net's peak of 20.9 GB is the largest of any unit, so two detailed
+routings never run together on a 24 GB machine.
 
 kh_cq and kh_rx_wr meet setup at both corners and hold at the slow corner,
 but one or a few endpoints miss hold at the fast corner. Each is a write
