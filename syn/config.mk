@@ -80,9 +80,9 @@ export IO_PLACER_V = M5 M7
 # Setup and hold per corner after the final report, read by check_pnr.py
 # Hold is repaired with margin at CTS and global routing, because detailed
 # routing's parasitics can take a few picoseconds off the fast corner
-# (kh_rel_issue ended at -2.2 ps there without it). The leaf clock nets of
-# the macros in kh_cq and kh_rx_wr gain about 23 ps of routed wire delay over
-# the global-routing estimate, more than 20 ps covers, so those two get 35.
+# (kh_rel_issue ended at -2.2 ps there without it). The macro write-data
+# endpoints of kh_cq and kh_rx_wr lose up to 23 ps of hold slack in detailed
+# routing, more than 20 ps covers, so those two get 35.
 ifneq ($(filter $(KH_UNIT),cq rx_wr),)
 export HOLD_SLACK_MARGIN ?= 35
 endif
