@@ -51,9 +51,9 @@ clean:
 # OpenROAD flow on ASAP7, run in build/syn/<build>
 SYN_BUILD ?= large
 PNR_BUILD ?= layout
-# Units under about 60,000 cells at the layout set go whole, the other five
+# Units under about 60,000 cells at the layout set go whole, the other six
 # as their largest submodules, smallest first
-PNR_UNITS ?= axi_m err net host_if cq fmt \
+PNR_UNITS ?= axi_m err net host_if cq fmt_rx fmt_tx \
 	mbx_wr mbx_ptr rel_wheel rel_issue rx_vc1 rx_wr tx_db pkt_engine pkt_cmd \
 	mbx_dedup tx_src tx_msg rel_store mbx_pend
 PNR_CORES ?= 4

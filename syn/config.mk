@@ -27,6 +27,15 @@ export SYNTH_HDL_FRONTEND   = slang
 export VERILOG_FILES        = $(RTL_DIR)/pkg/kh_pkg.sv
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/pkg
 export SYNTH_SLANG_ARGS     = -F $(RTL_DIR)/kh_nic_$(KH_BUILD).f
+
+# kh_mbx_pend keeps its 32 pending messages and their order matrices in
+# flops, about 66,000 cells after placement at the layout set, and kh_fmt
+# holds about 74,000. Detailed routing needs over 21 GB at 56,000 cells and
+# grows faster than the cell count, so kh_mbx_pend is laid out with 16
+# pending messages and kh_fmt as its two halves (kh_fmt_tx and kh_fmt_rx).
+ifeq ($(KH_UNIT),mbx_pend)
+export SYNTH_SLANG_ARGS += -GNUM_PEND=16
+endif
 export SDC_FILE             = $(SYN_DIR)/constraint.sdc
 
 # SYNTHESIS
@@ -41,10 +50,10 @@ export SYNTH_MINIMUM_KEEP_SIZE = 2000
 
 # Some flop arrays are inferred as memories over the flow's 4,096-bit limit:
 # the per-VI ring pointers of kh_cq and kh_mbx (up to 256 x 43 in the large
-# build) and three FIFOs (u_host_if.u_r_fifo 8 x 523, u_pkt.u_data 4 x 1,025,
-# u_mbx.u_wr.u_beats 16 x 512).
-# Every RAM over 4,096 bits already sits on macros through the wrappers, so
-# the limit is raised to let these map to flops as written.
+# build) and three FIFOs (u_host_if.u_r_fifo 8 x 523,
+# u_pkt.u_engine.u_send.u_data 4 x 1,025, u_mbx.u_wr.u_beats 16 x 512).
+# Every RAM of the wrappers already sits on macros, so the limit is raised to
+# let these map to flops as written.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 # CORNERS
@@ -79,10 +88,9 @@ export IO_PLACER_V = M5 M7
 # REPORTS
 # Setup and hold per corner after the final report, read by check_pnr.py
 # Hold is repaired with margin at CTS and global routing, because detailed
-# routing's parasitics can take a few picoseconds off the fast corner
-# (kh_rel_issue ended at -2.2 ps there without it). The macro write-data
-# endpoints of kh_cq and kh_rx_wr lose up to 23 ps of hold slack in detailed
-# routing, more than 20 ps covers, so those two get 35.
+# routing's parasitics can take a few picoseconds off the fast corner. The
+# macro write-data endpoints of kh_cq and kh_rx_wr lose up to 23 ps of hold
+# slack in detailed routing, more than 20 ps covers, so those two get 35.
 ifneq ($(filter $(KH_UNIT),cq rx_wr),)
 export HOLD_SLACK_MARGIN ?= 35
 endif
