@@ -1,11 +1,21 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work, by
-reviewers who had no part in it, and again in a second reading of the plan.
-Each row is a case they showed to fail on the plan, the change made, and the
-test or run that covers it. A row whose test is not in the tree yet is named
-in the known-issues list of the README.
+We worked concrete cases through the plan against the requirements before
+design work, and again through its second version. Each row is a case shown
+to fail, its severity, the fix or the reason for none, and the test or run
+that exercises the fix. Later changes to the architecture and the built
+design got the same treatment, and their rows follow in sections of their
+own.
+
+Figures in the last column come from ``make test`` on the small build, and
+timing figures from ``make synth``. A figure marked as before a change comes
+from the same test on the RTL before it, and a figure in a failing case
+describes the design before its fix. ``make model`` was not run on the final RTL, so a row that
+names the protocol or pipeline model rests on the last run of that model,
+which the protocol check notes give. A row whose fix no test checks is
+listed in the known issues of the README, and rows that changed documents
+only say so.
 
 First review
 ------------
@@ -18,7 +28,7 @@ First review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - 1
      - An ACK of message M and the launch of another packet of M enter the
        kh_rel pipeline a cycle apart on different entries. Both read the same
@@ -101,7 +111,7 @@ First review
      - high
      - kh_fmt dispatches each packet by opcode into its consumer's own buffer
        as it arrives.
-     - top-level ``test_rx_latency`` (7 cycles behind a 1 KiB write) and ``test_behind_writes``
+     - top-level ``test_rx_latency`` (10-cycle target behind a 1 KiB write) and ``test_behind_writes``
    * - 12
      - kh_mbx needs four one-port RAM accesses per message, and bursts back
        up past the latency target.
@@ -137,7 +147,7 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - S1
      - A WRITE copy delayed in the fabric lands after a resent copy was ACKed
        and the operation reported OK, overwriting newer data.
@@ -177,7 +187,10 @@ Second review
      - high
      - READ_RESP carries the owner's incarnation (echoed) and the
        initiator's (checked) in separate fields.
-     - kh_rx unit test ``wrong_incarnation``. A top-level READ across a reset of the owner is not written yet
+     - kh_rx unit test ``wrong_incarnation``, top-level
+       ``test_read_across_owner_reset`` (a READ served after the owner's
+       reset completes with its data, and its READ_RESPs carry the owner's
+       new incarnation)
    * - S6
      - The lazy timer wheel cannot move an entry to an earlier deadline, so a
        NACK backoff or a reused entry waits for a far slot.
@@ -190,12 +203,12 @@ Second review
 Per-VI state in RAM and SECDED
 ------------------------------
 
-The change that moved per-VI state into SECDED RAMs and added SECDED to
-every control RAM was reviewed from the requirements and the microarchitecture
-notes alone, before its RTL. The first sixteen rows are the faults that review
-showed. The rest were found while the units were built, and the last rows
-come from the answer path and packetizer work that went with the change, and
-from the timing and recovery work that followed it (A3, A4).
+We worked cases through the change that moved per-VI state into SECDED
+RAMs and added SECDED to every control RAM from the requirements and the
+microarchitecture notes alone, before its RTL. The first sixteen rows are the
+faults found that way. The rest were found while the units were built, and
+the last rows come from the answer path and packetizer work that went with
+the change, and from the timing and recovery work that followed it (A3, A4).
 
 .. list-table::
    :header-rows: 1
@@ -205,7 +218,7 @@ from the timing and recovery work that followed it (A3, A4).
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - R1
      - An uncorrectable departure time is replaced by the current time, which
        restarts a mailbox message's age, so a retry can reach the receiver
@@ -400,8 +413,10 @@ from the timing and recovery work that followed it (A3, A4).
        a WRITE or READ_RESP copy leave one source read later. Reading the
        source ahead of the due time would need a payload buffer per waiting
        resend and is not done.
-     - no directed check. Measured from the fabric records of
-       ``test_recovery`` on its seed outside the suite
+     - the fabric model's resend check, which holds every resend of every
+       top-level test to the restated bound, with none late. The 242 to 316
+       cycles come from the fabric records of one ``test_recovery`` run
+       outside the suite, before the bound was restated
    * - A4
      - To take the mailbox ready logic off the dedup read address, which
        drives 64 way macros in the large build, the address now selects on
@@ -420,9 +435,10 @@ Drain from the last unanswered copy
 The change that counts the drain from the last copy without an answer came
 with a timing change that writes a new entry's words a cycle after its launch.
 Rows D1 to D8 were found while the two were specified and built, and rows D9
-to D15 in a review of the change once it was built. A reset of the owner
-during the drain (``drain_reset``) showed no fault: the entry is dropped with
-no completion, and the quiet time after reset covers its copies.
+to D14 when we worked cases through the change again once it was built. A
+reset of the owner during the drain (``drain_reset``) showed no fault. The
+entry is dropped with no completion, and the quiet time after reset covers
+its copies.
 
 .. list-table::
    :header-rows: 1
@@ -432,7 +448,7 @@ no completion, and the quiet time after reset covers its copies.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - D1
      - With the static word written a cycle after the launch, a late ACK of
        the entry's previous generation that issues in that cycle reads the
@@ -455,8 +471,9 @@ no completion, and the quiet time after reset covers its copies.
        count as the newest copy's answer, and the packet would wait longer
        than the rule.
      - low
-     - ``last_unsent`` makes the newest copy the attempt before, as in
-       RESEND.
+     - The dynamic word counts the attempts since the newest copy that
+       never left (``unsent``, a flag until row T9), so the newest copy is
+       the attempt before them, as in RESEND.
      - kh_rel ``proto_mbx_no_drain``, where the slow ACK of the only copy
        after a stopped resend ends the packet at once
    * - D4
@@ -491,8 +508,10 @@ no completion, and the quiet time after reset covers its copies.
        while a copy of the packet may still land at its receiver.
      - medium
      - None in this change. Fenced entries were freed this way before it, as
-       the Teardown section of the specification gives.
-     - kh_rel ``drain_teardown`` shows the free at the next pop
+       the Teardown section of the specification then gave. Row F1 later
+       frees a fenced entry by the drain rule.
+     - kh_rel ``drain_teardown``, which shows the free at the end of the
+       drain since row F1
    * - D8
      - The Timers section of the specification said a failure that waits out
        its drain stops its message only when the drain ends, and the
@@ -513,9 +532,10 @@ no completion, and the quiet time after reset covers its copies.
        the B response of every write of the packet that was issued. The
        Writes section of the ``kh_rx`` note already folds every B response
        into the entry before the answer.
-     - kh_rx ``fault_on_later_burst``; kh_rel ``drain_newest_answered``
-       shows the completion at once. A kh_rx case whose earlier burst faults
-       while a later B response is slow is still to be added.
+     - kh_rx ``fault_on_later_burst``, ``write_fault_waits_for_slow_burst``
+       and ``read_resp_fault_waits_for_slow_burst`` (one burst faults at once
+       while the B response of the other is held, in either order), and
+       kh_rel ``drain_newest_answered``, which shows the completion at once
    * - D10
      - An RDMA WRITE resend whose source re-read page-faults and backs off
        4,096 and then 8,192 cycles. A late ACK meanwhile finds the dynamic
@@ -531,11 +551,11 @@ no completion, and the quiet time after reset covers its copies.
        H + M)`` it lands before the completion. The bound compares modulo
        2^25, so a copy held more than about 2^24 cycles (a large
        ``BACKOFF_BASE``) escapes it. ``kh_rel`` therefore also keeps the
-       entries of its at most 8 outstanding resends, and a pop that would end
-       an ``ECC`` drain while its entry has one looks again a wheel slot
-       later.
+       entries of its outstanding resends, at most 24 for each VC, and a pop
+       that would end an ``ECC`` drain while its entry has one looks again a
+       wheel slot later.
      - kh_rel ``drain_ecc_resend_late``, where both channels complete before
-       the held resend leaves without the slots; kh_net ``tx_age_bound``
+       the held resend leaves without the slots, and kh_net ``tx_age_bound``
    * - D11
      - With ``BACKOFF_BASE`` and ``DRAIN`` at 2^24 - 1, ``BACKOFF_MAX`` 6 and
        a retry limit of 10, copy 0 lost and copies 1 to 8 NACKed FAULT. The
@@ -580,26 +600,16 @@ no completion, and the quiet time after reset covers its copies.
        abort is posted at the end of the drain, and the specification names
        the newest copy whose departure has been recorded.
      - documents only
-   * - D15
-     - ``line_rate`` failed on seeds 16 and 19 to 22 with a completion for a
-       channel the testbench had already given a new packet.
-     - low
-     - Testbench fault. It gave each channel a packet every 128 launches,
-       whether or not the last one had completed. The completions were late
-       because answers lose issue slots to timer pops, not wrong, and no
-       live index was offered. The test now reuses a channel only after its
-       completion, as ``kh_pkt`` does, with the model's checks on.
-     - kh_rel ``line_rate`` on seeds 15 to 22
-
 
 Release review
 --------------
 
-The landed design was reviewed again before the release. Rows T come from
-the resend path, F from kh_rel's teardown fence and lost tracking words,
-E from the operation deadline, whose rows include the findings of an
-independent reading of its notes, C from tests written to reach the
-lines that coverage left unhit, and S from synthesis.
+We worked cases through the built design again before release, from the
+specification and the unit notes. Rows T come from the resend path, F from
+kh_rel's teardown fence and lost tracking words, E from the operation
+deadline, C from tests written to reach the lines that coverage left unhit,
+and S from synthesis. The S rows of this table are not those of the second
+review.
 
 .. list-table::
    :header-rows: 1
@@ -609,7 +619,7 @@ lines that coverage left unhit, and S from synthesis.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - F1
      - A teardown while a copy of the VI is still in the fabric. ``kh_rel``
        freed the fenced entry at its next timer pop, a few hundred cycles
@@ -655,13 +665,15 @@ lines that coverage left unhit, and S from synthesis.
        initiator.
      - ``make model`` (``proto_read``), kh_rel ``nack_stale_ok``
    * - F5
-     - The large build failed setup by 18.5 ps from the registered launch
-       index through the allocation wait at issue into the ``live`` lookup.
+     - ``make synth`` of the large build failed setup by 18.5 ps from the
+       registered launch index through the allocation wait at issue into the
+       ``live`` lookup.
      - medium
      - The entry flops are looked up in stage 1 from the registered index,
        with the allocation and first departure of the issue cycle masked.
      - unit tests with ``a_stage1_live_lookup`` and
-       ``a_stage1_entry_lookup``. Not synthesized again
+       ``a_stage1_entry_lookup``. ``make synth`` of the final RTL meets the
+       clock on both builds (rows S2 and S3)
    * - F6
      - A mailbox packet whose late ACK of its first copy is remembered in
        RESEND, after which its resend is stopped at the retry stop. The
@@ -739,7 +751,8 @@ lines that coverage left unhit, and S from synthesis.
        holds 512 lines so that new packets keep their 240. The sizes are
        derived in the Resend lane section of the ``kh_tx`` note.
      - kh_tx ``resend_burst_bound`` (15 of 20 copies late before the change),
-       top-level ``test_recovery`` (61 resends, none late, 21 of 62 before)
+       top-level ``test_recovery`` (51 resends, none late, against 21 late
+       of 62 before the change)
    * - T2
      - A VC runs out of credits for about 450 cycles while resends keep
        falling due. When the credits return, 25 resent copies (425 flits)
@@ -763,11 +776,12 @@ lines that coverage left unhit, and S from synthesis.
      - ``kh_tx`` launches a packet only when the ``kh_fmt`` ring of its VC
        has room for all of it, claimed at launch, so its single output
        stream always drains, and resends launch out of order by age and VC
-       room (row T10). The test is still late: READ_RESP resends without VC1
-       room can hold every resend slot (row T13).
+       room (row T10). READ_RESP resends without VC1 room could still hold
+       every resend slot until each VC got slots of its own (row T13).
      - kh_fmt ``tx_vc0_past_full_vc1``, kh_tx ``vc0_launch_past_full_vc1``,
-       top-level ``test_b_hold_reads_both_ways``, kept as a strict expected
-       failure
+       top-level ``test_b_hold_reads_both_ways``, which passes with no resend
+       late since row T13 and since the fabric model judges credit waits by
+       the next data packet of the VC
    * - T4
      - A WRITE resend due on a backoff is requested 36 cycles after its due
        time, issues its read 8 cycles later and leaves on an idle port 26
@@ -783,8 +797,8 @@ lines that coverage left unhit, and S from synthesis.
        hold a whole packet for its CRC before the head leaves. The same
        paragraph keeps the resent copies due ahead of T2. The fabric
        model's resend check adds the copy's flits to its bound.
-     - top-level ``test_recovery_sustained`` (161 resends, none late, 1
-       late by 5 cycles before the change)
+     - top-level ``test_recovery_sustained`` (159 resends, none late,
+       against 1 late by 5 cycles before the change)
    * - T5
      - With the resend cap at 24, departures wait longer behind answers in
        ``kh_rel``. An ACK of the first copy of a mailbox packet then issues
@@ -793,11 +807,11 @@ lines that coverage left unhit, and S from synthesis.
        TIMEOUT without looking at it. The reference model applies the two in
        arrival order and expects OK.
      - medium
-     - Not made here. An expired departure with a remembered ACK should
-       finish OK, as a cancel does, in ``kh_rel_decide`` and in the kh_rel
-       model, and the specification should say so. With both changed the
-       test passes.
-     - kh_rel ``drain_and_resend_pending``, which fails with the larger cap
+     - An expired departure with a remembered ACK finishes OK, as a cancel
+       does, in ``kh_rel_decide`` and in the kh_rel model, and the
+       Reliability section says so (row F6).
+     - kh_rel ``drain_and_resend_pending``, which failed with the larger cap
+       before the fix, and ``expired_after_ack``
    * - T6
      - A new packet held at the main queue head (no tag free) while 36
        resends land and leave. The landing ring was freed by count, out of
@@ -947,16 +961,17 @@ lines that coverage left unhit, and S from synthesis.
      - Large build at 2,500 ps. A ``kh_tx`` descriptor is granted in
        ``kh_fmt``, its avoided path goes through the 16-path round robin of
        ``kh_net``, and the path ID enters a transmit ring's CRC in the same
-       cycle. Setup failed by 48.2 ps on 17 CRC data-term flops.
+       cycle. ``make synth`` failed setup by 48.2 ps on 17 CRC data-term
+       flops.
      - high
      - ``kh_net`` finds the first two usable paths and the two lowest probe
        paths from registered state and ``PATH_ENABLE``, and the avoided
        path only selects between them. The choice is the same, with no
-       added cycle or flop. ``kh_net`` alone at the large build: 964.6 ps of
-       logic from the avoid input to ``o_path_id`` before, 489.4 ps after.
-     - ``make synth`` (before the fix), kh_net ``path_spray_and_health``,
-       ``a_path_avoided``, ``test_packetizer`` (TX latency 12),
-       ``test_recovery``. The whole block was not synthesized again
+       added cycle or flop.
+     - kh_net ``path_spray_and_health``, ``a_path_avoided``, top-level
+       ``test_sizes_alignments`` (12-cycle TX target) and ``test_recovery``.
+       ``make synth`` of the final RTL meets the clock on both builds (rows
+       S2 and S3)
    * - E1
      - Two bits in a tracking word and two in its owner copy. ``kh_rel`` no
        longer knows the owner, and the packetizer channel stays ONGOING
@@ -1071,7 +1086,8 @@ lines that coverage left unhit, and S from synthesis.
        one.
      - low
      - The queue holds 24.
-     - no test, since ``kh_rel`` lets out 8 in this tree
+     - no test. ``kh_rel`` lets out up to 24 VC0 resends, and no test aims
+       at 24 packetizer resends out at once
    * - E15
      - After the deadline has ended a WRITE whose message record and
        generation copy were lost, a later background WRITE of the same node
@@ -1299,10 +1315,10 @@ lines that coverage left unhit, and S from synthesis.
        ``kh_tx_launch``, behind ``kh_fmt``'s transmit turn and ring room and
        ``kh_tx_src``'s resend and launch choice, went through
        ``kh_rx_rtab``'s offered check, the chunk-end add, the SECDED encoder
-       of the chunk RAM word and the bitmap in the same cycle. Setup failed
-       by 7.9 ps in the small build (TNS -70.2 ps) and by 48.9 ps in the
-       large build (TNS -51,933 ps, the 20 worst paths all ending in
-       ``kh_rx_rtab``).
+       of the chunk RAM word and the bitmap in the same cycle. ``make synth``
+       failed setup by 7.9 ps in the small build (TNS -70.2 ps) and by
+       48.9 ps in the large build (TNS -51,933 ps, the 20 worst paths all
+       ending in ``kh_rx_rtab``).
      - high
      - ``kh_rx_rtab`` registers the open with its time, the VI's enable bit
        and whether the VI is torn down in that cycle, and applies it in the
