@@ -1068,9 +1068,8 @@ review.
      - The rule adds ``NUM_TRACK / 8 * (D / 2 + M)`` per attempt, ``D`` and
        ``4 * NUM_TRACK``. The owner number of a packetizer packet carries 6
        bits of its launch count, and a resend of an earlier launch is
-       cancelled. Open: a WRITE or READ_RESP resend whose source read faults
-       holds its resend slot through up to ``RETRY_LIMIT`` backoffs in
-       ``kh_tx``, which the rule does not cover.
+       cancelled. A WRITE or READ_RESP resend whose source read faults no
+       longer waits in ``kh_tx`` through its backoffs (row T7).
      - kh_pkt ``deadline_ends_channel`` (resend of the ended launch
        cancelled)
    * - E13
