@@ -75,7 +75,12 @@ export ADDITIONAL_LIBS = $(foreach m,$(KH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
+# kh_fmt_tx's pins overflow M4 and M6 along the die edge in global routing
+# at 40%, so its die is drawn larger.
+ifeq ($(KH_UNIT),fmt_tx)
+export CORE_UTILIZATION = 30
+endif
+export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 
