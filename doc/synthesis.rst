@@ -5,8 +5,8 @@ We synthesize ``kh_nic`` with the OpenROAD flow on the ASAP7 PDK and time the
 netlist at the slow corner against one 400 MHz clock. The flow reads the RTL
 through ``read_slang`` from the same file lists as simulation
 (``rtl/kh_nic_large.f``, ``rtl/kh_nic_small.f`` or the reduced layout set
-``rtl/kh_nic_layout.f``) with ``SYNTHESIS`` defined, so every RAM over 4,096
-bits is tiled onto ASAP7 macros by its wrapper. The configuration is
+``rtl/kh_nic_layout.f``) with ``SYNTHESIS`` defined, so every RAM over 2,048
+bits is tiled onto ASAP7 fakeregfile macros by its wrapper. The configuration is
 ``syn/config.mk`` and the constraints are ``syn/constraint.sdc``. Both builds
 are far past the specification's limit of 40,000 cells for laying out a
 block whole, so ``make pnr`` lays out the units one at a time at the layout
@@ -72,11 +72,13 @@ Settings
   the flow maps the logic with its own ABC script afterwards.
 - ``CORNERS = WC BC``. Synthesis and the reported setup figures use the slow
   corner (``WC``), and hold is checked at both.
-- The flow refuses an inferred memory over 4,096 bits. Two FIFOs are inferred
-  as memories just above that size (``u_host_if.u_r_fifo``, 8 x 523, and
-  ``u_pkt.u_engine.u_send.u_data``, 4 x 1,025). We raise
-  ``SYNTH_MEMORY_MAX_BITS`` to 16,384 so that they map to flops as written.
-  Every RAM array above 4,096 bits is already on macros through the wrappers.
+- The flow refuses an inferred memory over 4,096 bits. The per-VI ring
+  pointers of kh_cq and kh_mbx (up to 256 x 43 in the large build) and three
+  FIFOs (``u_host_if.u_r_fifo``, 8 x 523, ``u_pkt.u_engine.u_send.u_data``,
+  4 x 1,025, and ``u_mbx.u_wr.u_beats``, 16 x 512) are inferred as memories
+  over that size. We raise ``SYNTH_MEMORY_MAX_BITS`` to 16,384 so that they
+  map to flops as written. Every RAM array of the wrappers is already on
+  macros.
 - Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``,
   ``SYNTH_MINIMUM_KEEP_SIZE = 2000``), so ABC maps one module at a time.
   Flat synthesis of the whole block did not finish. Note that constants are
@@ -293,8 +295,8 @@ kh_fmt's ring reservation registers. The next paths are kh_rel's stage RAM
 read into the backoff deadline (+127.3 ps).
 
 The fast-corner hold figure is a flop into the write data pin of a
-fakeregfile macro before clock tree synthesis, with ideal clocks, as in
-every earlier run. Hold is repaired and signed off in layout.
+fakeregfile macro before clock tree synthesis, with ideal clocks. Hold is
+repaired and signed off in layout.
 
 The netlist check passed on both builds with the 11 stage flops, no latch
 and no constant-driven or self-held flop. ``constant_flops.sh`` lists the
@@ -303,16 +305,10 @@ small build's sizes never set (kh_tx_plan's read tag and entry, and the path
 of kh_rel's launch write register), and two read-tag bits in the large
 build. No flop is left for them.
 
-The first run of this RTL, before the two changes below, failed setup by
-48.9 ps in the large build and by 7.9 ps in the small build. The path started
-at kh_fmt's transmit turn and ring room and ran through kh_tx_src's resend
-and launch choice, a chain of fanout buffers on the chosen plan in
-kh_tx_launch, the chunk-end add of kh_rx_rtab's open and its SECDED encoder,
-into the read table RAM and completion bitmaps. The same path, started at
-kh_fmt's reset stage flop through the reset gate of ``o_tx_room``, made the
-setup figures of that run that were put down to the reset trees (-402.0 ps
-small, -437.3 ps large). With the path fixed no reset net fails before
-placement.
+Two RTL choices keep the path from kh_fmt's transmit turn and ring room
+through kh_tx_src's resend and launch choice out of kh_rx_rtab's chunk-end
+add, SECDED encoder and read table RAM in one cycle. That path also starts at
+kh_fmt's reset stage flop through the reset gate of ``o_tx_room``.
 
 - kh_rx_rtab applies a chunk open one cycle after it arrives (unit notes of
   kh_rx, Read table).
@@ -323,12 +319,9 @@ Arrays over 2,048 bits sit on fakeregfile tiles through ``kh_ram_1r1w``,
 because from that size two 32x46 tiles take about a third of the area of the
 same bits in flops.
 
-We also tried ``repair_design -pre_placement -buffer_gain 4.0`` in the timing
-script on the large build of the first run, to buffer the reset nets before
-placement. It added 140,017 buffers and made setup worse (-824.0 ps, and
--445.7 ps without the reset stage flops), because the buffers add delay on
-paths that have no wires yet, so the script keeps the plain
-``repair_design``.
+The timing script keeps the plain ``repair_design``. With
+``-pre_placement -buffer_gain 4.0`` it buffers the reset nets, but the
+buffers add delay on paths that have no wires yet and make setup worse.
 
 Layout
 ------
@@ -339,7 +332,12 @@ of ``rtl/kh_nic_layout.f``, from the same configuration and constraints as
 synthesis. A unit gets the layout parameters wherever it has parameters of
 the same name. A unit that is still over about 60,000 cells at that size is
 laid out as its largest submodules instead, named in ``PNR_UNITS`` without
-the ``kh_`` prefix (``tx_msg`` for ``kh_tx_msg``).
+the ``kh_`` prefix (``fmt_tx`` for ``kh_fmt_tx``), because detailed routing
+needs about 21 GB at 56,000 cells and grows faster than the cell count.
+kh_mbx_pend has no submodule to split, so it is laid out with ``NUM_PEND`` of
+16 instead of the 32 of both builds (29,172 cells after floorplan against
+about 66,000), which removes one level from its 32-entry selects and
+compares.
 
 .. list-table:: Layout parameter set
    :header-rows: 1
@@ -395,6 +393,8 @@ The settings that only layout uses are:
   a 20 ps margin (``HOLD_SLACK_MARGIN``), because detailed routing's
   parasitics take some picoseconds off the fast corner. kh_cq and kh_rx_wr
   get 35 ps (see Layout results).
+- kh_fmt_tx's die is drawn at 30% utilization instead of 40%, because its
+  pins overflow M4 and M6 along the die edge in global routing at 40%.
 - ``pnr_corners.tcl`` runs after the flow's final report
   (``POST_FINAL_REPORT_TCL``) and writes ``6_corners.rpt`` with the clock
   period, whether every net is routed, and the worst slack and TNS for setup
@@ -568,41 +568,67 @@ Every net is routed and the router left no DRC violation in any unit.
      - 86 min
      - 14.8 GB
      - pass
+   * - kh_rel_store
+     - 21,934
+     - 2,935
+     - +923.8 / +1,355.5
+     - +70.9 / +23.0
+     - 0
+     - 58 min
+     - 8.7 GB
+     - pass
+   * - kh_fmt_rx
+     - 27,738
+     - 4,052
+     - +634.4 / +1,190.2
+     - +60.5 / +29.3
+     - 0
+     - 83 min
+     - 11.6 GB
+     - pass
+   * - kh_mbx_pend (16 pending messages)
+     - 29,111
+     - 3,645
+     - +470.4 / +1,041.7
+     - +89.0 / +39.3
+     - 0
+     - 114 min
+     - 11.3 GB
+     - pass
 
-kh_net and kh_pkt_cmd ran with ``PNR_CORES`` of 8 for routing while the
-placement of the next units shared the machine, which is why kh_net took two
-hours. kh_net's peak of 20.9 GB is the largest of any unit, so two detailed
-routings never run together on a 24 GB machine.
+kh_net, kh_pkt_cmd, kh_rel_store, kh_fmt_rx and kh_mbx_pend ran with
+``PNR_CORES`` of 8 for routing while the placement of other units, and for
+the last two a test run, shared the machine, so their run times are long. kh_net's peak of
+20.9 GB is the largest of any unit, so detailed routings run one at a time.
 
 kh_cq and kh_rx_wr meet setup at both corners and hold at the slow corner,
 but one or a few endpoints miss hold at the fast corner. Each is a write
-data pin of a fakeregfile macro. The macro's leaf clock net has 58 ps
-(kh_cq) and 80 ps (kh_rx_wr) of wire delay after detailed routing, about
-20 ps more than the estimate from global routing that hold repair used, so
-the repair's 20 ps margin ends a few picoseconds short. The flow repairs
-nothing after detailed routing. kh_rx_wr ran twice, and its figure is the
-better of the two (the first was stopped for memory). kh_cq ran once.
+data pin of a fakeregfile macro, from which detailed routing takes up to
+23 ps of hold slack, more than the 20 ps margin of hold repair, and the flow
+repairs nothing after detailed routing. kh_rx_wr's figure is the better of
+its two attempts, and kh_cq has had one. ``syn/config.mk`` gives these two
+units a 35 ps hold margin, and neither has been laid out with it, so
+``make pnr`` of these two units does not repeat the figures above.
 
-For the next run of these two units ``syn/config.mk`` sets
-``HOLD_SLACK_MARGIN`` to 35 ps for them alone, which covers the 23 ps that
-detailed routing took from kh_cq's endpoint. That run has not been made, so
-the figures above are from the 20 ps margin, and ``make pnr`` of these two
-units no longer repeats them. A hook that repairs hold after detailed
-routing was tried on kh_rx_wr's routed database (two hold buffers, +6.4 ps
-estimated), but its second routing pass needed about 12 GB beside the first
-and never finished, so it is not in the flow.
+The 20 ps hold margin roughly doubles the cell count of kh_rel_issue with
+hold buffers.
 
-kh_rel_issue's first attempt on an earlier tree ended at -2.2 ps of fast
-corner hold. The 20 ps hold margin (``HOLD_SLACK_MARGIN``) was set for it,
-and it roughly doubles the cell count of that unit with hold buffers.
+These have no layout of the final RTL, and their timing rests on ``make
+synth``:
 
-These units and submodules have no layout of the final RTL: kh_fmt,
-kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend. Nor has the logic of
-kh_rx, kh_tx, kh_rel, kh_mbx and kh_pkt outside the listed submodules (among
-it kh_rx_rtab). Their timing rests on ``make synth``. kh_fmt and
-kh_rel_store were placed and globally routed and kh_mbx_pend reached clock
-tree synthesis, but the runs were stopped for lack of time (kh_fmt in
-detailed routing), so none of the three has a result.
+- kh_fmt_tx was placed and globally routed at 30% utilization (47,420
+  cells, setup +251.3 ps at the slow corner on the global-route estimate)
+  but not routed, for lack of time.
+- kh_tx_msg is 123,303 cells after floorplan, so ``PNR_UNITS`` names its two
+  largest submodules, kh_tx_plan and kh_tx_sched, instead. kh_tx_plan was
+  placed and globally routed (55,917 cells, setup +624.3 ps on the
+  global-route estimate) and kh_tx_sched placed (38,091 cells after
+  floorplan), and neither was routed.
+- kh_tx_src is 78,215 cells after floorplan and has no submodule near the
+  size of its own logic. Its detailed routing would need well over the
+  21 GB of kh_net, so it was not run. It stays in ``PNR_UNITS``.
+- The logic of kh_rx, kh_tx, kh_tx_msg, kh_rel, kh_mbx, kh_pkt and kh_fmt
+  outside their listed submodules (among it kh_rx_rtab).
 
 The cell counts of the units at the layout set decide which go whole. They
 come from ``make synth SYN_BUILD=layout`` of the final RTL:
@@ -615,10 +641,11 @@ come from ``make synth SYN_BUILD=layout`` of the final RTL:
      - Laid out as
    * - kh_mbx
      - 214,207
-     - ``mbx_pend``, ``mbx_dedup``, ``mbx_ptr``, ``mbx_wr``
+     - ``mbx_pend`` (16 pending messages), ``mbx_dedup``, ``mbx_ptr``,
+       ``mbx_wr``
    * - kh_tx
      - 219,968
-     - ``tx_msg``, ``tx_src``, ``tx_db``
+     - ``tx_plan`` and ``tx_sched`` (of kh_tx_msg), ``tx_src``, ``tx_db``
    * - kh_rel
      - 103,784
      - ``rel_store``, ``rel_issue``, ``rel_wheel``
@@ -630,7 +657,7 @@ come from ``make synth SYN_BUILD=layout`` of the final RTL:
      - ``rx_wr``, ``rx_vc1``
    * - kh_fmt
      - 63,226
-     - whole
+     - ``fmt_tx``, ``fmt_rx``
    * - kh_cq
      - 54,460
      - whole
@@ -715,10 +742,9 @@ The bench compiles ``kh_pkg`` in Icarus, which has no ``inside`` operator,
 so the package's functions avoid it.
 
 The W output register of kh_axi_m loads only a beat that is taken and holds
-its value otherwise. An earlier netlist showed ``o_m_wlast`` and
-``o_m_wstrb`` unknown while the W channel was idle, because the register
-loaded the head of the W order FIFO, whose storage is not reset, in every
-cycle. ``make netlist_reset`` checks ``o_m_wlast`` for that reason.
+its value otherwise, because the W order FIFO's storage is not reset and its
+head would make ``o_m_wlast`` and ``o_m_wstrb`` unknown on an idle W
+channel. ``make netlist_reset`` checks ``o_m_wlast`` for that reason.
 
 Word-level forms of the RTL are not a substitute for the gates. Yosys can
 write the layout build back as Verilog after ``proc`` for Icarus (which
@@ -777,14 +803,8 @@ some units, which is why several figures sit a little above a multiple of
 Not run
 -------
 
-- ``make synth`` of either build on the final tree, with the per-VC resend
-  lane and the kh_net path fix. The large build was last run on the tree
-  before them (above), the small build on the tree at the start of the
-  previous release's review.
-- ``make pnr`` on every unit. Only the units in the layout results table
-  have passed. On the first attempt of kh_rx_wr (final tree) the detailed
-  router was killed by the kernel at 11.1 GB while a test run shared the
-  machine, and kh_pkt_engine was stopped early in detailed routing to leave
-  memory for that run, so neither has a result.
-- ``make synth SYN_BUILD=layout`` and the netlist simulations on the final
-  tree.
+- ``make flops`` on the final RTL. The per-VI flop table above is from an
+  earlier tree of this release.
+- ``make pnr`` of the units listed as not laid out under Layout results, and
+  of the glue logic of kh_rx, kh_tx, kh_rel, kh_mbx, kh_pkt and kh_fmt
+  outside their laid-out submodules.

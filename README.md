@@ -84,8 +84,8 @@ microarchitecture notes, and each unit has its own note.
 | active RDMA messages | 128 | 32 |
 
 `rtl/kh_nic_large.f` and `rtl/kh_nic_small.f` list the sources of each build.
-Arrays over 4,096 bits sit behind RAM wrappers that map them to the ASAP7
-fakeram and fakeregfile macros under `SYNTHESIS`.
+Arrays over 2,048 bits sit behind RAM wrappers that map them to the ASAP7
+fakeregfile macros under `SYNTHESIS`.
 
 ## Running
 
@@ -114,7 +114,8 @@ sets `KH_COVERAGE=1`, so the one test run also leaves the counts that
 
 Figures from `make test` (printed at its end under "measured figures"), on
 the small build with a 200-cycle memory read latency and a 24-cycle credit
-round trip. Every simulation starts from random flop and RAM values.
+round trip. Every simulation starts its first test from random flop and RAM
+values.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -128,9 +129,8 @@ round trip. Every simulation starts from random flop and RAM values.
 Both recovery runs set `DRAIN` to 3,072, within the specification's software
 rule `D > 2 * (W + H + M)`, and pass the fabric model's check of every
 resend against the bound of the specification (51 and 159 resends, none
-late). At the earlier `DRAIN` of 1,536, which broke the rule, the short run
-measured 0.81. The difference is the drain after the last packet's lost
-first copy (see the test plan, Recovery time by cause).
+late). Recovery goodput depends on `DRAIN`, because a packet whose last copy
+is lost waits out the drain (test plan, Recovery time by cause).
 
 | Check | Result |
 |---|---|
@@ -141,10 +141,10 @@ first copy (see the test plan, Recovery time by cause).
 | `make formal` | 17 of 17 proofs pass, each unbounded (depths and engines in the formal notes) |
 | `make mutants` | 29 of 30 killed, and row 1 is a listed survivor proved equivalent by eqy under `make formal`, no waiver. The target fails on any survivor that is not listed |
 
-`.ci/run` ran on a clean clone of the final RTL with an empty HOME, on 8
-cores shared with two layouts, in 26 minutes (its test step 16 minutes).
-`make model` was not run in this release, and `make flops` was not run
-again.
+`.ci/run` passed on a clean clone of the final RTL with an empty HOME, in
+98 minutes on 8 cores that a layout run shared (its test step 80 minutes).
+`make model` was not run in this release, and `make flops` was not run on
+the final RTL.
 
 Synthesis (`make synth`, before placement, after `repair_design`, slow corner
 for setup, hold with ideal clocks), on the final RTL. `i_rst_n` is registered
@@ -162,43 +162,47 @@ once for each unit, and every path from the port is timed.
 | netlist check | passed, 11 reset stage flops | passed, 11 reset stage flops |
 
 The fast-corner hold figure is a flop into a macro's write data pin with
-ideal clocks, repaired in layout. The synthesis notes give the paths, the
-first run of this RTL (which failed by 48.9 ps on a path into the read table
-that two RTL changes then cut) and the per-unit figures.
+ideal clocks, repaired in layout. The synthesis notes give the worst paths
+and the per-unit figures.
 
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
 paths, WC and BC corners at 400 MHz), each unit from RTL whose logic in that
-unit is the same as the final tree's. These routed with no DRC violation and no negative setup or
-hold slack: kh_axi_m, kh_err, kh_host_if, kh_net, kh_mbx_wr, kh_mbx_ptr,
-kh_mbx_dedup, kh_rel_wheel, kh_rel_issue, kh_rx_vc1, kh_tx_db,
-kh_pkt_engine and kh_pkt_cmd. kh_rx_wr and kh_cq routed clean and met setup but miss
-fast-corner hold by 1.7 ps and 3.3 ps. The synthesis notes give each
-unit's figures. The netlist of `make synth SYN_BUILD=layout` of the final
-RTL passes `make netlist_reset` and `make netlist_test` in Icarus from X.
+unit is the same as the final tree's. These routed with no DRC violation and
+no negative setup or hold slack: kh_axi_m, kh_err, kh_host_if, kh_net,
+kh_mbx_wr, kh_mbx_ptr, kh_mbx_dedup, kh_rel_wheel, kh_rel_issue,
+kh_rel_store, kh_rx_vc1, kh_tx_db, kh_pkt_engine, kh_pkt_cmd, kh_fmt_rx and
+kh_mbx_pend (with 16 pending messages).
+kh_rx_wr and kh_cq routed clean and met setup but miss fast-corner hold by
+1.7 ps and 3.3 ps. The synthesis notes give each unit's figures. The netlist
+of `make synth SYN_BUILD=layout` of the final RTL passes `make
+netlist_reset` and `make netlist_test` in Icarus from X.
 
 ## Known issues
 
-This release is not 1.0. Both builds meet the clock in synthesis and the
-netlist simulations pass, but five units and large submodules have no
-layout of the final RTL, and two fail hold at the fast corner after routing.
+Both builds meet the clock in `make synth` and the netlist simulations
+pass, but four submodules and the glue logic of the split units have no
+layout of the final RTL, and two units fail hold at the fast corner after
+routing, so this is not the 1.0 release.
 
-- Layout: kh_fmt, kh_tx_src, kh_tx_msg, kh_rel_store and kh_mbx_pend have
-  not been laid out from the final RTL, for lack of machine time (units of
-  40,000 to 60,000 cells peak at 13 to 21 GB in detailed routing, so they
-  route one at a time, and kh_net's routing took two hours). Nor has the
-  logic of kh_rx, kh_tx, kh_rel, kh_mbx and kh_pkt outside their listed
-  submodules, among it kh_rx_rtab. Their timing rests on `make synth` alone.
-- Layout hold: kh_rx_wr fails fast-corner hold by 1.7 ps after two attempts,
-  the best figure, listed here as a miss, and kh_cq by 3.3 ps on its one
-  attempt. Both endpoints are macro write-data pins whose clock leaf net
-  has about 20 ps more wire delay after detailed routing than global
-  routing estimated, so the hold repair with a 20 ps margin falls just
-  short, and the flow repairs nothing after detailed routing. A hook that
-  extracts the routed wires, repairs hold and routes again was written and
-  run up to its second routing pass on kh_rx_wr (two hold buffers, +6.4 ps
-  estimated), but that pass was never completed for memory, so it is not in
-  the flow. The layout configuration now gives these two units a 35 ps hold
-  margin for their next run, which has not been made.
+- Layout: kh_fmt_tx, kh_tx_plan, kh_tx_sched and kh_tx_src have no layout
+  of the final RTL, nor has the logic of kh_rx, kh_tx, kh_tx_msg, kh_rel,
+  kh_mbx, kh_pkt and kh_fmt outside their laid-out submodules (among it
+  kh_rx_rtab). Their timing rests on `make synth`. kh_fmt_tx and kh_tx_plan
+  were placed and globally routed but not routed, for lack of time. kh_tx_src
+  (78,215 cells after floorplan in `make pnr`) has no submodule near the size
+  of its own logic, and its detailed routing would need well over the 21 GB
+  that kh_net took, so it was not run.
+- Layout at reduced size: kh_mbx_pend is laid out with 16 pending messages
+  instead of 32, because at 32 it has about 66,000 cells and no submodule
+  to split. Its 32-entry selects and compares are timed in `make synth`
+  only.
+- Layout hold: kh_rx_wr misses fast-corner hold by 1.7 ps after two
+  attempts, listed here as a miss with its better figure, and kh_cq by
+  3.3 ps on its one attempt. Both endpoints are macro write-data pins from
+  which detailed routing takes up to 23 ps of hold slack, more than the
+  20 ps margin of hold repair, and the flow repairs nothing after detailed
+  routing. The layout configuration gives these two units a 35 ps margin,
+  and neither has been laid out with it.
 - The pre-placement hold figure of synthesis (-2.0 ps at the fast corner,
   ideal clocks, into a macro's write data) is repaired in layout only.
 - Pre-placement setup times each reset tree as one unbuffered net from its
@@ -260,10 +264,15 @@ layout of the final RTL, and two fail hold at the fast corner after routing.
   three cycles would be judged BUSY by the model and accepted by the design.
   No test has hit it.
 - The kh_mbx unit bench checks that its outputs are low from the first
-  falling edge of reset, before a clock edge has applied the reset, so from
-  some initial states (seeds 2 and 3 tried) it fails at once. The per-test
-  seeds of the suite pass. The reset checks of the other unit benches were
-  not looked at for this.
+  falling edge of reset, before a clock edge has applied the reset, so it
+  fails at once from some initial states (`KH_INIT_SEED` 2, 3 and 6 of 1 to
+  6, in all four of its tests). The per-test seeds of the suite pass. The
+  reset checks of the other unit benches pass for seeds 1 to 6 on the small
+  build, and the large parametrizations were not run with other seeds.
+- Three fixes of the design review have no directed test: a launch in the
+  cycle that the deadline sweep reads its line or the cycle after (E7), a
+  final count held in kh_tx's output register while a teardown frees its
+  entry (E8), and kh_pkt's 24-entry resend queue seen full (E14).
 - A READ_RESP resend's source read started 393 cycles after its due time in
   `test_landing_ack_blackout` while new READ_RESPs left. The copy met its
   bound, but the check does not bound when a source read starts.
