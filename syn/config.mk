@@ -79,8 +79,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # at 40%, so its die is drawn larger.
 ifeq ($(KH_UNIT),fmt_tx)
 export CORE_UTILIZATION = 30
+else
+export CORE_UTILIZATION = 40
 endif
-export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 
