@@ -598,8 +598,9 @@ Every net is routed and the router left no DRC violation in any unit.
 
 kh_net, kh_pkt_cmd, kh_rel_store, kh_fmt_rx and kh_mbx_pend ran with
 ``PNR_CORES`` of 8 for routing while the placement of other units, and for
-the last two a test run, shared the machine, so their run times are long. kh_net's peak of
-20.9 GB is the largest of any unit, so detailed routings run one at a time.
+the last two a test run, shared the machine, so their run times are long.
+kh_net's peak of 20.9 GB is the largest of any unit, so detailed routings
+run one at a time.
 
 kh_cq and kh_rx_wr meet setup at both corners and hold at the slow corner,
 but one or a few endpoints miss hold at the fast corner. Each is a write
@@ -806,5 +807,5 @@ Not run
 - ``make flops`` on the final RTL. The per-VI flop table above is from an
   earlier tree of this release.
 - ``make pnr`` of the units listed as not laid out under Layout results, and
-  of the glue logic of kh_rx, kh_tx, kh_rel, kh_mbx, kh_pkt and kh_fmt
-  outside their laid-out submodules.
+  of the glue logic of kh_rx, kh_tx, kh_tx_msg, kh_rel, kh_mbx, kh_pkt and
+  kh_fmt outside their laid-out submodules.
