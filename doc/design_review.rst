@@ -11,9 +11,9 @@ own.
 Figures in the last column come from ``make test`` on the small build, and
 timing figures from ``make synth``. A figure marked as before a change comes
 from the same test on the RTL before it, and a figure in a failing case
-describes the design before its fix. ``make model`` was not run on the final RTL, so a row that
-names the protocol or pipeline model rests on the last run of that model,
-which the protocol check notes give. A row whose fix no test checks is
+describes the design before its fix. ``make model`` was not run on the final
+RTL, so a row that names the protocol or pipeline model rests on the last
+run of that model, which the protocol check notes give. A row whose fix no test checks is
 listed in the known issues of the README, and rows that changed documents
 only say so.
 
