@@ -608,8 +608,7 @@ We worked cases through the built design again before release, from the
 specification and the unit notes. Rows T come from the resend path, F from
 kh_rel's teardown fence and lost tracking words, E from the operation
 deadline, C from tests written to reach the lines that coverage left unhit,
-and S from synthesis. The S rows of this table are not those of the second
-review.
+and V from synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -673,7 +672,7 @@ review.
        with the allocation and first departure of the issue cycle masked.
      - unit tests with ``a_stage1_live_lookup`` and
        ``a_stage1_entry_lookup``. ``make synth`` of the final RTL meets the
-       clock on both builds (rows S2 and S3)
+       clock on both builds (rows V2 and V3)
    * - F6
      - A mailbox packet whose late ACK of its first copy is remembered in
        RESEND, after which its resend is stopped at the retry stop. The
@@ -957,7 +956,7 @@ review.
      - The parked lists of T18 take capped entries off the wheel, so the
        pops of the other VC are not crowded out.
      - kh_rel ``resend_cap_answer_stream``, which fails on the RTL before the fix
-   * - S1
+   * - V1
      - Large build at 2,500 ps. A ``kh_tx`` descriptor is granted in
        ``kh_fmt``, its avoided path goes through the 16-path round robin of
        ``kh_net``, and the path ID enters a transmit ring's CRC in the same
@@ -971,7 +970,7 @@ review.
      - kh_net ``path_spray_and_health``, ``a_path_avoided``, top-level
        ``test_sizes_alignments`` (12-cycle TX target) and ``test_recovery``.
        ``make synth`` of the final RTL meets the clock on both builds (rows
-       S2 and S3)
+       V2 and V3)
    * - E1
      - Two bits in a tracking word and two in its owner copy. ``kh_rel`` no
        longer knows the owner, and the packetizer channel stays ONGOING
@@ -1309,7 +1308,7 @@ review.
      - kh_tx ``read_req_resend_after_own_chunk_reuse``, kh_rx
        ``chunk_abort_later_chunk`` and kh_rel ``read_req_cancel_quiet``,
        which fail on the RTL before the fix
-   * - S2
+   * - V2
      - Both builds at 2,500 ps, slow corner, before placement. An open from
        ``kh_tx_launch``, behind ``kh_fmt``'s transmit turn and ring room and
        ``kh_tx_src``'s resend and launch choice, went through
@@ -1327,17 +1326,17 @@ review.
        ports of kh_nic.
      - kh_rx ``teardown_after_open`` and ``open_pairs_meet_scan``, which
        also pass on the RTL before the fix, and the stage's assertions.
-       ``make synth`` with S3 meets the clock (+119.7 ps small, +97.8 ps
+       ``make synth`` with V3 meets the clock (+119.7 ps small, +97.8 ps
        large)
-   * - S3
+   * - V3
      - Large build at 2,500 ps, slow corner, before placement. The path of
-       S2 ran through ``kh_tx_launch``'s resend and launch choice and the
+       V2 ran through ``kh_tx_launch``'s resend and launch choice and the
        wide mux of the chosen plan, which took about ten fanout buffers.
        Every decode of that plan sat behind the same mux in series, among
        them the stop bit over all 192 entries, the backoff shift and the
        32-bit add of the retry due time. They drive the pops, the push
        strobes, ``o_open_valid``, ``o_chunk_ready`` and ``o_tag_ready``.
-       These paths were not reported on their own, because S2's end failed
+       These paths were not reported on their own, because V2's end failed
        first.
      - medium
      - ``kh_tx_launch`` decodes the queue head and the staged resend in
@@ -1350,5 +1349,5 @@ review.
        192 entries. It was run once and is not kept, because it needs the
        old module beside the new one. Also the kh_tx unit tests and top ``test_rdma``,
        ``test_read_resend``, ``test_resend_vc`` and ``test_src_fault``.
-       ``make synth`` with S2 meets the clock (+119.7 ps small, +97.8 ps
+       ``make synth`` with V2 meets the clock (+119.7 ps small, +97.8 ps
        large)

@@ -13,10 +13,6 @@ number, verification uses that number. Names in ``CAPITALS`` are registers,
 fields and codes defined here, with the same names in ``kh_pkg`` and in the
 software header ``include/kh_nic_regs.h``.
 
-.. contents::
-   :local:
-   :depth: 1
-
 Builds
 ------
 
