@@ -500,4 +500,4 @@ proof as ``scripts/formal.sh`` reports it, including the Yosys read. A
      - PASS
      - 11
 
-``scripts/formal.sh`` reported 17 of 17 proofs passed in 39 s.
+``make formal`` reported 17 of 17 proofs passed in 39 s.

@@ -232,7 +232,7 @@ Every per-VI field wider than one bit sits in a 1R1W RAM behind
 for every VI at once stay in flops: ``ENABLE``, doorbell pending, the
 packetizer channel states, the CQ room bits and the few bits per VI that
 mark a word as not yet written. In the large build these come to at most
-8,192 flops across the block, allotted as below. ``make synth`` counts them,
+8,192 flops across the block, allotted as below. ``make flops`` counts them,
 and the synthesis notes list them by unit.
 
 .. list-table::

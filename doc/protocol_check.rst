@@ -171,9 +171,10 @@ The checks are:
 - every message can still complete and every entry can still be freed
   (liveness)
 
-With rumur 2025.02.02, gcc 12 at ``-O2 -mcx16`` and rumur's default of one
-verifier thread per core, the ``pipe`` run passes with 2,507,448 states in
-108 seconds, most of it in the single-threaded liveness check.
+Under ``make model``, with rumur 2025.02.02, gcc 12 at ``-O2 -mcx16`` and
+rumur's default of one verifier thread per core, the ``pipe`` run passes with
+2,507,448 states in 108 seconds, most of it in the single-threaded liveness
+check.
 ``pipe_no_msg_fwd`` fails with "message counter update lost" after a few
 hundred states.
 
@@ -186,11 +187,11 @@ time is the model run alone, taken while other jobs loaded the machine (load
 average 3 to 15). The last ``make model``, after the held NACK and the
 ``older_seen`` rule for the mailbox status were added, passed every check in
 5 minutes 9 seconds including the builds, and the largest run, ``pipe``, took
-108 seconds. An earlier run under a load average of 25 to 40 took 12 minutes
-including the builds, with ``pipe`` at 194 seconds, so every run stays within
-five minutes. A failing variant stops at the first counterexample one of its
-threads finds, so its state count and sometimes its message change from run
-to run.
+108 seconds. An earlier ``make model`` under a load average of 25 to 40 took
+12 minutes including the builds, with ``pipe`` at 194 seconds, so every run
+stays within five minutes. A failing variant stops at the first counterexample
+one of its threads finds, so its state count and sometimes its message change
+from run to run.
 
 .. list-table::
    :header-rows: 1

@@ -123,8 +123,8 @@ as undecided and logged, and does not fail the test. The end checks of a
 test log the resends, how many were decided, undecided and failed, and how
 many left on an idle port.
 
-On the release tree four tests failed the check and were kept as expected
-failures:
+On the release tree four tests failed the check in ``make test`` and were
+kept as expected failures:
 
 .. list-table::
    :header-rows: 1
@@ -173,11 +173,11 @@ VC1 held fewer for long stretches (14 from cycle 4,891 to 5,237 in the
 backpressure test), but the credit item then judged a cycle by the next
 packet of any kind, a one-flit ACK there, so those cycles did not count.
 Judged by the next data packet, as the specification's rule that a packet
-starts only with credits for all its flits requires, both tests pass, the
-blackout test with none of 392 resends late and the backpressure test with
-107 resends (94 decided) and none late. No top-level test is an expected
-failure now, and neither are the two kh_rel unit cases of the resend caps
-per VC (``test_rel_cap`` and ``test_rel_cap_answer_stream``).
+starts only with credits for all its flits requires, both tests pass in
+``make test``, the blackout test with none of 392 resends late and the
+backpressure test with 107 resends (94 decided) and none late. No top-level
+test is an expected failure now, and neither are the two kh_rel unit cases of
+the resend caps per VC (``test_rel_cap`` and ``test_rel_cap_answer_stream``).
 
 In the blackout test the source read of one READ_RESP resend started 393
 cycles after its due time while six new READ_RESPs left. The copy still met
@@ -185,9 +185,9 @@ the bound, because VC1 was short of credits for most of that time, but the
 check does not bound when a source read starts, and we have not traced why
 the read waited.
 
-The resends of every test that sends any, from the run after the resend
-lane change (the earlier check, which called a copy on a busy port undecided
-when it could not judge it, is shown for comparison):
+The resends of every test that sends any, from the ``make test`` run after
+the resend lane change (the earlier check, which called a copy on a busy port
+undecided when it could not judge it, is shown for comparison):
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +307,7 @@ target's workload or seed:
    * - Tests
      - W + H
      - D
-     - M seen
+     - M seen in ``make test``
      - State
    * - packetizer, mailbox, errors, reset and bring-up tests
      - 400
@@ -402,7 +402,8 @@ does not show the B hold, so the table gives the hold.
 
 Three of these tests held memory for longer than software would plan
 ``DRAIN`` for and kept a ``DRAIN`` below the rule. We ran each once more at a
-value within the rule, and it checked the same events:
+value within the rule, the one that ``make test`` now sets, and it checked
+the same events:
 
 - ``test_ecc_served_reuse`` at 8,192 refused 47 third-node READ_REQs with
   NACK BUSY and took one only after the halted job's source reads had
@@ -986,9 +987,10 @@ lands can go unseen. On the release tree ``TD_STATUS`` showed done about 530
 cycles after ``TD_START`` in both cases, 911 cycles before the delivered
 copy landed (its bytes were written after done) and 906 cycles before the
 other copy was dropped. With the ``kh_rel`` change that frees a fenced entry
-by the drain rule, the test passes. Done came 48 cycles after the delivered
-copy landed, once its ACK had reached the node, and for the dropped copy 44
-cycles after ``D`` had passed since it left, 3,753 cycles after the drop.
+by the drain rule, the test passes in ``make test``. Done came 48 cycles after
+the delivered copy landed, once its ACK had reached the node, and for the
+dropped copy 44 cycles after ``D`` had passed since it left, 3,753 cycles
+after the drop.
 
 Launches held in the sender, register load and descriptor fetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1715,8 +1717,8 @@ no waiver.
 Unit cases for coverage holes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A coverage run left 26 lines and 34 branches unhit with no test and no
-waiver. We added the unit cases below for those that a stimulus allowed by
+A ``make coverage`` run left 26 lines and 34 branches unhit with no test and
+no waiver. We added the unit cases below for those that a stimulus allowed by
 the interface specification reaches, with expected values from the
 specification or the unit's reference model, and waived three above. Each
 case was run alone in a ``KH_COVERAGE=1`` unit build, and its lines and
@@ -1903,7 +1905,7 @@ every test and both NICs. A point with no hit fails ``make coverage``.
 
    * - Cover point
      - Property, bound into
-     - Hits
+     - Hits in ``make coverage``
      - Hit by
    * - A full answer queue holding VC1: the VC1 hold on while answers still arrive
      - ``c_answer_queue_holds_vc1``, ``kh_rel``
@@ -1967,7 +1969,7 @@ error. The RDMA message table holds both messages (``0x21``) and served jobs
 (``0x22``), so its hits are taken from a second instance bound into
 ``kh_tx_msg``, which sees which entry was read. The kh_rel free list keeps its
 code words inside ``kh_fifo_ram``, so a third instance is bound into
-``kh_rel_free``. Every one of the 56 bins was hit:
+``kh_rel_free``. Every one of the 56 bins was hit in ``make coverage``:
 
 .. list-table::
    :header-rows: 1

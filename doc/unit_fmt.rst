@@ -161,7 +161,7 @@ WRITE and READ_RESP, 1 otherwise). Assertions in ``kh_fmt_tx_ring`` check
 that no flit is written beyond the reserved count and that no reservation is
 made without room.
 
-Latency and throughput, as measured by the unit test:
+Latency and throughput, as measured by the unit test under ``make test``:
 
 .. list-table::
    :header-rows: 1
@@ -318,8 +318,8 @@ CRC.
        packet is exact once VC1 is released.
    * - ``tx_vc0_sources_share``
      - an MBX from ``kh_pkt`` offered into a line-rate stream of 1 KiB
-       WRITEs from ``kh_tx`` is taken within 38 cycles (20 measured), and a
-       ``kh_tx`` WRITE is taken after at most two of 40 back-to-back
+       WRITEs from ``kh_tx`` is taken within 38 cycles (20 in ``make test``),
+       and a ``kh_tx`` WRITE is taken after at most two of 40 back-to-back
        ``kh_pkt`` packets. Without the turn the test failed on the MBX wait.
    * - ``rx_answers_past_stalled_rx1``
      - ``kh_rx`` takes no VC1 packet while three 17-flit READ_RESPs and 24

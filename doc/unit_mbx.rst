@@ -540,9 +540,9 @@ sending side.
        into the same slot and ACKed
 
 All tests pass on the small build, and ``burst_latency`` and
-``same_vi_back_to_back`` also pass on the large build. The worst measured
-latency from the last flit to AWVALID is 4 cycles in both, against the
-budget of 10.
+``same_vi_back_to_back`` also pass on the large build. The worst latency from
+the last flit to AWVALID that they log under ``make test`` is 4 cycles in
+both, against the budget of 10.
 
 Known limits
 ------------

@@ -143,8 +143,8 @@ cycle. The searches therefore run on the pointer, the path states and
 the pointer, and the probe search the two lowest enabled paths in PROBE. The
 avoided path only selects the second of a pair when it equals the first,
 which gives exactly the choice of a search that leaves it out. With the
-whole search behind ``i_path_avoid`` the large build failed setup by 48.2 ps
-on this loop, with about 1,080 ps of it in ``kh_net``.
+whole search behind ``i_path_avoid``, ``make synth`` of the large build failed
+setup by 48.2 ps on this loop, with about 1,080 ps of it in ``kh_net``.
 
 We synthesized ``kh_net`` alone at the large build before and after the
 change, with 500 ps of input and output delay on every port. The logic from

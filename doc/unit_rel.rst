@@ -1641,7 +1641,7 @@ the module. With the rescue pops switched off,
 leaves during an ``ECC`` drain, ``track_ecc_resend`` fails. With the priority
 boost switched off, ``timer_full_load`` issues no pop in 200,000 cycles and
 ``next_ecc_full_load`` never reads the bad pointer. The largest delay of a
-resend past its deadline, as each test logs it:
+resend past its deadline, as each test logs it under ``make test``:
 
 .. list-table::
    :header-rows: 1
@@ -1702,14 +1702,14 @@ words ahead of the time arithmetic, with ``OUT_REG`` 0, and the path from the
 dynamic RAM to the stage 2 deadlines has 231 ps. No path through the new
 logic is among the 20 worst endpoints, which reach 310 ps.
 
-The large build on a later tree failed setup by 18.5 ps at one endpoint, on
-that path: from the registered launch index (``wr_idx``, merged with the
-allocation link index by synthesis) through the allocation wait of every
-entry source, the priority pick and the 8-way index select into the
-``NUM_TRACK``-way select of ``live_r``, and on to the ``s1_live`` flop. In
+``make synth`` of the large build on a later tree failed setup by 18.5 ps at
+one endpoint, on that path: from the registered launch index (``wr_idx``,
+merged with the allocation link index by synthesis) through the allocation
+wait of every entry source, the priority pick and the 8-way index select into
+the ``NUM_TRACK``-way select of ``live_r``, and on to the ``s1_live`` flop. In
 logic levels that is a 10-bit compare, the wait and hazard terms, the pick,
-the index select, the 10 levels of the 1,024-way select with buffering for
-its select bits, and a final AND with the index range bit.
+the index select, the 10 levels of the 1,024-way select with buffering for its
+select bits, and a final AND with the index range bit.
 
 We cut it by looking up ``live``, ``fresh`` and ``departed`` in stage 1 from
 the registered stage 1 index (``key_idx_r[0]``) instead of at issue. The

@@ -496,7 +496,8 @@ reference.
 
 In ``abort_races_last_resp`` the testbench cannot tell in advance whether the
 abort or the last READ_RESP reaches the table first, so that piece may be
-answered ACK or STALE. Every other check stays exact. With the fixed seed the
-piece is refused STALE at offset -2, the chunk closes with the abort status
-after an ACKed piece at offsets 2 to 34 except 26, and it closes OK at 26
-and from 38 on, where the random B latency let it complete first.
+answered ACK or STALE. Every other check stays exact. With the fixed seed of
+``make test`` the piece is refused STALE at offset -2, the chunk closes with
+the abort status after an ACKed piece at offsets 2 to 34 except 26, and it
+closes OK at 26 and from 38 on, where the random B latency let it complete
+first.

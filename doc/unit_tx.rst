@@ -417,10 +417,10 @@ that have landed, and for the descriptors already in the two-entry output
 queue. Against the RTL
 before the resend queues were sized, ``resend_burst_bound`` failed with 15 of
 the 20 copies past the bound, the last by 489 cycles. With the sizes above
-every copy leaves inside the bound, the closest with 133 cycles to spare
-(99 with the landing regions, see Landing buffer). In
-the top-level ``test_recovery`` none of the 61 resends is late, against 21 of
-62 before, and with the landing regions none of 63 is late.
+every copy leaves inside the bound in ``make test``, the closest with 133
+cycles to spare (99 with the landing regions, see Landing buffer). In the
+top-level ``test_recovery`` none of the 61 resends is late, against 21 of 62
+before, and with the landing regions none of 63 is late.
 
 Output to kh_fmt
 ----------------
@@ -841,13 +841,13 @@ held packet, ``resend_page_fault`` on a faulting resend cancelled without
 with the in-order resend queue, ``resend_past_blocked_resend`` sent no resend
 in 400 cycles, and in ``read_req_resend_past_reads`` the READ_REQ resend left
 last, 363 cycles after the offer. With out-of-order slots it leaves after 28
-cycles, and the first WRITE resend after 225. The seven cases of reused
-slots (``ring_slot_rewrite`` to ``read_req_resend_after_chunk_reuse``) each
-failed on the RTL before their fix. ``DB_HEAD`` read 1 with the read of
-descriptor 0 out, the faulted record carried the data's cookie, and each
-resend of an earlier occupant left with the new occupant's fields.
-``ring_reads_out_of_order`` also failed on a first fix that let ``DB_HEAD``
-pass a descriptor as soon as its own read had landed.
+cycles in ``make test``, and the first WRITE resend after 225. The seven cases
+of reused slots (``ring_slot_rewrite`` to
+``read_req_resend_after_chunk_reuse``) each failed on the RTL before their
+fix. ``DB_HEAD`` read 1 with the read of descriptor 0 out, the faulted record
+carried the data's cookie, and each resend of an earlier occupant left with
+the new occupant's fields. ``ring_reads_out_of_order`` also failed on a first
+fix that let ``DB_HEAD`` pass a descriptor as soon as its own read had landed.
 
 The bench's ``kh_rel`` gives a resend the first departure of its packet, as
 ``kh_rel`` does, where a case names none.
@@ -1011,15 +1011,16 @@ The bench's ``kh_rel`` gives a resend the first departure of its packet, as
        of leaving with the last chunk's range and read tag, and the last
        chunk's leaves with its own fields
 
-Measured goodput: 1,024 payload beats in 1,089 cycles (94.0% of the data
-channel, which is 16 beats per 17 cycles). It was 1,087 cycles before the
-first landing reserve for resends, and it is the same with the 512-line buffer
-and with the two landing regions.
+Goodput measured by the ``goodput`` test under ``make test``: 1,024 payload
+beats in 1,089 cycles (94.0% of the data channel, which is 16 beats per 17
+cycles). It was 1,087 cycles before the first landing reserve for resends, and
+it is the same with the 512-line buffer and with the two landing regions.
 
 With the two regions, ``resend_burst_bound`` keeps 99 cycles of slack on its
-closest copy, against 133 when resends could take any free line, because
-resends whose lines the rotator still reads now count against their own 272
-lines. ``resend_page_fault`` keeps 82 cycles on its closest copy or cancel.
-With out-of-order resend slots they keep 98 and 81 cycles. With 14 slots for
-each VC they keep 47 and 30 cycles, because their 20 WRITE resends now share
-14 slots instead of 16 while their source reads take up to 396 cycles.
+closest copy in ``make test``, against 133 when resends could take any free
+line, because resends whose lines the rotator still reads now count against
+their own 272 lines. ``resend_page_fault`` keeps 82 cycles on its closest copy
+or cancel. With out-of-order resend slots they keep 98 and 81 cycles. With 14
+slots for each VC they keep 47 and 30 cycles, because their 20 WRITE resends
+now share 14 slots instead of 16 while their source reads take up to 396
+cycles.

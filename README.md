@@ -128,9 +128,10 @@ values.
 
 Both recovery runs set `DRAIN` to 3,072, within the specification's software
 rule `D > 2 * (W + H + M)`, and pass the fabric model's check of every
-resend against the bound of the specification (51 and 159 resends, none
-late). Recovery goodput depends on `DRAIN`, because a packet whose last copy
-is lost waits out the drain (test plan, Recovery time by cause).
+resend against the bound of the specification (51 and 159 resends in
+`make test`, none late). Recovery goodput depends on `DRAIN`, because a packet
+whose last copy is lost waits out the drain (test plan, Recovery time by
+cause).
 
 | Check | Result |
 |---|---|
