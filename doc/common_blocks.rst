@@ -12,12 +12,13 @@ RAM wrappers
 ------------
 
 We never infer a RAM outside these wrappers. In simulation, and in synthesis
-for arrays of at most 4,096 bits, the wrapper holds a behavioural array. Under
-``SYNTHESIS`` a larger array is tiled onto ASAP7 macros. The macro is chosen at
-elaboration as the candidate with the smallest total area after padding the
-width and depth up to whole tiles, with fewer tiles winning a tie. Only the
-addressed row of tiles is enabled, and the read data is muxed on the registered
-row select.
+for arrays of at most 2,048 bits, the wrapper holds a behavioural array
+(``kh_ram_1rw``, which no unit uses now, keeps the flow's limit of 4,096).
+Under ``SYNTHESIS`` a larger array is tiled onto ASAP7 macros. The macro is
+chosen at elaboration as the candidate with the smallest total area after
+padding the width and depth up to whole tiles, with fewer tiles winning a tie.
+Only the addressed row of tiles is enabled, and the read data is muxed on the
+registered row select.
 
 The macros have no simulation models in the PDK, so ``rtl/common_sim_macros.f``
 lists our own behavioural models of them (``rtl/common/asap7_macros``). A

@@ -330,13 +330,16 @@ flops. ``kh_cq`` keeps it exact from the reservations, record publishes and
 SECDED
 ------
 
-Every RAM that holds control state is protected by ``kh_ram_ecc_1r1w``:
+Every context and tracking RAM is protected by ``kh_ram_ecc_1r1w``:
 the privileged context lines, every unit's context copy and ring pointers,
 the ``kh_rel`` tracking words, departure times, free list, timer next
 pointers, message records and per-VI live counts, the read chunk table, the
 message and served job tables and the dedup ways. Payload and data buffers
 (packetizer payload, staging, landing and ingress buffers, RX packet
-buffers) are covered end to end by the packet CRC and have no ECC.
+buffers) are covered end to end by the packet CRC and have no ECC. Four
+queues of control items have none either: the backlog of ``kh_pkt_engine``,
+the plan RAM of ``kh_tx_resend``, the plan queue of ``kh_tx_src`` and the
+answer FIFO of ``kh_rel_issue``.
 
 Reports
 ~~~~~~~

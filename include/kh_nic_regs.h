@@ -131,6 +131,7 @@
 #define KH_TD_STATUS              0x008u
 #define KH_TD_STATUS_BUSY         0x1u
 #define KH_TD_STATUS_DONE         0x2u
+#define KH_TD_STATUS_ECC          0x4u
 #define KH_TD_STATUS_VI_SHIFT     8
 #define KH_TD_STATUS_VI_MASK      0xFF00u
 

@@ -60,9 +60,10 @@ one 400 MHz clock on ASAP7.
   queue could fill.
 - One reset port, registered once for each unit so that every reset tree is a
   timed path, with every valid and ready output gated low from the fall of
-  `i_rst_n`.
+  `i_rst_n`. The port also drives kh_net's RX capture flop, so that a flit in
+  the first cycle after reset is kept.
 - Per-VI context copies and ring pointers in 1R1W RAMs with their own
-  read-modify-write paths, and SECDED on every RAM that holds control state.
+  read-modify-write paths, and SECDED on every context and tracking RAM.
   A corrected error is counted, and an uncorrectable one is logged with its
   RAM and index and handled as the specification gives for that RAM (for a
   context word, the VI is torn down).
@@ -84,12 +85,15 @@ microarchitecture notes, and each unit has its own note.
 | active RDMA messages | 128 | 32 |
 
 `rtl/kh_nic_large.f` and `rtl/kh_nic_small.f` list the sources of each build.
-Arrays over 2,048 bits sit behind RAM wrappers that map them to the ASAP7
-fakeregfile macros under `SYNTHESIS`.
+The RAM wrappers map arrays over 2,048 bits to the ASAP7 fakeregfile macros
+under `SYNTHESIS`. Four larger arrays stay in flops: kh_rel_pipe's message
+index per tracking entry (8,192 bits in the large build) and the three FIFOs
+that the synthesis notes name under Settings.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
+The tools are Verilator 5.052 (the one on the PATH, which `.ci/run` checks
+for but does not install), slang, Yosys with read_slang, SymbiYosys and
 eqy, cocotb 2.1 and cocotbext-axi 0.1.28, rumur for the protocol models, and
 the OpenROAD flow for synthesis and layout. `.ci/run` installs the Python and
 Debian packages and runs lint, test, elab, coverage, formal and mutants. It
@@ -101,7 +105,7 @@ sets `KH_COVERAGE=1`, so the one test run also leaves the counts that
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make test` | every unit and top-level cocotb test: `python3 -m pytest -q -p no:cacheprovider -n $(nproc) dv/tests`, with coverage counters when `KH_COVERAGE=1` |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a loop, an undriven or multiply driven net, or an initial value |
-| `make coverage` | line, branch and cover-point report of the last coverage test run (runs the tests first without `KH_COVERAGE=1`), failing below 90% |
+| `make coverage` | line, branch and cover-point report of the last coverage test run, failing below 90%. Called without `KH_COVERAGE=1` it first runs `make test KH_COVERAGE=1` |
 | `make formal` | every SymbiYosys and eqy proof under `dv/formal` |
 | `make mutants` | the 30 one-line RTL mutants against their unit tests |
 | `make model` | the two Murphi models under rumur (outside CI) |
@@ -140,7 +144,7 @@ cause).
 | `make elab` | clean on both builds |
 | `make coverage` | 99.9% of lines (5,973 of 5,978), 99.9% of branches (2,438 of 2,440), every bound cover point and every test-level cover point hit |
 | `make formal` | 17 of 17 proofs pass, each unbounded (depths and engines in the formal notes) |
-| `make mutants` | 29 of 30 killed, and row 1 is a listed survivor proved equivalent by eqy under `make formal`, no waiver. The target fails on any survivor that is not listed |
+| `make mutants` | 29 of 30 killed, and row 1 is a listed survivor proved equivalent by eqy under `make formal` at the small build's 32 VIs, no waiver. The target fails on any survivor that is not listed |
 
 `.ci/run` passed on a clean clone of the final RTL with an empty HOME, in
 98 minutes on 8 cores that a layout run shared (its test step 80 minutes).
@@ -306,8 +310,16 @@ routing, so this is not the 1.0 release.
 - Three coverage tests reach their branch only with today's timing
   (`teardown_before_done`, `ecc_scan_meets_error`, `ecc_corrected_pileup`),
   and the first two do not check that they still reach it.
-- Several top modules pass 600 lines with their port lists and instance
-  wiring (`kh_nic.sv`, `kh_rx.sv`, `kh_mbx.sv`, `kh_pkt.sv`, `kh_tx_msg.sv`).
+- Fourteen RTL files pass 600 lines, most of them with port lists and
+  instance wiring: `kh_nic.sv` (923), `kh_net.sv`, `kh_mbx.sv`, `kh_pkt.sv`,
+  `kh_host_if.sv`, `kh_rel_decide.sv`, `kh_cq_ctx.sv`, `kh_rel_issue.sv`,
+  `kh_rel_pipe.sv`, `kh_pkg.sv`, `kh_rx.sv`, `kh_rel.sv`, `kh_tx_msg.sv` and
+  `kh_tx_src.sv` (621). None was counted for lines of logic alone.
+- Four queues of control items sit in RAM wrappers without ECC:
+  kh_pkt_engine's backlog of channel lines, kh_tx_resend's plan RAM,
+  kh_tx_src's plan queue and kh_rel_issue's answer FIFO. An upset bit in one
+  of them is caught by no check, because the packet CRC is computed over the
+  header built from it.
 - A corrected ECC error is not written back, so a word with a stuck bit is
   counted at every read until it is rewritten.
 - While answers arrive on every cycle, kh_rel gives timer pops one issue
