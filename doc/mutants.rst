@@ -43,8 +43,9 @@ data logic.
 Results
 -------
 
-Results are printed by ``make mutants``. The last full run is recorded in the
-README with the date of the tree it ran on.
+Results are printed by ``make mutants``. The README gives the result of the
+last full run in its table of checks under Measured results, from the
+``.ci/run`` that passed on a clean clone of the final RTL.
 
 Survivors
 ---------

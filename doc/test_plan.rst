@@ -166,7 +166,7 @@ The resend lane change in ``kh_tx`` and the first restatement of the bound
 ``test_recovery_sustained`` and ``test_both_vcs_out_of_credit`` at
 ``DRAIN`` 3,072. The lane with a side for each VC cleared
 ``test_landing_credits_held``. With the other-VC allowance two tests still
-failed, ``test_landing_ack_blackout`` (two READ_RESP resends of 392, 64 and
+failed, ``test_landing_ack_blackout`` (two of 392 READ_RESP resends, 64 and
 186 cycles late) and ``test_b_hold_reads_both_ways`` (a READ_RESP resend 11
 cycles late). Each copy waited for VC1 credits. A READ_RESP needs 17, and
 VC1 held fewer for long stretches (14 from cycle 4,891 to 5,237 in the
@@ -174,10 +174,11 @@ backpressure test), but the credit item then judged a cycle by the next
 packet of any kind, a one-flit ACK there, so those cycles did not count.
 Judged by the next data packet, as the specification's rule that a packet
 starts only with credits for all its flits requires, both tests pass in
-``make test``, the blackout test with none of 392 resends late and the
-backpressure test with 107 resends (94 decided) and none late. No top-level
-test is an expected failure now, and neither are the two kh_rel unit cases of
-the resend caps per VC (``test_rel_cap`` and ``test_rel_cap_answer_stream``).
+``make test``. In the first run with that rule the blackout test had none of
+392 resends late, and the backpressure test had 107 resends (94 decided) and
+none late. No top-level test is an expected failure now, and neither are the
+two kh_rel unit cases of the resend caps per VC (``test_rel_cap`` and
+``test_rel_cap_answer_stream``).
 
 In the blackout test the source read of one READ_RESP resend started 393
 cycles after its due time while six new READ_RESPs left. The copy still met
@@ -247,8 +248,13 @@ undecided when it could not judge it, is shown for comparison):
      - 0
      - 0
 
-``test_b_hold_reads_both_ways`` and ``test_both_vcs_out_of_credit`` stop at
-their first late copy, so they log no count.
+``test_b_hold_reads_both_ways`` and ``test_both_vcs_out_of_credit`` stopped
+at their first late copy in that run, so they logged no count.
+
+In the ``make test`` of ``.ci/run`` on the final RTL, every resend that the
+run prints a count for was decided and none was late. ``test_recovery`` sent
+51 resends, ``test_recovery_sustained`` 159, and each of the five
+``test_landing.py`` tests between 166 and 735.
 
 Setup
 -----
@@ -422,16 +428,17 @@ A ``DRAIN`` within the rule hid nothing that these tests check, so they now
 run within it. Only the time after reset and the drains at the end grew.
 
 ``test_b_hold_reads_both_ways`` keeps 1,536. Its READ_RESP and WRITE copies
-wait for credits while both memories hold their B responses for 3,000
-cycles, and at 1,536 the copy age bound ``D / 2`` of 768 cycles lies inside
-that hold, so a copy can be dropped for its age and sent again, and the
-operations must still complete with their data. A value within the rule
-(above 7,824) puts the bound beyond the hold, which hides that case. The
-test measures no target. Whether any copy of this test is dropped for its
-age has not been seen, because the run stops at its first late resend. At
-10,240, on the tree with the resend lane change, it stopped at the same
-kind of late WRITE resend (54 cycles past its bound on an idle port) 1,459
-cycles after the first copies left.
+wait for credits while both memories hold their B responses for 3,000 cycles,
+and at 1,536 the copy age bound ``D / 2`` of 768 cycles lies inside that hold,
+so a copy can be dropped for its age and sent again, and the operations must
+still complete with their data. A value within the rule (above 7,824) puts the
+bound beyond the hold, which hides that case. The test measures no target.
+Whether any copy of this test is dropped for its age has not been checked. The
+first run that passed the resend check counted 13 of its 107 resends as
+undecided, which is how the check counts a copy whose attempt skips one that
+never left the port. At 10,240, on the tree with the resend lane change, it
+stopped at the same kind of late WRITE resend (54 cycles past its bound on an
+idle port) 1,459 cycles after the first copies left.
 
 Tests
 -----
@@ -617,12 +624,10 @@ where the bin depends on them:
 
 ``scripts/coverage.py points`` reports these bins alone, for a run of a few
 tests. Each point below names the test that is planned to hit it, and any
-other test may hit it too. One run of the 14 tests named below and the two
-recovery runs, on the tree with the resend lane and ``kh_rel`` changes,
-wrote the bins without the Verilator coverage build and hit all 153 of them.
-Some points were also hit by other tests: a mailbox packet behind a write's
-last flit by five more, ``RETRY_LIMIT`` copies by two more. The bins have
-not yet been through a full ``make coverage``.
+other test may hit it too. The ``make coverage`` of ``.ci/run`` on the final
+RTL hit all 153 bins, each one by a test planned for it. Many were hit by
+other tests as well, for example a mailbox packet behind a write's last flit
+by 37 tests and ``RETRY_LIMIT`` copies of one packet by 12.
 
 .. list-table::
    :header-rows: 1
@@ -754,7 +759,7 @@ under Software rules gives.
      - 32 messages injected from a node with no port into four VIs, then 16
        messages from node 0 into two others, while the receiver's memory
        holds AWREADY low and every B response for 2,000 cycles (``RX_HOLD``
-       512, ``DRAIN`` 3,500, ``LIFETIME`` 6,000)
+       512, ``DRAIN`` 6,144, ``LIFETIME`` 6,000)
      - ``MBX_HOLD_DROP`` counted, unanswered copies no fewer than the hold
        drops and no more than the hold drops and duplicates, each dropped
        copy of node 0 sent again unless its message was ACKed or timed out,
@@ -763,7 +768,7 @@ under Software rules gives.
    * - ``test_b_hold_ack_burst``
      - a 128 KiB WRITE whose receiver holds every B response for 2,000
        cycles, with ``TIMEOUT`` 16,384, ``RX_HOLD`` 6,000 and ``DRAIN``
-       12,000. The fabric holds the ACKs until the receiver stops sending
+       20,480. The fabric holds the ACKs until the receiver stops sending
        them and delivers each twice, because the 32 outstanding writes and
        the 64 VC1 credits alone allow fewer than 100 in a row
      - at least 100 ACKs back to back at the sender, no retransmission or
@@ -947,20 +952,20 @@ and end anywhere within their 1 KiB.
        no packet on the killed path after it failed unless every path failed
 
 Before the out-of-order resend lane, no copy left with a wrong payload, and
-every byte, record, status and mailbox entry was right in all five tests,
-but four failed on the resend bound: a READ_REQ resend waited for the source
-reads of resends ahead of it (tags and mixed tests), and landed resends
-waited behind packets staged in order for the port whose VC had no credits
-(credits and blackout tests). With launch by room and the out-of-order
-resend lane, the tags, ACK loss and mixed tests pass. The credits and
-blackout tests then remained strict expected failures, with READ_RESP
-resends up to 339 and 208 cycles late. The credits test passes with per-VC
-resend slots, and the blackout test keeps two late copies under the restated
-bound (Resend bound above). In the credits test the late resend's source read
-started 424 cycles after its due time, just after the VC0 hold ended, which
-fits landed VC0 resends holding every resend slot while the in-order intake
-keeps the READ_RESP resend out. The count
-of resends inside the holds is checked after the resend bound.
+every byte, record, status and mailbox entry was right in all five tests, but
+four failed on the resend bound: a READ_REQ resend waited for the source reads
+of resends ahead of it (tags and mixed tests), and landed resends waited
+behind packets staged in order for the port whose VC had no credits (credits
+and blackout tests). With launch by room and the out-of-order resend lane, the
+tags, ACK loss and mixed tests pass. The credits and blackout tests then
+remained strict expected failures, with READ_RESP resends up to 339 and 208
+cycles late. The credits test passes with per-VC resend slots, and the
+blackout test passes once the credit item judges a cycle by the next data
+packet (Resend bound above). While the credits test failed, its late resend's
+source read started 424 cycles after its due time, just after the VC0 hold
+ended, which fits landed VC0 resends holding every resend slot while the
+in-order intake keeps the READ_RESP resend out. The count of resends inside
+the holds is checked after the resend bound.
 
 Teardown fence
 ~~~~~~~~~~~~~~
@@ -1229,8 +1234,9 @@ cycles in ``test_recovery_sustained``).
 Both runs kept ``DRAIN`` 1,536 for the figures above, below the software
 rule, which needs more than 2,630 for their W, H and M. They now set 3,072,
 with the same workload and seeds. ``test_recovery`` at 3,072 gave the split below, next to the run at 1,536
-after the drain start change, on the release tree and on the tree with the
-resend lane and ``kh_rel`` changes:
+after the drain start change, on the release tree, on the tree with the
+resend lane and ``kh_rel`` changes and on the final RTL (``make test`` in
+``.ci/run``):
 
 .. list-table::
    :header-rows: 1
@@ -1239,7 +1245,9 @@ resend lane and ``kh_rel`` changes:
      - ``DRAIN`` 1,536
      - ``DRAIN`` 3,072, release tree
      - ``DRAIN`` 3,072, resend lane and ``kh_rel`` changes
+     - ``DRAIN`` 3,072, final RTL
    * - timeouts after lost copies
+     - 1,024
      - 1,024
      - 1,024
      - 1,024
@@ -1247,7 +1255,9 @@ resend lane and ``kh_rel`` changes:
      - 0
      - 0
      - 0
+     - 0
    * - NACK round trips and backoffs
+     - 0
      - 0
      - 0
      - 0
@@ -1255,35 +1265,42 @@ resend lane and ``kh_rel`` changes:
      - 274
      - 270
      - 282
+     - 262
    * - drains past the last answer
      - 131
      - 1,688
      - 1,675
+     - 1,666
    * - later first copy of the last packet
      - -216
      - -147
      - -383
+     - -291
    * - other (round trips, queueing, record writes)
      - 274
      - 7
      - 7
+     - -10
    * - total extra cycles
      - 1,487
      - 2,842
      - 2,605
+     - 2,651
 
-The clean run of ``test_recovery`` is the same 6,449 cycles (79.4%) in all
-three. At 3,072 the
-lossy run takes 9,291 cycles on the release tree (55.1%, ratio 0.69) and
-9,054 cycles with the two changes (56.5%, ratio 0.71), so it still meets
-60% of clean. The last packet is again a WRITE of two copies whose first
-copy was lost. Its drain counts ``D`` from that lost copy and now ends about
-1,680 cycles after the resend's ACK, about 1,550 more than at 1,536, which
-is the ``DRAIN`` added less the small shifts of the other rows. Off the
-chain, 36 and 37 copies were lost on the killed path before the nodes showed
-it failed, and 63 and 67 resent copies took 1,040 and 1,108 port cycles. The
-runs logged an M of 394 cycles. The resend check found 17 of 63 resends late
-on the release tree and none of 67 with the two changes.
+The clean run of ``test_recovery`` is the same 6,449 cycles (79.4%) in the
+first three runs and 6,474 cycles (79.1%) on the final RTL. At 3,072 the lossy
+run takes 9,291 cycles on the release tree (55.1%, ratio 0.69), 9,054 cycles
+with the two changes (56.5%, ratio 0.71) and 9,125 cycles on the final RTL
+(56.1%, ratio 0.71), so it still meets 60% of clean. The last packet is again
+a WRITE of two copies whose first copy was lost. Its drain counts ``D`` from
+that lost copy and now ends about 1,680 cycles after the resend's ACK, about
+1,550 more than at 1,536, which is the ``DRAIN`` added less the small shifts
+of the other rows. Off the chain, 36 and 37 copies were lost on the killed
+path before the nodes showed it failed, and 63 and 67 resent copies took 1,040
+and 1,108 port cycles (38 copies, and 51 resent copies taking 837 port cycles,
+on the final RTL). The two earlier runs logged an M of 394 cycles. The resend
+check found 17 of 63 resends late on the release tree, none of 67 with the two
+changes and none of 51 on the final RTL.
 
 ``test_recovery_sustained`` at 3,072 with the two changes ran 25,270 clean
 and 29,280 lossy cycles (85.1% and 73.4%, ratio 0.86, against 0.91 at
@@ -1293,6 +1310,14 @@ later first copy and -9 other. Its last packet is a WRITE of two copies
 whose first copy was lost, as at 1,536. Off the chain, 40 copies were lost
 on the killed path before the nodes showed it failed, and 154 resent copies
 took 2,474 port cycles. None of its 159 resends was late.
+
+On the final RTL, ``test_recovery_sustained`` ran 25,278 clean and 29,253
+lossy cycles (85.1% and 73.5%, ratio 0.86). Its 3,975 extra cycles split as
+1,024 of timeout, 279 of resend request and source read, 1,643 of drain past
+the last answer, 1,010 of later first copy and 19 other, and its last packet
+is again a WRITE of two copies. Off the chain, 40 copies were lost on the
+killed path before the nodes showed it failed, and 159 resent copies took
+2,568 port cycles. None of its 159 resends was late.
 
 SECDED error injection
 ----------------------
@@ -1304,7 +1329,7 @@ flipping bits of one word in the behavioural array of a RAM wrapper, never
 through a port of the design. Each RAM gets its own victim VI, so a
 teardown leaves the others untouched. The timers are those of the recovery
 tests except ``RETRY_LIMIT`` 4, ``FABRIC_LAT`` 200, ``RX_HOLD`` 200,
-``DRAIN`` 1,000 and ``LIFETIME`` 3,000.
+``DRAIN`` 1,700 and ``LIFETIME`` 3,000.
 
 Where the specification leaves open which access reads a pointer word, the
 test tries the accesses in an order that cannot rewrite the word unread: a
@@ -1617,7 +1642,7 @@ benches, and the design faults went to their designers as failing cases.
    * - ``a_wr_addr_range`` of the ``kh_rel`` message record RAM at time 0,
        in ``test_rel_cases`` and eleven top-level tests
      - the RAM's write port is driven from state not yet reset
-     - design, open. These tests are expected failures until it is fixed
+     - design, fixed (both ports of ``kh_ram_ecc_1r1w`` held idle in reset)
    * - ``LOG_OVERFLOW`` 1 at node 0 in ``test_ecc_double_copies``, whose
        three double losses otherwise ended as specified
      - the end check asked for no ``LOG_OVERFLOW``. A tracking word and its
@@ -1720,13 +1745,10 @@ Unit cases for coverage holes
 A ``make coverage`` run left 26 lines and 34 branches unhit with no test and
 no waiver. We added the unit cases below for those that a stimulus allowed by
 the interface specification reaches, with expected values from the
-specification or the unit's reference model, and waived three above. Each
-case was run alone in a ``KH_COVERAGE=1`` unit build, and its lines and
-branches were hit there. The whole ``make coverage`` has not been run with
-them, so the figures below predate them. Merged by hand with the counts of
-the last full run, whose RTL is the same, they leave 16 lines and 16 branches
-unhit (5,660 of 5,676 lines and 2,302 of 2,318 branches), all in the holes
-listed after the table.
+specification or the unit's reference model, and waived three above. The
+``make coverage`` of ``.ci/run`` on the final RTL ran with every one of them
+and left 5 lines and 2 branches unhit (5,973 of 5,978 lines and 2,438 of
+2,440 branches, Figures below), all in the holes listed after the table.
 
 .. list-table::
    :header-rows: 1
@@ -1746,9 +1768,9 @@ listed after the table.
      - one bad bit in every context and pointer word of a VI and in the four
        ways of a message's set, and a register read of the VI's pointers
        reported in the cycle of the message's decision
-     - nine corrected reads counted. It counts 7, so the case is a strict
-       expected failure
-     - ``kh_mbx_ecc``, count saturation
+     - all nine corrected reads counted, reported from the decision cycle
+       to at most three cycles after it, and the message ACKed
+     - ``kh_mbx_ecc``, count carry
    * - ``test_rel_corner``: ``short_timer_horizon``
      - ``TIMEOUT`` 96 and ``BACKOFF_BASE`` 64 with one packet tracked, which
        is below the software minimum of ``2 * NUM_TRACK``. A lost copy, a
@@ -1827,7 +1849,9 @@ listed after the table.
 
 The seven functions with an early return were then written with a result
 variable, and the ``kh_mbx`` and ``kh_rel`` ECC counts now carry a cycle's
-excess instead of saturating (their tests pass). These holes are left:
+excess instead of saturating (their tests pass). These holes are left, the
+two lines and one branch unhit in ``tx`` and the three lines and one branch
+in ``rel``:
 
 - ``source_lines`` in ``kh_tx_src``, whose ``return`` inside an ``if`` is
   reached but not counted by Verilator 5.052.
@@ -1838,7 +1862,7 @@ Figures
 ~~~~~~~
 
 These are the figures that ``make coverage`` reported in ``.ci/run`` on the
-final tree (``make test`` with ``KH_COVERAGE=1``: 202 tests passed), with
+final RTL (``make test`` with ``KH_COVERAGE=1``: 206 tests passed), with
 the waivers above. Every cover point below was hit.
 
 .. list-table::
@@ -1881,14 +1905,14 @@ the waivers above. Every cover point below was hit.
      - 1,332 of 1,335 (99.8%)
      - 503 of 504 (99.8%)
    * - ``rx``
-     - 609 of 609 (100.0%)
-     - 269 of 269 (100.0%)
+     - 636 of 636 (100.0%)
+     - 276 of 276 (100.0%)
    * - ``tx``
-     - 1,039 of 1,041 (99.8%)
-     - 463 of 464 (99.8%)
+     - 1,036 of 1,038 (99.8%)
+     - 457 of 458 (99.8%)
    * - whole RTL
-     - 5,949 of 5,954 (99.9%)
-     - 2,437 of 2,439 (99.9%)
+     - 5,973 of 5,978 (99.9%)
+     - 2,438 of 2,440 (99.9%)
 
 Cover points
 ~~~~~~~~~~~~
@@ -1933,7 +1957,7 @@ every test and both NICs. A point with no hit fails ``make coverage``.
      - ``test_path_fails_loaded``, ``test_recovery``, ``test_recovery_sustained``, four reset tests
    * - Teardown under traffic: the teardown waits on a unit that still holds work of the VI
      - ``c_teardown_under_traffic``, ``kh_err``
-     - 46,770
+     - 47,547
      - ``test_teardown_under_traffic``, the ECC teardown tests, ``test_err``
    * - An answer passing VC1 data: an answer taken while a VC1 data flit waits for ``kh_fmt``
      - ``c_answer_passes_vc1_data``, ``kh_net``
@@ -1978,89 +2002,89 @@ code words inside ``kh_fifo_ram``, so a third instance is bound into
      - One bit
      - Two bits
    * - ``0x01``
-     - 2
+     - 10
      - 4
    * - ``0x08``
+     - 17
      - 13
-     - 9
    * - ``0x09``
-     - 3
-     - 3
+     - 2,762
+     - 3,773
    * - ``0x0A``
-     - 21
-     - 25
+     - 23
+     - 27
    * - ``0x10``
-     - 16
-     - 37
+     - 13,781
+     - 23,775
    * - ``0x11``
-     - 13
-     - 12
+     - 110
+     - 515
    * - ``0x12``
      - 2
      - 2
    * - ``0x13``
      - 3
-     - 4
+     - 5
    * - ``0x14``
-     - 6
-     - 11
+     - 1,305
+     - 3,924
    * - ``0x15``
-     - 9
-     - 9
+     - 385
+     - 509
    * - ``0x16``
-     - 6
-     - 9
+     - 63
+     - 47
    * - ``0x18``
-     - 13
-     - 7
+     - 401
+     - 1,536
    * - ``0x19``
-     - 12
+     - 11
      - 11
    * - ``0x20``
-     - 12
-     - 6
+     - 706
+     - 1,248
    * - ``0x21``
-     - 43
+     - 48
      - 2
    * - ``0x22``
      - 19
      - 5
    * - ``0x28``
-     - 2
-     - 5
+     - 452
+     - 1,455
    * - ``0x29``
-     - 9
-     - 12
+     - 20
+     - 21
    * - ``0x2A``
-     - 2
-     - 22
+     - 4
+     - 23
    * - ``0x2B``
      - 48
-     - 25
-   * - ``0x2C``
-     - 46
      - 26
+   * - ``0x2C``
+     - 48
+     - 25
    * - ``0x2D``
-     - 45
+     - 47
      - 24
    * - ``0x30``
-     - 2
-     - 2
+     - 601
+     - 1,290
    * - ``0x31``
-     - 3
-     - 2
+     - 711
+     - 1,195
    * - ``0x32``
      - 2
      - 2
    * - ``0x33``
-     - 2
-     - 2
+     - 557
+     - 1,356
    * - ``0x34``
      - 2
-     - 3
+     - 5
    * - ``0x35``
      - 2
-     - 3
+     - 4
 
 Cost of coverage
 ~~~~~~~~~~~~~~~~
