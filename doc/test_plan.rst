@@ -45,7 +45,7 @@ the ring from the lower bound. It is refused when it does not fit from the
 upper bound or lies behind a descriptor whose fetch has started. Otherwise
 its outcome is left open and settled by the response seen. A ``DB_HEAD``
 read is checked only when the two bounds meet. The top-level benches do not
-yet report descriptor fetches to the model, so there both bounds stay at
+report descriptor fetches to the model, so there both bounds stay at
 zero.
 
 The fabric model also holds every retransmission of every top-level test to
@@ -116,140 +116,22 @@ A cycle is counted once. Other-VC data sent while the copy's VC was short of
 credits is already covered by the credit item, so it neither adds to the
 wait nor uses up the other-VC allowance. A copy that leaves later than the
 bound plus these cycles fails, and the message gives the other-VC data
-cycles counted and their limit beside the port usage. A copy whose attempt is more than one
-above the copy before it follows a copy dropped inside the sender for its
-age, and the port does not show when that happened. Such a copy is counted
-as undecided and logged, and does not fail the test. The end checks of a
-test log the resends, how many were decided, undecided and failed, and how
-many left on an idle port.
+cycles counted and their limit beside the port usage. A copy whose attempt
+is more than one above the copy before it follows a copy dropped inside the
+sender for its age, and the port does not show when that happened. Such a
+copy is counted as undecided and logged, and does not fail the test. The
+end checks of a test log the resends, how many were decided, undecided and
+failed, and how many left on an idle port.
 
-On the release tree four tests failed the check in ``make test`` and were
-kept as expected failures:
+The recovery tests write their goodput figures and check the target before
+the resend check, so a late resend never hides a missed goodput target.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Late copies
-   * - ``test_recovery``
-     - 21 resends of node 0 (13 READ_RESP, 8 WRITE), all in one burst of
-       timeouts after the path loss, with about 20 resends due within 300
-       cycles. Their source reads start 4 to 307 cycles after the due time,
-       and each copy leaves 15 to 162 cycles past its bound and allowance,
-       while the port sends 68 to 170 flits of other resends and 154 to 303
-       data flits of the other VC from the due time
-   * - ``test_recovery_sustained``
-     - two copies of node 0 in the same kind of burst: an MBX 35 cycles and
-       a READ_RESP 47 cycles past the bound plus the allowance
-   * - ``test_b_hold_reads_both_ways``
-     - a WRITE resend due at its timeout while B responses are held. Its
-       source read starts 24 cycles after the due time, and the copy leaves
-       177 cycles after the last R beat, 31 cycles past the bound, with no
-       other VC0 flit and 68 VC1 data flits on the port
-   * - ``test_both_vcs_out_of_credit``
-     - a WRITE resend due with three others. It leaves 199 cycles after the
-       last R beat of its source read and 18 cycles past its bound and the
-       64 staged flits, while 310 VC0 flits of new packets and resends leave
-       ahead of it
-
-The per-packet allowance of 18 cycles covers the timer issue slot of a
-packet due in the same 32 cycles, but not its source read or its flits, and
-the specification names no wait behind other resends or behind data flits
-of the other VC. In ``test_both_vcs_out_of_credit`` new packets also leave
-ahead of a resend whose source read has returned. The goodput checks of the
-two recovery tests run before the resend check, so their targets stay
-checked.
-
-The resend lane change in ``kh_tx`` and the first restatement of the bound
-(the flits of resends due ahead) cleared the rows of ``test_recovery``,
-``test_recovery_sustained`` and ``test_both_vcs_out_of_credit`` at
-``DRAIN`` 3,072. The lane with a side for each VC cleared
-``test_landing_credits_held``. With the other-VC allowance two tests still
-failed, ``test_landing_ack_blackout`` (two of 392 READ_RESP resends, 64 and
-186 cycles late) and ``test_b_hold_reads_both_ways`` (a READ_RESP resend 11
-cycles late). Each copy waited for VC1 credits. A READ_RESP needs 17, and
-VC1 held fewer for long stretches (14 from cycle 4,891 to 5,237 in the
-backpressure test), but the credit item then judged a cycle by the next
-packet of any kind, a one-flit ACK there, so those cycles did not count.
-Judged by the next data packet, as the specification's rule that a packet
-starts only with credits for all its flits requires, both tests pass in
-``make test``. In the first run with that rule the blackout test had none of
-392 resends late, and the backpressure test had 107 resends (94 decided) and
-none late. No top-level test is an expected failure now, and neither are the
-two kh_rel unit cases of the resend caps per VC (``test_rel_cap`` and
-``test_rel_cap_answer_stream``).
-
-In the blackout test the source read of one READ_RESP resend started 393
-cycles after its due time while six new READ_RESPs left. The copy still met
-the bound, because VC1 was short of credits for most of that time, but the
-check does not bound when a source read starts, and we have not traced why
-the read waited.
-
-The resends of every test that sends any, from the ``make test`` run after
-the resend lane change (the earlier check, which called a copy on a busy port
-undecided when it could not judge it, is shown for comparison):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Resends
-     - Decided
-     - Undecided
-     - Failed
-     - Undecided before
-   * - ``test_recovery``
-     - 62
-     - 62
-     - 0
-     - 21
-     - 35
-   * - ``test_recovery_sustained``
-     - 150
-     - 150
-     - 0
-     - 2
-     - 86
-   * - ``test_path_fails_loaded``
-     - 38
-     - 38
-     - 0
-     - 0
-     - 5
-   * - ``test_ecc_served_reuse``
-     - 11
-     - 11
-     - 0
-     - 0
-     - 6
-   * - ``test_remote_fault_permanent``
-     - 12
-     - 12
-     - 0
-     - 0
-     - 1
-   * - ``test_one_mib``
-     - 1
-     - 1
-     - 0
-     - 0
-     - 1
-   * - ``test_ecc_double_tables``
-     - 8
-     - 8
-     - 0
-     - 0
-     - 1
-   * - 22 other tests
-     - 203
-     - 203
-     - 0
-     - 0
-     - 0
-
-``test_b_hold_reads_both_ways`` and ``test_both_vcs_out_of_credit`` stopped
-at their first late copy in that run, so they logged no count.
+The check bounds when a copy leaves, not when its source read starts. On an
+RTL before the final one, the source read of one READ_RESP resend in
+``test_landing_ack_blackout`` started 393 cycles after its due time while
+six new READ_RESPs left. The copy met the bound, because VC1 was short of
+credits for most of that time. We have not traced why the read waited, and
+the final RTL has not been checked for such a wait.
 
 In the ``make test`` of ``.ci/run`` on the final RTL, every resend that the
 run prints a count for was decided and none was late. ``test_recovery`` sent
@@ -303,8 +185,7 @@ of at least ``2 * NUM_TRACK``. The end checks of every test log the rules
 that its registers break, with M taken as the longest read (AR to the last R
 beat) or write (AW to the beat landing) that the test's memory models saw.
 Every test keeps the first and the last rule. The DRAIN rule stands as
-follows after the settings were raised where that changes no measured
-target's workload or seed:
+follows:
 
 .. list-table::
    :header-rows: 1
@@ -319,28 +200,28 @@ target's workload or seed:
      - 400
      - 1,200
      - 81
-     - within the rule (was 600)
+     - within the rule
    * - RDMA and goodput tests
      - 1,224
      - 4,000
      - 431
-     - within the rule (was 1,600), goodput figures unchanged
+     - within the rule
    * - ECC tests
      - 400
      - 1,700
      - 400
-     - within the rule (was 1,000)
+     - within the rule
    * - ``test_ecc_served_reuse``
      - 400
      - 8,192
      - 3,385
-     - within the rule (was 1,700), for reads of up to 3,600 cycles, the
-       3,000 cycles by which the test slows one job's source reads included
+     - within the rule for reads of up to 3,600 cycles, the 3,000 cycles by
+       which the test slows one job's source reads included
    * - recovery corner cases, teardown and owner reset tests
      - 912
      - 3,072
      - 397
-     - within the rule (was 1,536)
+     - within the rule
    * - ``test_teardown_fence``
      - 2,012
      - 5,120
@@ -355,7 +236,7 @@ target's workload or seed:
      - 1,700
      - 4,608
      - 396
-     - within the rule (was 2,500)
+     - within the rule
    * - ``test_launch_held_across_teardown``
      - 500
      - 2,560
@@ -370,12 +251,12 @@ target's workload or seed:
      - 912
      - 3,072
      - 394
-     - within the rule (was 1,536, see Recovery time by cause)
+     - within the rule
    * - ``test_mailbox_hold_drop``
      - 912
      - 6,144
      - 2,004
-     - within the rule (was 3,500), the 2,000-cycle AW hold included
+     - within the rule, the 2,000-cycle AW hold included
    * - ``test_landing.py`` tests
      - 2,012
      - 6,144
@@ -385,8 +266,8 @@ target's workload or seed:
      - 6,400
      - 20,480
      - 2,000 or more
-     - within the rule (was 12,000) for writes of up to 3,840 cycles, the
-       2,000-cycle B hold included
+     - within the rule for writes of up to 3,840 cycles, the 2,000-cycle B
+       hold included
    * - ``test_b_hold_reads_both_ways``
      - 912
      - 1,536
@@ -406,39 +287,16 @@ target's workload or seed:
 The M logged for the two B-hold tests ends at the landing of the beat and
 does not show the B hold, so the table gives the hold.
 
-Three of these tests held memory for longer than software would plan
-``DRAIN`` for and kept a ``DRAIN`` below the rule. We ran each once more at a
-value within the rule, the one that ``make test`` now sets, and it checked
-the same events:
+No tracked packet leaves within ``D`` of reset, so ``test_b_hold_ack_burst``
+allows ``D`` more for its first ACKs.
 
-- ``test_ecc_served_reuse`` at 8,192 refused 47 third-node READ_REQs with
-  NACK BUSY and took one only after the halted job's source reads had
-  returned, as at 1,700, with the same 11 resends (release tree). It also
-  passes at 8,192 on the tree with the resend lane and ``kh_rel`` changes.
-- ``test_mailbox_hold_drop`` at 6,144 saw 33 hold drops, 2 duplicates and 8
-  resends at the sender, as at 3,500, on the release tree and again after
-  the resend lane and ``kh_rel`` changes.
-- ``test_b_hold_ack_burst`` at 20,480 first timed out waiting for its ACKs,
-  because no tracked packet leaves within ``D`` of reset. With its wait
-  started ``D`` later it saw the same run of 145 ACKs back to back as at
-  12,000, with 129 packets, no retransmission and no timeout (this run on
-  the tree with the resend lane and ``kh_rel`` changes).
-
-A ``DRAIN`` within the rule hid nothing that these tests check, so they now
-run within it. Only the time after reset and the drains at the end grew.
-
-``test_b_hold_reads_both_ways`` keeps 1,536. Its READ_RESP and WRITE copies
+``test_b_hold_reads_both_ways`` sets 1,536. Its READ_RESP and WRITE copies
 wait for credits while both memories hold their B responses for 3,000 cycles,
 and at 1,536 the copy age bound ``D / 2`` of 768 cycles lies inside that hold,
 so a copy can be dropped for its age and sent again, and the operations must
 still complete with their data. A value within the rule (above 7,824) puts the
 bound beyond the hold, which hides that case. The test measures no target.
-Whether any copy of this test is dropped for its age has not been checked. The
-first run that passed the resend check counted 13 of its 107 resends as
-undecided, which is how the check counts a copy whose attempt skips one that
-never left the port. At 10,240, on the tree with the resend lane change, it
-stopped at the same kind of late WRITE resend (54 cycles past its bound on an
-idle port) 1,459 cycles after the first copies left.
+Whether any copy of this test is dropped for its age has not been checked.
 
 Tests
 -----
@@ -951,21 +809,14 @@ and end anywhere within their 1 KiB.
        after ``PATH_FAIL_CNT`` of its copies went unanswered for ``TIMEOUT``,
        no packet on the killed path after it failed unless every path failed
 
-Before the out-of-order resend lane, no copy left with a wrong payload, and
-every byte, record, status and mailbox entry was right in all five tests, but
-four failed on the resend bound: a READ_REQ resend waited for the source reads
-of resends ahead of it (tags and mixed tests), and landed resends waited
-behind packets staged in order for the port whose VC had no credits (credits
-and blackout tests). With launch by room and the out-of-order resend lane, the
-tags, ACK loss and mixed tests pass. The credits and blackout tests then
-remained strict expected failures, with READ_RESP resends up to 339 and 208
-cycles late. The credits test passes with per-VC resend slots, and the
-blackout test passes once the credit item judges a cycle by the next data
-packet (Resend bound above). While the credits test failed, its late resend's
-source read started 424 cycles after its due time, just after the VC0 hold
-ended, which fits landed VC0 resends holding every resend slot while the
-in-order intake keeps the READ_RESP resend out. The count of resends inside
-the holds is checked after the resend bound.
+The resend bound finds two waits in these tests. A READ_REQ resend, which
+reads nothing, can wait for the source reads of data resends ahead of it
+(tags and mixed tests), and a landed resend can wait behind packets staged
+for a VC that has no credits (credits and blackout tests). ``kh_tx`` avoids
+both, because it launches a packet only when its VC has room and its resend
+slots, a set for each VC, launch out of order (Resend lane in the ``kh_tx``
+note). The count of resends inside the holds is checked after the resend
+bound.
 
 Teardown fence
 ~~~~~~~~~~~~~~
@@ -988,14 +839,9 @@ its hold. The test fails when:
   the VI after ``TD_START``, or the channel changes state.
 
 A done that comes less than one poll and one register read before the copy
-lands can go unseen. On the release tree ``TD_STATUS`` showed done about 530
-cycles after ``TD_START`` in both cases, 911 cycles before the delivered
-copy landed (its bytes were written after done) and 906 cycles before the
-other copy was dropped. With the ``kh_rel`` change that frees a fenced entry
-by the drain rule, the test passes in ``make test``. Done came 48 cycles after
-the delivered copy landed, once its ACK had reached the node, and for the
-dropped copy 44 cycles after ``D`` had passed since it left, 3,753 cycles
-after the drop.
+lands can go unseen. ``kh_rel`` frees a fenced entry by the drain rule, so
+done waits until the ACK of the delivered copy has reached the node, and for
+the dropped copy until ``D`` has passed since it left.
 
 Launches held in the sender, register load and descriptor fetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1158,166 +1004,49 @@ chain's first copy is shown as such, and what is left is listed as other.
 The rows then add up to the extra cycles. ``test_recovery_sustained`` (seed
 711) prints the same split.
 
-The figures below come from ``test_recovery`` and
-``test_recovery_sustained`` as ``make test`` runs them, before and after the
-changes to the drain start, the resend lane and the copy age bound. Before,
-the drain of a packet sent more than once was counted from its last copy.
-The workload, seeds and registers are the same in both. ``test_recovery``
-ran 6,462 clean and 11,892 lossy cycles before and 6,449 and 7,936 after.
-``test_recovery_sustained`` ran 25,266 and 27,837 after, and its cycle
-counts from before were not kept.
+The split below is that of ``make test`` in ``.ci/run`` on the final RTL,
+where both tests set ``DRAIN`` to 3,072 (Software rules above).
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
-     - ``test_recovery`` before
-     - ``test_recovery`` after
-     - ``test_recovery_sustained`` before
-     - ``test_recovery_sustained`` after
+     - ``test_recovery``
+     - ``test_recovery_sustained``
    * - timeouts after lost copies
-     - 1,024
-     - 1,024
      - 1,024
      - 1,024
    * - timeouts after copies lost on the failing path before it failed
      - 0
      - 0
-     - 0
-     - 0
-   * - NACK round trips and backoffs
-     - 1,734
-     - 0
-     - 0
-     - 0
-   * - resend requests and source reads
-     - 835
-     - 274
-     - 265
-     - 274
-   * - drains past the last answer
-     - 1,420
-     - 131
-     - 1,442
-     - 130
-   * - later first copy of the last packet
-     - 430
-     - -216
-     - 851
-     - 852
-   * - other (round trips, queueing, record writes)
-     - -13
-     - 274
-     - -16
-     - 291
-   * - total extra cycles
-     - 5,430
-     - 1,487
-     - 3,566
-     - 2,571
-
-Before the change, the last packet of ``test_recovery`` was a WRITE of four
-copies: its first copy was lost, and the next two met the same receive page
-fault. Off that chain, 36 copies were lost on the killed path before the
-nodes showed it failed, and 60 resent copies took 974 port cycles.
-
-After the change, the last packet of each run is a WRITE of two copies whose
-first copy was lost. Its drain now counts from that lost copy, and it ends
-131 and 130 cycles after the resend's ACK, where the earlier rule waited a
-full ``DRAIN`` after the resend. In ``test_recovery`` the lossy goodput is
-64.5% against 79.4% clean (ratio 0.81), and in ``test_recovery_sustained``
-77.2% against 85.1% (ratio 0.91). Off the chain of ``test_recovery``, 38
-copies were lost on the killed path before the nodes showed it failed, and
-62 resent copies took 1,023 port cycles (40 and 148 copies taking 2,274
-cycles in ``test_recovery_sustained``).
-
-Both runs kept ``DRAIN`` 1,536 for the figures above, below the software
-rule, which needs more than 2,630 for their W, H and M. They now set 3,072,
-with the same workload and seeds. ``test_recovery`` at 3,072 gave the split below, next to the run at 1,536
-after the drain start change, on the release tree, on the tree with the
-resend lane and ``kh_rel`` changes and on the final RTL (``make test`` in
-``.ci/run``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cause
-     - ``DRAIN`` 1,536
-     - ``DRAIN`` 3,072, release tree
-     - ``DRAIN`` 3,072, resend lane and ``kh_rel`` changes
-     - ``DRAIN`` 3,072, final RTL
-   * - timeouts after lost copies
-     - 1,024
-     - 1,024
-     - 1,024
-     - 1,024
-   * - timeouts after copies lost on the failing path before it failed
-     - 0
-     - 0
-     - 0
-     - 0
    * - NACK round trips and backoffs
      - 0
      - 0
-     - 0
-     - 0
    * - resend requests and source reads
-     - 274
-     - 270
-     - 282
      - 262
+     - 279
    * - drains past the last answer
-     - 131
-     - 1,688
-     - 1,675
      - 1,666
+     - 1,643
    * - later first copy of the last packet
-     - -216
-     - -147
-     - -383
      - -291
+     - 1,010
    * - other (round trips, queueing, record writes)
-     - 274
-     - 7
-     - 7
      - -10
+     - 19
    * - total extra cycles
-     - 1,487
-     - 2,842
-     - 2,605
      - 2,651
+     - 3,975
 
-The clean run of ``test_recovery`` is the same 6,449 cycles (79.4%) in the
-first three runs and 6,474 cycles (79.1%) on the final RTL. At 3,072 the lossy
-run takes 9,291 cycles on the release tree (55.1%, ratio 0.69), 9,054 cycles
-with the two changes (56.5%, ratio 0.71) and 9,125 cycles on the final RTL
-(56.1%, ratio 0.71), so it still meets 60% of clean. The last packet is again
-a WRITE of two copies whose first copy was lost. Its drain counts ``D`` from
-that lost copy and now ends about 1,680 cycles after the resend's ACK, about
-1,550 more than at 1,536, which is the ``DRAIN`` added less the small shifts
-of the other rows. Off the chain, 36 and 37 copies were lost on the killed
-path before the nodes showed it failed, and 63 and 67 resent copies took 1,040
-and 1,108 port cycles (38 copies, and 51 resent copies taking 837 port cycles,
-on the final RTL). The two earlier runs logged an M of 394 cycles. The resend
-check found 17 of 63 resends late on the release tree, none of 67 with the two
-changes and none of 51 on the final RTL.
-
-``test_recovery_sustained`` at 3,072 with the two changes ran 25,270 clean
-and 29,280 lossy cycles (85.1% and 73.4%, ratio 0.86, against 0.91 at
-1,536). Its 4,010 extra cycles split as 1,024 of timeout, 267 of resend
-request and source read, 1,681 of drain past the last answer, 1,047 of
-later first copy and -9 other. Its last packet is a WRITE of two copies
-whose first copy was lost, as at 1,536. Off the chain, 40 copies were lost
-on the killed path before the nodes showed it failed, and 154 resent copies
-took 2,474 port cycles. None of its 159 resends was late.
-
-On the final RTL, ``test_recovery_sustained`` ran 25,278 clean and 29,253
-lossy cycles (85.1% and 73.5%, ratio 0.86). Its 3,975 extra cycles split as
-1,024 of timeout, 279 of resend request and source read, 1,643 of drain past
-the last answer, 1,010 of later first copy and 19 other, and its last packet
-is again a WRITE of two copies. Off the chain, 40 copies were lost on the
-killed path before the nodes showed it failed, and 159 resent copies took
-2,568 port cycles. None of its 159 resends was late.
+``test_recovery`` ran 6,474 clean and 9,125 lossy cycles (79.1% and 56.1%,
+ratio 0.71), and ``test_recovery_sustained`` 25,278 and 29,253 (85.1% and
+73.5%, ratio 0.86). In both runs the last packet is a WRITE of two copies
+whose first copy was lost. Its drain counts ``D`` from that lost copy and
+ends long after the resend's ACK, and the drain row grows with ``DRAIN``.
+Off the chain, 38 copies of ``test_recovery`` and 40 of
+``test_recovery_sustained`` were lost on the killed path before the nodes
+showed it failed, and 51 and 159 resent copies took 837 and 2,568 port
+cycles. None of the resends was late.
 
 SECDED error injection
 ----------------------
@@ -1532,9 +1261,22 @@ Within one simulation only the first cocotb test starts from random values.
 The later tests of the same run start from the state that the test before
 left, and then reset.
 
-We checked that the plusargs take effect with ``test_initial_state_follows_seed``
-(``dv/tests/unit/env``). It reads every word of a ``kh_ram_1r1w`` of 32
-words that nothing has written, and the read register before its first read,
+Random start values set these rules for the benches and the RAM wrappers:
+
+- A bench writes reset at once, before it starts the clock, because cocotb
+  applies the first clock edge before scheduled writes, and the logic would
+  see a random reset at that edge.
+- A check of the outputs in reset waits for a clock edge in reset, because a
+  clock whose start value is high gives no edge at time 0.
+- The ``kh_pkt`` bench checks only payload bytes written since reset,
+  because the specification defines a payload byte only as last written.
+- ``kh_ram_ecc_1r1w`` holds both its ports idle in reset, and
+  ``kh_fifo_ram`` its read port, because the flops that drive them keep
+  their start values until the first reset edge.
+
+``test_initial_state_follows_seed`` (``dv/tests/unit/env``) checks that the
+plusargs take effect. It reads every word of a ``kh_ram_1r1w`` of 32 words
+that nothing has written, and the read register before its first read,
 three times: seeds 11, 11 and 12. It requires known values, no zero word, the
 same values for the same seed, and a different value in every word for the
 other seed.
@@ -1606,55 +1348,6 @@ reports.
 
 A counter that a mid-test reset clears is covered by the bound checker,
 which sees every report, and not by the counter read at the end.
-
-Findings
-~~~~~~~~
-
-The first full run from random initial values (``make test``, 144 tests,
-``-n 4``) found these faults. The testbench faults were fixed in the
-benches, and the design faults went to their designers as failing cases.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 45 25
-
-   * - Seen
-     - Cause
-     - State
-   * - assertions at time 0 in every unit bench that started its clock
-       before writing reset
-     - the clock's first edge is applied before scheduled writes, so it saw
-       a random reset. Reset is now written at once, before the clock starts
-     - testbench, fixed
-   * - reset outputs checked high in the ``kh_net`` and ``kh_rel`` benches
-     - a clock whose power-up value is high gives no edge at time 0, so the
-       first check came before any reset edge. The checks now wait for one
-     - testbench, fixed
-   * - payload beats differ in ``launch_and_status`` (``kh_pkt``)
-     - the model took payload bytes never written since reset as zero. The
-       specification defines only the bytes as last written, so the check
-       now leaves the others out
-     - testbench, fixed
-   * - ``a_rd_addr_range`` of the ``kh_fmt`` VC0 flit RAM at time 0, in
-       most top-level tests
-     - ``kh_fifo_ram`` read its RAM in reset from unreset pointers
-     - design, fixed (read enable gated by reset)
-   * - ``a_wr_addr_range`` of the ``kh_rel`` message record RAM at time 0,
-       in ``test_rel_cases`` and eleven top-level tests
-     - the RAM's write port is driven from state not yet reset
-     - design, fixed (both ports of ``kh_ram_ecc_1r1w`` held idle in reset)
-   * - ``LOG_OVERFLOW`` 1 at node 0 in ``test_ecc_double_copies``, whose
-       three double losses otherwise ended as specified
-     - the end check asked for no ``LOG_OVERFLOW``. A tracking word and its
-       owner copy lost together count two uncorrectable errors, and the
-       specification keeps one record and counts the other in
-       ``LOG_OVERFLOW`` when a unit finds the second before the first has
-       entered the log. The end check now asks for the uncorrectable errors
-       without a record
-     - testbench, fixed
-
-No test that injects no error counted an ECC error in the runs that got past
-reset.
 
 Coverage
 --------
@@ -1742,13 +1435,12 @@ no waiver.
 Unit cases for coverage holes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``make coverage`` run left 26 lines and 34 branches unhit with no test and
-no waiver. We added the unit cases below for those that a stimulus allowed by
-the interface specification reaches, with expected values from the
-specification or the unit's reference model, and waived three above. The
-``make coverage`` of ``.ci/run`` on the final RTL ran with every one of them
-and left 5 lines and 2 branches unhit (5,973 of 5,978 lines and 2,438 of
-2,440 branches, Figures below), all in the holes listed after the table.
+The unit cases below reach lines and branches that the other tests leave
+unhit, with a stimulus that the interface specification allows and expected
+values from the specification or the unit's reference model. The ``make
+coverage`` of ``.ci/run`` on the final RTL ran with every one of them and
+left 5 lines and 2 branches unhit (5,973 of 5,978 lines and 2,438 of 2,440
+branches, Figures below), all in the holes listed after the table.
 
 .. list-table::
    :header-rows: 1
@@ -1847,11 +1539,8 @@ and left 5 lines and 2 branches unhit (5,973 of 5,978 lines and 2,438 of
        sized for the credit limit
      - ``kh_fmt_rx``, counter backlog full
 
-The seven functions with an early return were then written with a result
-variable, and the ``kh_mbx`` and ``kh_rel`` ECC counts now carry a cycle's
-excess instead of saturating (their tests pass). These holes are left, the
-two lines and one branch unhit in ``tx`` and the three lines and one branch
-in ``rel``:
+Two holes are left, the two lines and one branch unhit in ``tx`` and the
+three lines and one branch in ``rel``:
 
 - ``source_lines`` in ``kh_tx_src``, whose ``return`` inside an ``if`` is
   reached but not counted by Verilator 5.052.
