@@ -13,7 +13,7 @@ RAM wrappers
 
 We never infer a RAM outside these wrappers. In simulation, and in synthesis
 for arrays of at most 2,048 bits, the wrapper holds a behavioural array
-(``kh_ram_1rw``, which no unit uses now, keeps the flow's limit of 4,096).
+(``kh_ram_1rw``, which no unit uses, keeps the flow's limit of 4,096).
 Under ``SYNTHESIS`` a larger array is tiled onto ASAP7 macros. The macro is
 chosen at elaboration as the candidate with the smallest total area after
 padding the width and depth up to whole tiles, with fewer tiles winning a tie.
@@ -218,9 +218,9 @@ kh_first_set
 Ports are ``i_req[N-1:0]``, ``o_valid`` and ``o_index`` (``$clog2(N)``, at
 least one bit). It is combinational and gives the lowest set bit through a
 binary tree of two-input nodes, so its depth is ``$clog2(N)`` nodes. With no
-request ``o_index`` is zero. kh_tx uses it for its free entry picks. The
-lowest-bit functions in kh_axi_m, kh_mbx_pend and kh_rx_rtab do the same job
-for small vectors and have not been moved onto it.
+request ``o_index`` is zero. kh_tx uses it for its free entry picks.
+kh_axi_m, kh_mbx_pend and kh_rx_rtab keep lowest-bit functions of their own
+for their small vectors.
 
 kh_prio_enc2
 ~~~~~~~~~~~~

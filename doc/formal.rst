@@ -42,11 +42,7 @@ that, so each proof covers a reset in mid-traffic and an access in the first
 cycle after it. No proof here is bounded. ``abc pdr`` proves a property for
 every reachable state. The ``smtbmc yices`` tasks run in prove mode, where a
 pass is a k-induction proof, and the results table gives their k. The eqy
-``sat`` strategy proves its partition by induction. Each common-block harness
-was also run once against a broken copy of its block (a wrong pointer wrap, a
-push that skips the RAM past an older word, a dropped word passed on or not
-counted, two equal first offers, a mutant that is not equivalent), and each
-broken copy failed at least one task.
+``sat`` strategy proves its partition by induction.
 
 Common blocks and the free list
 -------------------------------
@@ -234,9 +230,9 @@ depends on their data.
 answers from its entry table only, so the answer proof covers every answer
 of a WRITE or READ_RESP that has writes. Answers that ``kh_rx`` decides
 without a write (NACK PROT of a disabled VI, NACK STALE, NACK BUSY) have no
-write to wait for. A version of ``kh_rx_wr`` whose entry is answered once a
-permission fault is seen, before the second burst's response, fails the
-answer proof, and it passed the ACK-only property that the proof had before.
+write to wait for. The property holds for NACKs as well as ACKs, so an entry
+answered as soon as a permission fault is seen, before the second burst's
+response, violates it.
 
 Dropped copies
 ~~~~~~~~~~~~~~
@@ -245,11 +241,7 @@ Dropped copies
 ``DRAIN / 2`` or past the mailbox retry stop, and then consumes the rest of
 the copy from its stream while a drop flag of the VC is set. The proof takes
 a flit as discarded in the cycle in which its head is dropped or in which it
-is popped under the flag. A broken copy that sends a dropped VC1 head, and
-one that gives a VC1 credit back on a drop, each fail ``tx_credit``. A copy in
-which a dropped VC0 head always beats VC1 fails ``vc1_free`` (``abc pdr``
-found the counterexample, and ``sby`` ended in ERROR while writing the
-trace).
+is popped under the flag.
 
 Note that a dropped VC0 copy takes VC1's turn in the cycle it is dropped
 although it sends nothing, so that port cycle is idle. The bound of one lost
@@ -257,10 +249,9 @@ cycle still holds, because VC1 has the next turn.
 
 ``vc1_free`` needs the stream rules of the input ports. With VC1 drops, a
 flit offered behind a dropped head that had no tail is consumed as the rest
-of that copy, whatever it is. A free VC1 stream may offer a new head there,
-and the proof then failed at step 10 on a VC1 head with credits that had
-lost two cycles. The rules forbid that stream, so the task now assumes them as
-``tx_credit`` does.
+of that copy, whatever it is. A free VC1 stream could offer a new head there,
+and a VC1 head with credits could then lose two cycles. The rules forbid such
+a stream, so the task assumes them as ``tx_credit`` does.
 
 VC1 ingress
 ~~~~~~~~~~~
@@ -271,9 +262,9 @@ buffer. When both queues give up a flit in one cycle the second credit is
 owed and returned a cycle later. ``rx_credit`` therefore counts both queues
 as flits taken and states the return exactly: ``o_rx_credit`` is high in
 every cycle in which a flit taken earlier has no credit yet, and never
-otherwise. On VC0 this is the previous bound of one owed credit. On VC1
-the old rule that no flit finds its buffer full becomes a rule on the count.
-A flit reaches the buffer only while it holds fewer than 64 flits, and
+otherwise. On VC0 at most one credit is owed at a time. On VC1, where two
+queues share the slots, the bound is on the count of held flits. A flit
+reaches the buffer only while it holds fewer than 64 flits, and
 ``vc1_slots`` assumes exactly that.
 
 ``vc1_slots`` proves the slot bookkeeping on the submodule at 4 slots. Two
@@ -304,9 +295,8 @@ class. We state the bound that follows from it and prove its two halves:
 So, behind any amount of bulk traffic, with ``AWREADY`` high and the control
 class holding fewer than four IDs and fewer than six order entries, a control
 write asked at cycle t is granted at t or t + 1 and ``o_m_awvalid`` rises at
-t + 1 or t + 2. The unit note's t + 1 holds for a control write that does not
-meet the other control client. A control read asked at t has ``o_m_arvalid``
-at t + 1 under the same conditions for reads.
+t + 1 or t + 2, the bound that the ``kh_axi_m`` note states. A control read
+asked at t has ``o_m_arvalid`` at t + 1 under the same conditions for reads.
 
 Assumptions
 ~~~~~~~~~~~
@@ -388,9 +378,9 @@ Each unit proof was also run once with an added assertion that a checked
 event never happens: a VC1 payload flit, a VC1 credit, a lost VC1 turn, a
 VC1 slot read, a rollback with another slot live, a settled table with
 answered slots, an ACK of a split packet, a held W beat, an AW while a write
-is outstanding and a control client that lost its turn. Each such run failed within ten cycles,
-so the assumptions leave the checked events reachable. These runs are not
-part of the ``.sby`` files.
+is outstanding and a control client that lost its turn. Each such run
+failed within ten cycles, so the assumptions leave the checked events
+reachable. These runs are not part of the ``.sby`` files.
 
 The smtbmc engines reject ``kh_mbx_pend`` because Yosys sees a logic loop at
 word level in its flattened netlist. The ``abc`` engines map it bit by bit

@@ -147,10 +147,12 @@ Reliability events
 ``kh_launch_t``. Every event that reads and changes an entry or a message
 record (answer, timer pop, departure, cancel, teardown fence, final count,
 chunk completion) passes one in-order read-modify-write pipeline at one event
-per cycle. An event waits while its entry or its message is in the pipeline
-ahead of it. There is no bypass. Answers have priority over every other
-event, except that a source refused for 15 cycles, and a timer-link rescue at
-once, is put ahead of them for one issue.
+per cycle. An event waits while its entry is in the pipeline ahead of it.
+The message record is not a hazard key. Each event takes it forwarded from
+the writes ahead of it, so events of one message issue on consecutive
+cycles. Answers have priority over every other event, except that a source
+refused for 15 cycles, and a timer-link rescue at once, is put ahead of them
+for one issue.
 
 ``kh_rel`` drives to ``kh_pkt`` resend requests (``kh_resend_t``) and
 channel completions (``kh_chan_done_t``), and to ``kh_net`` path reports
@@ -317,8 +319,8 @@ picks among pending VIs whose ``ENABLE`` is set, clears the pending bit at
 the pick, and reads the pointer word. When the
 forwarded head still differs from the forwarded tail it sets the pending bit
 again and fetches. A ``DB_TAIL`` write in any cycle from the pick on sets the
-bit too, so a tail written while the fetcher compares is never lost. The
-256-way head and tail compare is gone.
+bit too, so a tail written while the fetcher compares is never lost. No
+256-way compare of heads and tails is needed.
 
 CQ reservations
 ~~~~~~~~~~~~~~~

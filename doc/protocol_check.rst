@@ -108,13 +108,6 @@ covers ask for a NACK held for its departure report and for a mailbox
 message that ends with a NACK code, the cases that the held NACK and
 ``older_seen`` exist for.
 
-We also ran ``proto_write`` and ``proto_mbx`` once, outside ``make model``
-and before the held NACK and ``older_seen`` were added, on a copy of the
-model that matches answers against the entry's attempt instead. That attempt is one ahead of the newest recorded copy while a resend
-waits for its report or after the resend was cancelled, so the copy ignores
-more answers. Both passed (1,037,897 and 825,948 states), so either
-comparison is safe at these sizes.
-
 Pipeline model
 --------------
 
@@ -171,27 +164,26 @@ The checks are:
 - every message can still complete and every entry can still be freed
   (liveness)
 
-Under ``make model``, with rumur 2025.02.02, gcc 12 at ``-O2 -mcx16`` and
-rumur's default of one verifier thread per core, the ``pipe`` run passes with
-2,507,448 states in 108 seconds, most of it in the single-threaded liveness
-check.
-``pipe_no_msg_fwd`` fails with "message counter update lost" after a few
-hundred states.
+Most of the time of the ``pipe`` run goes to its liveness check, which runs
+on one thread.
 
 Run times and state counts
 --------------------------
 
 These were measured on an 8-core machine with ``make model`` (that is,
-``dv/murphi/run.sh``), rumur 2025.02.02 and gcc 12 at ``-O2 -mcx16``. The
-time is the model run alone, taken while other jobs loaded the machine (load
-average 3 to 15). The last ``make model``, after the held NACK and the
-``older_seen`` rule for the mailbox status were added, passed every check in
-5 minutes 9 seconds including the builds, and the largest run, ``pipe``, took
-108 seconds. An earlier ``make model`` under a load average of 25 to 40 took
-12 minutes including the builds, with ``pipe`` at 194 seconds, so every run
-stays within five minutes. A failing variant stops at the first counterexample
-one of its threads finds, so its state count and sometimes its message change
-from run to run.
+``dv/murphi/run.sh``), rumur 2025.02.02 at its default of one verifier thread
+per core and gcc 12 at ``-O2 -mcx16``. The time is the model run alone, taken
+while other jobs loaded the machine (load average 3 to 15). That ``make
+model`` passed every check in 5 minutes 9 seconds including the builds, and
+``pipe``, the largest run, took 108 seconds, so every run stays within five
+minutes. A failing variant stops at the first counterexample one of its
+threads finds, so its state count and sometimes its message change from run
+to run.
+
+This ``make model`` ran on the message model as it stood before a NACK STALE
+finished its packet with OK (see NACK STALE), and it has not been run since.
+The change reaches only READ_RESP packets, so only the rows of
+``proto_read`` and its two variants can differ on the model as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -393,10 +385,9 @@ off is given in parentheses.
    fabric copies packets and the model fails.
 #. A receiver drops without an answer a WRITE, MBX or READ_RESP packet whose
    accept decision comes more than ``H`` cycles after its head arrived
-   (``RULE_HOLD_DROP``). The message model first left READ_RESP out of this
-   rule, and ``proto_read`` then failed with a READ_RESP copy that waited
-   three ticks in the receive buffer and was written after the owner's
-   completion.
+   (``RULE_HOLD_DROP``). READ_RESP needs the rule as much as WRITE, because
+   a READ_RESP copy that waits in the receive buffer could otherwise be
+   written after the owner's completion.
 #. An ACK that arrives while a resend is requested but has not departed is
    remembered. The entry finishes when the departure of that copy is
    reported (then rule 1 counts from its departure) or when the resend is
@@ -477,14 +468,14 @@ NACK STALE
 
 A NACK STALE answers a READ_RESP whose read chunk is no longer open, and the
 status codes of the specification have no STALE. The packet is finished and
-is not retried, so its served read job ends with OK, as ``kh_rel`` does.
-The model first finished it with a STALE status of its own and now finishes
-it with OK. The OK check for a READ_RESP then has one exception, a read that
-a reset of the initiator closed, because that read never gets its data and
-its operation is gone with the reset. In every other case a READ_RESP is
-NACKed STALE only after an earlier copy was placed, so the data is there.
+is not retried, so its served read job ends with OK in the model, as it does
+in ``kh_rel``. The OK check for a READ_RESP therefore has one exception, a
+read that a reset of the initiator closed, because that read never gets its
+data and its operation is gone with the reset. In every other case a
+READ_RESP is NACKed STALE only after an earlier copy was placed, so the data
+is there.
 ``nack_stale_ok`` in the ``kh_rel`` tests covers the tracker side. In
-``proto_read`` no operation can now end on a NACK code, so the cover for one
+``proto_read`` no operation can end on a NACK code, so the cover for one
 applies to ``proto_write`` alone.
 
 Counterexamples as directed tests
@@ -520,7 +511,7 @@ one is printed by running its variant (for example
        retry limit.
      - The FAULT completion is posted no earlier than ``D`` after the first
        copy left, after that copy's write has landed.
-     - not yet covered by a unit test (``proto_write_newest_only``)
+     - not covered by a unit test (``proto_write_newest_only``)
    * - 1
      - A mailbox message whose first copy waits in the receive buffer after
        a dedup miss, while the slot write of its resend faults and the NACK
@@ -528,7 +519,7 @@ one is printed by running its variant (for example
        that.
      - TIMEOUT is posted no earlier than ``D`` after the first copy left, so
        after the enqueue, and the message is enqueued once.
-     - not yet covered by a unit test (``proto_mbx_newest_only``)
+     - not covered by a unit test (``proto_mbx_newest_only``)
    * - 2
      - A WRITE copy held in the receive buffer longer than ``H`` before its
        accept decision, while a resent copy is ACKed.
@@ -609,7 +600,7 @@ one is printed by running its variant (for example
      - As above, with the NACK FAULT of the second copy delayed in the
        fabric until more than ``D`` after the first copy left.
      - The message still reports TIMEOUT.
-     - not yet covered by a unit test (``proto_mbx_no_older_sticky``)
+     - not covered by a unit test (``proto_mbx_no_older_sticky``)
    * - 14
      - A mailbox message whose first copy times out and whose resend leaves
        at once, while a foreign message fills the ring. The resend is
@@ -617,7 +608,7 @@ one is printed by running its variant (for example
        ring is read, the first copy is enqueued and its ACK is lost. The
        report comes more than ``D`` after the first copy left.
      - The message reports TIMEOUT, not FULL.
-     - not yet covered by a unit test (``proto_mbx_seen_by_age``)
+     - not covered by a unit test (``proto_mbx_seen_by_age``)
    * - 14
      - A mailbox message whose first copy is NACKed FULL before its resend
        leaves, and whose resend is NACKed FULL at the retry limit.
@@ -657,4 +648,4 @@ one is printed by running its variant (for example
        departure report. The first copy is written after that.
      - The early ACK clears nothing. The packet completes OK no earlier than
        ``D`` after the resend left, after the first copy's write.
-     - not yet covered by a unit test (``proto_write_report_late``)
+     - not covered by a unit test (``proto_write_report_late``)

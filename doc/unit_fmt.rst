@@ -175,8 +175,8 @@ Latency and throughput, as measured by the unit test under ``make test``:
    * - back-to-back 2-flit WRITEs from ``kh_pkt``
      - no idle cycle on ``o_vc0`` over 40 packets
 
-READ_ERR heads carry ``nack`` zero, because ``kh_tx_desc_t`` has no field
-for its status code yet.
+A READ_ERR head carries the status code of its descriptor (``err_code``) in
+its ``nack`` byte.
 
 RX path
 -------
@@ -320,7 +320,7 @@ CRC.
      - an MBX from ``kh_pkt`` offered into a line-rate stream of 1 KiB
        WRITEs from ``kh_tx`` is taken within 38 cycles (20 in ``make test``),
        and a ``kh_tx`` WRITE is taken after at most two of 40 back-to-back
-       ``kh_pkt`` packets. Without the turn the test failed on the MBX wait.
+       ``kh_pkt`` packets.
    * - ``rx_answers_past_stalled_rx1``
      - ``kh_rx`` takes no VC1 packet while three 17-flit READ_RESPs and 24
        answers (one in five with a bad CRC) are offered. Every good answer
@@ -331,6 +331,5 @@ CRC.
        VCs end a packet on ``RX_CRC_ERR`` in each of 16 cycles. The counter
        totals 32.
 
-The large build (``NUM_VI`` 256, ``NUM_PATH`` 16) passes lint, and the
-first five tests passed on it in one run outside the suite. It is left out of the
-suite to keep the unit run under 90 seconds.
+The large build (``NUM_VI`` 256, ``NUM_PATH`` 16) passes lint. The unit tests
+do not run on it, to keep the unit run under 90 seconds.

@@ -174,8 +174,8 @@ copy directly. These cases are covered:
 - ``MBX_HEAD`` write and an accept of the same VI: different RAMs. The write
   requested in cycle q is decided at q + 1 and written at q + 2, and the
   candidate load at q + 2 takes it from the write. So every decision from
-  q + 3 on uses the new head, as before the pointers moved. A decision that
-  misses it sees an older head, which can only refuse, never overfill.
+  q + 3 on uses the new head. A decision that misses it sees an older head,
+  which can only refuse, never overfill.
 - A teardown in the cycle of a decision: the decision answers NACK PROT from
   the pulse cycle, and a head write of that cycle still lands.
 
@@ -502,10 +502,10 @@ the behavioural array behind a ``kh_ram_ecc_1r1w``, and the tests check
      - the protocol model counterexamples below
 
 Seven counterexamples of the protocol model concern the receiver, and each
-has a test. New tests are named after their model variant and use ``L = 400``
-and ``H = 300`` where ages matter. The remaining mailbox counterexamples
-(retry stop, drain, and the sender's handling of answers) belong to the
-sending side.
+has a test. A test written for a counterexample is named after its model
+variant and uses ``L = 400`` and ``H = 300`` where ages matter. The remaining
+mailbox counterexamples (retry stop, drain, and the sender's handling of
+answers) belong to the sending side.
 
 .. list-table::
    :header-rows: 1

@@ -59,10 +59,8 @@ We report a plain departure rather than an expired copy for two reasons.
 expired first copy would leave its entry waiting for a departure that never
 comes. And an expired later copy ends its packet with TIMEOUT at once, so a
 credit hold longer than ``D / 2`` would fail operations that a retry
-completes. ``test_b_hold_reads_both_ways`` holds B responses for 3,000
-cycles with ``DRAIN`` 1,536, and with expired reports its two WRITEs ended
-with TIMEOUT. As a departure the drain
-also counts from the drop, which can only delay a completion.
+completes. As a departure the drain also counts from the drop, which can
+only delay a completion.
 
 We chose ``D / 2`` because it needs no register beyond ``DRAIN``. When
 ``kh_rel`` loses a tracking word it writes the packet back as DRAIN with
@@ -91,15 +89,8 @@ a resend needs a departure, so this counts its age from the end of the quiet
 time and spares no resend that is past the bound.
 
 The departure check adds a 25-bit subtract on the arbiter path, parallel to
-the 32-bit mailbox subtract that was already there. The cycle less the bound
-and the grace limit are registered. We synthesized ``kh_net`` alone at the
-large build with the block's configuration after this change. It meets 2,500 ps at the slow corner with
-467.5 ps of setup slack (38,380 cells, 7,564 flops), and the worst path is
-the path choice from ``i_path_avoid`` to ``o_path_id``. Every path into the
-arbiter state (credits, busy and drop flags, departure report, output
-register) has at least 952 ps, and the worst of them starts at ``i_time`` for
-the mailbox stop. The path choice was reworked later, as described under
-Paths.
+the 32-bit subtract of the mailbox stop. The cycle less the bound and the
+grace limit are registered.
 
 Paths
 -----
@@ -143,39 +134,13 @@ cycle. The searches therefore run on the pointer, the path states and
 the pointer, and the probe search the two lowest enabled paths in PROBE. The
 avoided path only selects the second of a pair when it equals the first,
 which gives exactly the choice of a search that leaves it out. With the
-whole search behind ``i_path_avoid``, ``make synth`` of the large build failed
-setup by 48.2 ps on this loop, with about 1,080 ps of it in ``kh_net``.
+whole search behind ``i_path_avoid``, the loop through ``kh_fmt`` and
+``kh_net`` would miss the clock at the large build.
 
-We synthesized ``kh_net`` alone at the large build before and after the
-change, with 500 ps of input and output delay on every port. The logic from
-``i_path_avoid`` to ``o_path_id`` went from 964.6 ps to 489.4 ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Slack before (ps)
-     - Slack after (ps)
-   * - ``i_path_avoid``, ``i_path_avoid_valid`` to ``o_path_id``
-     - 535.4
-     - 1,010.6
-   * - ``i_cfg`` to ``o_path_id``
-     - 618.5
-     - 564.3
-   * - path state flops to ``o_path_id``
-     - 972.7
-     - 923.8
-   * - ``i_path_avoid`` to ``pointer_r``
-     - 915.1
-     - 1,332.2
-   * - whole unit
-     - 535.4
-     - 564.3
-
-After the change the unit has 39,476 cells and 7,564 flops, and its worst
-path starts at ``i_cfg``. In the block ``i_cfg`` comes from the register
-flops of ``kh_host_if``, so it arrives early. The whole block has not been
-synthesized again since the change.
+``PATH_ENABLE`` comes in on ``i_cfg``, so the whole search still lies
+between ``i_cfg`` and ``o_path_id``. In the block ``i_cfg`` comes from the
+register flops of ``kh_host_if``, so it arrives early. The synthesis notes
+give the figures of ``kh_net`` in ``make synth`` and ``make pnr``.
 
 RX
 --
@@ -208,9 +173,9 @@ RAM, and credits return only as flits leave the output buffers, so a legal
 partner always finds a free slot. Assertions check both.
 
 We accept that a truncated data packet followed only by answers stays open
-in ``kh_fmt`` until the next VC1 data head closes it, because the answers no
-longer pass through its pipeline. It is then counted as ``RX_BAD_FRAMING``
-and gets verdict 0, as before.
+in ``kh_fmt`` until the next VC1 data head closes it, because answers do not
+pass through the data pipeline. It is then counted as ``RX_BAD_FRAMING``
+and gets verdict 0.
 
 The valid flag of the input register is reset by ``i_rx_rst_n``, which kh_nic
 ties to its reset port, while the rest of the unit takes kh_nic's registered
@@ -223,8 +188,9 @@ VC1 queue is offered to ``kh_fmt``, so no VC1 credit returns for a flit taken
 during the hold and the fabric stops sending on VC1 once its credits run out.
 A flit that was offered and not taken in the previous cycle stays offered,
 because ``kh_fmt`` expects an offer to be held, so at most one flit per
-queue leaves during a hold. Only the answer queue feeds ``kh_rel``, so its
-accounting of answers past ``kh_net`` is unchanged. VC0 is not affected. The
+queue leaves during a hold. Only the answer queue feeds ``kh_rel``, so a
+data flit that leaves during a hold does not enter its count of answers past
+``kh_net``. VC0 is not affected. The
 hold can stop a packet between its flits.
 
 Verification

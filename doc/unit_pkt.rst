@@ -154,9 +154,9 @@ state.
 A context write with the ``ENABLE`` strobe writes the bit, and a bad PDID in
 the send stage or a teardown of the VI clears it, winning over the write.
 The reads are plain multiplexers: four on the states (stage B, completion,
-resend and backlog head) and six on ``ENABLE``. Written as indexed assignments in one process,
-the states gave every line a priority chain per writer, and ABC spent about
-50 minutes on kh_pkt in the large build.
+resend and backlog head) and six on ``ENABLE``. The states are not written
+as indexed assignments in one process, because that gives every line a
+priority chain per writer and makes ABC slow on kh_pkt at the large build.
 
 Command words
 -------------
@@ -211,8 +211,8 @@ before reset.
 Per-VI flops
 ~~~~~~~~~~~~
 
-These flops remain in the large build (256 VIs, 1,024 channels). The command
-words added no per-VI flops.
+These are the per-VI flops of the large build (256 VIs, 1,024 channels). The
+command words sit in RAM and need none.
 
 .. list-table::
    :header-rows: 1
@@ -309,8 +309,8 @@ that disabled the VI was reported already or the VI is being torn down.
 as index. When two RAMs fail in one cycle, the PDID error is logged ahead of
 the command word, and the command word ahead of the code. The count says
 two. The launch time RAM (``ECC_RAM_PKT_TIME``, ``0x0B``) is logged last.
-Four reads can report in one cycle. A word that a non-launching write left bad is reported again by the
-launch that finds it.
+Four reads can report in one cycle. A word that a non-launching write left
+bad is reported again by the launch that finds it.
 
 Deadline
 --------
@@ -362,9 +362,9 @@ Cost, against the flop budget of the large build:
      - 3,840 (128 words of 30 bits)
      - 59
 
-No flop is kept per channel or per VI, so the per-VI flops below are
-unchanged. We chose the RAM over an epoch count per channel because even
-two bits per channel would add 2,048 flops in the large build.
+The deadline keeps no flop per channel or per VI. We chose the RAM over an
+epoch count per channel because even two bits per channel would add 2,048
+flops in the large build.
 
 The owner number of a packet carries the low 6 bits of the launch count
 above the channel, and ``kh_rel`` returns them with every resend. The send
@@ -414,37 +414,12 @@ tracker fences and counts the launches that arrive while it lasts.
 Synthesis
 ---------
 
-We synthesized kh_pkt alone at the large build (``KH_UNIT=pkt``,
-``KH_BUILD=large``) from the synthesis configuration and constraints, and
-timed it with the synthesis timing script. Figures are pre-placement, at the
-slow corner.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - synthesis wall time
-     - 8 min 55 s
-   * - ABC, all modules
-     - 372 s, of which 243 s on ``kh_pkt_state``
-   * - cells, of which ``kh_pkt_state``
-     - 120,769, 57,207
-   * - flops
-     - 10,671
-   * - macros (fakeregfile 128x64)
-     - 98
-   * - setup WNS, TNS
-     - -285.6 ps, -118,954 ps
-   * - failing endpoints
-     - 448, all address pins of the payload RAM tiles
-   * - setup WNS after OpenROAD ``repair_design`` on the same netlist
-     - +504.3 ps
-
 Each payload address bit drives 64 tile pins (320 fF). Before placement the
-net hangs on the single gate that ABC sized for a light load, which takes
-2.07 ns of the failing path, against 163 ps of logic. The electrical repair
-of ``repair_design``, run without wire load, removes every violation.
+net hangs on the single gate that ABC sizes for a light load, so setup of
+kh_pkt is judged only after the electrical repair of ``repair_design``, run
+without wire load, as ``make synth`` does for the whole block. The synthesis
+notes give the figures of kh_pkt in ``make synth`` and those of its laid-out
+submodules in ``make pnr``.
 
 Verification
 ------------

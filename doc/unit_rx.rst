@@ -70,8 +70,8 @@ the decision cycle. One bit per VC1 buffer slot is loaded every cycle from
 the slot's VI, with that cycle's context write, teardown and ECC clear
 applied, and the decision reads its slot's bit and compares a teardown of its
 own cycle. A decision comes at least two cycles after its head, so the bit
-equals the vector's. At the large build the 256-way select was the slowest
-path into the write engine.
+equals the vector's. This keeps the 256-way select of the large build off
+the path into the write engine.
 
 Decision
 --------
@@ -155,12 +155,12 @@ decision drives the write engine in the same cycle. The match bit of each
 slot is instead cleared in every cycle in which its entry is not open or its
 VI is torn down, and the decision reads the slot's bit together with the
 entry's open flag of its own cycle. A teardown of the decision's own cycle is
-compared with the slot's copy of the entry's VI, not in the table, because the
-teardown input through the table's compares was the slowest path of the unit
-at the large build. A closed entry passes through free before
-its generation advances, so this gives the same result as comparing the
-state and generation at the decision. A READ_ERR has no head check, so its
-close still reads the entry by tag at the decision.
+compared with the slot's copy of the entry's VI, not in the table, to keep
+the teardown input out of the table's compares at the large build. A closed
+entry passes through free before its generation advances, so this gives the
+same result as comparing the state and generation at the decision. A
+READ_ERR has no head check, so its close still reads the entry by tag at the
+decision.
 
 .. list-table::
    :header-rows: 1
@@ -215,9 +215,9 @@ writes outstanding and the open time.
 The ASID, the VA bits above the 64 KiB block, the start offset and the end
 offset (81 bits) are read only by the READ_RESP head check, so they sit in a
 ``kh_ram_ecc_1r1w`` (``OUT_REG`` 0) written at the open. The RAM is read at
-the VC1 head and checked in the next cycle, as the flops were before. An
-open applied to the same entry in the head cycle is forwarded from a
-register. The other fields stay in flops:
+the VC1 head and checked in the next cycle. An open applied to the same
+entry in the head cycle is forwarded from a register. The other fields stay
+in flops:
 
 - the state, the outstanding count and the bitmap, because the offer, the
   report and the completion test look at every entry at once,
@@ -355,11 +355,10 @@ is named in ``ram`` and ``index`` and both are counted.
 Ports added
 -----------
 
-``o_aw_full`` (output, 1 bit) is added beside the write client, for the
-WriteLineUnique choice in ``kh_axi_m``. The read path adds ``o_job``,
+``o_aw_full`` (output, 1 bit) sits beside the write client, for the
+WriteLineUnique choice in ``kh_axi_m``. The read path has ``o_job``,
 ``o_chunk``, ``i_open``, ``o_chunk_done`` and ``i_chunk_abort`` with their
-handshakes, and the parameter ``NUM_RCHUNK``. ``o_open_ready`` is high whenever the unit is out
-of reset.
+handshakes, and the parameter ``NUM_RCHUNK``.
 
 Verification
 ------------
