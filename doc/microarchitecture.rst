@@ -21,8 +21,7 @@ Units
    * - ``kh_pkt``
      - channel state, payload RAM, command registers
    * - ``kh_fmt``
-     - TX staging of three packets, head build, CRC, RX parse, CRC check and
-       dispatch
+     - TX staging per VC, head build, CRC, RX parse, CRC check and dispatch
    * - ``kh_net``
      - TX VC arbitration, credits, path choice and health, RX ingress buffers
        and credit return, mailbox retry stop at departure
@@ -105,9 +104,9 @@ beat count from ``va`` and ``len``.
 
 ``kh_fmt`` asks ``kh_net`` for a path (``i_path_req``, ``avoid_valid``,
 ``avoid_path``; the answer ``o_path_id`` is combinational in the same cycle),
-builds the head flit, runs the CRC over head and payload, and stages up to
-three packets. In the cycle it accepts a descriptor it sends ``kh_launch_t``
-to ``kh_rel`` (no ready): a blind-write allocation when ``first`` is set,
+builds the head flit, runs the CRC over head and payload, and stages the
+packets of each VC in a 40-flit FIFO of its own. In the cycle it accepts a
+descriptor it sends ``kh_launch_t`` to ``kh_rel`` (no ready): a blind-write allocation when ``first`` is set,
 otherwise a path and attempt update. Staged packets are offered to ``kh_net``
 on three flit streams (answers, VC0 data, VC1 data), each flit with head,
 tail, the packet's flit count on the head, and the sideband needed at

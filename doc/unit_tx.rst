@@ -90,7 +90,8 @@ kept to what each entry needs alone:
   and ECC flag at that one entry.
 
 ``kh_tx_ent``, ``kh_tx_count`` and ``kh_tx_sched`` are separate modules so
-that synthesis maps each one on its own.
+that synthesis maps each one on its own, because ABC takes more than half an
+hour over one module that holds the whole table.
 
 Flow
 ----
