@@ -215,12 +215,13 @@ cycles, where it would read as ahead modulo 2^32. An entry in WAIT, BACKOFF
 or DRAIN is popped at least once per ``min(TIMEOUT, BACKOFF_BASE)``, and
 both that and ``DRAIN`` are below 2^24, so the time is cleared long before,
 however long the backoffs add up to. In RESEND the copy leaves, or is
-dropped, within the copy age bound. Before this, with ``BACKOFF_BASE`` and
-``DRAIN`` at 2^24 - 1 and ``BACKOFF_MAX`` 6, a lost first copy followed by
-eight copies NACKed FAULT kept the first copy's time through about 3.2e9
-cycles of backoff, and the ACK of the tenth copy left the packet waiting
-about 1.1e9 cycles (``drain_time_wrap``). ``older_seen`` is set with
-``older_valid`` and never cleared, for the mailbox rule above.
+dropped, within the copy age bound. Without the clearing, with
+``BACKOFF_BASE`` and ``DRAIN`` at 2^24 - 1 and ``BACKOFF_MAX`` 6, a lost
+first copy followed by eight copies NACKed FAULT would keep the first copy's
+time through about 3.2e9 cycles of backoff, and the ACK of the tenth copy
+would leave the packet waiting about 1.1e9 cycles (``drain_time_wrap``).
+``older_seen`` is set with ``older_valid`` and never cleared, for the
+mailbox rule above.
 
 A packet that finishes, with OK or a failure, waits in DRAIN on the timer
 until ``last_depart + DRAIN`` while ``answered`` is clear, or until
@@ -288,8 +289,8 @@ looked up one cycle ahead, in ``kh_rel_rescue``, for the index that the
 register will hold, and a free or allocation of that entry in the same cycle
 is forwarded into it, so it always equals the entry's ``live`` flop. A wheel
 pop of a free entry is therefore still dropped in the cycle it is offered.
-The ``live``, ``fresh``, ``departed``, ``rec_valid`` and poison flops of the
-issued event are read at issue.
+The ``rec_valid`` and poison flops of the issued event are read at issue, and
+its ``live``, ``fresh`` and ``departed`` flops in stage 1 (see Synthesis).
 
 Priority boost
 ~~~~~~~~~~~~~~
@@ -350,7 +351,7 @@ increment and the compares with the final count that follow a stage 2 forward
 start from the write-back flops. A forwarded record is valid whatever the
 ``rec_valid`` flop read at issue said.
 
-The cases we checked:
+The forwarding covers these cases:
 
 - Two answers of one message on consecutive cycles: the second takes the
   finished count, first error and stop flag from the write stage, so the
@@ -385,9 +386,8 @@ cancel whose entry matches one of them is not a candidate until that answer
 has issued. The wait is bounded by the answers ahead of it, so the cancel
 ports and the resend cap still drain. Departures are not held this way, since
 an answer may pass a departure report as the interface specification allows.
-``cancel_behind_answer`` shows the case: with the
-flops, the ACK queued behind 12 stale answers is seen first and the packet
-ends OK, and without them it ends TIMEOUT.
+``cancel_behind_answer`` shows the case: the ACK queued behind 12 stale
+answers is seen first and the packet ends OK.
 
 ``o_vc1_hold`` is a flop, set when the queue holds more than 28 answers. While
 it is high ``kh_net`` offers no new VC1 flit to ``kh_fmt``, so no VC1 credit
@@ -439,17 +439,14 @@ to 64 flits staged ahead of it in ``kh_net``, its own 17 flits and the
 departure queue. That is 18 resends out, and the rest leaves room for mailbox
 resends in the same window. ``kh_tx`` takes every resend in the cycle it is
 offered into the queue of its VC, 24 deep, and the packetizer's queue of 24
-takes VC0 resends only. With a single cap of 24, ``kh_rel_issue`` alone at the
-small build sizes met 2,500 ps at the slow corner with 509.7 ps of setup
-slack (26,865 cells). We have not synthesized it with the caps per VC and
-the parked lists.
+takes VC0 resends only.
 
 Parked resends
 ~~~~~~~~~~~~~~
 
-A VC that is held without credits keeps its resends out, and with one cap
-for both VCs its resends used to fill the cap and stop the wheel at the next
-pop, so the other VC's resends were not requested until the hold ended. Each
+A VC that is held without credits keeps its resends out. With one cap for
+both VCs its resends would fill the cap and stop the wheel at the next pop,
+so the other VC's resends would not be requested until the hold ended. Each
 VC therefore has its own cap, and a due resend of a VC at its cap waits in a
 parked list of that VC instead of holding the wheel.
 
@@ -735,7 +732,7 @@ or reported:
   takes zero for the freed count.
 
 This costs at most one issue cycle per VI after each reset, and nothing else
-waits. Tags are offered from the first cycle after reset as before.
+waits. Both tag offers are valid from the first cycle after reset.
 
 An uncorrectable count read whose data is used (the launch read, the freed
 read of an event that frees its entry, or a teardown read) is reported with
@@ -1025,7 +1022,7 @@ poisoned bit. The write-back writes it whole, and posts a stop (or owes one)
 unless the copy shows the stop sent or the message done. A poisoned record
 takes no finished unit, final count or error, and an event is stale only if
 it is older or the record is done. A newer generation starts the record
-afresh as before.
+afresh as for any record.
 
 ``kh_rel_poison`` walks the entry flops, one entry a cycle. A record poisoned
 before a walk starts owes its done once a whole walk has seen no live entry
@@ -1202,8 +1199,8 @@ or the chunk close may have stopped the message.
        code, duplicate ACKs, late ACKs after a retransmission, wrong
        generation and incarnation, NACKs of older attempts, cancels and
        mailbox expiry. ``RETRY_LIMIT`` is 3, so that some packets fail at the
-       limit (with the resend cap at 24 the default of 4 no longer runs out
-       on this mix)
+       limit (with the resend cap at 24 no packet of this mix runs out at the
+       default of 4)
    * - ``random_mix_limit_two``
      - the same mix on seed 12 with ``RETRY_LIMIT`` 2
    * - ``random_mix_lossy``
@@ -1275,7 +1272,7 @@ or the chunk close may have stopped the message.
        live entry
 
 A second module (``tb_rel_cases``) holds one directed test for each protocol
-model counterexample that reaches ``kh_rel`` (see ``protocol_check.rst``),
+model counterexample that reaches ``kh_rel`` (see the protocol check notes),
 named after the model variant that shows it, and the directed cases of the
 allocation write and of the drain rule. In these tests the testbench places
 every departure, answer and resend copy itself, with ``DRAIN`` set above
@@ -1370,8 +1367,7 @@ cycles at these settings.
        second and third, ACKed and NACKed FAULT after the teardown, are freed
        within 20 cycles of the answer. The fourth is freed ``DRAIN`` to
        ``DRAIN`` + 364 cycles after its resend leaves, 500 cycles after the
-       teardown. No channel completes. Before this change the first entry was
-       freed at its next pop, 565 cycles after its copy left
+       teardown. No channel completes
    * - ``expired_after_ack``
      - a mailbox packet whose first copy is ACKed after its resend was
        requested, and whose resend is then stopped at the retry stop. It
@@ -1444,18 +1440,16 @@ The model takes an answer, and a departure report of a later copy, in the
 cycle the tracker takes it from its queue (``ans_take`` and ``dep_take`` of
 ``kh_rel_issue``), and every other event at its port handshake. The order of
 an answer and a departure report inside the tracker is left free by the
-interface specification, and the outcome differs with it. Before this, the
-model took both at the port, and ``random_mix`` at ``RETRY_LIMIT`` 2 or with
-twice the losses disagreed with the tracker. On seed 11 a resend's departure
-waited 25 cycles behind answers, the ACKs of both copies came first, and the
-tracker counted the second in ``ACK_RX`` where the model, having seen the
-departure, counted it stale. On seed 12 a cancel issued ahead of a queued ACK
-of its own entry, and the tracker ended the packet TIMEOUT where the model had
-OK. The second case was a tracker fault, fixed as described under Answer queue
-and VC1 hold, and the first was the model's. After both changes, and before
-source faults were added, seeds 11 to 14 at ``RETRY_LIMIT`` 2, seed 11 at 3,
-and seeds 11 and 12 with twice the losses at 4 passed. The three
-``random_mix`` tests keep seeds 11, 12 and 13.
+interface specification, and the outcome differs with it. With both taken
+at the port, ``random_mix`` at ``RETRY_LIMIT`` 2 or with twice the losses
+disagreed with the tracker. On seed 11 a resend's departure waited 25 cycles
+behind answers, the ACKs of both copies came first, and the tracker counted
+the second in ``ACK_RX`` where the model, having seen the departure, counted
+it stale. That case was the model's. On seed 12 a cancel issued ahead of a
+queued ACK of its own entry, and the tracker ended the packet TIMEOUT where
+the model had OK. That case was a tracker fault, and the answer queue holds
+such a cancel back (see Answer queue and VC1 hold). The three ``random_mix``
+tests keep seeds 11, 12 and 13.
 
 The model learns of a timer failure at the retry limit only from the stop it
 posts, because it sees a message packet's completion only when the freed tag
@@ -1554,8 +1548,7 @@ tests check that at least the expected reads were counted as corrected.
        messages fill the done queue. A generation 1 chunk and two ACKs find
        the record dead without room. After the ports open, exactly one stop
        with the dead bit comes for the message and no done, and the six other
-       messages get their dones. Before this change the stop was dropped and
-       no stop came
+       messages get their dones
    * - ``src_fault_ecc``
      - source fault cancels of two held message resends, one entry with its
        static word and owner copy lost and one with its static word lost.
@@ -1595,44 +1588,34 @@ In ``count_back_to_back`` no answer is in flight around the teardown, because
 the model fences entries in the teardown cycle and the tracker fences an
 answer when it reaches stage 1.
 
-``python3 -m pytest -q dv/tests/unit/rel`` runs eight modules on one build:
-``tb_rel`` (27 tests, ``line_rate`` once per seed), ``tb_rel_cases`` (27),
-``tb_rel_ecc`` (23), ``tb_rel_cap`` (4), ``tb_rel_corner`` (3), ``tb_rel_ecc_burst`` (2), and
-``tb_rel_race`` and ``tb_rel_cap_load`` (1 each). All pass. The
-runner starts every run from random initial values, and the ECC tests that
-flip no bits run with the quiet ECC check. With two workers the run took
-about a minute.
+``python3 -m pytest -q dv/tests/unit/rel`` runs nine modules on one build:
+``tb_rel`` (27 tests, ``line_rate`` once per seed), ``tb_rel_cases`` (28),
+``tb_rel_ecc`` (23), ``tb_rel_cap`` (4), ``tb_rel_corner`` (3),
+``tb_rel_ecc_burst`` (2), ``tb_rel_td_hold`` (2), and ``tb_rel_race`` and
+``tb_rel_cap_load`` (1 each). All pass. The runner starts every run from
+random initial values, and the ECC tests that flip no bits run with the
+quiet ECC check.
 
 We checked the directed tests against broken copies of the RTL. On the RTL
 before the fenced entry was freed by the drain rule, ``teardown_drain`` sees
 the unanswered entry freed 565 cycles after its copy left. On the RTL before
 ownerless entries and dead records, ``track_ecc_ownerless`` sees a channel
 completion with ``ECC`` for the ownerless packet, and ``msg_ecc_dead`` a
-done with ``ECC`` for a generation that no message had. On the RTL before the held NACK, the mailbox rule on
-``older_seen`` and the clearing of old departures,
-``drain_nack_before_departure`` and ``mbx_full_every_copy`` end TIMEOUT, and
-``drain_time_wrap`` sees no completion within 2,000 cycles of the ACK.
-Without the entries of outstanding resends, both channels of
-``drain_ecc_resend_late`` complete before the held resend leaves.
-``line_rate`` used to give channels their packets in a fixed rotation, one
-every 128 launches whether or not the last one had completed, and failed on
-seeds 16 and 19 to 22. The completions there were late, not wrong, because
-answers lose issue slots to timer pops and the VC1 hold then slows them, and
-the tracker offered no live index. It passes on all eight seeds, with the
-model's checks on, on the RTL before and after these changes. Without the
+done with ``ECC`` for a generation that no message had. On the RTL before
+the held NACK, the mailbox rule on ``older_seen`` and the clearing of old
+departures, ``drain_nack_before_departure`` and ``mbx_full_every_copy`` end
+TIMEOUT, and ``drain_time_wrap`` sees no completion within 2,000 cycles of
+the ACK. Without the entries of outstanding resends, both channels of
+``drain_ecc_resend_late`` complete before the held resend leaves. Without the
 drop clause of the allocation link, ``pipe_no_drop_first`` fails at offset 0.
 Without the wait at issue for the allocation write, ``reuse_old_ack`` fails,
 because the old ACK finishes the new packet for the previous owner.
 Without the queued answer indices, ``cancel_behind_answer`` ends the ACKed
-packet TIMEOUT. With a resend in BACKOFF setting ``answered`` as it did
-before source faults, ``src_fault_cancel`` completes the faulting message
-1,674 cycles in, where the drain after the lost copy ends at 2,013. With the
-dead stop dropped for want of room as before, ``msg_ecc_dead_full`` sees no
-stop.
-Before the drain was counted from the last unanswered copy, with the drain
-limited to resent packets and no mailbox TIMEOUT rule, five directed tests and
-seven random tests failed. With the drain of every resent packet counted from
-its newest copy again, ``tb_rel_cases`` fails four tests
+packet TIMEOUT. With a resend in BACKOFF setting ``answered``,
+``src_fault_cancel`` completes the faulting message 1,674 cycles in, where
+the drain after the lost copy ends at 2,013. With the dead stop dropped for
+want of room, ``msg_ecc_dead_full`` sees no stop. With the drain of every
+resent packet counted from its newest copy, ``tb_rel_cases`` fails four tests
 (``proto_write_no_drain``, ``proto_mbx_no_nack_unknown``,
 ``drain_old_attempt_answer``, ``drain_newest_answered``). With the older
 copies never waited for, it fails nine, among them every ``drain_`` test of
@@ -1675,47 +1658,28 @@ the launcher latency set the pace, so they bound the delay at 1,200 cycles.
 Synthesis
 ---------
 
-We synthesized ``kh_rel`` alone at the large build with the flow and timing
-script of ``make synth`` and ``KH_UNIT=rel``, after the held NACK, the
-clearing of old departures and the outstanding resend entries were added. The
-figures are taken after ``repair_design``, at 2,500 ps:
+``make synth`` synthesizes and times ``kh_rel`` with the whole block, and
+both builds meet the clock. The synthesis notes give its cells and flops in
+both builds. In the large build the paths from the stage RAM read into the
+backoff deadline are among the worst of the block. Stage 1 decodes SECDED on
+the tracking, departure and record words ahead of the time arithmetic, with
+``OUT_REG`` 0.
 
-.. list-table::
-   :header-rows: 1
+Stage 1 looks up ``live``, ``fresh`` and ``departed`` from the registered
+stage 1 index (``key_idx_r[0]``) rather than at issue, because at issue the
+lookup ends a path that misses the clock in the large build. That path runs
+from the registered launch index (``wr_idx``, merged with the allocation link
+index by synthesis) through the allocation wait of every entry source, the
+priority pick and the 8-way index select into the ``NUM_TRACK``-way select
+of ``live_r``. In logic levels it is a 10-bit compare, the wait and hazard
+terms, the pick, the index select, the 10 levels of the 1,024-way select
+with buffering for its select bits, and a final AND with the index range
+bit.
 
-   * - Figure
-     - Value
-   * - setup WNS, slow corner
-     - 96.6 ps (-991.7 ps as mapped)
-   * - failing endpoints
-     - 0
-   * - hold WNS, slow and fast corners
-     - 0.0 ps
-   * - cells, flops, macros
-     - 218,395, 28,075, 110 (``fakeregfile_128x64``)
-   * - area
-     - 58,552.9 um2
-
-The worst path runs from the registered allocation link index to the stage 1
-``live`` flop. Stage 1 decodes SECDED on the tracking, departure and record
-words ahead of the time arithmetic, with ``OUT_REG`` 0, and the path from the
-dynamic RAM to the stage 2 deadlines has 231 ps. No path through the new
-logic is among the 20 worst endpoints, which reach 310 ps.
-
-``make synth`` of the large build on a later tree failed setup by 18.5 ps at
-one endpoint, on that path: from the registered launch index (``wr_idx``,
-merged with the allocation link index by synthesis) through the allocation
-wait of every entry source, the priority pick and the 8-way index select into
-the ``NUM_TRACK``-way select of ``live_r``, and on to the ``s1_live`` flop. In
-logic levels that is a 10-bit compare, the wait and hazard terms, the pick,
-the index select, the 10 levels of the 1,024-way select with buffering for its
-select bits, and a final AND with the index range bit.
-
-We cut it by looking up ``live``, ``fresh`` and ``departed`` in stage 1 from
-the registered stage 1 index (``key_idx_r[0]``) instead of at issue. The
-flops can have changed in the issue cycle only by an allocation or a first
-departure of that entry, since the hazard check keeps every other writer of
-the entry out, so stage 1 masks those two with a registered compare:
+The flops can have changed in the issue cycle only by an allocation or a
+first departure of that entry, since the hazard check keeps every other
+writer of the entry out, so stage 1 masks those two with a registered
+compare:
 
 - ``s1_live`` is the live bit without an allocation of the entry in the
   issue cycle (``wr_alloc`` and ``wr_idx`` in stage 1),
@@ -1726,14 +1690,12 @@ the entry out, so stage 1 masks those two with a registered compare:
 
 Two assertions (``a_stage1_live_lookup``, ``a_stage1_entry_lookup``) check
 every stage 1 lookup against the value the flops held at issue, in every
-unit test. The issue path now ends at the stage 1 key flops and the RAM read
-addresses, about 12 levels shorter, and the three large selects no longer
-load the issue index. The lookup runs from a flop in parallel with the RAM
-read and its SECDED decode, which it gates, and which is the longer of the
-two, so the stage 2 paths keep the slack measured above. We did not run
-synthesis on this change, of ``kh_rel`` alone or of the large build. The
-record flags (``rec_valid_r``, ``poison_wait``) are still read at issue,
-through the message slot select, and were not among the failing endpoints.
+unit test. The issue path ends at the stage 1 key flops and the RAM read
+addresses, and the three large selects do not load the issue index. The
+lookup runs from a flop in parallel with the RAM read and its SECDED decode,
+which it gates, and which is the longer of the two. The record flags
+(``rec_valid_r``, ``poison_wait``) are read at issue, through the message
+slot select.
 
 Known issues
 ------------

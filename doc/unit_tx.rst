@@ -161,19 +161,11 @@ The 240 lines of the ring are what new packets need in flight for the
 goodput target at 200-cycle read latency. Copies at line rate through a
 200-cycle read keep the 14 slots of their VC held (see Resend lane).
 
-We first tried halves of 256 lines, which wrap with no compare.
-``resend_burst_bound`` then kept 90 cycles of slack against 133. Its source
-reads queue behind each other for up to 396 cycles, so more resend lines are
-in use than at 200 cycles, and a 256-line region holds only 15 packets.
-
-An earlier design allocated both lanes from one ring and counted lines free
-as packets left. Resends leave ahead of older new packets, so that ring did
-not free in order. A new packet held at the queue head for want of a tag
-could then have its lines taken by a later burst once more than the
-272-line resend reserve had been freed behind it, and
-``landing_held_head`` showed its payload overwritten. The next design kept
-resends in a second ring freed in allocation order, which forced them to
-launch in order (see Resend lane).
+Resends do not land in the ring of new packets. They leave ahead of older
+new packets, so a shared ring would not free in order, and a new packet held
+at the queue head for want of a tag could have its lines taken by a later
+burst (``landing_held_head``). A second ring freed in allocation order would
+force resends to launch in order, so each slot owns its lines instead.
 
 The lines and queue slots of new packets in the retry queue stay reserved
 while they back off. A new packet is loaded only when its lines fit beside
@@ -181,8 +173,7 @@ the lines in use and those of the queued retries, and when the queue count
 plus the retry count is below 32. A due retry therefore always loads at
 once. Without the reservation, new packets could fill the region and the
 queue while a faulting head waited for room in a full retry queue, and
-neither would move. ``retry_queue_full`` hung that way on the earlier
-design.
+neither would move (``retry_queue_full``).
 
 Per-VI state
 ------------
@@ -324,21 +315,20 @@ the other VC that has no room. Resends of one VC keep their due order up to
 the slots. The 32-entry queue of new packets stays in order.
 
 A VC whose room stays away keeps its landed resends in its own slots, and
-its later resends wait in its own plan and scheduler queues. Before the
-split, 16 slots and every queue were shared. Landed resends of the VC
-without room could then hold all 16 slots, and the resend at the intake
-waited for a slot with the resends of the other VC behind it, so the
-top-level ``test_landing_credits_held`` and ``test_landing_ack_blackout``
-still had late resends of the VC with room. On that RTL
-``vc1_resends_past_held_vc0`` and ``vc0_resends_past_held_vc1`` sent no
-resend of the VC with room within 2,000 cycles. Now each of their six
-resends leaves 224 to 226 cycles after its offer, which is its 200-cycle
-source read and the lane.
+its later resends wait in its own plan and scheduler queues. With 16 slots
+and every queue shared, landed resends of the VC without room could hold all
+16 slots, and the resend at the intake waited for a slot with the resends of
+the other VC behind it, so the top-level ``test_landing_credits_held`` and
+``test_landing_ack_blackout`` had late resends of the VC with room. On that
+RTL ``vc1_resends_past_held_vc0`` and ``vc0_resends_past_held_vc1`` sent no
+resend of the VC with room within 2,000 cycles. In ``make test`` each of
+their six resends leaves 224 to 226 cycles after its offer, which is its
+200-cycle source read and the lane.
 
-The VCs take turns at launch because one age order over all slots let the
-VC whose room returned send every landed resend first. A READ_RESP resend
-that landed as VC0 room came back then waited 236 cycles behind 14 older
-WRITE resends, 7 cycles past its bound.
+The VCs take turns at launch, because with one age order over all slots the
+VC whose room returns would send every landed resend first. A READ_RESP
+resend that lands as VC0 room comes back would then wait behind up to 14
+older WRITE resends and pass its bound.
 
 The source reads of resends are issued back to back as the intake takes them,
 like those of new packets, and they overlap up to the reads that
@@ -379,8 +369,8 @@ at most two bursts), and the four credits pass a plan through the three
 stages in five cycles. A deeper plan queue would only move the wait out of
 the ``kh_tx_sched`` queue.
 
-The split costs about 5,700 flops and 13 KiB of landing buffer against one
-lane of 16 slots:
+A side for each VC costs about 5,700 flops and 13 KiB of landing buffer
+more than one shared lane of 16 slots:
 
 - the second 24-entry scheduler queue, 3,048 flops (127 bits an entry),
 - the second 4-entry plan queue, about 1,940 flops,
@@ -388,15 +378,15 @@ lane of 16 slots:
   14 x 14 age matrices in place of one 16 x 16, about 670 flops, and 204
   landing lines.
 
-The new picks are small. Stage 0 and the intake each choose between two
-queue heads with a turn flop, which adds a 2:1 mux after the credit compare
-of stage 0 and an AND of two registered valids in the intake. At launch the
-age picks of the two VCs run side by side over 14 slots each, one 14-input
-AND per slot, and a 2:1 mux on the two encoded candidates picks by the turn
-flop (the VC1 candidate gets a 4-bit add of 14 on the way). From the
-registered room flags of ``kh_fmt`` to the staging flop this is about the
-depth of the 16-slot pick it replaces plus that add and mux, and no other
-path from the room flags was added. None of it has been timed.
+The picks between the VCs are small. Stage 0 and the intake each choose
+between two queue heads with a turn flop, which adds a 2:1 mux after the
+credit compare of stage 0 and an AND of two registered valids in the intake.
+At launch the age picks of the two VCs run side by side over 14 slots each,
+one 14-input AND per slot, and a 2:1 mux on the two encoded candidates picks
+by the turn flop (the VC1 candidate gets a 4-bit add of 14 on the way). From
+the registered room flags of ``kh_fmt`` to the staging flop this is about the
+depth of one 16-slot age pick plus that add and mux. ``make synth`` times it
+with the whole block (see the synthesis notes).
 
 New packets can take most of the 28 reads that ``kh_axi_m`` leaves to bulk
 clients. A resend burst then waits for the bursts of a new packet already in
@@ -415,13 +405,12 @@ stage takes a landed new packet whenever no landed resend is waiting.
 
 A resend then waits for its own source read, for older resends of its VC
 that have landed, and for the descriptors already in the two-entry output
-queue. Against the RTL
-before the resend queues were sized, ``resend_burst_bound`` failed with 15 of
-the 20 copies past the bound, the last by 489 cycles. With the sizes above
-every copy leaves inside the bound in ``make test``, the closest with 133
-cycles to spare (99 with the landing regions, see Landing buffer). In the
-top-level ``test_recovery`` none of the 61 resends is late, against 21 of 62
-before, and with the landing regions none of 63 is late.
+queue. Against the RTL before the resend queues were sized,
+``resend_burst_bound`` failed with 15 of the 20 copies past the bound, the
+last by 489 cycles, and 21 of the 62 resends of the top-level
+``test_recovery`` were late. With the sizes above every copy of
+``resend_burst_bound`` leaves inside the bound in ``make test`` (see
+Verification for its slack), and no resend of ``test_recovery`` is late.
 
 Output to kh_fmt
 ----------------
@@ -454,20 +443,14 @@ rate.
 A packet that has launched therefore waits behind packets of the other VC
 only while they pass through the streams, at most the two queued
 descriptors and the packet being sent, about 51 cycles for three 1 KiB
-packets. Neither this wait nor the flit alternation of the two VCs in
-``kh_net`` is among the waits of the resend bound. In the top-level
-``test_landing_ack_blackout`` six READ_RESP resends leave 22 to 218 cycles
-past the bound. We traced the first one. It landed about 250 cycles before
-VC1 room returned and was launched in the cycle after the room returned.
-While WRITE data shared the port, VC1 room came back about once in 35
-cycles, one READ_RESP at a time, and a READ_RESP resend launched just before
-it waited 16 cycles in the stream behind the payload of a WRITE resend.
+packets. The resend bound (Reliability in the interface specification)
+allows for the flit alternation of the two VCs at the port, but it does not
+name this wait.
 
-A new packet at the head of the packet queue of ``kh_tx_src``
-still waits there for the room of its VC and holds the new packets of the
-other VC behind it. Resends are kept apart by VC from the ``kh_rel`` offer to
-launch (see Resend lane), so a resend waits only for the room and the
-resends of its own VC.
+A new packet at the head of the packet queue of ``kh_tx_src`` waits there
+for the room of its VC and holds the new packets of the other VC behind it.
+Resends are kept apart by VC from the ``kh_rel`` offer to launch (see Resend
+lane), so a resend waits only for the room and the resends of its own VC.
 
 Message completion
 ------------------
@@ -738,84 +721,25 @@ Deviations and open points
   SECDED decoder, the forward mux and the 32-bit fetch pointer to
   ``DB_TAIL`` compare to ``o_rsv_valid``, then through the room check in
   ``kh_cq`` back on ``i_rsv_ready`` to the pointer write enable of the same
-  RAM. It has not been timed. A register on ``o_rsv_valid`` would cost no
-  latency target, but the pointer write would move to a third stage and the
-  forward would have to cover two writes, so it is left for a change of the
-  read-modify-write path.
+  RAM. It meets the clock in ``make synth`` of both builds. A register on
+  ``o_rsv_valid`` would cost no latency target, but the pointer write would
+  move to a third stage and the forward would have to cover two writes, so
+  the path is left unregistered.
 
 Synthesis
 ---------
 
-We synthesized ``kh_tx`` alone at the large build sizes with the block's
-configuration (hierarchical, keep size 2,000 cells). Synthesis took 35
-minutes, of which ABC took 28 minutes. The netlist has 330,073 cells (45,217
-flops, 49 macros) and meets 2,500 ps at the slow corner with 255 ps of setup
-slack, on the pointer RAM read-modify-write path of ``kh_tx_db``. The worst
-path through the scheduler runs from ``i_msg_done`` through the done match to
-the READ_ERR count in ``kh_tx`` with 735 ps of slack. The netlist check finds
-no latch and no constant or self-held flop.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - ABC time (s)
-   * - ``kh_tx_count``
-     - 121,893
-     - 1,070
-   * - ``kh_tx_sched``
-     - 41,218
-     - 103
-   * - ``kh_tx_ent``
-     - 38,917
-     - 145
-   * - ``kh_tx_src``
-     - 30,672
-     - 93
-   * - ``kh_tx_db``
-     - 17,597
-     - 88
-   * - ``kh_tx_plan`` with its plan queue
-     - 31,125
-     - 49
-
-After the resend lane was added we synthesized ``kh_tx`` alone at the small
-build sizes with the same configuration. It meets 2,500 ps at the slow corner
-with 513.4 ps of setup slack, again on the pointer RAM read-modify-write path
-of ``kh_tx_db``, and the worst path ending at a flop of ``kh_tx_src`` has
-859.4 ps (230,056 cells, 36,990 flops). The large build has not been
-synthesized since.
-
-After the resend lane was sized for line-rate resends we synthesized
-``kh_tx_src`` alone at the small build sizes with the same configuration, and
-not the whole unit. It meets 2,500 ps at the slow corner with 634.1 ps of
-setup slack, from ``i_time`` through the retry due check to
-``o_resend_plan_ready``, and has 70,965 cells, 10,539 flops and 54 macros (32
-of them for the 512-line landing buffer, 22 for the two packet queues).
-
-With a side of the resend lane for each VC (28 slots and a 716-line landing
-buffer), ``kh_tx_src`` alone at the large build sizes meets 2,500 ps with
-128.7 ps of setup slack. The worst path runs from the room input
-``i_vc_room[1]`` through the launch pick into the slot allocation register of
-``kh_tx_resend``. It has 74,671 cells, 10,528 flops and 70 macros (48
-fakeregfile 128x64 and 22 of 32x46). ``kh_tx_sched`` with its two resend
-queues, synthesized alone the same way, has 531.8 ps of slack (77,037 cells,
-9,504 flops).
-
-In whole-chip synthesis before the split, ABC was still mapping the single
-table module after more than half an hour. ``kh_tx_count`` still takes most of
-the time. Most of its cells are the 24-bit read trees of the issued, total and
-launched counts, and replacing them with one-hot AND-OR trees did not shorten
-the first choice computation (``&dch``) of ABC, so the next step is to split
-the counts into banks of 64 entries.
+``make synth`` synthesizes and times ``kh_tx`` with the whole block, and
+both builds meet the clock. The synthesis notes give its cells and flops in
+both builds and the RTL choices on the path from the ``kh_fmt`` room flags
+through the launch decision.
 
 The resend checks of earlier occupants add 32 bits to every table word, 24
 flops for each read-table index in ``kh_tx_sched`` (1,536 in the large
 build), a 32-bit compare in stage 1, an entry and generation compare in
 stage 0 and a third decrement of the resend pipe counts. The ``DB_HEAD``
 count adds a four-way count and a subtract on the register read path of
-``kh_tx_db``. None of this has been synthesized.
+``kh_tx_db``.
 
 Verification
 ------------
@@ -832,23 +756,18 @@ offers, jobs), the ``kh_fmt`` sink with random backpressure and room on
 both VCs, and a memory read model with per-page faults, one R beat per cycle and an optional limit on
 outstanding source reads.
 
-``stop_around_tag`` passed on the stop and final-count logic without a change.
-``teardown_after_launch`` failed before the output queue count was added
-(busy fell with two packets of the VI still queued), and ``reset_mid_traffic``
-failed on ``o_msg_stop_ready`` before the reset gating. On the RTL before
-the landing regions, ``landing_held_head`` failed on the payload of the first
-held packet, ``resend_page_fault`` on a faulting resend cancelled without
-``page_fault`` after its retries, and ``retry_queue_full`` hung. On the RTL
-with the in-order resend queue, ``resend_past_blocked_resend`` sent no resend
-in 400 cycles, and in ``read_req_resend_past_reads`` the READ_REQ resend left
-last, 363 cycles after the offer. With out-of-order slots it leaves after 28
-cycles in ``make test``, and the first WRITE resend after 225. The seven cases
-of reused slots (``ring_slot_rewrite`` to
-``read_req_resend_after_chunk_reuse``) each failed on the RTL before their
-fix. ``DB_HEAD`` read 1 with the read of descriptor 0 out, the faulted record
-carried the data's cookie, and each resend of an earlier occupant left with
-the new occupant's fields. ``ring_reads_out_of_order`` also failed on a first
-fix that let ``DB_HEAD`` pass a descriptor as soon as its own read had landed.
+On the RTL before the landing regions, ``landing_held_head`` failed on the
+payload of the first held packet, ``resend_page_fault`` on a faulting resend
+cancelled without ``page_fault`` after its retries, and ``retry_queue_full``
+hung. On the RTL with the in-order resend queue,
+``resend_past_blocked_resend`` sent no resend in 400 cycles, and in
+``read_req_resend_past_reads`` the READ_REQ resend left last, 363 cycles
+after the offer. In ``make test`` it leaves 28 cycles after the offer, and
+the first WRITE resend 225 cycles after it. The seven cases of reused
+slots (``ring_slot_rewrite`` to ``read_req_resend_after_chunk_reuse``) each
+failed on the RTL before their fix. ``DB_HEAD`` read 1 with the read of
+descriptor 0 out, the faulted record carried the data's cookie, and each
+resend of an earlier occupant left with the new occupant's fields.
 
 The bench's ``kh_rel`` gives a resend the first departure of its packet, as
 ``kh_rel`` does, where a case names none.
@@ -1014,14 +933,9 @@ The bench's ``kh_rel`` gives a resend the first departure of its packet, as
 
 Goodput measured by the ``goodput`` test under ``make test``: 1,024 payload
 beats in 1,089 cycles (94.0% of the data channel, which is 16 beats per 17
-cycles). It was 1,087 cycles before the first landing reserve for resends, and
-it is the same with the 512-line buffer and with the two landing regions.
+cycles).
 
-With the two regions, ``resend_burst_bound`` keeps 99 cycles of slack on its
-closest copy in ``make test``, against 133 when resends could take any free
-line, because resends whose lines the rotator still reads now count against
-their own 272 lines. ``resend_page_fault`` keeps 82 cycles on its closest copy
-or cancel. With out-of-order resend slots they keep 98 and 81 cycles. With 14
-slots for each VC they keep 47 and 30 cycles, because their 20 WRITE resends
-now share 14 slots instead of 16 while their source reads take up to 396
-cycles.
+In ``make test``, ``resend_burst_bound`` keeps 47 cycles of slack on its
+closest copy and ``resend_page_fault`` keeps 30 cycles on its closest copy or
+cancel. Their 20 WRITE resends share the 14 slots of VC0 while their source
+reads take up to 396 cycles.
