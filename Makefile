@@ -52,10 +52,11 @@ clean:
 SYN_BUILD ?= large
 PNR_BUILD ?= layout
 # Units under about 60,000 cells at the layout set go whole, the other six
-# as their largest submodules
+# as their largest submodules. kh_tx_src goes whole and also as kh_tx_rotate,
+# because its whole layout needs more memory than 24 GB.
 PNR_UNITS ?= axi_m err net host_if cq fmt_rx fmt_tx \
 	mbx_wr mbx_ptr rel_wheel rel_issue rx_vc1 rx_wr tx_db pkt_engine pkt_cmd \
-	mbx_dedup tx_src tx_plan tx_sched rel_store mbx_pend
+	mbx_dedup tx_src tx_rotate tx_plan tx_sched rel_store mbx_pend
 PNR_CORES ?= 4
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk

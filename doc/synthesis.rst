@@ -144,9 +144,10 @@ The port delays are taken from the clock at one of the block's own flops
 the host, memory and fabric partners hang on the same clock tree. Before
 clock tree synthesis that pin sees the ideal clock, so synthesis timing is
 unchanged. After it, the port delays follow the tree's insertion delay at
-each corner. Taken from the ideal clock edge instead, every input bit of
-kh_axi_m failed hold by up to 125 ps after clock tree synthesis, and the
-flow stopped at its hold buffer limit after 3,649 buffers.
+each corner. With the delays taken from the ideal clock edge instead, the
+flow of ``make pnr`` on kh_axi_m found every input bit failing hold by up to
+125 ps after clock tree synthesis and stopped at its hold buffer limit after
+3,649 buffers.
 
 Because ``VERILOG_FILES`` holds only the package, the flow does not notice an
 RTL change, so ``make synth`` starts with the flow's ``clean_synth``.
@@ -286,24 +287,24 @@ each run in a worktree of its own on a machine shared with one layout.
      - 429,066
      - 59,197
 
-The small build's 20 worst endpoints share one path, from kh_mbx_pend's
-valid register into kh_mbx_ptr's published-tail array, whose 32 entries are
-below the RAM threshold and sit in flops. In the large build the four worst
-start at kh_fmt's reset stage flop. ``o_tx_room`` of kh_fmt is gated with the
-unit's reset, so that flop starts a data path through the ring room into
-kh_fmt's ring reservation registers. The next paths are kh_rel's stage RAM
-read into the backoff deadline (+127.3 ps).
+In ``make synth`` the small build's 20 worst endpoints share one path, from
+kh_mbx_pend's valid register into kh_mbx_ptr's published-tail array, whose 32
+entries are below the RAM threshold and sit in flops. In the large build the
+four worst start at kh_fmt's reset stage flop. ``o_tx_room`` of kh_fmt is
+gated with the unit's reset, so that flop starts a data path through the ring
+room into kh_fmt's ring reservation registers. The next paths are kh_rel's
+stage RAM read into the backoff deadline (+127.3 ps).
 
 The fast-corner hold figure is a flop into the write data pin of a
 fakeregfile macro before clock tree synthesis, with ideal clocks. Hold is
 repaired and signed off in layout.
 
-The netlist check passed on both builds with the 11 stage flops, no latch
-and no constant-driven or self-held flop. ``constant_flops.sh`` lists the
-upper bits of three fields that are sized for the large build, which the
-small build's sizes never set (kh_tx_plan's read tag and entry, and the path
-of kh_rel's launch write register), and two read-tag bits in the large
-build. No flop is left for them.
+The netlist check of ``make synth`` passed on both builds with the 11 stage
+flops, no latch and no constant-driven or self-held flop.
+``constant_flops.sh`` lists the upper bits of three fields that are sized for
+the large build, which the small build's sizes never set (kh_tx_plan's read
+tag and entry, and the path of kh_rel's launch write register), and two
+read-tag bits in the large build. No flop is left for them.
 
 Two RTL choices keep the path from kh_fmt's transmit turn and ring room
 through kh_tx_src's resend and launch choice out of kh_rx_rtab's chunk-end
@@ -333,7 +334,8 @@ synthesis. A unit gets the layout parameters wherever it has parameters of
 the same name. A unit that is still over about 60,000 cells at that size is
 laid out as its largest submodules instead, named in ``PNR_UNITS`` without
 the ``kh_`` prefix (``fmt_tx`` for ``kh_fmt_tx``), because detailed routing
-needs about 21 GB at 56,000 cells and grows faster than the cell count.
+in ``make pnr`` needs about 21 GB at 56,000 cells and grows faster than the
+cell count.
 kh_mbx_pend has no submodule to split, so it is laid out with ``NUM_PEND`` of
 16 instead of the 32 of both builds (29,172 cells after floorplan against
 about 66,000), which removes one level from its 32-entry selects and
@@ -386,9 +388,9 @@ The settings that only layout uses are:
 
 - ``NUM_CORES`` comes from ``PNR_CORES`` (4 by default).
 - A unit alone has several 512-bit buses on its ports, more pins than one
-  layer pair holds along the edge of a die sized by its cells (kh_axi_m has
-  4,011 pins against 2,988 places on M4 and M5). Pins go on M4 and M6
-  across and M5 and M7 up and down.
+  layer pair holds along the edge of a die sized by its cells (in ``make pnr``
+  kh_axi_m has 4,011 pins against 2,988 places on M4 and M5). Pins go on M4
+  and M6 across and M5 and M7 up and down.
 - Hold is repaired after clock tree synthesis and after global routing with
   a 20 ps margin (``HOLD_SLACK_MARGIN``), because detailed routing's
   parasitics take some picoseconds off the fast corner. kh_cq and kh_rx_wr
@@ -412,14 +414,14 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Every unit below was laid out from RTL whose logic in that unit is the same
-as the final tree's. kh_cq, kh_mbx_dedup and kh_rx_wr ran on earlier trees
-of this release, and the only later changes to the files they read are
-package constants and types that they do not use. Most ran with
-``PNR_CORES`` of 4 or 5 while other layouts or simulations shared the
-machine, so the run times say little about the flow. Cells and area are the
-final standard-cell figures, after clock tree, buffering and hold repair.
-Peak memory is the largest of any flow step, which is detailed routing.
-Every net is routed and the router left no DRC violation in any unit.
+as the final tree's. kh_mbx_dedup ran on an earlier tree of this release, and
+the only later changes to the files it read are package constants and types
+that it does not use. Most ran with ``PNR_CORES`` of 4 or 5 while other
+layouts or simulations shared the machine, so the run times say little about
+the flow. Cells and area are the final standard-cell figures, after clock
+tree, buffering and hold repair. Peak memory is the largest of any flow step,
+which is detailed routing. Every net is routed and the router left no DRC
+violation in any unit.
 
 .. list-table:: ``make pnr`` of the final RTL at the layout set
    :header-rows: 1
@@ -460,15 +462,15 @@ Every net is routed and the router left no DRC violation in any unit.
      - 27 min
      - 14.3 GB
      - pass
-   * - kh_cq
-     - 56,088
-     - 7,551
-     - +77.8 / +1,171.4
-     - +26.8 / -3.3 (TNS -40.7)
+   * - kh_cq (35 ps hold margin)
+     - 56,485
+     - 7,580
+     - +74.2 / +1,180.5
+     - +54.0 / +7.7
      - 0
-     - 76 min
-     - 16.4 GB
-     - fail, BC hold
+     - 96 min
+     - 18.0 GB
+     - pass
    * - kh_mbx_wr
      - 59,636
      - 8,304
@@ -523,15 +525,24 @@ Every net is routed and the router left no DRC violation in any unit.
      - 16 min
      - 6.1 GB
      - pass
-   * - kh_rx_wr
-     - 32,088
-     - 4,185
-     - +422.2 / +975.3
-     - +59.3 / -1.7 (TNS -1.7)
+   * - kh_rx_wr (35 ps hold margin)
+     - 33,125
+     - 4,260
+     - +431.3 / +977.0
+     - +71.1 / +27.2
      - 0
-     - 21 min
-     - 12.7 GB
-     - fail, BC hold (second attempt)
+     - 61 min
+     - 13.3 GB
+     - pass
+   * - kh_tx_rotate
+     - 25,523
+     - 3,080
+     - +1,050.7 / +1,386.4
+     - +68.2 / +32.6
+     - 0
+     - 55 min
+     - 9.8 GB
+     - pass
    * - kh_tx_db
      - 27,233
      - 3,740
@@ -595,41 +606,66 @@ Every net is routed and the router left no DRC violation in any unit.
      - 114 min
      - 11.3 GB
      - pass
+   * - kh_tx_plan
+     - 55,917
+     - 7,980
+     - +680.3 / +1,210.1
+     - +29.9 / +25.7
+     - 0
+     - 81 min
+     - 18.1 GB
+     - pass
+   * - kh_tx_sched
+     - 38,688
+     - 5,295
+     - +266.7 / +965.5
+     - +72.0 / +38.9
+     - 0
+     - 55 min
+     - 13.4 GB
+     - pass
+   * - kh_fmt_tx (30% utilization)
+     - 47,402
+     - 6,254
+     - +237.8 / +895.3
+     - +30.0 / +17.8
+     - 0
+     - 94 min
+     - 20.9 GB
+     - pass
 
-kh_net, kh_pkt_cmd, kh_rel_store, kh_fmt_rx and kh_mbx_pend ran with
-``PNR_CORES`` of 8 for routing while the placement of other units, and for
-the last two a test run, shared the machine, so their run times are long.
-kh_net's peak of 20.9 GB is the largest of any unit, so detailed routings
-run one at a time.
+kh_net, kh_pkt_cmd, kh_rel_store, kh_fmt_rx, kh_mbx_pend, kh_tx_plan,
+kh_tx_sched, kh_fmt_tx, kh_cq, kh_tx_rotate and kh_rx_wr ran with
+``PNR_CORES`` of 8 for detailed routing while the placement of other units,
+and for some a test run, shared the machine, so their run times are long.
+kh_net and kh_fmt_tx peak at 20.9 GB, the most of any unit, so detailed
+routings run one at a time.
 
-kh_cq and kh_rx_wr meet setup at both corners and hold at the slow corner,
-but one or a few endpoints miss hold at the fast corner. Each is a write
-data pin of a fakeregfile macro, from which detailed routing takes up to
-23 ps of hold slack, more than the 20 ps margin of hold repair, and the flow
-repairs nothing after detailed routing. kh_rx_wr's figure is the better of
-its two attempts, and kh_cq has had one. ``syn/config.mk`` gives these two
-units a 35 ps hold margin, and neither has been laid out with it, so
-``make pnr`` of these two units does not repeat the figures above.
+kh_cq and kh_rx_wr have write data pins of fakeregfile macros from which
+detailed routing takes up to 23 ps of fast-corner hold slack, more than the
+20 ps margin of hold repair, and the flow repairs nothing after detailed
+routing. In ``make pnr`` with 20 ps both missed hold at the fast corner by a
+few picoseconds, so ``syn/config.mk`` gives these two units 35 ps, and the
+rows above are their runs with it.
 
-The 20 ps hold margin roughly doubles the cell count of kh_rel_issue with
-hold buffers.
+In ``make pnr`` the 20 ps hold margin roughly doubles the cell count of
+kh_rel_issue with hold buffers.
 
-These have no layout of the final RTL, and their timing rests on ``make
-synth``:
+kh_tx_src is in ``PNR_UNITS`` but has no layout of the final RTL, and its
+timing rests on ``make synth``. At the layout set it has 84,185 cells after
+placement, against the 56,000 at which detailed routing already needs about
+21 GB, so it cannot be routed on a machine of 24 GB. Two attempts stopped
+before routing. The second was placed, with setup +62.5 ps at the slow
+corner and hold +2.4 ps with ideal clocks after detailed placement. Its
+clock tree and global routing were stopped unfinished, for lack of time.
+Its largest submodule, kh_tx_rotate, is laid out alone and
+passes (row above). The rest of kh_tx_src (its own logic of 22,274 cells
+after the synthesis step of ``make pnr``, the retry FIFO, plan queue,
+landing buffer wrapper, kh_tx_launch and kh_tx_resend) has no layout.
 
-- kh_fmt_tx was placed and globally routed at 30% utilization (47,420
-  cells, setup +251.3 ps at the slow corner on the global-route estimate)
-  but not routed, for lack of time.
-- kh_tx_msg is 123,303 cells after floorplan, so ``PNR_UNITS`` names its two
-  largest submodules, kh_tx_plan and kh_tx_sched, instead. kh_tx_plan was
-  placed and globally routed (55,917 cells, setup +624.3 ps on the
-  global-route estimate) and kh_tx_sched placed (38,091 cells after
-  floorplan), and neither was routed.
-- kh_tx_src is 78,215 cells after floorplan and has no submodule near the
-  size of its own logic. Its detailed routing would need well over the
-  21 GB of kh_net, so it was not run. It stays in ``PNR_UNITS``.
-- The logic of kh_rx, kh_tx, kh_tx_msg, kh_rel, kh_mbx, kh_pkt and kh_fmt
-  outside their listed submodules (among it kh_rx_rtab).
+The logic of kh_rx, kh_tx, kh_tx_msg, kh_rel, kh_mbx, kh_pkt and kh_fmt
+outside their laid-out submodules (among it kh_rx_rtab) has no layout
+either, and its timing rests on ``make synth`` of the whole block.
 
 The cell counts of the units at the layout set decide which go whole. They
 come from ``make synth SYN_BUILD=layout`` of the final RTL:
@@ -646,7 +682,8 @@ come from ``make synth SYN_BUILD=layout`` of the final RTL:
        ``mbx_wr``
    * - kh_tx
      - 219,968
-     - ``tx_plan`` and ``tx_sched`` (of kh_tx_msg), ``tx_src``, ``tx_db``
+     - ``tx_plan`` and ``tx_sched`` (of kh_tx_msg), ``tx_src`` (not routed,
+       see above) and ``tx_rotate`` (of kh_tx_src), ``tx_db``
    * - kh_rel
      - 103,784
      - ``rel_store``, ``rel_issue``, ``rel_wheel``
@@ -676,8 +713,8 @@ come from ``make synth SYN_BUILD=layout`` of the final RTL:
      - whole
 
 Reducing the sizes removes little, because most of the logic is 512-bit
-datapath that no size parameter scales (the whole block is 995,406 cells at
-the layout set against 1,051,702 in the small build). A submodule laid out
+datapath that no size parameter scales (in ``make synth`` the whole block is
+995,406 cells at the layout set against 1,051,702 in the small build). A submodule laid out
 alone gets ``NUM_SETS``, ``NUM_REC`` and ``NUM_ENT`` from the layout file
 list, the sizes that its parent derives at the layout set.
 
@@ -700,7 +737,8 @@ at an unaligned address) and two mailbox messages (64 and 17 bytes) to the
 other. The test waits for every channel to show ``ACKED`` and then runs the
 usual end checks against the reference model (memory, mailbox rings and
 counters). The models take the layout sizes. The same test passes on the
-RTL at the layout sizes in Verilator (about 1,800 cycles).
+RTL at the layout sizes in Verilator (about 1,800 cycles), in a run outside
+the make targets.
 
 ``make netlist_reset`` compiles ``kh_reset_x_tb.sv`` with the netlist. Every
 flop and macro word starts at X, every input is idle and known, and reset is
@@ -712,10 +750,10 @@ host port's ``awready``, ``wready``, ``bvalid``, ``bresp``, ``arready``,
 ``wlast``, ``bready``, ``arvalid`` and ``rready``, and the fabric port's
 ``o_tx_valid`` and ``o_rx_credit`` are known.
 
-Icarus needs about 18 GB for the two-NIC netlist testbench, and about
-10 GB for the reset bench with one NIC. Verilator reads the cell
-models too (it skips their specify blocks), but it ran out of 10 GB on the
-two-NIC testbench.
+Icarus needs about 18 GB for ``make netlist_test`` and about 10 GB for
+``make netlist_reset`` (table below). Verilator reads the cell models too (it
+skips their specify blocks), but in a trial outside the make targets it ran
+out of 10 GB on the two-NIC testbench.
 
 Results
 ~~~~~~~
@@ -749,8 +787,8 @@ channel. ``make netlist_reset`` checks ``o_m_wlast`` for that reason.
 
 Word-level forms of the RTL are not a substitute for the gates. Yosys can
 write the layout build back as Verilog after ``proc`` for Icarus (which
-cannot compile the RTL itself), but the word-level form fails 17 cycles
-after reset, because a shift by an unwritten index gives X where the gates
+cannot compile the RTL itself), but in a trial outside the make targets the
+word-level form failed 17 cycles after reset, because a shift by an unwritten index gives X where the gates
 give zero.
 
 Per-VI flops
@@ -806,6 +844,7 @@ Not run
 
 - ``make flops`` on the final RTL. The per-VI flop table above is from an
   earlier tree of this release.
-- ``make pnr`` of the units listed as not laid out under Layout results, and
-  of the glue logic of kh_rx, kh_tx, kh_tx_msg, kh_rel, kh_mbx, kh_pkt and
-  kh_fmt outside their laid-out submodules.
+- Detailed routing of kh_tx_src, which needs more memory than the 24 GB
+  machine has, and any layout of the logic of kh_rx, kh_tx, kh_tx_msg,
+  kh_rel, kh_mbx, kh_pkt, kh_fmt and kh_tx_src outside their laid-out
+  submodules.

@@ -147,7 +147,8 @@ cause).
 | `make mutants` | 29 of 30 killed, and row 1 is a listed survivor proved equivalent by eqy under `make formal` at the small build's 32 VIs, no waiver. The target fails on any survivor that is not listed |
 
 `.ci/run` passed on a clean clone of the final RTL with an empty HOME, in
-98 minutes on 8 cores that a layout run shared (its test step 80 minutes).
+22 minutes on 8 cores that the placement of five layout runs shared (its
+test step 14 minutes).
 `make model` was not run in this release, and `make flops` was not run on
 the final RTL.
 
@@ -173,41 +174,36 @@ and the per-unit figures.
 Layout (`make pnr`, layout parameter set of 16 VIs, 32 tracked packets and 2
 paths, WC and BC corners at 400 MHz), each unit from RTL whose logic in that
 unit is the same as the final tree's. These routed with no DRC violation and
-no negative setup or hold slack: kh_axi_m, kh_err, kh_host_if, kh_net,
-kh_mbx_wr, kh_mbx_ptr, kh_mbx_dedup, kh_rel_wheel, kh_rel_issue,
-kh_rel_store, kh_rx_vc1, kh_tx_db, kh_pkt_engine, kh_pkt_cmd, kh_fmt_rx and
-kh_mbx_pend (with 16 pending messages).
-kh_rx_wr and kh_cq routed clean and met setup but miss fast-corner hold by
-1.7 ps and 3.3 ps. The synthesis notes give each unit's figures. The netlist
-of `make synth SYN_BUILD=layout` of the final RTL passes `make
-netlist_reset` and `make netlist_test` in Icarus from X.
+no negative setup or hold slack: kh_axi_m, kh_err, kh_host_if, kh_net, kh_cq,
+kh_mbx_wr, kh_mbx_ptr, kh_mbx_dedup, kh_mbx_pend (with 16 pending messages),
+kh_rel_wheel, kh_rel_issue, kh_rel_store, kh_rx_vc1, kh_rx_wr, kh_tx_db,
+kh_tx_plan, kh_tx_sched, kh_tx_rotate, kh_pkt_engine, kh_pkt_cmd, kh_fmt_tx
+and kh_fmt_rx. kh_tx_src (84,185 cells after placement) is too large to route
+in 24 GB and has no layout beyond its submodule kh_tx_rotate. The synthesis
+notes give each unit's figures. The netlist of `make synth SYN_BUILD=layout`
+of the final RTL passes `make netlist_reset` and `make netlist_test` in Icarus
+from X.
 
 ## Known issues
 
 Both builds meet the clock in `make synth` and the netlist simulations
-pass, but four submodules and the glue logic of the split units have no
-layout of the final RTL, and two units fail hold at the fast corner after
-routing, so this is not the 1.0 release.
+pass, but kh_tx_src cannot be routed on a machine of 24 GB, so `make pnr`
+does not pass as a whole, and the glue logic of the split units has no
+layout. This is not the 1.0 release.
 
-- Layout: kh_fmt_tx, kh_tx_plan, kh_tx_sched and kh_tx_src have no layout
-  of the final RTL, nor has the logic of kh_rx, kh_tx, kh_tx_msg, kh_rel,
-  kh_mbx, kh_pkt and kh_fmt outside their laid-out submodules (among it
-  kh_rx_rtab). Their timing rests on `make synth`. kh_fmt_tx and kh_tx_plan
-  were placed and globally routed but not routed, for lack of time. kh_tx_src
-  (78,215 cells after floorplan in `make pnr`) has no submodule near the size
-  of its own logic, and its detailed routing would need well over the 21 GB
-  that kh_net took, so it was not run.
+- Layout: kh_tx_src (84,185 cells after placement in `make pnr`) needs more
+  memory in detailed routing than a machine of 24 GB has (kh_net, at 56,000
+  cells, peaked at 20.9 GB). After two attempts it is listed here as a miss
+  with its best figure, setup +62.5 ps at the slow corner after detailed
+  placement. Its largest submodule, kh_tx_rotate, passes
+  `make pnr` alone. The rest of kh_tx_src, and the logic of kh_rx, kh_tx,
+  kh_tx_msg, kh_rel, kh_mbx, kh_pkt and kh_fmt outside their laid-out
+  submodules (among it kh_rx_rtab), have no layout, and their timing rests
+  on `make synth`.
 - Layout at reduced size: kh_mbx_pend is laid out with 16 pending messages
   instead of 32, because at 32 it has about 66,000 cells and no submodule
   to split. Its 32-entry selects and compares are timed in `make synth`
   only.
-- Layout hold: kh_rx_wr misses fast-corner hold by 1.7 ps after two
-  attempts, listed here as a miss with its better figure, and kh_cq by
-  3.3 ps on its one attempt. Both endpoints are macro write-data pins from
-  which detailed routing takes up to 23 ps of hold slack, more than the
-  20 ps margin of hold repair, and the flow repairs nothing after detailed
-  routing. The layout configuration gives these two units a 35 ps margin,
-  and neither has been laid out with it.
 - The pre-placement hold figure of synthesis (-2.0 ps at the fast corner,
   ideal clocks, into a macro's write data) is repaired in layout only.
 - Pre-placement setup times each reset tree as one unbuffered net from its
@@ -217,9 +213,9 @@ routing, so this is not the 1.0 release.
   and the open's apply is dropped by kh_rx_rtab. At kh_nic it cannot
   happen, because the READ_REQ leaves after the open, but only the READ_RESP
   look-up has an assertion for it.
-- With several descriptors rung on each of six VIs at once, each VI's
-  READ_REQs left 3 to 5 cycles apart but consecutive VIs' groups about 200
-  cycles (one memory read latency) apart. The specification sets no rate
+- In a run outside the test suite, with several descriptors rung on each of
+  six VIs at once, each VI's READ_REQs left 3 to 5 cycles apart but
+  consecutive VIs' groups about 200 cycles (one memory read latency) apart. The specification sets no rate
   for that case, and the cause was not looked into.
 - The specification does not say when a read chunk's timeout starts, so
   the read-timeout test checks only the status. It also does not say when
@@ -253,7 +249,7 @@ routing, so this is not the 1.0 release.
 - The register hold of kh_pkt_engine: a resend whose turn went to a backlog
   head waiting for a tag waits until a tag comes back. Under a store on
   every cycle, the host valids were high on 97 to 98% of cycles once holds
-  came, and the test accepts 97%.
+  came in `make test`, and the test accepts 97%.
 - The reference model takes no descriptor fetch events from the top-level
   benches, so its `DB_HEAD` bounds stay at zero there, and the DB_TAIL range
   rule is checked against `DB_HEAD` only in the model's own test.
@@ -271,16 +267,19 @@ routing, so this is not the 1.0 release.
 - The kh_mbx unit bench checks that its outputs are low from the first
   falling edge of reset, before a clock edge has applied the reset, so it
   fails at once from some initial states (`KH_INIT_SEED` 2, 3 and 6 of 1 to
-  6, in all four of its tests). The per-test seeds of the suite pass. The
-  reset checks of the other unit benches pass for seeds 1 to 6 on the small
-  build, and the large parametrizations were not run with other seeds.
+  6, in all four of its tests, in runs of the unit benches outside
+  `make test`). The per-test seeds of `make test` pass. The reset checks of
+  the other unit benches pass for seeds 1 to 6 on the small build, and the
+  large parametrizations were not run with other seeds.
 - Three fixes of the design review have no directed test: a launch in the
   cycle that the deadline sweep reads its line or the cycle after (E7), a
   final count held in kh_tx's output register while a teardown frees its
   entry (E8), and kh_pkt's 24-entry resend queue seen full (E14).
-- A READ_RESP resend's source read started 393 cycles after its due time in
-  `test_landing_ack_blackout` while new READ_RESPs left. The copy met its
-  bound, but the check does not bound when a source read starts.
+- On an earlier tree of this release, a READ_RESP resend's source read
+  started 393 cycles after its due time in `test_landing_ack_blackout` while
+  new READ_RESPs left. The copy met its bound, but the check does not bound
+  when a source read starts, no test logs it, and the final RTL has not been
+  checked for it.
 - A new packet without room at the head of kh_tx's main queue holds new
   packets of the other VC behind it. The specification bounds only resends.
 - A completion from kh_rel carries no launch bits, so with an `OP_DEADLINE`
@@ -302,7 +301,7 @@ routing, so this is not the 1.0 release.
 - Verilator 5.052 gives every word of an array the same random start value,
   and only the first cocotb test of a simulation starts from random state,
   so a fault that needs two unwritten words to differ is not found.
-- Coverage leaves five lines and two branches unhit. The arms of
+- `make coverage` leaves five lines and two branches unhit. The arms of
   `source_lines` in kh_tx_src are reached, but Verilator does not count a
   `return` inside an `if`. kh_rel_decide's relink of a due resend whose
   entry still has a node in a parked list, or whose list is full, is reached
@@ -314,7 +313,9 @@ routing, so this is not the 1.0 release.
   instance wiring: `kh_nic.sv` (923), `kh_net.sv`, `kh_mbx.sv`, `kh_pkt.sv`,
   `kh_host_if.sv`, `kh_rel_decide.sv`, `kh_cq_ctx.sv`, `kh_rel_issue.sv`,
   `kh_rel_pipe.sv`, `kh_pkg.sv`, `kh_rx.sv`, `kh_rel.sv`, `kh_tx_msg.sv` and
-  `kh_tx_src.sv` (621). None was counted for lines of logic alone.
+  `kh_tx_src.sv` (621). By a rough count of logic lines alone (without
+  blank lines, comments, port lists and port connections) none passes 600,
+  and kh_rel_decide is the longest at about 560.
 - Four queues of control items sit in RAM wrappers without ECC:
   kh_pkt_engine's backlog of channel lines, kh_tx_resend's plan RAM,
   kh_tx_src's plan queue and kh_rel_issue's answer FIFO. An upset bit in one
